@@ -1,0 +1,40 @@
+# Ibarra-MVDR build and check targets.
+
+PYTHON ?= .venv/bin/python
+BUILD ?= build
+TOP_F := rtl/ib_top.f
+CHK_F := rtl/ib_chk.f
+export TMPDIR := /tmp
+
+.PHONY: all ci venv lint test elab model-test clean
+
+all: ci
+
+ci: lint test elab
+
+venv: $(PYTHON)
+
+$(PYTHON):
+	/usr/bin/python3 -m venv .venv
+	.venv/bin/pip install --no-cache-dir -q -r dv/requirements.txt
+
+# LINT
+lint:
+	verilator --lint-only -Wall --top-module ib_top rtl/lint.vlt -f $(TOP_F)
+	slang --top ib_top -Weverything -f $(TOP_F)
+	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL --top-module ib_top rtl/lint.vlt -f $(TOP_F) -f $(CHK_F)
+
+# SIMULATION
+test: $(PYTHON)
+	$(PYTHON) dv/run.py --python $(PYTHON) --build $(BUILD)/tests
+
+model-test: $(PYTHON)
+	$(PYTHON) -m pytest -q dv/model
+
+# ELABORATION
+elab:
+	mkdir -p $(BUILD)
+	yosys -q -l $(BUILD)/elab.log -c syn/elab.tcl
+
+clean:
+	rm -rf $(BUILD)

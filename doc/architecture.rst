@@ -1,0 +1,255 @@
+Architecture
+============
+
+Ibarra-MVDR is one synchronous block clocked near 480 MHz (2,083 ps on ASAP7).
+The main path turns four AXI4-Stream lanes of element samples into sub-band
+snapshots, weights them per bin and beam, and turns every beam back into a time
+series on four output lanes. The adaptive core (training array, state store,
+steering generator, solver and spectrum scan) fills the weight store later.
+Every size is a run-time mode of one build.
+
+The numerical core follows F. Edman, "Digital Hardware Aspects of Multiantenna
+Algorithms", Lund University, 2006: Part II, chapter 2 for the triangular
+recurrence and the array mapping, chapter 3 for squared Givens rotations and
+Part III for the Capon spectrum and the block-by-block wordlength method.
+
+Data path
+---------
+
+.. code-block:: text
+
+   4 x AXIS in -> ib_ingress -> ib_afb -> ib_fft x4 -> ib_cal -> ib_ctn -> ib_bwe -> ib_sfb (8 beams) -> ib_egress -> 4 x AXIS out
+                                                                              ^
+                                                          APB -> ib_ctrl -> ib_wst
+
+Only ingress has backpressure. From the analysis filter bank to the egress
+FIFOs every unit takes a beat whenever one is offered, so no unit inside the
+path may stall its source. Buffers that reorder data are sized for the worst
+legal sequence of modes at full rate.
+
+We use these symbols throughout: N elements, K bins (``K = 2^k_log2``), D =
+K/2 hop and pairs per block, M beams, P snapshot period in clocks, S =
+ceil(N/4) columns per snapshot.
+
+Element n rides lane ``n mod 4`` in column (slot) ``n div 4``. Lane l carries
+an element in column c when ``4c + l < N``. After ingress the four lanes move
+in lockstep, so one controller drives four datapaths in every unit up to the
+corner turn.
+
+Arithmetic
+----------
+
+Every fixed-point step is defined on integers so that the reference model is
+bit-exact. Complex products are formed exactly, ``(a + jb)(c + jd) = (ac - bd)
++ j(ad + bc)``, and rounding and saturation are applied to the real and
+imaginary parts separately.
+
+- ``rnd(x, s) = floor((x + 2^(s-1)) / 2^s)`` for ``s > 0`` and ``rnd(x, 0) =
+  x``. This is round half up, an add and an arithmetic shift.
+- ``sat(x, W)`` clamps x to ``[-2^(W-1), 2^(W-1) - 1]``.
+
+.. list-table:: Formats
+   :header-rows: 1
+
+   * - Quantity
+     - Width
+     - Scale of one LSB
+     - Range
+   * - Ingress sample x
+     - 16 + 16
+     - 2^-15
+     - +-1
+   * - Prototype h and g
+     - 16
+     - 2^-15
+     - +-1
+   * - Polyphase output v, FFT data, calibrated X, beam output Z
+     - 20 + 20
+     - 2^-18
+     - +-2
+   * - Twiddle
+     - 16 + 16
+     - 2^-14
+     - +-2
+   * - Calibration c, weight w
+     - 16 + 16
+     - 2^-14
+     - +-2
+   * - Egress sample y
+     - 16 + 16
+     - 2^-15
+     - +-1
+
+The widths are named in ``ib_pkg`` (``DP_W``, ``TW_W``, ``CAL_W``, ``WGT_W``)
+together with the rounding shifts. The wordlength study sets them and records
+its margins in ``doc/wordlength.rst``.
+
+Polyphase analysis
+~~~~~~~~~~~~~~~~~~
+
+Samples of one element are numbered from 0 at the start of the mode (after
+lock, a mode change or a soft reset); samples before 0 are zero. Frame m
+holds samples ``mD .. mD + D - 1`` and its window starts at ``n0(m) = mD + D -
+8K``. For ``r = 0 .. K-1``::
+
+   v_m[r] = sat(rnd(sum_{t=0..7} h[r + tK] * x[n0(m) + r + tK], 12), 20)
+
+On even frames (m = 0, 2, ...) the halves are swapped, ``v'_m[r] = v_m[(r +
+D) mod K]``, and on odd frames ``v'_m = v_m``. The swap makes bin k hold the
+band around +k/K cycles per sample with a phase that does not alternate from
+frame to frame. It costs nothing in hardware because the two halves travel as
+the two members of a pair.
+
+The block of element n for frame m is D beats, beat p carrying the pair
+``(v'_m[p], v'_m[p + D])``, p = 0 .. D-1, on consecutive clocks.
+
+FFT
+~~~
+
+The FFT is radix-2 decimation in frequency on an array ``a[0..K-1]`` loaded
+with the block. Stage ``s = 0 .. k_log2 - 1`` has span ``h = K / 2^(s+1)``; for
+each group start b (a multiple of 2h) and ``i = 0 .. h-1``, with ``x = a[b +
+i]``, ``y = a[b + i + h]`` and twiddle ``W = tw[i * 2^s * 128 / K]``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Direction
+     - ``a[b + i]``
+     - ``a[b + i + h]``
+   * - Forward
+     - ``sat(rnd(x + y, 1), 20)``
+     - ``sat(rnd((x - y) * W, 15), 20)``
+   * - Inverse
+     - ``sat(x + y, 20)``
+     - ``sat(rnd((x - y) * conj(W), 14), 20)``
+
+The twiddle table holds ``tw[e] = (R(2^14 cos(2 pi e / 128)), R(-2^14 sin(2
+pi e / 128)))`` for e = 0 .. 63, with R rounding to nearest and ties away from
+zero. The result is ``X[k] = a[bitrev(k)]``, where bitrev reverses the
+k_log2-bit index. In exact arithmetic the forward FFT gives ``(1/K) sum_r
+v'[r] e^(-j 2 pi k r / K)`` and the inverse ``sum_k Z[k] e^(+j 2 pi k r / K)``,
+so a forward and inverse pair returns the input.
+
+The output block is D beats on consecutive clocks, beat p carrying ``(X[p],
+X[p + D])``. Bins therefore travel as pairs (p, p + D) through calibration,
+the corner turn, beam weighting and synthesis.
+
+Calibration
+~~~~~~~~~~~
+
+``X'[n][k] = sat(rnd(X[n][k] * c[n][k], 14), 20)`` with c from the active
+calibration bank of the frame's mode.
+
+Beam weighting
+~~~~~~~~~~~~~~
+
+For each bin k and beam b < M::
+
+   Z[b][k] = sat(rnd(sum_{n=0..N-1} conj(w[b][k][n]) * X'[n][k], 14), 20)
+
+w comes from the bank that beam b's generation selects for the whole frame. A
+beam that is not valid gives ``Z = 0``, and so do beams ``b >= M``.
+
+Synthesis
+~~~~~~~~~
+
+For each beam, frame m of the mode is inverse transformed, ``z_m = IFFT(Z_m)``,
+and its halves are swapped on even frames as in analysis, giving z'_m. The
+output sample n of the mode is::
+
+   y[n] = sat(rnd(sum_{m in F(n)} g[n - n0(m)] * z'_m[(n - n0(m)) mod K], 18), 16)
+
+where F(n) holds the frames m of the mode with ``0 <= n - n0(m) < 8K``, which
+are ``n div D`` to ``n div D + 15``. Frames that never arrive because the mode
+ended contribute nothing. With unity weights the bank reconstructs ``x`` delayed
+by 15D samples when ``sum_m g[i + mD] h[i + mD + lK]`` is 1 for l = 0 and 0
+otherwise. The prototypes in ``dv/tests/cases`` are designed for that.
+
+Sample n of a mode is complete once frame ``n div D + 15`` of the mode has been
+synthesized, or the mode has ended (a frame of another generation arrives).
+Each input sample therefore leaves in exactly one output sample per beam. A
+soft reset or a disable discards samples in flight without output.
+
+Frame tag
+---------
+
+Every beat inside the path carries an ``ib_tag_t``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - sof
+     - First beat of a frame (a column, block, pair or output frame).
+   * - gen
+     - Mode generation. A unit looks up its mode as ``ctrl_mode[gen]``.
+   * - commit
+     - A weight commit rides this frame.
+   * - rot
+     - The frame index since the mode started is even, so the halves swap.
+
+``ctrl_mode`` holds two modes indexed by generation. A mode change writes the
+entry of the generation not in use and flips the generation at ingress. A
+further change is refused until the egress has put out the first sample of the
+new generation, so both entries are never in use by three modes.
+
+Unit interfaces
+---------------
+
+The nets of ``ib_top`` are the contract between units. Beat formats are the
+packed structs of ``ib_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Beat
+     - Rules
+   * - ing to afb
+     - ``ib_col_t`` and four ``ib_in_t``
+     - At most one column a clock. Columns of a snapshot in order; a snapshot's
+       column 0 at least P clocks after the previous one. Lanes outside
+       ``lane_en`` carry zero.
+   * - afb to fft
+     - ``ib_blk_t`` and four ``ib_pair_t``
+     - A block is D beats on consecutive clocks starting with ``first``. Blocks
+       in frame order, slot order inside a frame; gaps only between blocks.
+   * - fft to cal, cal to ctn
+     - as afb to fft
+     - Same block rules; output beat p carries bins (p, p + D).
+   * - ctn to bwe
+     - ``ib_ctb_t`` and four ``ib_pair_t``
+     - For p = 0 .. D-1 and c = 0 .. S-1 in that order, one beat of column c of
+       pair p; any gaps.
+   * - bwe to wst
+     - word address, 32 bank selects
+     - Read data returns ``WST_RD_LAT`` clocks later, each weight taken from the
+       bank its select bit names. ``bwe_wst_frame`` pulses after the last read
+       of a frame and at least one clock before the first read of the next; the
+       beam generations and valid flags update at that clock edge.
+   * - bwe to sfb
+     - ``ib_bpr_t`` and eight ``ib_pair_t``
+     - One beat per pair p of a frame with every beam's (Z[p], Z[p + D]); any
+       gaps.
+   * - sfb to egr
+     - ``ib_osm_t`` and eight ``ib_out_t``
+     - One beat per output sample n with every beam's y[n]; sof when n mod D
+       is 0.
+
+Weight layout
+-------------
+
+A bank holds the weights of one mode in the order the engine walks them. Bin k
+has walk position ``q(k) = 2 (k mod D) + (k div D)``, so pair p's two bins are
+adjacent, and weight (beam b, bin k, element n) sits at flat index ``(q(k) M +
+b) N + n``. Word ``index div 32`` holds it in slot ``index mod 32``. Index
+conversion uses small multipliers and no divider.
+
+RAMs
+----
+
+Every array over 4,096 bits sits behind ``ib_ram_1r1w`` or ``ib_ram_1rw``.
+Data RAMs are not reset, so every reader of history, state or a table is gated
+by a fill count or a valid flag.

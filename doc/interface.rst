@@ -1,0 +1,457 @@
+Interface specification
+=======================
+
+This is what is seen at the ports and registers of ``ib_top``. The arithmetic
+of the path is in ``architecture.rst``. Where two requests can meet on one
+address or resource the outcome is given here.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - clk
+     - in
+     - 1
+     - The only clock, near 480 MHz.
+   * - rst_n
+     - in
+     - 1
+     - Asynchronous active-low reset, released inside through a two-flop
+       synchronizer.
+   * - apb_psel, apb_penable, apb_pwrite
+     - in
+     - 1
+     - APB4 slave control.
+   * - apb_paddr
+     - in
+     - 16
+     - Byte address; bits 1:0 are ignored.
+   * - apb_pwdata, apb_prdata
+     - in, out
+     - 32
+     - Write and read data.
+   * - apb_pstrb
+     - in
+     - 4
+     - Byte strobes.
+   * - apb_pprot
+     - in
+     - 3
+     - Ignored.
+   * - apb_pready, apb_pslverr
+     - out
+     - 1
+     - Wait and error.
+   * - rx_tvalid, rx_tready, rx_tuser
+     - in, out, in
+     - 4 x 1
+     - Input lanes 0 to 3. tuser is the frame sync.
+   * - rx_tdata
+     - in
+     - 4 x 32
+     - I in bits 15:0, Q in bits 31:16, two's complement Q1.15.
+   * - tx_tvalid, tx_tready, tx_tuser
+     - out, in, out
+     - 4 x 1
+     - Output lanes 0 to 3. tuser marks the first sample of an output frame.
+   * - tx_tdata
+     - out
+     - 4 x 64
+     - Lane e: beam e in bits 31:0, beam e + 4 in bits 63:32, each I low and
+       Q high, Q1.15.
+   * - tx_tkeep
+     - out
+     - 4 x 8
+     - Bytes 3:0 when beam e < M, bytes 7:4 when beam e + 4 < M.
+   * - axi_aw*
+     - out, in
+     - AXI4
+     - Write address: id 4, addr 32, len 8, size 3, burst 2, lock, cache 4,
+       prot 3, valid, ready.
+   * - axi_w*
+     - out, in
+     - AXI4
+     - Write data: data 128, strb 16, last, valid, ready.
+   * - axi_b*
+     - in, out
+     - AXI4
+     - Write response: id 4, resp 2, valid, ready.
+   * - irq
+     - out
+     - 1
+     - Level interrupt, high while any enabled status bit is set.
+
+The AXI4 master is idle in this release: awvalid and wvalid stay low and
+bready is high out of reset.
+
+Modes
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Range
+     - Meaning
+   * - N
+     - 2 to 16
+     - Elements.
+   * - K_LOG2
+     - 4 to 7
+     - Bins K = 16, 32, 64 or 128.
+   * - M
+     - 1 to 8
+     - Beams.
+   * - P
+     - 1 to 4096
+     - Snapshot period: clocks between two samples of one element.
+   * - R
+     - 1 to 4096
+     - Training decimation: one analysis frame in R trains the array.
+   * - TRAIN
+     - 0 or 1
+     - Training enabled.
+
+A mode is legal only if every rule below holds. The checker reports the lowest
+failing code in ``MODE_STATUS.REASON``.
+
+.. list-table:: Legality rules
+   :header-rows: 1
+
+   * - Code
+     - Rule
+     - Reason
+   * - 1
+     - 2 <= N <= 16
+     - Field range.
+   * - 2
+     - 4 <= K_LOG2 <= 7
+     - Field range.
+   * - 3
+     - 1 <= M <= 8
+     - Field range.
+   * - 4
+     - 1 <= P <= 4096
+     - Field range.
+   * - 5
+     - 1 <= R <= 4096
+     - Field range.
+   * - 6
+     - P >= ceil(N/4)
+     - One beat per lane per clock, one sample per element per clock.
+   * - 7
+     - 2 N M <= 32 P
+     - The customer's rule 2 x (N/P) x M <= 32 for the 32 products a clock.
+   * - 8
+     - K N M <= 4096
+     - Weights per bank.
+   * - 9
+     - TRAIN = 0 or K N (N+1) / 2 <= 8704
+     - State store entries.
+   * - 10
+     - TRAIN = 0 or R P >= 2 ceil((N + 8) / 2)
+     - The array issues a frame's rows before the next frame is selected; the
+       row interval is ceil((N + 8)/2) clocks, 12 at N = 16.
+   * - 11
+     - No mode change in flight
+     - A change is in flight from its commit until the egress has put out the
+       first sample of the new mode.
+
+Rule 6 caps the input at N/ceil(N/4) samples a clock: 4 when 4 divides N, N when
+N < 4, and otherwise 2.5 at N = 5, 3 at N = 6, 3.5 at N = 7, 3.33 at N = 9 and
+10, 3.67 at N = 11, 3.25 at N = 13, 3.5 at N = 14 and 3.75 at N = 15.
+
+Ingress
+-------
+
+Element n rides lane ``n mod 4`` in column ``n div 4``; a snapshot is S =
+ceil(N/4) columns and lane l carries a beat in column c only when 4c + l < N.
+On each lane the beats of a snapshot come in column order, snapshots in time
+order. tuser is 1 on the column-0 beats of the first snapshot of a frame (K/2
+snapshots) and 0 on every other beat. Lanes l >= N hold tready low.
+
+Each lane has an alignment FIFO of 8 beats. A column is released when every lane
+it needs has its beat; column 0 of a snapshot is released no sooner than P
+clocks after column 0 of the previous snapshot. A lane whose FIFO is full holds
+tready low, so a source that runs ahead of P or of its sibling lanes is
+throttled and nothing is dropped. The permitted skew between lanes is therefore
+eight beats.
+
+After rst_n, a soft reset, or ENABLE going from 0 to 1, ingress searches for
+frame sync: every active lane accepts and discards beats until the beat at its
+head has tuser = 1. When every active lane holds such a beat, ingress locks and
+that column is column 0 of the first snapshot of frame 0. ``STATUS.LOCKED``
+shows the state. A source that was not reset therefore realigns at its next
+frame sync and never shifts elements between slots.
+
+Once locked, ingress keeps its own frame grid of K/2 snapshots. A released beat
+whose tuser differs from the grid (a sync off the grid, a missing sync, or lanes
+that disagree) is processed normally on the grid; each column holding such a
+beat increments ``SYNC_ERR_CNT`` once and sets ``IRQ_STATUS.SYNC_ERR``.
+
+Mode change
+-----------
+
+The host writes ``MODE0`` and ``MODE1`` (a shadow that nothing reads until a
+command), then writes ``MODE_CMD``.
+
+- ``PREPARE`` checks the shadow. A legal mode enters the prepared state: every
+  weight commit not yet flipped is discarded, and once the weight store holds
+  every valid beam in one bank ``STATUS.LAYOUT_READY`` rises. From then until
+  the change takes effect, host weight writes use the new mode's N, K and M and
+  go to the other bank.
+- ``COMMIT`` checks the shadow (again) and, if legal, requests the change. It
+  applies to the first frame whose column 0 is released four or more clocks
+  after the write's access phase. Without a prior PREPARE it behaves as PREPARE
+  followed by COMMIT, so no beam keeps weights into the new mode.
+- ``TABLE_SWAP``, written together with COMMIT, makes the new mode read the
+  shadow banks of both prototypes and the calibration table.
+
+A rejected command changes nothing, sets ``MODE_STATUS.REASON`` and
+``IRQ_STATUS.CFG_REJECT``. When the first frame of the new mode enters,
+``IRQ_STATUS.MODE_DONE`` is set. Both filter banks start the new mode with zero
+history. Beams that do not commit at the first frame of the new mode become not
+valid and output zero until their first commit.
+
+Weights
+-------
+
+Each beam has a generation bit (the bank it reads), a valid flag and a ready
+flag. The host writes a beam's weights into the bank it does not read, through
+the table port, and then writes ``WCOMMIT`` with a beam mask.
+
+- A beam in the mask becomes ready and its pending bank is locked. The commit
+  rides the first frame whose column 0 is released four or more clocks after the
+  write, and every ready beam that is not frozen flips at that frame, so each
+  beam switches between two whole frames. A flipped beam becomes valid.
+- While a mode change is prepared, a commit waits and rides the first frame of
+  the new mode.
+- A write to a weight of a beam that is not overridden in the effective mask,
+  or whose pending bank is locked, or outside the layout of the mode in use
+  (element >= N, bin >= K, beam >= M), returns PSLVERR and is dropped. So does a
+  weight write between PREPARE and LAYOUT_READY.
+- A frozen beam never flips. Freeze and override are written to shadow registers
+  and become effective when no refresh runs and no commit is in flight; the
+  effective masks are held from the start of a refresh until all its flips have
+  passed the engine.
+
+Soft reset and enable
+---------------------
+
+Clearing ``CTRL.ENABLE`` or writing ``CTRL.SOFT_RESET`` stops ingress (tready
+low) at once. Each egress lane keeps the beat it is offering until the sink
+takes it, then the datapath, its FIFOs and the pending mode and weight requests
+are cleared. Registers, tables, the active mode and generation, and the beams'
+generation and valid flags are kept. ``STATUS.SRST_BUSY`` is high until the
+clear is done, then ``IRQ_STATUS.SRST_DONE`` is set; with ENABLE set ingress
+then searches for frame sync.
+
+During rst_n and the two synchronizer clocks after it, apb_pready is low, every
+rx_tready is low and every tx_tvalid is low. The first clock after that accepts
+an APB access; input beats are taken once ENABLE is set.
+
+Register map
+------------
+
+All registers are 32 bits. An access to an unlisted address returns PSLVERR.
+Writes to read-only registers are ignored. RW registers honour pstrb per byte;
+``MODE_CMD``, ``WCOMMIT`` and ``TBL_DATA`` need pstrb = 1111, otherwise PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x4942_4D56
+     - ASCII "IBMV".
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x0001_0000
+     -
+   * - 0x008
+     - CTRL
+     - RW
+     - 0
+     - [0] ENABLE, [1] SOFT_RESET (write 1 starts, reads 1 until done).
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0x0000_0010
+     - [0] MODE_BUSY, [1] PREPARED, [2] SRST_BUSY, [3] LOCKED, [4]
+       LAYOUT_READY, [8] GEN (generation of frames now entering).
+   * - 0x010
+     - MODE0
+     - RW
+     - 0x0001_0404
+     - [4:0] N, [10:8] K_LOG2, [19:16] M, [24] TRAIN. Shadow.
+   * - 0x014
+     - MODE1
+     - RW
+     - 0x0001_0001
+     - [12:0] P, [28:16] R. Shadow.
+   * - 0x018
+     - MODE_CMD
+     - WO
+     - 0
+     - [0] PREPARE, [1] COMMIT, [2] TABLE_SWAP.
+   * - 0x01C
+     - MODE_STATUS
+     - RO
+     - 0
+     - [3:0] REASON of the last rejected command (0 when the last was taken).
+   * - 0x020
+     - ACTIVE0
+     - RO
+     - 0x0001_0404
+     - Active mode of the newest generation, MODE0 layout, [31] TBL_SEL.
+   * - 0x024
+     - ACTIVE1
+     - RO
+     - 0x0001_0001
+     - Active mode, MODE1 layout.
+   * - 0x028
+     - WCOMMIT
+     - WO
+     - 0
+     - [7:0] beams to commit.
+   * - 0x02C
+     - WSTATUS
+     - RO
+     - 0
+     - [7:0] READY, [15:8] VALID, [23:16] GEN per beam.
+   * - 0x030
+     - FREEZE
+     - RW
+     - 0
+     - [7:0] shadow freeze mask.
+   * - 0x034
+     - OVERRIDE
+     - RW
+     - 0xFF
+     - [7:0] shadow override mask.
+   * - 0x038
+     - EFFECTIVE
+     - RO
+     - 0xFF00
+     - [7:0] effective freeze, [15:8] effective override.
+   * - 0x040
+     - TBL_SEL
+     - RW
+     - 0
+     - [2:0] table: 0 analysis prototype, 1 synthesis prototype, 2 calibration,
+       3 weights, 4 delay (not built).
+   * - 0x044
+     - TBL_ADDR
+     - RW
+     - 0
+     - [3:0] ELEMENT, [10:4] BIN, [13:11] BEAM; prototypes use [9:0] INDEX.
+   * - 0x048
+     - TBL_DATA
+     - RW
+     - 0
+     - Prototypes [15:0]; calibration and weights I [15:0], Q [31:16].
+   * - 0x050
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] CFG_REJECT, [1] SYNC_ERR, [2] EGRESS_DROP, [3] MODE_DONE, [4]
+       COMMIT_DONE, [5] SRST_DONE.
+   * - 0x054
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Same bits.
+   * - 0x060
+     - SYNC_ERR_CNT
+     - RC
+     - 0
+     - Saturating; any write clears.
+   * - 0x064
+     - IN_FRAME_CNT
+     - RC
+     - 0
+     - Frames entered.
+   * - 0x068
+     - OUT_FRAME_CNT
+     - RC
+     - 0
+     - Output frames started at egress.
+   * - 0x070 + 4e
+     - DROP_CNT[e]
+     - RC
+     - 0
+     - Output samples dropped on lane e.
+
+Table port
+----------
+
+``TBL_SEL`` picks a table and ``TBL_ADDR`` an entry. Each access to
+``TBL_DATA`` reads or writes that entry and then adds one to ``TBL_ADDR``, so
+ELEMENT carries into BIN and BIN into BEAM. An access waits (pready low) for at
+most 8 clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Entries
+     - Write goes to
+     - Read
+   * - Analysis prototype h
+     - INDEX 0 .. 8K-1
+     - Shadow bank
+     - Shadow bank
+   * - Synthesis prototype g
+     - INDEX 0 .. 8K-1
+     - Shadow bank
+     - Shadow bank
+   * - Calibration c
+     - (BIN, ELEMENT)
+     - Shadow bank
+     - Shadow bank
+   * - Weights w
+     - (BEAM, BIN, ELEMENT) through the mode in use
+     - The beam's pending bank
+     - Not readable, returns 0
+
+The shadow bank is the one the newest mode does not read. A write or read of a
+shadow bank while a mode change is in flight returns PSLVERR, because frames of
+the old mode may still read it. Tables are RAM and are not reset; the host loads
+every entry a mode uses before enabling it.
+
+Interrupts and counters
+-----------------------
+
+irq is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. Status bits are set by
+events whatever the enable mask and are cleared by writing 1. Counters saturate
+at 2^32 - 1.
+
+Egress
+------
+
+Output lane e is active when e < M. Each lane has a FIFO of 64 beats. A sample
+that arrives while its lane's FIFO is full is dropped, counted in
+``DROP_CNT[e]`` and sets ``IRQ_STATUS.EGRESS_DROP``; nothing upstream stalls.
+The synthesis bank emits each output frame of K/2 samples as soon as it is
+complete, at most one beat a clock.
+
+Not yet built
+-------------
+
+The training array, state store, steering generator, weight solver, spectrum
+scan, AXI4 writer and job scheduler are specified in ``architecture.rst`` at the
+level of their behaviour and are listed in ``known_issues.rst``. Their
+registers are not mapped yet.

@@ -1,0 +1,115 @@
+#!/usr/bin/env python3
+"""Build and run the self-checking Verilator tests listed in dv/**/manifest.toml."""
+
+import argparse
+import concurrent.futures
+import glob
+import os
+import shlex
+import subprocess
+import sys
+import tomllib
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--x-initial", "unique", "--x-assign", "unique", "-O2",
+    "-CFLAGS", "-O1",
+]
+
+
+def load_tests():
+    tests = []
+    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "**", "manifest.toml"), recursive=True)):
+        with open(path, "rb") as handle:
+            for entry in tomllib.load(handle).get("test", []):
+                entry["dir"] = os.path.dirname(path)
+                tests.append(entry)
+    return tests
+
+
+def expand(item, build):
+    return item.replace("{root}", ROOT).replace("{build}", build)
+
+
+def sources(entry, build):
+    files = []
+    for item in entry.get("filelists", []):
+        with open(os.path.join(ROOT, item)) as handle:
+            for line in handle:
+                line = line.split("//")[0].strip()
+                if line:
+                    files.append(os.path.join(ROOT, line))
+    files += [os.path.join(ROOT, item) for item in entry.get("files", [])]
+    return [expand(item, build) for item in files]
+
+
+def run(cmd, log, cwd):
+    log.write("$ " + " ".join(shlex.quote(part) for part in cmd) + "\n")
+    log.flush()
+    return subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT, cwd=cwd).returncode
+
+
+def one(entry, python, build_root):
+    build = os.path.join(build_root, entry["name"])
+    os.makedirs(build, exist_ok=True)
+    with open(os.path.join(build, "run.log"), "w") as log:
+        for gen in entry.get("gen", []):
+            cmd = [python] + [expand(part, build) for part in shlex.split(gen)]
+            if run(cmd, log, ROOT) != 0:
+                return entry, "FAIL (generator)"
+        cmd = ["verilator"] + VERILATOR_FLAGS + ["--top-module", entry["top"],
+                                                 "-Mdir", os.path.join(build, "obj"),
+                                                 "-o", "sim"]
+        cmd += ["-I" + os.path.join(ROOT, "rtl")] + entry.get("vflags", [])
+        cmd += sources(entry, build)
+        if run(cmd, log, ROOT) != 0:
+            return entry, "FAIL (build)"
+        sim = [os.path.join(build, "obj", "sim"), "+verilator+rand+reset+2",
+               "+build=" + build] + [expand(arg, build) for arg in entry.get("plusargs", [])]
+        try:
+            log.write("$ " + " ".join(sim) + "\n")
+            log.flush()
+            result = subprocess.run(sim, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                    cwd=build, timeout=entry.get("timeout", 600), text=True)
+        except subprocess.TimeoutExpired:
+            return entry, "FAIL (wall-clock time-out)"
+        log.write(result.stdout)
+        passed = result.returncode == 0 and "TEST PASSED" in result.stdout \
+            and "TEST FAILED" not in result.stdout and "%Error" not in result.stdout
+        return entry, "PASS" if passed else "FAIL"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("names", nargs="*", help="run only these tests")
+    parser.add_argument("--python", default=sys.executable)
+    parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
+    parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
+    args = parser.parse_args()
+    tests = [t for t in load_tests() if not args.names or t["name"] in args.names]
+    if not tests:
+        print("no test selected")
+        print("0 passed, 1 failed")
+        return 1
+    passed = failed = known = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
+        jobs = [pool.submit(one, t, args.python, args.build) for t in tests]
+        for job in concurrent.futures.as_completed(jobs):
+            entry, verdict = job.result()
+            note = ""
+            if entry.get("known_issue") and verdict != "PASS":
+                known += 1
+                note = " (known issue, not counted)"
+            elif verdict == "PASS":
+                passed += 1
+            else:
+                failed += 1
+            print(f"{verdict:28s} {entry['name']}{note}", flush=True)
+    print(f"known issues failing: {known}")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1 @@
+rtl/chk/ib_fifo_chk.sv

@@ -1,0 +1,177 @@
+// Shared widths, mode and tag types, and inter-unit beat formats.
+package ib_pkg;
+
+  // ARRAY AND MODE LIMITS
+  localparam int unsigned LANES = 4;
+  localparam int unsigned SLOTS = 4;  // columns per snapshot at N = 16
+  localparam int unsigned ELEM_MAX = 16;
+  localparam int unsigned BEAM_MAX = 8;
+  localparam int unsigned KLOG_MIN = 4;
+  localparam int unsigned KLOG_MAX = 7;
+  localparam int unsigned K_MAX = 128;
+  localparam int unsigned HALF_MAX = K_MAX / 2;  // pairs per block at K = 128
+  localparam int unsigned TAPS = 8;  // prototype taps per branch
+  localparam int unsigned PROTO_MAX = TAPS * K_MAX;  // 1,024 coefficients
+  localparam int unsigned SYN_FRAMES = 2 * TAPS;  // frames overlapping one output sample
+  localparam int unsigned PERIOD_MAX = 4096;
+  localparam int unsigned WEIGHTS_PER_BANK = 4096;
+  localparam int unsigned STATE_ENTRIES_MAX = 8704;
+  localparam int unsigned MACS = 32;  // beam-weighting products per clock
+  localparam int unsigned WORDS_PER_BANK = WEIGHTS_PER_BANK / MACS;  // 128
+
+  // INDEX WIDTHS
+  localparam int unsigned LANE_W = $clog2(LANES);
+  localparam int unsigned SLOT_W = $clog2(SLOTS);
+  localparam int unsigned ELEM_W = $clog2(ELEM_MAX);  // element index 0..15
+  localparam int unsigned NCNT_W = ELEM_W + 1;  // element count 2..16
+  localparam int unsigned BEAM_W = $clog2(BEAM_MAX);  // beam index 0..7
+  localparam int unsigned MCNT_W = BEAM_W + 1;  // beam count 1..8
+  localparam int unsigned KLOG_W = 3;
+  localparam int unsigned BIN_W = $clog2(K_MAX);  // bin index 0..127
+  localparam int unsigned PAIR_W = $clog2(HALF_MAX);  // pair index 0..63
+  localparam int unsigned PROTO_AW = $clog2(PROTO_MAX);
+  localparam int unsigned PERIOD_W = $clog2(PERIOD_MAX) + 1;  // 1..4096
+  localparam int unsigned WORD_AW = $clog2(WORDS_PER_BANK);
+  localparam int unsigned WIDX_W = $clog2(WEIGHTS_PER_BANK);
+
+  // DATAPATH FORMATS
+  localparam int unsigned IN_W = 16;  // ingress I/Q, Q1.15
+  localparam int unsigned COEF_W = 16;  // prototypes, Q1.15
+  localparam int unsigned DP_W = 20;  // polyphase, FFT, calibration and beam outputs, LSB 2^-18
+  localparam int unsigned TW_W = 16;  // twiddles, Q2.14
+  localparam int unsigned CAL_W = 16;  // calibration coefficients, Q2.14
+  localparam int unsigned WGT_W = 16;  // beam weights, Q2.14
+  localparam int unsigned OUT_W = 16;  // egress I/Q, Q1.15
+
+  // ROUNDING SHIFTS
+  localparam int unsigned AFB_SHIFT = 12;  // 2^-30 products to 2^-18
+  localparam int unsigned FFT_FWD_SHIFT = 15;  // twiddle product, with the stage halving
+  localparam int unsigned FFT_INV_SHIFT = 14;  // twiddle product, no halving
+  localparam int unsigned CAL_SHIFT = 14;
+  localparam int unsigned BWE_SHIFT = 14;
+  localparam int unsigned SFB_SHIFT = 18;  // 2^-33 products to 2^-15
+
+  // TABLE PORT
+  localparam int unsigned TBL_AW = 14;
+  localparam int unsigned TBL_DW = 32;
+  typedef enum logic [2:0] {
+    TBL_AFB_PROTO = 3'd0,
+    TBL_SFB_PROTO = 3'd1,
+    TBL_CAL = 3'd2,
+    TBL_WEIGHT = 3'd3,
+    TBL_DELAY = 3'd4
+  } ib_tbl_id_e;
+
+  // WEIGHT READ LATENCY
+  localparam int unsigned WST_RD_LAT = 2;  // read request to merged word
+
+  // SAMPLE TYPES
+  typedef struct packed {
+    logic signed [IN_W-1:0] im;
+    logic signed [IN_W-1:0] re;
+  } ib_in_t;
+
+  typedef struct packed {
+    logic signed [DP_W-1:0] im;
+    logic signed [DP_W-1:0] re;
+  } ib_dp_t;
+
+  typedef struct packed {
+    logic signed [WGT_W-1:0] im;
+    logic signed [WGT_W-1:0] re;
+  } ib_wgt_t;
+
+  typedef struct packed {
+    logic signed [OUT_W-1:0] im;
+    logic signed [OUT_W-1:0] re;
+  } ib_out_t;
+
+  typedef ib_dp_t [1:0] ib_pair_t;  // [0] index p, [1] index p + K/2
+
+  // MODE
+  typedef struct packed {
+    logic                train_en;
+    logic [PERIOD_W-1:0] r_decim;   // 1..4096
+    logic [PERIOD_W-1:0] p_period;  // 1..4096
+    logic [MCNT_W-1:0]   m_beams;   // 1..8
+    logic [KLOG_W-1:0]   k_log2;    // 4..7
+    logic [NCNT_W-1:0]   n_elem;    // 2..16
+    logic                tbl_sel;   // table bank read by frames of this mode
+  } ib_mode_t;
+
+  // IN-BAND FRAME TAG
+  typedef struct packed {
+    logic sof;     // first beat of an analysis frame
+    logic gen;     // mode generation
+    logic commit;  // weight commit rides this frame
+    logic rot;     // frame index even since mode start, so the halves swap
+  } ib_tag_t;
+
+  // INGRESS TO ANALYSIS: one column a beat
+  typedef struct packed {
+    ib_tag_t              tag;      // tag.sof on column 0 of the frame's first snapshot
+    logic [SLOT_W-1:0]    slot;     // column index in the snapshot
+    logic                 last;     // last column of the snapshot
+    logic [LANES-1:0]     lane_en;  // lanes that carry an element in this column
+  } ib_col_t;
+
+  // ANALYSIS, FFT AND CALIBRATION: one pair a beat, one element block of K/2 beats
+  typedef struct packed {
+    ib_tag_t              tag;      // tag.sof on the first block of a frame
+    logic [SLOT_W-1:0]    slot;
+    logic [LANES-1:0]     lane_en;
+  } ib_blk_t;
+
+  // CORNER TURN TO BEAM WEIGHTING: one column of a bin pair a beat
+  typedef struct packed {
+    ib_tag_t              tag;      // tag.sof on the first beat of a frame
+    logic [PAIR_W-1:0]    pair;
+    logic [SLOT_W-1:0]    slot;
+    logic                 last;     // last column of this pair
+    logic [LANES-1:0]     lane_en;
+  } ib_ctb_t;
+
+  // BEAM WEIGHTING TO SYNTHESIS: one bin pair of every beam a beat
+  typedef struct packed {
+    ib_tag_t              tag;      // tag.sof on pair 0
+    logic [PAIR_W-1:0]    pair;
+    logic                 last;     // last pair of the frame
+  } ib_bpr_t;
+
+  // SYNTHESIS TO EGRESS: one output sample of every beam a beat
+  typedef struct packed {
+    logic                 sof;      // first sample of an output frame
+    logic                 gen;      // mode generation of the sample
+  } ib_osm_t;
+
+  // TABLE PORT
+  typedef struct packed {
+    logic                 wr;
+    logic                 rd;
+    ib_tbl_id_e           id;
+    logic                 bank;     // shadow bank for prototypes and calibration
+    logic [TBL_AW-1:0]    addr;
+    logic [TBL_DW-1:0]    data;
+  } ib_tbl_req_t;
+
+  typedef struct packed {
+    logic                 ack;
+    logic                 err;
+    logic [TBL_DW-1:0]    data;
+  } ib_tbl_rsp_t;
+
+  // HELPERS
+  function automatic logic [NCNT_W-1:0] slots_of(input logic [NCNT_W-1:0] n_elem);
+    slots_of = NCNT_W'((n_elem + NCNT_W'(3)) >> 2);
+  endfunction
+
+  function automatic logic [LANES-1:0] lanes_of(input logic [NCNT_W-1:0] n_elem,
+                                                input logic [SLOT_W-1:0] slot);
+    logic [NCNT_W+1:0] base;
+    for (int lane = 0; lane < LANES; lane++) begin
+      base = (NCNT_W + 2)'(slot) * (NCNT_W + 2)'(4) + (NCNT_W + 2)'(lane);
+      lanes_of[lane] = base < (NCNT_W + 2)'(n_elem);
+    end
+  endfunction
+
+endpackage

@@ -1,0 +1,20 @@
+rtl/ib_pkg.sv
+rtl/ib_ram_1r1w.sv
+rtl/ib_ram_1rw.sv
+rtl/ib_rst_sync.sv
+rtl/ib_fifo.sv
+rtl/ib_fft_twiddle.sv
+rtl/ib_fft_stage.sv
+rtl/ib_fft.sv
+rtl/ib_ctrl_regs.sv
+rtl/ib_ctrl_check.sv
+rtl/ib_ctrl.sv
+rtl/ib_ingress.sv
+rtl/ib_afb.sv
+rtl/ib_cal.sv
+rtl/ib_ctn.sv
+rtl/ib_wst.sv
+rtl/ib_bwe.sv
+rtl/ib_sfb.sv
+rtl/ib_egress.sv
+rtl/ib_top.sv

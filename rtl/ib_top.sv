@@ -1,0 +1,404 @@
+// Ibarra-MVDR top level: ingress to egress with host-loaded weights.
+module ib_top
+  import ib_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 SLAVE
+    input  logic        apb_psel,
+    input  logic        apb_penable,
+    input  logic        apb_pwrite,
+    input  logic [15:0] apb_paddr,
+    input  logic [31:0] apb_pwdata,
+    input  logic [ 3:0] apb_pstrb,
+    input  logic [ 2:0] apb_pprot,
+    output logic [31:0] apb_prdata,
+    output logic        apb_pready,
+    output logic        apb_pslverr,
+
+    // AXI4-STREAM INPUT LANES
+    input  logic [LANES-1:0]       rx_tvalid,
+    output logic [LANES-1:0]       rx_tready,
+    input  logic [LANES-1:0][31:0] rx_tdata,
+    input  logic [LANES-1:0]       rx_tuser,
+
+    // AXI4-STREAM OUTPUT LANES
+    output logic [LANES-1:0]       tx_tvalid,
+    input  logic [LANES-1:0]       tx_tready,
+    output logic [LANES-1:0][63:0] tx_tdata,
+    output logic [LANES-1:0][ 7:0] tx_tkeep,
+    output logic [LANES-1:0]       tx_tuser,
+
+    // AXI4 WRITE MASTER
+    output logic [  3:0] axi_awid,
+    output logic [ 31:0] axi_awaddr,
+    output logic [  7:0] axi_awlen,
+    output logic [  2:0] axi_awsize,
+    output logic [  1:0] axi_awburst,
+    output logic         axi_awlock,
+    output logic [  3:0] axi_awcache,
+    output logic [  2:0] axi_awprot,
+    output logic         axi_awvalid,
+    input  logic         axi_awready,
+    output logic [127:0] axi_wdata,
+    output logic [ 15:0] axi_wstrb,
+    output logic         axi_wlast,
+    output logic         axi_wvalid,
+    input  logic         axi_wready,
+    input  logic [  3:0] axi_bid,
+    input  logic [  1:0] axi_bresp,
+    input  logic         axi_bvalid,
+    output logic         axi_bready,
+
+    output logic irq
+);
+
+  // RESET
+  logic rst_sync_n;
+
+  ib_rst_sync u_rst_sync (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // CONTROL NETS
+  ib_mode_t [1:0] ctrl_mode;
+  logic ctrl_dp_hold;
+  logic ctrl_dp_clear;
+  logic ctrl_ing_mode_req;
+  logic ctrl_ing_commit_req;
+  ib_tbl_req_t ctrl_tbl_req;
+  logic ctrl_wst_prepare;
+  logic ctrl_wst_commit;
+  logic [BEAM_MAX-1:0] ctrl_wst_commit_mask;
+  ib_mode_t ctrl_wst_layout;
+  logic [BEAM_MAX-1:0] ctrl_wst_freeze;
+  logic [BEAM_MAX-1:0] ctrl_wst_override;
+
+  logic ing_ctrl_mode_ack;
+  logic ing_ctrl_commit_ack;
+  logic ing_ctrl_gen;
+  logic ing_ctrl_locked;
+  logic ing_ctrl_sync_err;
+  logic ing_ctrl_frame;
+
+  ib_tbl_rsp_t afb_ctrl_tbl_rsp;
+  ib_tbl_rsp_t sfb_ctrl_tbl_rsp;
+  ib_tbl_rsp_t cal_ctrl_tbl_rsp;
+  ib_tbl_rsp_t wst_ctrl_tbl_rsp;
+
+  logic [BEAM_MAX-1:0] wst_ctrl_ready;
+  logic [BEAM_MAX-1:0] wst_ctrl_valid;
+  logic [BEAM_MAX-1:0] wst_ctrl_gen;
+  logic wst_ctrl_layout_ready;
+  logic wst_ctrl_commit_seen;
+
+  logic egr_ctrl_quiet;
+  logic egr_ctrl_sof;
+  logic egr_ctrl_gen;
+  logic [LANES-1:0] egr_ctrl_drop;
+
+  // DATAPATH NETS
+  logic ing_afb_valid;
+  ib_col_t ing_afb_col;
+  ib_in_t [LANES-1:0] ing_afb_data;
+
+  logic afb_fft_valid;
+  logic afb_fft_first;
+  ib_blk_t afb_fft_blk;
+  ib_pair_t [LANES-1:0] afb_fft_data;
+
+  logic [LANES-1:0] fft_cal_valid;
+  logic [LANES-1:0] fft_cal_first;
+  logic [LANES-1:0] fft_cal_last;
+  ib_blk_t [LANES-1:0] fft_cal_blk;
+  ib_pair_t [LANES-1:0] fft_cal_data;
+
+  logic cal_ctn_valid;
+  logic cal_ctn_first;
+  ib_blk_t cal_ctn_blk;
+  ib_pair_t [LANES-1:0] cal_ctn_data;
+
+  logic ctn_bwe_valid;
+  ib_ctb_t ctn_bwe_beat;
+  ib_pair_t [LANES-1:0] ctn_bwe_data;
+
+  logic bwe_wst_rd_en;
+  logic [WORD_AW-1:0] bwe_wst_rd_addr;
+  logic [MACS-1:0] bwe_wst_rd_sel;
+  ib_wgt_t [MACS-1:0] wst_bwe_rd_data;
+  logic bwe_wst_frame;
+  logic bwe_wst_commit;
+  logic bwe_wst_mode_change;
+  logic [BEAM_MAX-1:0] wst_bwe_gen;
+  logic [BEAM_MAX-1:0] wst_bwe_valid;
+
+  logic bwe_sfb_valid;
+  ib_bpr_t bwe_sfb_beat;
+  ib_pair_t [BEAM_MAX-1:0] bwe_sfb_data;
+
+  logic sfb_egr_valid;
+  ib_osm_t sfb_egr_beat;
+  ib_out_t [BEAM_MAX-1:0] sfb_egr_data;
+
+  // CONTROL
+  ib_ctrl u_ctrl (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_pprot(apb_pprot),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .ctrl_mode(ctrl_mode),
+      .ctrl_dp_hold(ctrl_dp_hold),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_ing_mode_req(ctrl_ing_mode_req),
+      .ctrl_ing_commit_req(ctrl_ing_commit_req),
+      .ing_ctrl_mode_ack(ing_ctrl_mode_ack),
+      .ing_ctrl_commit_ack(ing_ctrl_commit_ack),
+      .ing_ctrl_gen(ing_ctrl_gen),
+      .ing_ctrl_locked(ing_ctrl_locked),
+      .ing_ctrl_sync_err(ing_ctrl_sync_err),
+      .ing_ctrl_frame(ing_ctrl_frame),
+      .ctrl_tbl_req(ctrl_tbl_req),
+      .afb_ctrl_tbl_rsp(afb_ctrl_tbl_rsp),
+      .sfb_ctrl_tbl_rsp(sfb_ctrl_tbl_rsp),
+      .cal_ctrl_tbl_rsp(cal_ctrl_tbl_rsp),
+      .wst_ctrl_tbl_rsp(wst_ctrl_tbl_rsp),
+      .ctrl_wst_prepare(ctrl_wst_prepare),
+      .ctrl_wst_commit(ctrl_wst_commit),
+      .ctrl_wst_commit_mask(ctrl_wst_commit_mask),
+      .ctrl_wst_layout(ctrl_wst_layout),
+      .ctrl_wst_freeze(ctrl_wst_freeze),
+      .ctrl_wst_override(ctrl_wst_override),
+      .wst_ctrl_ready(wst_ctrl_ready),
+      .wst_ctrl_valid(wst_ctrl_valid),
+      .wst_ctrl_gen(wst_ctrl_gen),
+      .wst_ctrl_layout_ready(wst_ctrl_layout_ready),
+      .wst_ctrl_commit_seen(wst_ctrl_commit_seen),
+      .egr_ctrl_quiet(egr_ctrl_quiet),
+      .egr_ctrl_sof(egr_ctrl_sof),
+      .egr_ctrl_gen(egr_ctrl_gen),
+      .egr_ctrl_drop(egr_ctrl_drop),
+      .irq(irq)
+  );
+
+  // INGRESS
+  ib_ingress u_ingress (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .rx_tvalid(rx_tvalid),
+      .rx_tready(rx_tready),
+      .rx_tdata(rx_tdata),
+      .rx_tuser(rx_tuser),
+      .ctrl_mode(ctrl_mode),
+      .ctrl_dp_hold(ctrl_dp_hold),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_ing_mode_req(ctrl_ing_mode_req),
+      .ctrl_ing_commit_req(ctrl_ing_commit_req),
+      .ing_ctrl_mode_ack(ing_ctrl_mode_ack),
+      .ing_ctrl_commit_ack(ing_ctrl_commit_ack),
+      .ing_ctrl_gen(ing_ctrl_gen),
+      .ing_ctrl_locked(ing_ctrl_locked),
+      .ing_ctrl_sync_err(ing_ctrl_sync_err),
+      .ing_ctrl_frame(ing_ctrl_frame),
+      .ing_afb_valid(ing_afb_valid),
+      .ing_afb_col(ing_afb_col),
+      .ing_afb_data(ing_afb_data)
+  );
+
+  // ANALYSIS FILTER BANK
+  ib_afb u_afb (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_mode(ctrl_mode),
+      .ctrl_tbl_req(ctrl_tbl_req),
+      .afb_ctrl_tbl_rsp(afb_ctrl_tbl_rsp),
+      .ing_afb_valid(ing_afb_valid),
+      .ing_afb_col(ing_afb_col),
+      .ing_afb_data(ing_afb_data),
+      .afb_fft_valid(afb_fft_valid),
+      .afb_fft_first(afb_fft_first),
+      .afb_fft_blk(afb_fft_blk),
+      .afb_fft_data(afb_fft_data)
+  );
+
+  // ANALYSIS FFT, ONE PER LANE
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_fft
+    ib_fft #(
+        .INVERSE(1'b0),
+        .SIDE_W ($bits(ib_blk_t))
+    ) u_fft (
+        .clk(clk),
+        .rst_n(rst_sync_n),
+        .clear(ctrl_dp_clear),
+        .in_valid(afb_fft_valid),
+        .in_first(afb_fft_first),
+        .in_k_log2(ctrl_mode[afb_fft_blk.tag.gen].k_log2),
+        .in_data(afb_fft_data[lane]),
+        .in_side(afb_fft_blk),
+        .out_valid(fft_cal_valid[lane]),
+        .out_first(fft_cal_first[lane]),
+        .out_last(fft_cal_last[lane]),
+        .out_data(fft_cal_data[lane]),
+        .out_side(fft_cal_blk[lane])
+    );
+  end
+
+  // CALIBRATION
+  ib_cal u_cal (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_mode(ctrl_mode),
+      .ctrl_tbl_req(ctrl_tbl_req),
+      .cal_ctrl_tbl_rsp(cal_ctrl_tbl_rsp),
+      .fft_cal_valid(fft_cal_valid[0]),
+      .fft_cal_first(fft_cal_first[0]),
+      .fft_cal_blk(fft_cal_blk[0]),
+      .fft_cal_data(fft_cal_data),
+      .cal_ctn_valid(cal_ctn_valid),
+      .cal_ctn_first(cal_ctn_first),
+      .cal_ctn_blk(cal_ctn_blk),
+      .cal_ctn_data(cal_ctn_data)
+  );
+
+  // CORNER TURN
+  ib_ctn u_ctn (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_mode(ctrl_mode),
+      .cal_ctn_valid(cal_ctn_valid),
+      .cal_ctn_first(cal_ctn_first),
+      .cal_ctn_blk(cal_ctn_blk),
+      .cal_ctn_data(cal_ctn_data),
+      .ctn_bwe_valid(ctn_bwe_valid),
+      .ctn_bwe_beat(ctn_bwe_beat),
+      .ctn_bwe_data(ctn_bwe_data)
+  );
+
+  // WEIGHT STORE
+  ib_wst u_wst (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_tbl_req(ctrl_tbl_req),
+      .wst_ctrl_tbl_rsp(wst_ctrl_tbl_rsp),
+      .ctrl_wst_prepare(ctrl_wst_prepare),
+      .ctrl_wst_commit(ctrl_wst_commit),
+      .ctrl_wst_commit_mask(ctrl_wst_commit_mask),
+      .ctrl_wst_layout(ctrl_wst_layout),
+      .ctrl_wst_freeze(ctrl_wst_freeze),
+      .ctrl_wst_override(ctrl_wst_override),
+      .wst_ctrl_ready(wst_ctrl_ready),
+      .wst_ctrl_valid(wst_ctrl_valid),
+      .wst_ctrl_gen(wst_ctrl_gen),
+      .wst_ctrl_layout_ready(wst_ctrl_layout_ready),
+      .wst_ctrl_commit_seen(wst_ctrl_commit_seen),
+      .slv_wst_wr_valid(1'b0),
+      .slv_wst_wr_beam('0),
+      .slv_wst_wr_bin('0),
+      .slv_wst_wr_elem('0),
+      .slv_wst_wr_data('0),
+      .slv_wst_done(1'b0),
+      .slv_wst_done_mask('0),
+      .bwe_wst_rd_en(bwe_wst_rd_en),
+      .bwe_wst_rd_addr(bwe_wst_rd_addr),
+      .bwe_wst_rd_sel(bwe_wst_rd_sel),
+      .wst_bwe_rd_data(wst_bwe_rd_data),
+      .bwe_wst_frame(bwe_wst_frame),
+      .bwe_wst_commit(bwe_wst_commit),
+      .bwe_wst_mode_change(bwe_wst_mode_change),
+      .wst_bwe_gen(wst_bwe_gen),
+      .wst_bwe_valid(wst_bwe_valid)
+  );
+
+  // BEAM WEIGHTING
+  ib_bwe u_bwe (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_mode(ctrl_mode),
+      .ctn_bwe_valid(ctn_bwe_valid),
+      .ctn_bwe_beat(ctn_bwe_beat),
+      .ctn_bwe_data(ctn_bwe_data),
+      .bwe_wst_rd_en(bwe_wst_rd_en),
+      .bwe_wst_rd_addr(bwe_wst_rd_addr),
+      .bwe_wst_rd_sel(bwe_wst_rd_sel),
+      .wst_bwe_rd_data(wst_bwe_rd_data),
+      .bwe_wst_frame(bwe_wst_frame),
+      .bwe_wst_commit(bwe_wst_commit),
+      .bwe_wst_mode_change(bwe_wst_mode_change),
+      .wst_bwe_gen(wst_bwe_gen),
+      .wst_bwe_valid(wst_bwe_valid),
+      .bwe_sfb_valid(bwe_sfb_valid),
+      .bwe_sfb_beat(bwe_sfb_beat),
+      .bwe_sfb_data(bwe_sfb_data)
+  );
+
+  // SYNTHESIS FILTER BANKS
+  ib_sfb u_sfb (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_mode(ctrl_mode),
+      .ctrl_tbl_req(ctrl_tbl_req),
+      .sfb_ctrl_tbl_rsp(sfb_ctrl_tbl_rsp),
+      .bwe_sfb_valid(bwe_sfb_valid),
+      .bwe_sfb_beat(bwe_sfb_beat),
+      .bwe_sfb_data(bwe_sfb_data),
+      .sfb_egr_valid(sfb_egr_valid),
+      .sfb_egr_beat(sfb_egr_beat),
+      .sfb_egr_data(sfb_egr_data)
+  );
+
+  // EGRESS
+  ib_egress u_egress (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ctrl_dp_hold(ctrl_dp_hold),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_mode(ctrl_mode),
+      .sfb_egr_valid(sfb_egr_valid),
+      .sfb_egr_beat(sfb_egr_beat),
+      .sfb_egr_data(sfb_egr_data),
+      .tx_tvalid(tx_tvalid),
+      .tx_tready(tx_tready),
+      .tx_tdata(tx_tdata),
+      .tx_tkeep(tx_tkeep),
+      .tx_tuser(tx_tuser),
+      .egr_ctrl_quiet(egr_ctrl_quiet),
+      .egr_ctrl_sof(egr_ctrl_sof),
+      .egr_ctrl_gen(egr_ctrl_gen),
+      .egr_ctrl_drop(egr_ctrl_drop)
+  );
+
+  // AXI4 WRITE MASTER
+  // Idle until the spectrum scan and dumps are built. The response channel
+  // is always ready so a stray response never blocks the interconnect.
+  assign axi_awid    = '0;
+  assign axi_awaddr  = '0;
+  assign axi_awlen   = '0;
+  assign axi_awsize  = 3'd4;
+  assign axi_awburst = 2'b01;
+  assign axi_awlock  = 1'b0;
+  assign axi_awcache = 4'b0011;
+  assign axi_awprot  = 3'b000;
+  assign axi_awvalid = 1'b0;
+  assign axi_wdata   = '0;
+  assign axi_wstrb   = '0;
+  assign axi_wlast   = 1'b0;
+  assign axi_wvalid  = 1'b0;
+  assign axi_bready  = rst_sync_n;
+
+endmodule
