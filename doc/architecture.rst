@@ -253,3 +253,48 @@ RAMs
 Every array over 4,096 bits sits behind ``ib_ram_1r1w`` or ``ib_ram_1rw``.
 Data RAMs are not reset, so every reader of history, state or a table is gated
 by a fill count or a valid flag.
+
+Adaptive core (not built)
+-------------------------
+
+The adaptive core is specified here at the level of its behaviour so the main
+path leaves room for it. None of it is in the RTL yet.
+
+- **Training decimator.** One analysis frame in R is copied, after
+  calibration, into a double-buffered training buffer together with each row's
+  energy. A frame selected while both buffers are busy is skipped and counted.
+- **SGR training array.** Sixteen complex PEs as two chains of eight, chain 0
+  for even bins and chain 1 for odd ones. A row of bin k is N visits and visit
+  j runs on PE min(j, N-1-j) of its chain. The update is the squared Givens
+  rotation on D and the unit upper triangle U with the row weight carried as
+  1/g, and lambda applied to d. A visit with d = 0 and x_j != 0 absorbs the row;
+  with d = 0 and x_j = 0 it passes the row and g on. Each PE has separate
+  forward and backward input queues of at least one visit, backward visits go
+  first, and a visit starts only when its destination queue can take all of its
+  output. The row interval is ceil((N + 8)/2) clocks, 12 at N = 16.
+- **Bin interleave.** Admission is round-robin over a chain's bins; a bin's
+  busy flag is set at admission and cleared when its last state write lands, and
+  only idle bins are admitted.
+- **State store.** Sixteen banks of 768 entries of D and U plus a per-bin block
+  exponent, largest-d tracking and trace E_k kept in the units of D. A row whose
+  energy would exceed the headroom renormalizes the bin on the fly; a bin whose
+  largest d is nonzero and below a low watermark is shifted up; e_k saturates.
+  Reset, soft reset and a mode change sweep every bin to D = 0, U = I.
+- **Loading and solver.** Loading s_k = max(eps E_k / N, s_floor 2^-e_k) is
+  applied to a working copy. The solver runs the forward solve U^T z = a with a
+  unconjugated, s = z^H D^-1 z, then conj(U) w~ = D^-1 z and w = w~ / s.
+- **Steering generator.** a_n(f_k) = exp(-j 2 pi f_k tau_n) from a delay table
+  of 8 beam sets and 256 scan directions.
+- **Spectrum scan and AXI4 writer.** P = 2^e_k / s per direction and bin, per
+  bin or summed, as IEEE-754 binary32, written by INCR bursts of up to 16
+  beats that never cross 4 KB. A soft reset lets every accepted burst finish
+  its data beats and collects its response before the writer is cleared, so
+  the interconnect never sees a cut burst.
+- **Job scheduler.** A refresh starts at an update boundary once the current
+  training frame has been issued and the previous refresh's commit has taken
+  effect; a boundary that finds a refresh running or uncommitted is skipped and
+  counted. The effective freeze and override masks are held from the start of a
+  refresh until all its flips have passed the engine. A scan yields to a refresh
+  at the next (direction, bin) item and to training between bins; a scan that
+  has yielded gets its next bin after at most two training frames, with a
+  refresh still first, so every job progresses within a bound.
