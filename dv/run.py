@@ -20,7 +20,8 @@ VERILATOR_FLAGS = [
 
 def load_tests():
     tests = []
-    for path in sorted(glob.glob(os.path.join(ROOT, "dv", "**", "manifest.toml"), recursive=True)):
+    pattern = os.path.join(ROOT, "dv", "**", "manifest.toml")
+    for path in sorted(glob.glob(pattern, recursive=True)):
         with open(path, "rb") as handle:
             for entry in tomllib.load(handle).get("test", []):
                 entry["dir"] = os.path.dirname(path)
@@ -86,7 +87,11 @@ def main():
     parser.add_argument("--python", default=sys.executable)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
     parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--root", help="source tree to build from (a mutant copy)")
     args = parser.parse_args()
+    if args.root:
+        global ROOT
+        ROOT = os.path.abspath(args.root)
     tests = [t for t in load_tests() if not args.names or t["name"] in args.names]
     if not tests:
         print("no test selected")

@@ -1,5 +1,13 @@
 `verilator_config
 
+// Package constants serve every unit, so a build need not use each one.
+lint_off -rule UNUSEDPARAM -file "*/rtl/ib_pkg.sv"
+lint_off -rule UNUSEDPARAM -file "rtl/ib_pkg.sv"
+
 // The AXI4 master has no user until the spectrum scan and dumps exist, so its
 // inputs are read by nothing.
-lint_off -rule UNUSEDSIGNAL -file "*/rtl/ib_top.sv" -match "*axi_*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ib_top.sv" -match "*'axi_*"
+
+// The four lane FFTs run in lockstep, so the sideband of lanes 1 to 3 repeats
+// lane 0 and is not read.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ib_top.sv" -match "*'fft_cal_*"
