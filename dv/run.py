@@ -82,6 +82,7 @@ def one(entry, python, build_root):
 
 
 def main():
+    global ROOT
     parser = argparse.ArgumentParser()
     parser.add_argument("names", nargs="*", help="run only these tests")
     parser.add_argument("--python", default=sys.executable)
@@ -90,7 +91,6 @@ def main():
     parser.add_argument("--root", help="source tree to build from (a mutant copy)")
     args = parser.parse_args()
     if args.root:
-        global ROOT
         ROOT = os.path.abspath(args.root)
     tests = [t for t in load_tests() if not args.names or t["name"] in args.names]
     if not tests:

@@ -1,0 +1,615 @@
+// Ingress testbench with a lane source model and a column scoreboard.
+module tb_ingress;
+  import ib_pkg::*;
+
+  localparam int unsigned WATCHDOG = 200_000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  // DUT NETS
+  logic     [LANES-1:0]       rx_tvalid;
+  logic     [LANES-1:0]       rx_tready;
+  logic     [LANES-1:0][31:0] rx_tdata;
+  logic     [LANES-1:0]       rx_tuser;
+  ib_mode_t [      1:0]       ctrl_mode;
+  logic                       ctrl_dp_hold;
+  logic                       ctrl_dp_clear;
+  logic                       ctrl_ing_mode_req;
+  logic                       ctrl_ing_commit_req;
+  logic                       ing_ctrl_mode_ack;
+  logic                       ing_ctrl_commit_ack;
+  logic                       ing_ctrl_gen;
+  logic                       ing_ctrl_locked;
+  logic                       ing_ctrl_sync_err;
+  logic                       ing_ctrl_frame;
+  logic                       ing_afb_valid;
+  ib_col_t                    ing_afb_col;
+  ib_in_t   [LANES-1:0]       ing_afb_data;
+
+  ib_ingress u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .rx_tvalid(rx_tvalid),
+      .rx_tready(rx_tready),
+      .rx_tdata(rx_tdata),
+      .rx_tuser(rx_tuser),
+      .ctrl_mode(ctrl_mode),
+      .ctrl_dp_hold(ctrl_dp_hold),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_ing_mode_req(ctrl_ing_mode_req),
+      .ctrl_ing_commit_req(ctrl_ing_commit_req),
+      .ing_ctrl_mode_ack(ing_ctrl_mode_ack),
+      .ing_ctrl_commit_ack(ing_ctrl_commit_ack),
+      .ing_ctrl_gen(ing_ctrl_gen),
+      .ing_ctrl_locked(ing_ctrl_locked),
+      .ing_ctrl_sync_err(ing_ctrl_sync_err),
+      .ing_ctrl_frame(ing_ctrl_frame),
+      .ing_afb_valid(ing_afb_valid),
+      .ing_afb_col(ing_afb_col),
+      .ing_afb_data(ing_afb_data)
+  );
+
+  // RESULTS
+  int errors = 0;
+  int cycle = 0;
+
+  task automatic fail(input string text);
+    errors++;
+    if (errors <= 12) begin
+      $display("MISMATCH cycle %0d: %s", cycle, text);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG) begin
+      $display("TEST FAILED: watchdog at cycle %0d", cycle);
+      $finish;
+    end
+  end
+
+  // SOURCE MODEL
+  // A beat carries its snapshot number in [31:16], its element in [15:12]
+  // and its own tuser in bit 11, so the scoreboard can tell where it came from.
+  logic [32:0] lane_queue          [LANES][$];
+  int          snapshot_count = 0;
+  int          gap_percent = 0;
+  logic        source_pause = 1'b0;
+
+  function automatic logic [31:0] beat_word(input int snapshot, input int element,
+                                            input logic user);
+    return {16'(snapshot), 4'(element), user, 11'($urandom)};
+  endfunction
+
+  // Kinds: 0 clean, 1 sync one snapshot late, 2 lane 2 drops the sync,
+  // 3 and 4 first frame three or five snapshots long, so later syncs fall
+  // off the grid until the two add up to a whole frame at K = 16.
+  task automatic send_frames(input int frames, input int n_elem, input int k_log2, input int kind);
+    int slots;
+    int snaps;
+    slots = (n_elem + 3) / 4;
+    for (int frame = 0; frame < frames; frame++) begin
+      snaps = 1 << (k_log2 - 1);
+      if (kind == 3 && frame == 0) begin
+        snaps += 3;
+      end
+      if (kind == 4 && frame == 0) begin
+        snaps += 5;
+      end
+      for (int snap = 0; snap < snaps; snap++) begin
+        for (int slot = 0; slot < slots; slot++) begin
+          for (int lane = 0; lane < LANES; lane++) begin
+            logic user;
+            if (4 * slot + lane >= n_elem) begin
+              continue;
+            end
+            user = slot == 0 && snap == ((kind == 1 && frame == 0) ? 1 : 0);
+            if (kind == 2 && frame == 0 && lane == 2) begin
+              user = 1'b0;
+            end
+            lane_queue[lane].push_back({user, beat_word(snapshot_count, 4 * slot + lane, user)});
+          end
+        end
+        snapshot_count++;
+      end
+    end
+  endtask
+
+  function automatic bit source_idle();
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (lane_queue[lane].size() != 0 || rx_tvalid[lane]) begin
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic keep;
+      keep = rx_tvalid[lane] && !rx_tready[lane];
+      if (rx_tvalid[lane] && rx_tready[lane]) begin
+        void'(lane_queue[lane].pop_front());
+      end
+      if (!keep) begin
+        if (lane_queue[lane].size() != 0 && !source_pause && ($urandom % 100) >= gap_percent) begin
+          rx_tvalid[lane] <= 1'b1;
+          {rx_tuser[lane], rx_tdata[lane]} <= lane_queue[lane][0];
+        end else begin
+          rx_tvalid[lane] <= 1'b0;
+          rx_tdata[lane]  <= $urandom;
+          rx_tuser[lane]  <= 1'($urandom);
+        end
+      end
+    end
+  end
+
+  // Only the head beat may be popped above, so a valid lane always shows it.
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (cycle > 0 && (!rst_n || !u_dut.run_q) && rx_tready[lane]) begin
+        fail($sformatf("lane %0d ready in reset or the clock after", lane));
+      end
+      if (ctrl_dp_hold && rx_tready[lane]) begin
+        fail($sformatf("lane %0d ready during hold", lane));
+      end
+    end
+  end
+
+  int throttled = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && !ctrl_dp_hold) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (rx_tvalid[lane] && !rx_tready[lane] && u_dut.lane_active[lane]) begin
+          throttled++;
+        end
+      end
+    end
+  end
+
+  // SCOREBOARD
+  ib_mode_t [1:0] mode_tb;
+  logic gen_exp = 1'b0;
+  logic mode_pending = 1'b0;
+  logic commit_pending = 1'b0;
+  int mode_req_cycle = 0;
+  int commit_req_cycle = 0;
+  logic mode_due;
+  logic commit_due;
+  int live_changes = 0;
+  logic commit_seen = 1'b0;
+  logic mode_seen = 1'b0;
+  logic epoch_locked = 1'b0;
+  int exp_slot = 0;
+  int exp_snap = 0;
+  int frame_index = 0;
+  int last_snapshot = 0;
+  int last_col0_cycle = 0;
+  int columns = 0;
+  int sync_err_expected = 0;
+  int sync_err_seen = 0;
+  int locks = 0;
+  int min_spacing = 1 << 30;
+  ib_mode_t mode_col;
+
+  function automatic logic [LANES-1:0] lanes_exp(input int n_elem, input int slot);
+    logic [LANES-1:0] lanes;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lanes[lane] = 4 * slot + lane < n_elem;
+    end
+    return lanes;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      gen_exp = 1'b0;
+    end
+    if (!rst_n || ctrl_dp_clear) begin
+      epoch_locked <= 1'b0;
+      exp_slot     <= 0;
+      exp_snap     <= 0;
+    end else if (ing_afb_valid) begin
+      logic sof_exp;
+      logic err_exp;
+      logic first_col;
+      logic gen_col;
+      int   snapshot;
+      int   slots;
+      int   spacing;
+      columns++;
+      sof_exp = exp_snap == 0 && exp_slot == 0;
+      first_col = !epoch_locked;
+      gen_col = gen_exp;
+
+      // A request rides a frame whose first column leaves three or more
+      // clocks after the request rose, which the monitor sees four edges on.
+      mode_due = sof_exp && mode_pending && cycle >= mode_req_cycle + 4;
+      commit_due = sof_exp && commit_pending && cycle >= commit_req_cycle + 4;
+      if (mode_due) begin
+        gen_col = !gen_exp;
+      end
+      mode_col = mode_tb[gen_col];
+      slots = (int'(mode_col.n_elem) + 3) / 4;
+
+      // position and tag
+      if (int'(ing_afb_col.slot) != exp_slot || ing_afb_col.tag.sof != sof_exp) begin
+        fail($sformatf(
+             "column slot %0d sof %0d, expected slot %0d sof %0d",
+             ing_afb_col.slot,
+             ing_afb_col.tag.sof,
+             exp_slot,
+             sof_exp
+             ));
+      end
+      if (ing_afb_col.last != (exp_slot == slots - 1)) begin
+        fail("last flag");
+      end
+      if (ing_afb_col.lane_en != lanes_exp(mode_col.n_elem, exp_slot)) begin
+        fail($sformatf(
+             "lane_en %b for N %0d slot %0d", ing_afb_col.lane_en, mode_col.n_elem, exp_slot));
+      end
+      if (ing_afb_col.tag.gen != gen_col) begin
+        fail($sformatf("gen %0d expected %0d", ing_afb_col.tag.gen, gen_col));
+      end
+
+      // element identity
+      snapshot = int'(ing_afb_data[0].im);
+      err_exp  = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (ing_afb_col.lane_en[lane]) begin
+          if (int'(ing_afb_data[lane].im) != snapshot) begin
+            fail($sformatf(
+                 "lane %0d snapshot %0d, lane 0 has %0d", lane, ing_afb_data[lane].im, snapshot));
+          end
+          if (int'(ing_afb_data[lane].re[15:12]) != 4 * exp_slot + lane) begin
+            fail($sformatf(
+                 "lane %0d slot %0d carries element %0d",
+                 lane,
+                 exp_slot,
+                 ing_afb_data[lane].re[15:12]
+                 ));
+          end
+          if (ing_afb_data[lane].re[11] != sof_exp) begin
+            err_exp = 1'b1;
+          end
+          if (first_col && !ing_afb_data[lane].re[11]) begin
+            fail($sformatf("locked on lane %0d without a sync", lane));
+          end
+        end else if (ing_afb_data[lane] != '0) begin
+          fail($sformatf("idle lane %0d not zero", lane));
+        end
+      end
+      if (first_col) begin
+        locks++;
+        err_exp = 1'b0;
+      end else if (exp_slot == 0 && snapshot != last_snapshot + 1) begin
+        fail($sformatf("snapshot %0d follows %0d", snapshot, last_snapshot));
+      end else if (exp_slot != 0 && snapshot != last_snapshot) begin
+        fail($sformatf("snapshot %0d inside snapshot %0d", snapshot, last_snapshot));
+      end
+      last_snapshot = snapshot;
+
+      // sync errors
+      if (err_exp) begin
+        sync_err_expected++;
+      end
+      if (ing_ctrl_sync_err != err_exp) begin
+        fail($sformatf(
+             "sync_err %0d expected %0d at snapshot %0d slot %0d",
+             ing_ctrl_sync_err,
+             err_exp,
+             snapshot,
+             exp_slot
+             ));
+      end
+
+      // pacing
+      if (exp_slot == 0) begin
+        if (!first_col) begin
+          spacing = cycle - last_col0_cycle;
+          if (spacing < min_spacing) begin
+            min_spacing = spacing;
+          end
+          if (spacing < int'(mode_tb[gen_exp].p_period)) begin
+            fail($sformatf("column 0 after %0d clocks, P %0d", spacing, mode_tb[gen_exp].p_period));
+          end
+        end
+        last_col0_cycle = cycle;
+      end
+
+      // frame events
+      if (sof_exp) begin
+        if (first_col || mode_due) begin
+          frame_index = 0;
+        end else begin
+          frame_index++;
+        end
+        if (ing_afb_col.tag.rot != (frame_index % 2 == 0)) begin
+          fail($sformatf("rot %0d at frame %0d", ing_afb_col.tag.rot, frame_index));
+        end
+        if (ing_ctrl_mode_ack != mode_due) begin
+          fail($sformatf(
+               "mode ack %0d, request rose %0d edges before",
+               ing_ctrl_mode_ack,
+               cycle - mode_req_cycle
+               ));
+        end
+        if (mode_due) begin
+          mode_seen = 1'b1;
+          gen_exp = !gen_exp;
+          mode_pending = 1'b0;
+        end
+        if (ing_afb_col.tag.commit != commit_due || ing_ctrl_commit_ack != commit_due) begin
+          fail($sformatf(
+               "commit tag %0d ack %0d expected %0d",
+               ing_afb_col.tag.commit,
+               ing_ctrl_commit_ack,
+               commit_due
+               ));
+        end
+        if (commit_due) begin
+          commit_seen = 1'b1;
+          commit_pending = 1'b0;
+        end
+        if (!ing_ctrl_frame) begin
+          fail("frame pulse missing");
+        end
+      end else begin
+        if (ing_afb_col.tag.commit || ing_ctrl_commit_ack || ing_ctrl_mode_ack || ing_ctrl_frame)
+            begin
+          fail("frame event off the frame start");
+        end
+      end
+
+      // grid advance
+      epoch_locked <= 1'b1;
+      if (exp_slot == slots - 1) begin
+        exp_slot <= 0;
+        exp_snap <= (exp_snap == (1 << (mode_col.k_log2 - 1)) - 1) ? 0 : exp_snap + 1;
+      end else begin
+        exp_slot <= exp_slot + 1;
+      end
+    end
+    if (rst_n && ing_ctrl_sync_err) begin
+      sync_err_seen++;
+    end
+    if (rst_n && !ing_afb_valid && (ing_ctrl_sync_err || ing_ctrl_mode_ack || ing_ctrl_frame)) begin
+      fail("status pulse without a column");
+    end
+  end
+
+  // CONTROL HELPERS
+  task automatic set_mode(input logic gen, input int n_elem, input int k_log2, input int period);
+    ib_mode_t mode;
+    mode = '0;
+    mode.n_elem = NCNT_W'(n_elem);
+    mode.k_log2 = KLOG_W'(k_log2);
+    mode.p_period = PERIOD_W'(period);
+    mode.m_beams = MCNT_W'(1);
+    mode.r_decim = PERIOD_W'(1);
+    ctrl_mode[gen] <= mode;
+    mode_tb[gen] = mode;
+  endtask
+
+  task automatic wait_idle();
+    while (!source_idle()) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Pauses the source at a frame boundary, raises the requests and resumes
+  // three clocks later, so the next frame start is the first one they can ride.
+  task automatic change_mode(input bit mode, input bit commit, input int n_elem, input int k_log2,
+                             input int period);
+    wait_idle();
+    if (mode) begin
+      set_mode(!gen_exp, n_elem, k_log2, period);
+      ctrl_ing_mode_req <= 1'b1;
+      mode_pending   = 1'b1;
+      mode_req_cycle = cycle;
+      fork
+        begin
+          @(posedge clk iff ing_ctrl_mode_ack);
+          ctrl_ing_mode_req <= 1'b0;
+        end
+      join_none
+    end
+    if (commit) begin
+      ctrl_ing_commit_req <= 1'b1;
+      commit_pending   = 1'b1;
+      commit_req_cycle = cycle;
+      fork
+        begin
+          @(posedge clk iff ing_ctrl_commit_ack);
+          ctrl_ing_commit_req <= 1'b0;
+        end
+      join_none
+    end
+    @(posedge clk);
+  endtask
+
+  // Raises a mode change and a commit near the next frame start while the
+  // source streams on at full pace, offset by skew clocks from the latest
+  // clock that still rides it. The new mode differs only in P, so the source
+  // need not know which frame the change rides.
+  task automatic change_live(input int period, input int skew);
+    int frame_clocks;
+    @(posedge clk iff ing_ctrl_frame);
+    frame_clocks = int'(mode_tb[gen_exp].p_period) << (mode_tb[gen_exp].k_log2 - 1);
+    repeat (frame_clocks - 4 + skew) @(posedge clk);
+    set_mode(!gen_exp, int'(mode_tb[gen_exp].n_elem), int'(mode_tb[gen_exp].k_log2), period);
+    ctrl_ing_mode_req   <= 1'b1;
+    ctrl_ing_commit_req <= 1'b1;
+    mode_pending = 1'b1;
+    commit_pending = 1'b1;
+    mode_req_cycle = cycle;
+    commit_req_cycle = cycle;
+    @(posedge clk iff ing_ctrl_mode_ack);
+    ctrl_ing_mode_req   <= 1'b0;
+    ctrl_ing_commit_req <= 1'b0;
+    live_changes++;
+  endtask
+
+  // Returns as soon as the lane's next beat is the given element of a
+  // snapshot at or after the given one.
+  task automatic wait_head(input int lane, input int element, input int snapshot);
+    forever begin
+      @(posedge clk);
+      if (lane_queue[lane].size() != 0 && int'(lane_queue[lane][0][15:12]) == element
+          && int'(lane_queue[lane][0][31:16]) >= snapshot) begin
+        break;
+      end
+    end
+  endtask
+
+  task automatic run_until_empty();
+    while (!source_idle()) begin
+      @(posedge clk);
+    end
+    repeat (300) @(posedge clk);
+  endtask
+
+  // SEQUENCE
+  initial begin
+    int errors_before;
+    int throttled_before;
+    int base;
+    rx_tvalid           = '0;
+    rx_tdata            = '0;
+    rx_tuser            = '0;
+    ctrl_mode           = '0;
+    ctrl_dp_hold        = 1'b0;
+    ctrl_dp_clear       = 1'b0;
+    ctrl_ing_mode_req   = 1'b0;
+    ctrl_ing_commit_req = 1'b0;
+
+    // reset with a source that offers beats from the start
+    set_mode(1'b0, 5, 4, 3);
+    gap_percent = 0;
+    send_frames(2, 5, 4, 0);
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b1;
+    gap_percent = 30;
+    send_frames(4, 5, 4, 0);
+    run_until_empty();
+    if (locks != 1) begin
+      fail($sformatf("%0d locks after reset", locks));
+    end
+    $display("reset and lock: %0d columns, %0d errors", columns, errors);
+
+    // mode change with commit, wider array and longer frames
+    change_mode(1, 1, 16, 5, 4);
+    gap_percent = 10;
+    send_frames(4, 16, 5, 0);
+    run_until_empty();
+    if (!mode_seen || !commit_seen) begin
+      fail("mode change or commit not seen");
+    end
+
+    // commit alone
+    commit_seen = 1'b0;
+    change_mode(0, 1, 16, 5, 4);
+    send_frames(2, 16, 5, 0);
+    run_until_empty();
+    if (!commit_seen) begin
+      fail("commit not seen");
+    end
+
+    // throttling at a long period, source never idle
+    change_mode(1, 0, 2, 4, 37);
+    gap_percent = 0;
+    throttled_before = throttled;
+    min_spacing = 1 << 30;
+    send_frames(3, 2, 4, 0);
+    run_until_empty();
+    if (min_spacing != 37 || throttled - throttled_before < 100) begin
+      fail($sformatf(
+           "throttle: spacing %0d, %0d stalled clocks", min_spacing, throttled - throttled_before));
+    end
+    $display("throttled: column 0 spacing %0d clocks, %0d stalled lane clocks", min_spacing,
+             throttled - throttled_before);
+
+    // full rate and lane skew
+    change_mode(1, 0, 8, 4, 2);
+    gap_percent = 40;
+    send_frames(6, 8, 4, 0);
+    run_until_empty();
+
+    // sync errors: late sync, lane disagreement, long frame
+    errors_before = sync_err_expected;
+    send_frames(2, 8, 4, 1);
+    send_frames(2, 8, 4, 2);
+    send_frames(3, 8, 4, 3);
+    send_frames(2, 8, 4, 4);
+    run_until_empty();
+    if (sync_err_expected - errors_before < 5) begin
+      fail($sformatf("only %0d sync errors exercised", sync_err_expected - errors_before));
+    end
+    $display("sync errors: %0d expected, %0d seen", sync_err_expected, sync_err_seen);
+
+    // soft clear while the source holds slot 2 of a snapshot
+    change_mode(1, 0, 16, 4, 4);
+    gap_percent = 10;
+    base = snapshot_count;
+    send_frames(5, 16, 4, 0);
+    wait_head(0, 8, base + 13);
+    ctrl_dp_hold <= 1'b1;
+    repeat (3) @(posedge clk);
+    ctrl_dp_clear <= 1'b1;
+    @(posedge clk);
+    ctrl_dp_clear <= 1'b0;
+    repeat (2) @(posedge clk);
+    ctrl_dp_hold <= 1'b0;
+    run_until_empty();
+    if (locks != 2) begin
+      fail($sformatf("%0d locks after the clear, expected 2", locks));
+    end
+
+    // reset in mid-traffic while the source holds slot 1
+    set_mode(1'b0, 16, 4, 4);
+    base = snapshot_count;
+    send_frames(5, 16, 4, 0);
+    wait_head(1, 5, base + 11);
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    run_until_empty();
+    if (locks != 3) begin
+      fail($sformatf("%0d locks after the reset, expected 3", locks));
+    end
+
+    // requests at random clocks against a running source
+    gap_percent = 0;
+    send_frames(60, 16, 4, 0);
+    for (int change = 0; change < 12; change++) begin
+      change_live(4 + change % 3, change % 4 - 1);
+    end
+    run_until_empty();
+
+    // narrow array after a wide one, then back
+    change_mode(1, 1, 3, 5, 1);
+    gap_percent = 20;
+    send_frames(3, 3, 5, 0);
+    run_until_empty();
+    change_mode(1, 0, 13, 4, 4);
+    send_frames(3, 13, 4, 0);
+    run_until_empty();
+
+    if (sync_err_seen != sync_err_expected) begin
+      fail($sformatf("sync errors seen %0d expected %0d", sync_err_seen, sync_err_expected));
+    end
+    $display("%0d columns, %0d locks, %0d sync errors", columns, locks, sync_err_seen);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,132 @@
+// Handshake, pacing and column order checks for ib_ingress.
+module ib_ingress_chk
+  import ib_pkg::*;
+(
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      run_q,
+    input logic     [LANES-1:0]      rx_tready,
+    input logic     [LANES-1:0]      lane_active,
+    input logic     [LANES-1:0]      head_valid,
+    input logic     [LANES-1:0]      lane_pop,
+    input logic     [LANES-1:0][3:0] fifo_count,
+    input ib_mode_t [      1:0]      ctrl_mode,
+    input logic                      ctrl_dp_hold,
+    input logic                      ctrl_dp_clear,
+    input logic                      ing_ctrl_mode_ack,
+    input logic                      ing_ctrl_commit_ack,
+    input logic                      ing_ctrl_frame,
+    input logic                      ing_ctrl_sync_err,
+    input logic                      ing_afb_valid,
+    input ib_col_t                   ing_afb_col,
+    input ib_in_t   [LANES-1:0]      ing_afb_data
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // INPUT HANDSHAKE
+  a_ready_run :
+  assert property (!run_q || ctrl_dp_hold || ctrl_dp_clear |-> rx_tready == '0);
+  a_ready_lanes :
+  assert property ((rx_tready & ~lane_active) == '0);
+  a_pop_head :
+  assert property ((lane_pop & ~head_valid) == '0);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_room
+    a_ready_room :
+    assert property (rx_tready[lane] |-> fifo_count[lane] < 4'd8);
+  end
+
+  // COLUMN ORDER
+  logic                col_seen_q;
+  logic                col_last_q;
+  logic [  SLOT_W-1:0] col_slot_q;
+  logic [PERIOD_W+1:0] col0_age_q;
+  logic [PERIOD_W-1:0] col0_period_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_seen_q    <= 1'b0;
+      col_last_q    <= 1'b1;
+      col_slot_q    <= '0;
+      col0_age_q    <= '0;
+      col0_period_q <= '0;
+    end else if (ctrl_dp_clear) begin
+      col_seen_q <= 1'b0;
+      col_last_q <= 1'b1;
+      col_slot_q <= '0;
+      col0_age_q <= '0;
+    end else begin
+      if (col0_age_q != '1) begin
+        col0_age_q <= col0_age_q + 1'b1;
+      end
+      if (ing_afb_valid) begin
+        col_seen_q <= 1'b1;
+        col_last_q <= ing_afb_col.last;
+        col_slot_q <= ing_afb_col.slot;
+        if (ing_afb_col.slot == '0) begin
+          col0_age_q    <= (PERIOD_W + 2)'(1);
+          col0_period_q <= ctrl_mode[ing_afb_col.tag.gen].p_period;
+        end
+      end
+    end
+  end
+
+  a_slot_next :
+  assert property (
+      ing_afb_valid && col_seen_q |->
+      ing_afb_col.slot == (col_last_q ? '0 : col_slot_q + SLOT_W'(1)));
+  a_col0_pacing :
+  assert property (
+      ing_afb_valid && col_seen_q && ing_afb_col.slot == '0 |->
+      col0_age_q >= (PERIOD_W + 2)'(col0_period_q));
+  a_lane_en :
+  assert property (ing_afb_valid |-> ing_afb_col.lane_en == lanes_of(
+      ctrl_mode[ing_afb_col.tag.gen].n_elem, ing_afb_col.slot
+  ));
+  a_sof_slot :
+  assert property (ing_afb_valid && ing_afb_col.tag.sof |-> ing_afb_col.slot == '0);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    a_idle_lane_zero :
+    assert property (ing_afb_valid && !ing_afb_col.lane_en[lane] |-> ing_afb_data[lane] == '0);
+  end
+
+  // FRAME EVENTS
+  a_frame_pulse :
+  assert property (ing_ctrl_frame == (ing_afb_valid && ing_afb_col.tag.sof));
+  a_mode_ack_sof :
+  assert property (ing_ctrl_mode_ack |-> ing_ctrl_frame);
+  a_mode_ack_rot :
+  assert property (ing_ctrl_mode_ack |-> ing_afb_col.tag.rot);
+  a_commit_tag :
+  assert property (ing_ctrl_commit_ack == (ing_afb_valid && ing_afb_col.tag.commit));
+  a_commit_sof :
+  assert property (ing_ctrl_commit_ack |-> ing_ctrl_frame);
+  a_sync_err_col :
+  assert property (ing_ctrl_sync_err |-> ing_afb_valid);
+
+endmodule
+
+bind ib_ingress ib_ingress_chk u_ib_ingress_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .run_q(run_q),
+    .rx_tready(rx_tready),
+    .lane_active(lane_active),
+    .head_valid(head_valid),
+    .lane_pop(lane_pop),
+    .fifo_count(fifo_count),
+    .ctrl_mode(ctrl_mode),
+    .ctrl_dp_hold(ctrl_dp_hold),
+    .ctrl_dp_clear(ctrl_dp_clear),
+    .ing_ctrl_mode_ack(ing_ctrl_mode_ack),
+    .ing_ctrl_commit_ack(ing_ctrl_commit_ack),
+    .ing_ctrl_frame(ing_ctrl_frame),
+    .ing_ctrl_sync_err(ing_ctrl_sync_err),
+    .ing_afb_valid(ing_afb_valid),
+    .ing_afb_col(ing_afb_col),
+    .ing_afb_data(ing_afb_data)
+);

@@ -1,0 +1,286 @@
+// Input lane alignment, frame lock and column release at the snapshot period.
+module ib_ingress
+  import ib_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input  logic [LANES-1:0]       rx_tvalid,
+    output logic [LANES-1:0]       rx_tready,
+    input  logic [LANES-1:0][31:0] rx_tdata,
+    input  logic [LANES-1:0]       rx_tuser,
+
+    input ib_mode_t [1:0] ctrl_mode,
+    input logic           ctrl_dp_hold,
+    input logic           ctrl_dp_clear,
+    input logic           ctrl_ing_mode_req,
+    input logic           ctrl_ing_commit_req,
+
+    output logic ing_ctrl_mode_ack,
+    output logic ing_ctrl_commit_ack,
+    output logic ing_ctrl_gen,
+    output logic ing_ctrl_locked,
+    output logic ing_ctrl_sync_err,
+    output logic ing_ctrl_frame,
+
+    output logic                ing_afb_valid,
+    output ib_col_t             ing_afb_col,
+    output ib_in_t  [LANES-1:0] ing_afb_data
+);
+
+  localparam int unsigned ALIGN_DEPTH = 8;
+  localparam int unsigned WAIT_W = PERIOD_W - 1;  // P - 1, 0..4095
+
+  typedef struct packed {
+    logic   user;
+    ib_in_t data;
+  } lane_beat_t;
+
+  // RUN FLAG
+  // Holds tready low in reset and for one clock after it, because the FIFO
+  // shows room while its count is held in reset.
+  logic run_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_q <= 1'b0;
+    end else begin
+      run_q <= 1'b1;
+    end
+  end
+
+  // REQUEST PIPELINE
+  // Requests are used two flops late. A request that rises three or more
+  // clocks before a frame start column leaves ingress rides that frame, and
+  // a later one waits for the next frame. A taken request is ignored until
+  // it has been seen low, so a level held until the ack is taken once.
+  logic                mode_req_q1;
+  logic                mode_req_q2;
+  logic                mode_armed_q;
+  logic                commit_req_q1;
+  logic                commit_req_q2;
+  logic                commit_armed_q;
+
+  // GRID STATE
+  logic                gen_q;
+  logic                locked_q;
+  logic [  SLOT_W-1:0] slot_q;
+  logic [  PAIR_W-1:0] snap_q;
+  logic [  WAIT_W-1:0] wait_q;
+  logic                frame_odd_q;  // next frame index of the mode is odd
+
+  // MODE SELECTION
+  logic                at_frame_start;
+  logic                mode_switch;
+  logic                commit_take;
+  logic [  NCNT_W-1:0] sel_n_elem;
+  logic [  KLOG_W-1:0] sel_k_log2;
+  logic [PERIOD_W-1:0] sel_period;
+  logic [   LANES-1:0] lane_need;
+  logic [   LANES-1:0] lane_active;
+  logic                col_last;
+  logic                snap_last;
+
+  assign at_frame_start = snap_q == '0 && slot_q == '0;
+  assign mode_switch    = at_frame_start && mode_req_q2 && mode_armed_q;
+  assign commit_take    = at_frame_start && commit_req_q2 && commit_armed_q;
+  assign sel_n_elem     = ctrl_mode[gen_q^mode_switch].n_elem;
+  assign sel_k_log2     = ctrl_mode[gen_q^mode_switch].k_log2;
+  assign sel_period     = ctrl_mode[gen_q^mode_switch].p_period;
+  assign lane_need      = lanes_of(sel_n_elem, slot_q);
+  assign lane_active    = lanes_of(sel_n_elem, '0);
+  assign col_last       = NCNT_W'(slot_q) == slots_of(sel_n_elem) - NCNT_W'(1);
+  assign snap_last      = snap_q == PAIR_W'((BIN_W'(1) << (sel_k_log2 - KLOG_W'(1))) - BIN_W'(1));
+
+  // ALIGNMENT FIFOS
+  logic                                              lane_go;
+  logic       [LANES-1:0]                            lane_accept;
+  logic       [LANES-1:0]                            fifo_in_ready;
+  logic       [LANES-1:0]                            head_valid;
+  lane_beat_t [LANES-1:0]                            head;
+  logic       [LANES-1:0]                            head_user;
+  logic       [LANES-1:0]                            lane_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [LANES-1:0][$clog2(ALIGN_DEPTH+1)-1:0] fifo_count;  // for the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign lane_go = run_q && !ctrl_dp_hold && !ctrl_dp_clear;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    assign lane_accept[lane] = lane_go && lane_active[lane];
+    assign rx_tready[lane]   = lane_accept[lane] && fifo_in_ready[lane];
+    assign head_user[lane]   = head[lane].user;
+
+    ib_fifo #(
+        .WIDTH($bits(lane_beat_t)),
+        .DEPTH(ALIGN_DEPTH)
+    ) u_align (
+        .clk(clk),
+        .rst_n(rst_n),
+        .clear(ctrl_dp_clear),
+        .in_valid(rx_tvalid[lane] && lane_accept[lane]),
+        .in_ready(fifo_in_ready[lane]),
+        .in_data({rx_tuser[lane], rx_tdata[lane]}),
+        .out_valid(head_valid[lane]),
+        .out_ready(lane_pop[lane]),
+        .out_data(head[lane]),
+        .count(fifo_count[lane])
+    );
+  end
+
+  // RELEASE AND SEARCH
+  // While unlocked the grid sits at a frame start, and lanes whose head is not
+  // a frame sync discard it. Lanes outside the mode drain, so a narrower mode
+  // leaves nothing behind for a later wider one.
+  logic             lanes_ready;
+  logic             sync_all;
+  logic             pace_ok;
+  logic             release_col;
+  logic [LANES-1:0] lane_discard;
+  logic [LANES-1:0] lane_drain;
+  logic             sync_err;
+
+  assign lanes_ready  = &(head_valid | ~lane_need);
+  assign sync_all     = &(head_user | ~lane_need);
+  assign pace_ok      = slot_q != '0 || wait_q == '0;
+  assign release_col  = lane_go && lanes_ready && pace_ok && (locked_q || sync_all);
+  assign lane_discard = {LANES{lane_go && !locked_q}} & lane_active & head_valid & ~head_user;
+  assign lane_drain   = {LANES{lane_go}} & ~lane_active & head_valid;
+  assign lane_pop     = ({LANES{release_col}} & lane_need) | lane_discard | lane_drain;
+  assign sync_err     = locked_q && |((head_user ^{LANES{at_frame_start}}) & lane_need);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_req_q1    <= 1'b0;
+      mode_req_q2    <= 1'b0;
+      mode_armed_q   <= 1'b0;
+      commit_req_q1  <= 1'b0;
+      commit_req_q2  <= 1'b0;
+      commit_armed_q <= 1'b0;
+    end else if (ctrl_dp_clear) begin
+      mode_req_q1    <= 1'b0;
+      mode_req_q2    <= 1'b0;
+      mode_armed_q   <= 1'b0;
+      commit_req_q1  <= 1'b0;
+      commit_req_q2  <= 1'b0;
+      commit_armed_q <= 1'b0;
+    end else begin
+      mode_req_q1   <= ctrl_ing_mode_req;
+      mode_req_q2   <= mode_req_q1;
+      commit_req_q1 <= ctrl_ing_commit_req;
+      commit_req_q2 <= commit_req_q1;
+
+      if (release_col && mode_switch) begin
+        mode_armed_q <= 1'b0;
+      end else if (!mode_req_q2) begin
+        mode_armed_q <= 1'b1;
+      end
+
+      if (release_col && commit_take) begin
+        commit_armed_q <= 1'b0;
+      end else if (!commit_req_q2) begin
+        commit_armed_q <= 1'b1;
+      end
+    end
+  end
+
+  // GRID
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      gen_q <= 1'b0;
+    end else if (release_col && mode_switch) begin
+      gen_q <= !gen_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      locked_q    <= 1'b0;
+      slot_q      <= '0;
+      snap_q      <= '0;
+      wait_q      <= '0;
+      frame_odd_q <= 1'b0;
+    end else if (ctrl_dp_clear) begin
+      locked_q    <= 1'b0;
+      slot_q      <= '0;
+      snap_q      <= '0;
+      wait_q      <= '0;
+      frame_odd_q <= 1'b0;
+    end else begin
+      if (release_col && slot_q == '0) begin
+        wait_q <= WAIT_W'(sel_period - PERIOD_W'(1));
+      end else if (wait_q != '0) begin
+        wait_q <= wait_q - WAIT_W'(1);
+      end
+
+      if (release_col) begin
+        locked_q <= 1'b1;
+        if (col_last) begin
+          slot_q <= '0;
+          snap_q <= snap_last ? '0 : snap_q + PAIR_W'(1);
+        end else begin
+          slot_q <= slot_q + SLOT_W'(1);
+        end
+        if (at_frame_start) begin
+          frame_odd_q <= (!locked_q || mode_switch) ? 1'b1 : !frame_odd_q;
+        end
+      end
+    end
+  end
+
+  // OUTPUT REGISTER
+  logic                out_valid_q;
+  ib_col_t             out_col_q;
+  ib_in_t  [LANES-1:0] out_data_q;
+  logic                mode_ack_q;
+  logic                commit_ack_q;
+  logic                frame_q;
+  logic                sync_err_q;
+  ib_col_t             col;
+
+  always_comb begin
+    col.tag.sof    = at_frame_start;
+    col.tag.gen    = gen_q ^ mode_switch;
+    col.tag.commit = commit_take;
+    col.tag.rot    = (!locked_q || mode_switch) ? 1'b1 : !frame_odd_q;
+    col.slot       = slot_q;
+    col.last       = col_last;
+    col.lane_en    = lane_need;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q  <= 1'b0;
+      mode_ack_q   <= 1'b0;
+      commit_ack_q <= 1'b0;
+      frame_q      <= 1'b0;
+      sync_err_q   <= 1'b0;
+    end else begin
+      out_valid_q  <= release_col;
+      mode_ack_q   <= release_col && mode_switch;
+      commit_ack_q <= release_col && commit_take;
+      frame_q      <= release_col && at_frame_start;
+      sync_err_q   <= release_col && sync_err;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (release_col) begin
+      out_col_q <= col;
+      for (int lane = 0; lane < LANES; lane++) begin
+        out_data_q[lane] <= lane_need[lane] ? head[lane].data : '0;
+      end
+    end
+  end
+
+  assign ing_afb_valid       = out_valid_q;
+  assign ing_afb_col         = out_col_q;
+  assign ing_afb_data        = out_data_q;
+  assign ing_ctrl_mode_ack   = mode_ack_q;
+  assign ing_ctrl_commit_ack = commit_ack_q;
+  assign ing_ctrl_gen        = gen_q;
+  assign ing_ctrl_locked     = locked_q;
+  assign ing_ctrl_sync_err   = sync_err_q;
+  assign ing_ctrl_frame      = frame_q;
+
+endmodule
