@@ -1,1 +1,5 @@
 rtl/chk/ib_fifo_chk.sv
+rtl/chk/ib_ingress_chk.sv
+rtl/chk/ib_afb_chk.sv
+rtl/chk/ib_cal_chk.sv
+rtl/chk/ib_ctn_chk.sv

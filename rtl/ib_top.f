@@ -10,6 +10,10 @@ rtl/ib_ctrl_regs.sv
 rtl/ib_ctrl_check.sv
 rtl/ib_ctrl.sv
 rtl/ib_ingress.sv
+rtl/ib_afb_wr.sv
+rtl/ib_afb_ctrl.sv
+rtl/ib_afb_coef.sv
+rtl/ib_afb_lane.sv
 rtl/ib_afb.sv
 rtl/ib_cal.sv
 rtl/ib_ctn.sv
