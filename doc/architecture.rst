@@ -171,6 +171,49 @@ synthesized, or the mode has ended (a frame of another generation arrives).
 Each input sample therefore leaves in exactly one output sample per beam. A
 soft reset or a disable discards samples in flight without output.
 
+Unit notes
+----------
+
+These figures come from each unit's own test runs (``make test``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Storage
+     - Latency and bounds
+   * - Analysis filter bank
+     - History per lane 16 x 512 x 32 bits; prototype 2 x 16 x 64 x 16 bits;
+       block queue of 40
+     - A block starts 13 to 258 clocks after the column holding its last
+       sample; the table port acks 3 clocks after a request.
+   * - Calibration
+     - 2 banks x 8 RAMs of 256 x 32 bits, one per lane and pair half
+     - 5 clocks; the table port acks 3 clocks after a request.
+   * - Corner turn
+     - Ring of 512 beats in 8 RAMs of 512 x 40 bits; frame queue of 32
+     - First output 5 + (S - 1) K/2 clocks after a frame's first beat, plus up
+       to 192 clocks after a mode change at full load.
+
+The analysis filter bank writes frame f of a mode to history bank f mod 16, so
+a window's 16 frames sit in 16 banks. Each bank is a ring to which every frame
+appends S rows of K/2 words, and a new mode appends behind the old one, so the
+last old frames stay readable while their blocks drain. The planned 16 x 68
+words per slot fails even in steady state at N = 16, K = 128, P = 4, and 448
+words per bank were needed over every full-rate pair of modes, so the banks
+hold 512. The worst wait follows N = 16, K = 128, P = 4 changing to a mode at
+full load, because the old frame's 256 clocks of work never drain.
+
+Prototype coefficient j is stored in RAM {j6, j5^j9, j4^j8, j3^j7} at word
+{j9:7, j2:0} of its bank, so the 16 reads of a beat hit 16 RAMs at every K.
+Calibration coefficient (n, k) sits in the RAM of lane n mod 4 and pair half
+k div D at address {n div 4, k mod D}.
+
+The corner turn is a ring rather than a fixed ping-pong, because up to 25
+small frames can queue behind a large one after a mode change. A frame is
+queued for reading when its last slot's first beat is written and its space
+is freed after its last read.
+
 Frame tag
 ---------
 

@@ -190,6 +190,13 @@ that column is column 0 of the first snapshot of frame 0. ``STATUS.LOCKED``
 shows the state. A source that was not reset therefore realigns at its next
 frame sync and never shifts elements between slots.
 
+A mode or weight commit request that control raises three or more clocks
+before a frame's column 0 is released rides that frame. A mode request pending
+at lock applies to frame 0 after the lock, and the search uses that mode's
+lanes. Column 0 of a new mode's first frame follows the last snapshot of the
+old mode by at least the old mode's P. When N drops below 4, lanes l >= N
+discard any beats left in their FIFO.
+
 Once locked, ingress keeps its own frame grid of K/2 snapshots. A released beat
 whose tuser differs from the grid (a sync off the grid, a missing sync, or lanes
 that disagree) is processed normally on the grid; each column holding such a
