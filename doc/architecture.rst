@@ -206,8 +206,10 @@ full load, because the old frame's 256 clocks of work never drain.
 
 Prototype coefficient j is stored in RAM {j6, j5^j9, j4^j8, j3^j7} at word
 {j9:7, j2:0} of its bank, so the 16 reads of a beat hit 16 RAMs at every K.
-Calibration coefficient (n, k) sits in the RAM of lane n mod 4 and pair half
-k div D at address {n div 4, k mod D}.
+Calibration coefficient (n, k) sits in the RAM of lane n mod 4 and of the half
+given by the parity of bits 6:3 of k, at address {n div 4, k mod 64}. Bins p and
+p + D differ in one of those bits at every K, so a pair always reads two RAMs
+and the layout does not depend on K.
 
 The corner turn is a ring rather than a fixed ping-pong, because up to 25
 small frames can queue behind a large one after a mode change. A frame is
