@@ -3,3 +3,5 @@ rtl/chk/ib_ingress_chk.sv
 rtl/chk/ib_afb_chk.sv
 rtl/chk/ib_cal_chk.sv
 rtl/chk/ib_ctn_chk.sv
+rtl/chk/ib_sfb_chk.sv
+rtl/chk/ib_egress_chk.sv

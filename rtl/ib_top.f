@@ -19,6 +19,9 @@ rtl/ib_cal.sv
 rtl/ib_ctn.sv
 rtl/ib_wst.sv
 rtl/ib_bwe.sv
+rtl/ib_sfb_engine.sv
+rtl/ib_sfb_outq.sv
 rtl/ib_sfb.sv
+rtl/ib_egress_lane.sv
 rtl/ib_egress.sv
 rtl/ib_top.sv
