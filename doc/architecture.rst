@@ -190,10 +190,26 @@ These figures come from each unit's own test runs (``make test``).
    * - Calibration
      - 2 banks x 8 RAMs of 256 x 32 bits, one per lane and pair half
      - 5 clocks; the table port acks 3 clocks after a request.
+   * - Synthesis filter bank
+     - Per beam: input ring of 128 pairs, partial sums 2 x 15 x 64 x 80 bits;
+       output queue 1,024 x 258 bits; prototype 2 x 16 x 64 x 16 bits
+     - 125 clocks (K = 16) to 181 clocks (K = 128) from the last pair of frame
+       m + 15 to the first sample of block m, plus up to 840 after a mode change
+       at P = 1.
    * - Corner turn
      - Ring of 512 beats in 8 RAMs of 512 x 40 bits; frame queue of 32
      - First output 5 + (S - 1) K/2 clocks after a frame's first beat, plus up
        to 192 clocks after a mode change at full load.
+
+The synthesis bank is transposed: after frame m, bank a (0 to 14) holds the
+partial sum of output block m - a as 40-bit I and Q. A run ends when a frame of
+the other generation leaves the bank's own inverse FFT, and its last 15 blocks
+are read out from bank 14 down to 0 while the new run fills the other of two
+partial-sum sets. New-run samples wait in a 1,024-entry output queue. At P = 1
+a change from K = 128 to 16 queues 840 samples, which stays as 840 clocks of
+extra latency until a change to a larger K or idle input drains it; it never
+grows past 840. Synthesis prototype index i sits in bank i[6:3] ^ i[9:7] at row
+{i[9:7], i[2:0]}.
 
 The analysis filter bank writes frame f of a mode to history bank f mod 16, so
 a window's 16 frames sit in 16 banks. Each bank is a ring to which every frame

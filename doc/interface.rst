@@ -453,7 +453,27 @@ Output lane e is active when e < M. Each lane has a FIFO of 64 beats. A sample
 that arrives while its lane's FIFO is full is dropped, counted in
 ``DROP_CNT[e]`` and sets ``IRQ_STATUS.EGRESS_DROP``; nothing upstream stalls.
 The synthesis bank emits each output frame of K/2 samples as soon as it is
-complete, at most one beat a clock.
+complete, at most one beat a clock, and a sample reaches tvalid 4 clocks after
+it arrives at egress. A lane holds 64 beats in its FIFO plus the beat on offer.
+
+.. list-table:: Stall allowance per lane
+   :header-rows: 1
+
+   * - Duty
+     - Stall absorbed without loss
+   * - P = 1
+     - 60 clocks of tready low in total, because a sample arrives every clock
+       and the lane never catches up.
+   * - P = 2
+     - One stall of up to 120 clocks at any K. The lane then drains at half a
+       beat a clock before it can absorb another stall that long.
+   * - After a mode change
+     - The P = 1 allowance holds while the synthesis bank drains its flush and
+       queue, about 1,700 clocks for K = 128 to 16 at P = 2.
+
+A soft reset empties the FIFOs but keeps a beat already on offer until it is
+taken. Samples that arrive while the datapath is held count as drops once more
+than 64 arrive.
 
 Not yet built
 -------------

@@ -13,6 +13,45 @@ module ib_ram_1r1w #(
     output logic [WIDTH-1:0] rd_data
 );
 
+`ifdef IB_ASAP7_MACROS
+  // MACRO MAPPING
+  // The layout flow refuses inferred memories over 4,096 bits, so larger
+  // arrays are tiled from register-file macros.
+  localparam int unsigned FLOP_BITS_MAX = 4096;
+
+  if (DEPTH * WIDTH > FLOP_BITS_MAX) begin : g_macro
+    ib_ram_1r1w_macro #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macro (
+        .clk(clk),
+        .wr_en(wr_en),
+        .wr_addr(wr_addr),
+        .wr_data(wr_data),
+        .rd_en(rd_en),
+        .rd_addr(rd_addr),
+        .rd_data(rd_data)
+    );
+  end else begin : g_model
+    // BEHAVIOURAL MODEL
+    // A read of the address written in the same cycle returns the old word.
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem[wr_addr] <= wr_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_data <= mem[rd_addr];
+      end
+    end
+  end
+
+`else
+
   // BEHAVIOURAL MODEL
   // A read of the address written in the same cycle returns the old word.
   logic [WIDTH-1:0] mem[DEPTH];
@@ -28,5 +67,7 @@ module ib_ram_1r1w #(
       rd_data <= mem[rd_addr];
     end
   end
+
+`endif
 
 endmodule

@@ -12,6 +12,43 @@ module ib_ram_1rw #(
     output logic [WIDTH-1:0] rd_data
 );
 
+`ifdef IB_ASAP7_MACROS
+  // MACRO MAPPING
+  // The layout flow refuses inferred memories over 4,096 bits, so larger
+  // arrays are tiled from single-port SRAM macros.
+  localparam int unsigned FLOP_BITS_MAX = 4096;
+
+  if (DEPTH * WIDTH > FLOP_BITS_MAX) begin : g_macro
+    ib_ram_1rw_macro #(
+        .DEPTH(DEPTH),
+        .WIDTH(WIDTH)
+    ) u_macro (
+        .clk(clk),
+        .en(en),
+        .wr(wr),
+        .addr(addr),
+        .wr_data(wr_data),
+        .rd_data(rd_data)
+    );
+  end else begin : g_model
+    // BEHAVIOURAL MODEL
+    logic [WIDTH-1:0] mem[DEPTH];
+
+    always_ff @(posedge clk) begin
+      if (en && wr) begin
+        mem[addr] <= wr_data;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (en && !wr) begin
+        rd_data <= mem[addr];
+      end
+    end
+  end
+
+`else
+
   // BEHAVIOURAL MODEL
   logic [WIDTH-1:0] mem[DEPTH];
 
@@ -26,5 +63,7 @@ module ib_ram_1rw #(
       rd_data <= mem[addr];
     end
   end
+
+`endif
 
 endmodule
