@@ -5,3 +5,4 @@ rtl/chk/ib_cal_chk.sv
 rtl/chk/ib_ctn_chk.sv
 rtl/chk/ib_sfb_chk.sv
 rtl/chk/ib_egress_chk.sv
+rtl/chk/ib_fft_chk.sv

@@ -11,3 +11,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ib_top.sv" -match "*'axi_*"
 // The four lane FFTs run in lockstep, so the sideband of lanes 1 to 3 repeats
 // lane 0 and is not read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ib_top.sv" -match "*'fft_cal_*"
+
+// Checkers disable their properties on the asynchronous reset through
+// disable iff, which Verilator reads as a synchronous use of the same net.
+lint_off -rule SYNCASYNCNET -file "*rtl/chk/*"
