@@ -131,6 +131,9 @@ k_log2-bit index. In exact arithmetic the forward FFT gives ``(1/K) sum_r
 v'[r] e^(-j 2 pi k r / K)`` and the inverse ``sum_k Z[k] e^(+j 2 pi k r / K)``,
 so a forward and inverse pair returns the input.
 
+The sums x + y and x - y and the complex product are exact; only the final
+rnd and sat of each entry are applied.
+
 The output block is D beats on consecutive clocks, beat p carrying ``(X[p],
 X[p + D])``. Bins therefore travel as pairs (p, p + D) through calibration,
 the corner turn, beam weighting and synthesis.
@@ -196,10 +199,24 @@ These figures come from each unit's own test runs (``make test``).
      - 125 clocks (K = 16) to 181 clocks (K = 128) from the last pair of frame
        m + 15 to the first sample of block m, plus up to 840 after a mode change
        at P = 1.
+   * - FFT
+     - Reorder buffer of 128 pairs; block queue of 24 (21 used at worst)
+     - First output beat 103 + K/2 clocks after the first input beat; a block
+       behind a larger one waits at most 64 - K/2 clocks more.
    * - Corner turn
      - Ring of 512 beats in 8 RAMs of 512 x 40 bits; frame queue of 32
      - First output 5 + (S - 1) K/2 clocks after a frame's first beat, plus up
        to 192 clocks after a mode change at full load.
+
+The FFT keeps the delay of every size the same by passing a skipped stage
+through its own butterfly with a twiddle of one. The forward direction doubles
+both inputs there so the halving cancels. The complex multiply is split over
+two clocks. A soft reset drops every block in flight, and beats without first
+outside a block are ignored. For blocks that do not saturate, with a the peak
+input over 2^19, the forward output is within 3 + 8a LSB of (1/K) DFT and a
+forward and inverse pair returns the input within 0.75K + 4 + 24a LSB. The
+round-trip error is the bias of round half up, about half an LSB in every
+forward bin, which lands near r = 0.
 
 The synthesis bank is transposed: after frame m, bank a (0 to 14) holds the
 partial sum of output block m - a as 40-bit I and Q. A run ends when a frame of
