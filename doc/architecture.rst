@@ -165,9 +165,10 @@ output sample n of the mode is::
 
 where F(n) holds the frames m of the mode with ``0 <= n - n0(m) < 8K``, which
 are ``n div D`` to ``n div D + 15``. Frames that never arrive because the mode
-ended contribute nothing. With unity weights the bank reconstructs ``x`` delayed
-by 15D samples when ``sum_m g[i + mD] h[i + mD + lK]`` is 1 for l = 0 and 0
-otherwise. The prototypes in ``dv/tests/cases`` are designed for that.
+ended contribute nothing. With unity weights the bank gives y[n] = x[n] when
+``sum_m g[i + mD] h[i + mD + lK]`` is 1 for l = 0 and 0 otherwise. Sample n
+leaves once frame n div D + 15 has been synthesized, so in time it follows its
+input by at least 15D samples. The prototypes in ``dv/tests/cases`` are designed for that.
 
 Sample n of a mode is complete once frame ``n div D + 15`` of the mode has been
 synthesized, or the mode has ended (a frame of another generation arrives).

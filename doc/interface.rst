@@ -221,7 +221,13 @@ command), then writes ``MODE_CMD``.
   shadow banks of both prototypes and the calibration table.
 
 A rejected command changes nothing, sets ``MODE_STATUS.REASON`` and
-``IRQ_STATUS.CFG_REJECT``. When the first frame of the new mode enters,
+``IRQ_STATUS.CFG_REJECT``, and completes without PSLVERR; both registers are
+updated before the next APB access completes. While a change is prepared a
+further PREPARE is refused with code 11, and a soft reset clears the prepared
+state. PREPARE and COMMIT written together act as COMMIT, and a write with
+neither does nothing. Bits of MODE0 and MODE1 outside their fields are
+ignored, so an out-of-range value can only be one that fits its field.
+``STATUS.MODE_BUSY`` is high while a change is in flight (rule 11). When the first frame of the new mode enters,
 ``IRQ_STATUS.MODE_DONE`` is set. Both filter banks start the new mode with zero
 history. Beams that do not commit at the first frame of the new mode become not
 valid and output zero until their first commit.
@@ -236,7 +242,9 @@ the table port, and then writes ``WCOMMIT`` with a beam mask.
 - A beam in the mask becomes ready and its pending bank is locked. The commit
   rides the first frame whose column 0 is released four or more clocks after the
   write, and every ready beam that is not frozen flips at that frame, so each
-  beam switches between two whole frames. A flipped beam becomes valid.
+  beam switches between two whole frames. A flipped beam becomes valid and its
+  ready flag clears. ``IRQ_STATUS.COMMIT_DONE`` is set when a frame carrying a
+  commit reaches the engine.
 - While a mode change is prepared, a commit waits and rides the first frame of
   the new mode.
 - A write to a weight of a beam that is not overridden in the effective mask,
@@ -417,7 +425,7 @@ most 8 clocks.
      - Entries
      - Write goes to
      - Read
-   * - Analysis prototype h
+   * - Analysis prototype h (bits 31:16 read as zero)
      - INDEX 0 .. 8K-1
      - Shadow bank
      - Shadow bank
@@ -449,7 +457,8 @@ at 2^32 - 1.
 Egress
 ------
 
-Output lane e is active when e < M. Each lane has a FIFO of 64 beats. A sample
+Output lane e is active when e < M. Bytes of tx_tdata outside tkeep are zero.
+``OUT_FRAME_CNT`` counts each output frame once, not once per lane. Each lane has a FIFO of 64 beats. A sample
 that arrives while its lane's FIFO is full is dropped, counted in
 ``DROP_CNT[e]`` and sets ``IRQ_STATUS.EGRESS_DROP``; nothing upstream stalls.
 The synthesis bank emits each output frame of K/2 samples as soon as it is

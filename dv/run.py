@@ -4,13 +4,16 @@
 import argparse
 import concurrent.futures
 import glob
+import hashlib
 import os
 import shlex
 import subprocess
 import sys
+import threading
 import tomllib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+LOCKS = {}
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-initial", "unique", "--x-assign", "unique", "-O2",
@@ -59,14 +62,21 @@ def one(entry, python, build_root):
             cmd = [python] + [expand(part, build) for part in shlex.split(gen)]
             if run(cmd, log, ROOT) != 0:
                 return entry, "FAIL (generator)"
-        cmd = ["verilator"] + VERILATOR_FLAGS + ["--top-module", entry["top"],
-                                                 "-Mdir", os.path.join(build, "obj"),
-                                                 "-o", "sim"]
+        cmd = ["verilator"] + VERILATOR_FLAGS + ["--top-module", entry["top"], "-o", "sim"]
         cmd += ["-I" + os.path.join(ROOT, "rtl")] + entry.get("vflags", [])
         cmd += sources(entry, build)
-        if run(cmd, log, ROOT) != 0:
-            return entry, "FAIL (build)"
-        sim = [os.path.join(build, "obj", "sim"), "+verilator+rand+reset+2",
+        # Tests with the same sources share one model.
+        digest = hashlib.sha1(" ".join(cmd).replace(build, "").encode())
+        for path in sources(entry, build):
+            with open(path, "rb") as handle:
+                digest.update(handle.read())
+        key = digest.hexdigest()[:12]
+        obj = os.path.join(os.path.dirname(build), "obj-" + key)
+        with LOCKS.setdefault(key, threading.Lock()):
+            if not os.path.exists(os.path.join(obj, "sim")):
+                if run(cmd + ["-Mdir", obj], log, ROOT) != 0:
+                    return entry, "FAIL (build)"
+        sim = [os.path.join(obj, "sim"), "+verilator+rand+reset+2",
                "+build=" + build] + [expand(arg, build) for arg in entry.get("plusargs", [])]
         try:
             log.write("$ " + " ".join(sim) + "\n")

@@ -1,4 +1,5 @@
 rtl/ib_pkg.sv
+rtl/ib_bwe_pkg.sv
 rtl/ib_ram_1r1w.sv
 rtl/ib_ram_1rw.sv
 rtl/ib_rst_sync.sv
@@ -18,6 +19,9 @@ rtl/ib_afb.sv
 rtl/ib_cal.sv
 rtl/ib_ctn.sv
 rtl/ib_wst.sv
+rtl/ib_bwe_mode.sv
+rtl/ib_bwe_sum.sv
+rtl/ib_bwe_out.sv
 rtl/ib_bwe.sv
 rtl/ib_sfb_engine.sv
 rtl/ib_sfb_outq.sv
