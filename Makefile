@@ -10,7 +10,7 @@ export TMPDIR := /tmp
 
 all: ci
 
-ci: lint test elab
+ci: lint test model-test elab
 
 venv: $(PYTHON)
 
@@ -29,7 +29,7 @@ test: $(PYTHON)
 	$(PYTHON) dv/run.py --python $(PYTHON) --build $(BUILD)/tests
 
 model-test: $(PYTHON)
-	$(PYTHON) -m pytest -q dv/model
+	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 # ELABORATION
 elab:

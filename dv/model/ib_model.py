@@ -1,0 +1,555 @@
+from dataclasses import dataclass, field, replace
+
+import numpy as np
+
+import fixed
+
+LANES = 4
+BEAM_MAX = 8
+ELEM_MAX = 16
+PROTO_MAX = 1024
+SYN_FRAMES = 16
+
+# REGISTER OFFSETS
+ID = 0x000
+VERSION = 0x004
+CTRL = 0x008
+STATUS = 0x00C
+MODE0 = 0x010
+MODE1 = 0x014
+MODE_CMD = 0x018
+MODE_STATUS = 0x01C
+ACTIVE0 = 0x020
+ACTIVE1 = 0x024
+WCOMMIT = 0x028
+WSTATUS = 0x02C
+FREEZE = 0x030
+OVERRIDE = 0x034
+EFFECTIVE = 0x038
+TBL_SEL = 0x040
+TBL_ADDR = 0x044
+TBL_DATA = 0x048
+IRQ_STATUS = 0x050
+IRQ_ENABLE = 0x054
+SYNC_ERR_CNT = 0x060
+IN_FRAME_CNT = 0x064
+OUT_FRAME_CNT = 0x068
+DROP_CNT = 0x070
+
+# IRQ BITS
+IRQ_CFG_REJECT = 1 << 0
+IRQ_SYNC_ERR = 1 << 1
+IRQ_EGRESS_DROP = 1 << 2
+IRQ_MODE_DONE = 1 << 3
+IRQ_COMMIT_DONE = 1 << 4
+IRQ_SRST_DONE = 1 << 5
+
+# TABLES
+TBL_AFB = 0
+TBL_SFB = 1
+TBL_CAL = 2
+TBL_WEIGHT = 3
+
+COUNT_MAX = (1 << 32) - 1
+
+
+@dataclass(frozen=True)
+class Mode:
+    n: int = 4
+    klog: int = 4
+    m: int = 1
+    p: int = 1
+    r: int = 1
+    train: int = 0
+    tbl_sel: int = 0
+
+    @property
+    def k(self):
+        return 1 << self.klog
+
+    @property
+    def hop(self):
+        return self.k // 2
+
+    @property
+    def columns(self):
+        return (self.n + 3) // 4
+
+    def mode0(self):
+        return self.n | (self.klog << 8) | (self.m << 16) | (self.train << 24)
+
+    def mode1(self):
+        return self.p | (self.r << 16)
+
+    @staticmethod
+    def from_regs(mode0, mode1):
+        return Mode(n=mode0 & 0x1F, klog=(mode0 >> 8) & 0x7, m=(mode0 >> 16) & 0xF,
+                    train=(mode0 >> 24) & 1, p=mode1 & 0x1FFF, r=(mode1 >> 16) & 0x1FFF)
+
+
+def legality(mode, in_flight=False):
+    """Lowest failing rule code, 0 when legal."""
+    n, k, m, p, r = mode.n, 1 << mode.klog, mode.m, mode.p, mode.r
+    rules = [
+        2 <= n <= 16,
+        4 <= mode.klog <= 7,
+        1 <= m <= 8,
+        1 <= p <= 4096,
+        1 <= r <= 4096,
+        p >= (n + 3) // 4,
+        2 * n * m <= 32 * p,
+        k * n * m <= 4096,
+        mode.train == 0 or k * n * (n + 1) // 2 <= 8704,
+        mode.train == 0 or r * p >= 2 * ((n + 8 + 1) // 2),
+        not in_flight,
+    ]
+    for code, ok in enumerate(rules, start=1):
+        if not ok:
+            return code
+    return 0
+
+
+def lane_columns(n):
+    """(column, lane) of every element in element order."""
+    return [(element // LANES, element % LANES) for element in range(n)]
+
+
+@dataclass
+class Segment:
+    """Frames of one mode, from its first frame."""
+
+    mode: Mode
+    h: np.ndarray
+    g: np.ndarray
+    cal: np.ndarray
+    inputs: list = field(default_factory=list)
+    weights: list = field(default_factory=list)
+    ended: bool = False
+
+    @property
+    def frames(self):
+        return len(self.inputs)
+
+    def complete_samples(self):
+        if self.ended:
+            return self.frames * self.mode.hop
+        return max(0, self.frames - (SYN_FRAMES - 1)) * self.mode.hop
+
+
+class TableError(Exception):
+    pass
+
+
+class IbModel:
+    """Bit-exact transaction-level model: APB accesses and whole input frames."""
+
+    def __init__(self, fmt=fixed.SPEC):
+        self.fmt = fmt
+
+        # registers
+        self.ctrl = 0
+        self.mode0 = Mode().mode0()
+        self.mode1 = Mode().mode1()
+        self.reason = 0
+        self.freeze = 0
+        self.override = 0xFF
+        self.tbl_sel = 0
+        self.tbl_addr = 0
+        self.irq_status = 0
+        self.irq_enable = 0
+        self.sync_err_cnt = 0
+        self.in_frame_cnt = 0
+        self.out_frame_base = 0
+        self.drop_cnt = [0] * LANES
+
+        # mode control
+        self.gen = 0
+        self.modes = [Mode(), Mode()]
+        self.prepared = None
+        self.change = None
+        self.in_flight = False
+        self.locked = False
+
+        # tables, None where never written
+        self.proto = [[[None] * PROTO_MAX for _ in range(2)] for _ in range(2)]
+        self.cal = [[[None] * ELEM_MAX for _ in range(128)] for _ in range(2)]
+        self.wbank = [[{} for _ in range(BEAM_MAX)] for _ in range(2)]
+
+        # beams
+        self.beam_gen = [0] * BEAM_MAX
+        self.beam_valid = [0] * BEAM_MAX
+        self.beam_ready = [0] * BEAM_MAX
+        self.commit_pending = False
+
+        # data
+        self.segments = []
+
+    # MODE HELPERS
+    @property
+    def active(self):
+        return self.modes[self.gen]
+
+    def layout_mode(self):
+        if self.prepared is not None:
+            return self.prepared
+        return self.active
+
+    def shadow_bank(self):
+        return 1 - self.active.tbl_sel if self.change is None else 1 - self.change[0].tbl_sel
+
+    # APB
+    def write(self, addr, data):
+        """Returns True when the access answers PSLVERR."""
+        addr &= 0xFFFC
+        if addr == CTRL:
+            if data & 2:
+                self.soft_reset()
+            self.ctrl = data & 1
+            if self.ctrl:
+                self.locked = True
+            return False
+        if addr == MODE0:
+            self.mode0 = data & 0x010F071F
+            return False
+        if addr == MODE1:
+            self.mode1 = data & 0x1FFF1FFF
+            return False
+        if addr == MODE_CMD:
+            self.mode_command(data)
+            return False
+        if addr == WCOMMIT:
+            self.weight_commit(data & 0xFF)
+            return False
+        if addr == FREEZE:
+            self.freeze = data & 0xFF
+            return False
+        if addr == OVERRIDE:
+            self.override = data & 0xFF
+            return False
+        if addr == TBL_SEL:
+            self.tbl_sel = data & 0x7
+            return False
+        if addr == TBL_ADDR:
+            self.tbl_addr = data & 0x3FFF
+            return False
+        if addr == TBL_DATA:
+            return self.table_write(data)
+        if addr == IRQ_STATUS:
+            self.irq_status &= ~data
+            return False
+        if addr == IRQ_ENABLE:
+            self.irq_enable = data & 0x3F
+            return False
+        if addr == SYNC_ERR_CNT:
+            self.sync_err_cnt = 0
+            return False
+        if addr == IN_FRAME_CNT:
+            self.in_frame_cnt = 0
+            return False
+        if addr == OUT_FRAME_CNT:
+            self.out_frame_base = self.out_frames_total()
+            return False
+        if DROP_CNT <= addr < DROP_CNT + 4 * LANES:
+            self.drop_cnt[(addr - DROP_CNT) // 4] = 0
+            return False
+        if addr in (ID, VERSION, STATUS, MODE_STATUS, ACTIVE0, ACTIVE1, WSTATUS, EFFECTIVE):
+            return False
+        return True
+
+    def read(self, addr):
+        """Returns (data, pslverr)."""
+        addr &= 0xFFFC
+        if addr == ID:
+            return 0x49424D56, False
+        if addr == VERSION:
+            return 0x00010000, False
+        if addr == CTRL:
+            return self.ctrl, False
+        if addr == STATUS:
+            value = (int(self.in_flight) | (int(self.prepared is not None) << 1)
+                     | (int(self.locked) << 3) | (1 << 4) | (self.gen << 8))
+            return value, False
+        if addr == MODE0:
+            return self.mode0, False
+        if addr == MODE1:
+            return self.mode1, False
+        if addr == MODE_CMD:
+            return 0, False
+        if addr == MODE_STATUS:
+            return self.reason, False
+        if addr == ACTIVE0:
+            mode = self.active if self.change is None else self.change[0]
+            return mode.mode0() | (mode.tbl_sel << 31), False
+        if addr == ACTIVE1:
+            mode = self.active if self.change is None else self.change[0]
+            return mode.mode1(), False
+        if addr == WSTATUS:
+            value = 0
+            for beam in range(BEAM_MAX):
+                value |= (self.beam_ready[beam] << beam) | (self.beam_valid[beam] << (8 + beam))
+                value |= self.beam_gen[beam] << (16 + beam)
+            return value, False
+        if addr == FREEZE:
+            return self.freeze, False
+        if addr == OVERRIDE:
+            return self.override, False
+        if addr == EFFECTIVE:
+            return self.freeze | (self.override << 8), False
+        if addr == TBL_SEL:
+            return self.tbl_sel, False
+        if addr == TBL_ADDR:
+            return self.tbl_addr, False
+        if addr == TBL_DATA:
+            return self.table_read()
+        if addr == IRQ_STATUS:
+            return self.irq_status, False
+        if addr == IRQ_ENABLE:
+            return self.irq_enable, False
+        if addr == SYNC_ERR_CNT:
+            value, self.sync_err_cnt = self.sync_err_cnt, 0
+            return value, False
+        if addr == IN_FRAME_CNT:
+            value, self.in_frame_cnt = self.in_frame_cnt, 0
+            return value, False
+        if addr == OUT_FRAME_CNT:
+            total = self.out_frames_total()
+            value, self.out_frame_base = min(COUNT_MAX, total - self.out_frame_base), total
+            return value, False
+        if DROP_CNT <= addr < DROP_CNT + 4 * LANES:
+            lane = (addr - DROP_CNT) // 4
+            value, self.drop_cnt[lane] = self.drop_cnt[lane], 0
+            return value, False
+        return 0, True
+
+    # MODE COMMANDS
+    def reject(self, code):
+        self.reason = code
+        self.irq_status |= IRQ_CFG_REJECT
+
+    def mode_command(self, data):
+        if not data & 3:
+            return
+        mode = Mode.from_regs(self.mode0, self.mode1)
+        code = legality(mode, self.in_flight)
+        if code:
+            self.reject(code)
+            return
+        self.reason = 0
+        if self.prepared is None or data & 1:
+            self.prepare(mode)
+        else:
+            self.prepared = mode
+        if data & 2:
+            swap = (data >> 2) & 1
+            old_sel = self.active.tbl_sel
+            self.change = (replace(mode, tbl_sel=old_sel ^ swap), swap)
+            self.in_flight = True
+
+    def prepare(self, mode):
+        self.prepared = mode
+        self.commit_pending = False
+        for beam in range(BEAM_MAX):
+            if self.beam_ready[beam]:
+                self.beam_ready[beam] = 0
+                self.wbank[1 - self.beam_gen[beam]][beam] = {}
+
+    def soft_reset(self):
+        if self.segments:
+            raise NotImplementedError("soft reset under traffic is not modelled")
+        self.prepared = None
+        self.change = None
+        self.in_flight = False
+        self.commit_pending = False
+        self.locked = False
+        self.beam_ready = [0] * BEAM_MAX
+        self.irq_status |= IRQ_SRST_DONE
+
+    def weight_commit(self, mask):
+        for beam in range(BEAM_MAX):
+            if mask >> beam & 1:
+                self.beam_ready[beam] = 1
+        if mask:
+            self.commit_pending = True
+
+    # TABLE PORT
+    def advance(self):
+        self.tbl_addr = (self.tbl_addr + 1) & 0x3FFF
+
+    def table_write(self, data):
+        addr = self.tbl_addr
+        self.advance()
+        if self.tbl_sel in (TBL_AFB, TBL_SFB):
+            if self.in_flight:
+                return True
+            index = addr & 0x3FF
+            value = data & 0xFFFF
+            self.proto[self.tbl_sel][self.shadow_bank()][index] = value - ((value & 0x8000) << 1)
+            return False
+        if self.tbl_sel == TBL_CAL:
+            if self.in_flight:
+                return True
+            self.cal[self.shadow_bank()][(addr >> 4) & 0x7F][addr & 0xF] = split(data)
+            return False
+        if self.tbl_sel == TBL_WEIGHT:
+            element, bin_index, beam = addr & 0xF, (addr >> 4) & 0x7F, (addr >> 11) & 0x7
+            mode = self.layout_mode()
+            if not (self.override >> beam & 1) or self.beam_ready[beam]:
+                return True
+            if element >= mode.n or bin_index >= mode.k or beam >= mode.m:
+                return True
+            self.wbank[1 - self.beam_gen[beam]][beam][(bin_index, element)] = split(data)
+            return False
+        return True
+
+    def table_read(self):
+        addr = self.tbl_addr
+        self.advance()
+        if self.tbl_sel in (TBL_AFB, TBL_SFB):
+            if self.in_flight:
+                return 0, True
+            value = self.proto[self.tbl_sel][self.shadow_bank()][addr & 0x3FF]
+            if value is None:
+                raise TableError("read of an unwritten prototype entry")
+            return value & 0xFFFF, False
+        if self.tbl_sel == TBL_CAL:
+            if self.in_flight:
+                return 0, True
+            value = self.cal[self.shadow_bank()][(addr >> 4) & 0x7F][addr & 0xF]
+            if value is None:
+                raise TableError("read of an unwritten calibration entry")
+            return join(value), False
+        if self.tbl_sel == TBL_WEIGHT:
+            return 0, False
+        return 0, True
+
+    # TABLE SNAPSHOTS FOR A MODE
+    def mode_tables(self, mode):
+        length = 8 * mode.k
+        bank = mode.tbl_sel
+        h = self.proto[TBL_AFB][bank][:length]
+        g = self.proto[TBL_SFB][bank][:length]
+        if any(value is None for value in h + g):
+            raise TableError(f"prototype bank {bank} not loaded for K={mode.k}")
+        cal = np.zeros((mode.n, mode.k, 2), dtype=np.int64)
+        for bin_index in range(mode.k):
+            for element in range(mode.n):
+                value = self.cal[bank][bin_index][element]
+                if value is None:
+                    raise TableError(f"calibration bank {bank} bin {bin_index} element {element}")
+                cal[element, bin_index] = value
+        return np.array(h, dtype=np.int64), np.array(g, dtype=np.int64), cal
+
+    def beam_weights(self, beam, mode):
+        table = self.wbank[self.beam_gen[beam]][beam]
+        out = np.zeros((mode.k, mode.n, 2), dtype=np.int64)
+        for bin_index in range(mode.k):
+            for element in range(mode.n):
+                value = table.get((bin_index, element))
+                if value is None:
+                    raise TableError(f"beam {beam} bin {bin_index} element {element} not written")
+                out[bin_index, element] = value
+        return out
+
+    # ADAPTIVE CORE PORT
+    def core_write(self, beam, bin_index, element, value):
+        """Solver write into the beam's pending bank, as the host table port but without checks."""
+        self.wbank[1 - self.beam_gen[beam]][beam][(bin_index, element)] = tuple(value)
+
+    def core_done(self, mask):
+        self.weight_commit(mask)
+
+    def spectrum(self):
+        """X' of every frame of the newest mode so far, for training."""
+        segment = self.segments[-1]
+        x = np.concatenate(segment.inputs, axis=0)
+        return fixed.front(x, segment.frames, segment.h, segment.cal, self.fmt)
+
+    # FRAMES
+    def flip_ready(self):
+        flipped = 0
+        for beam in range(BEAM_MAX):
+            if self.beam_ready[beam] and not (self.freeze >> beam & 1):
+                self.beam_gen[beam] ^= 1
+                self.beam_valid[beam] = 1
+                self.beam_ready[beam] = 0
+                self.wbank[1 - self.beam_gen[beam]][beam] = {}
+                flipped |= 1 << beam
+        if flipped:
+            self.irq_status |= IRQ_COMMIT_DONE
+        self.commit_pending = any(self.beam_ready)
+        return flipped
+
+    def frame(self, samples, tuser=None):
+        """One input frame: samples (K/2, N, 2) Q1.15 in the grid's mode; tuser (K/2, S, 4) as sent."""
+        if self.change is not None:
+            mode, _ = self.change
+            self.change = None
+            self.prepared = None
+            if self.segments:
+                self.segments[-1].ended = True
+            self.gen ^= 1
+            self.modes[self.gen] = mode
+            flipped = self.flip_ready()
+            for beam in range(BEAM_MAX):
+                if not flipped >> beam & 1:
+                    self.beam_valid[beam] = 0
+            h, g, cal = self.mode_tables(mode)
+            self.segments.append(Segment(mode, h, g, cal))
+            self.irq_status |= IRQ_MODE_DONE
+        elif self.commit_pending and self.prepared is None:
+            self.flip_ready()
+        if not self.segments:
+            h, g, cal = self.mode_tables(self.active)
+            self.segments.append(Segment(self.active, h, g, cal))
+
+        segment = self.segments[-1]
+        mode = segment.mode
+        assert samples.shape == (mode.hop, mode.n, 2), samples.shape
+
+        # sync errors per column
+        if tuser is not None:
+            expected = np.zeros_like(tuser)
+            expected[0, 0, :] = 1
+            used = np.zeros_like(tuser)
+            for column, lane in lane_columns(mode.n):
+                used[:, column, lane] = 1
+            errors = int(np.sum(np.any((tuser != expected) & (used == 1), axis=2)))
+            if errors:
+                self.irq_status |= IRQ_SYNC_ERR
+                self.sync_err_cnt = min(COUNT_MAX, self.sync_err_cnt + errors)
+
+        weights = []
+        for beam in range(mode.m):
+            weights.append(self.beam_weights(beam, mode) if self.beam_valid[beam] else None)
+        segment.inputs.append(np.asarray(samples, dtype=np.int64))
+        segment.weights.append(weights)
+        self.in_frame_cnt = min(COUNT_MAX, self.in_frame_cnt + 1)
+        if self.in_flight and segment.frames >= SYN_FRAMES:
+            self.in_flight = False
+
+    # OUTPUT
+    def out_frames_total(self):
+        return sum(segment.complete_samples() // segment.mode.hop for segment in self.segments)
+
+    def outputs(self):
+        """Every complete output sample so far: list of (mode, y (samples, M, 2))."""
+        result = []
+        for segment in self.segments:
+            count = segment.complete_samples()
+            if segment.frames == 0:
+                continue
+            x = np.concatenate(segment.inputs, axis=0)
+            y = fixed.chain(x, segment.frames, segment.h, segment.g, segment.cal,
+                            segment.weights, count, self.fmt)
+            result.append((segment.mode, y))
+        return result
+
+
+def split(data):
+    re = data & 0xFFFF
+    im = (data >> 16) & 0xFFFF
+    return (re - ((re & 0x8000) << 1), im - ((im & 0x8000) << 1))
+
+
+def join(value):
+    return (value[0] & 0xFFFF) | ((value[1] & 0xFFFF) << 16)
