@@ -391,22 +391,22 @@ Writes to read-only registers are ignored. RW registers honour pstrb per byte;
      - Same bits.
    * - 0x060
      - SYNC_ERR_CNT
-     - RC
+     - RO, WC
      - 0
-     - Saturating; any write clears.
+     - Saturating. Reads do not change it; any write clears it.
    * - 0x064
      - IN_FRAME_CNT
-     - RC
+     - RO, WC
      - 0
      - Frames entered.
    * - 0x068
      - OUT_FRAME_CNT
-     - RC
+     - RO, WC
      - 0
      - Output frames started at egress.
    * - 0x070 + 4e
      - DROP_CNT[e]
-     - RC
+     - RO, WC
      - 0
      - Output samples dropped on lane e.
 
