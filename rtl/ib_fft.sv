@@ -176,11 +176,16 @@ module ib_fft
 
   // BLOCK TAGS
   logic              tag_push;
-  logic              tag_ready;  // for the checker
-  logic              tag_valid;  // for the checker
   logic [ TAG_W-1:0] tag_head;
-  logic [TAG_CW-1:0] tag_count;  // for the checker
   logic              rd_start;
+
+  // The queue is sized for the worst backlog, so only the checker reads
+  // its flags.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic              tag_ready;
+  logic              tag_valid;
+  logic [TAG_CW-1:0] tag_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign tag_push = in_accept && in_first;
 

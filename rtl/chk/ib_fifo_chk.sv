@@ -15,13 +15,21 @@ module ib_fifo_chk #(
     input logic [   CW-1:0] count
 );
 
-  default clocking cb @(posedge clk); endclocking
+  default clocking cb @(posedge clk);
+  endclocking
   default disable iff (!rst_n);
 
-  a_count_range: assert property (count <= CW'(DEPTH));
-  a_full_blocks: assert property (count == CW'(DEPTH) |-> !in_ready);
-  a_empty_idle: assert property (count == '0 |-> !out_valid);
-  a_head_stable: assert property (out_valid && !out_ready && !clear |=> out_valid && $stable(out_data));
+  // A count field with no spare codes cannot leave its range.
+  if (2 ** CW - 1 > DEPTH) begin : g_range
+    a_count_range :
+    assert property (count <= CW'(DEPTH));
+  end
+  a_full_blocks :
+  assert property (count == CW'(DEPTH) |-> !in_ready);
+  a_empty_idle :
+  assert property (count == '0 |-> !out_valid);
+  a_head_stable :
+  assert property (out_valid && !out_ready && !clear |=> out_valid && $stable(out_data));
 
 endmodule
 
