@@ -1,5 +1,3 @@
-yosys -import
-
 # READ
 set files {}
 set list [open rtl/ib_top.f r]
@@ -8,16 +6,16 @@ foreach line [split [read $list] "\n"] {
   if {$line ne ""} { lappend files $line }
 }
 close $list
-read_slang --top ib_top {*}$files
+yosys read_slang --top ib_top {*}$files
 
 # ELABORATE
-hierarchy -check -top ib_top
-proc
-flatten
-opt_clean
+yosys hierarchy -check -top ib_top
+yosys proc
+yosys flatten
+yosys opt_clean
 
 # CHECKS
 # check -assert stops on undriven and multiply driven nets and on logic loops.
-check -assert
-select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
-stat
+yosys check -assert
+yosys select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr
+yosys stat
