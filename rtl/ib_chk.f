@@ -6,3 +6,5 @@ rtl/chk/ib_ctn_chk.sv
 rtl/chk/ib_sfb_chk.sv
 rtl/chk/ib_egress_chk.sv
 rtl/chk/ib_fft_chk.sv
+rtl/chk/ib_bwe_chk.sv
+rtl/chk/ib_wst_chk.sv

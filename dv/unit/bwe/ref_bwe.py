@@ -1,0 +1,220 @@
+"""Stimulus and expected beats for the beam-weighting engine testbench."""
+
+import argparse
+import os
+
+import numpy as np
+
+DP_W = 20
+WGT_W = 16
+SHIFT = 14
+WORDS = 128
+MACS = 32
+
+CASES = {
+    # full load at both corners of the product rule, with mode changes
+    "full": [
+        (16, 6, 4, 4, 3), (2, 7, 8, 1, 3), (16, 4, 4, 4, 4), (2, 4, 8, 1, 4),
+        (16, 5, 4, 4, 2), (2, 5, 8, 1, 2),
+    ],
+    # odd element counts, every beam count of the list
+    "odd": [
+        (3, 5, 1, None, 2), (5, 4, 4, None, 3), (2, 6, 5, None, 2), (3, 4, 8, None, 2),
+        (5, 6, 5, None, 2), (2, 4, 1, None, 3), (5, 5, 8, None, 2), (3, 7, 4, None, 2),
+        (5, 7, 1, None, 2), (2, 7, 4, None, 2), (3, 6, 5, None, 2), (5, 4, 8, None, 2),
+    ],
+    # soft reset in the middle of a frame, then traffic again
+    "clear": [
+        (4, 5, 8, 2, 2), ("clear", 9), (4, 5, 8, 2, 2), (5, 4, 5, None, 2), ("clear", 3),
+        (5, 4, 5, None, 2), (16, 4, 4, 4, 2),
+    ],
+    # real weight store: flags follow commits, frames of three words or more
+    "store": [
+        (16, 4, 4, 4, 4), (2, 6, 8, 1, 4), (5, 5, 5, None, 3), (3, 4, 4, None, 3),
+        (8, 4, 8, None, 3),
+    ],
+    # wide arrays
+    "wide": [
+        (8, 6, 1, None, 2), (16, 4, 5, None, 2), (8, 5, 4, None, 2), (16, 5, 8, None, 2),
+        (8, 4, 5, None, 3), (16, 7, 1, None, 2), (8, 4, 8, None, 2), (16, 4, 4, None, 2),
+        (8, 7, 4, None, 2), (16, 5, 5, None, 2),
+    ],
+}
+
+
+def smallest_period(n_elem, m_beams):
+    slots = (n_elem + 3) // 4
+    return max(slots, -(-2 * n_elem * m_beams // 32))
+
+
+def walk_pos(k, half):
+    return 2 * (k % half) + k // half
+
+
+def rnd_sat(value):
+    value = (value + (1 << (SHIFT - 1))) >> SHIFT
+    low, high = -(1 << (DP_W - 1)), (1 << (DP_W - 1)) - 1
+    return np.clip(value, low, high)
+
+
+def hex_of(value, width):
+    return format(int(value) & ((1 << width) - 1), f"0{(width + 3) // 4}x")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--case", required=True, choices=sorted(CASES))
+    parser.add_argument("--store", action="store_true",
+                        help="beam flags follow the weight store rules")
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+    os.makedirs(args.out, exist_ok=True)
+
+    # BANKS
+    banks = rng.integers(-(1 << 13), 1 << 13, size=(2, 4096, 2))
+    big = rng.random((2, 4096)) < 0.05
+    banks[big] = rng.integers(-(1 << 15), 1 << 15, size=(int(big.sum()), 2))
+    for bank in range(2):
+        with open(os.path.join(args.out, f"bank{bank}.hex"), "w") as handle:
+            for re, im in banks[bank]:
+                handle.write(hex_of(im, WGT_W) + hex_of(re, WGT_W) + "\n")
+
+    stim = []
+    flags = []
+    expect = []
+    prev_gen = None
+    seg_ends = []
+    # weight store state: commits marked before a frame flip at its edge
+    store_gen, store_valid, store_ready = 0, 0, 0
+    pending_mask = int(rng.integers(0, 256))
+    first_mask = pending_mask if args.store else 0
+    gen = 1
+    index = -1
+    for entry in CASES[args.case]:
+        if entry[0] == "clear":
+            # a partial frame of the mode in use, cut by a soft reset
+            stim.append(f"W {len(expect)}")
+            stim.append("P")
+            lanes_used = [4 * c + lane < n_elem for c in range(slots) for lane in range(4)]
+            for beat in range(entry[1]):
+                p, c = divmod(beat, slots)
+                lane_en = sum(1 << lane for lane in range(4) if lanes_used[4 * c + lane])
+                values = " ".join(hex_of(v, DP_W) for v in rng.integers(-(1 << 18), 1 << 18, 16))
+                stim.append(f"B 0 {int(beat == 0)} {gen} 0 0 {p} {c} {int(c == slots - 1)} "
+                            f"{lane_en} {values}")
+            flags.append(f"{int(rng.integers(0, 256)):02x} {int(rng.integers(0, 256)):02x} 0 "
+                         f"{int(prev_gen != gen)} 00")
+            prev_gen = gen
+            stim.append(f"C {len(flags)}")
+            continue
+        n_elem, k_log2, m_beams, period, frames = entry
+        index += 1
+        if args.case != "clear":
+            gen = index % 2
+        elif index > 0 and (n_elem, k_log2, m_beams) != last_mode:
+            gen = 1 - gen
+        last_mode = (n_elem, k_log2, m_beams)
+        if period is None:
+            period = smallest_period(n_elem, m_beams)
+        bins = 1 << k_log2
+        half = bins // 2
+        slots = (n_elem + 3) // 4
+        assert bins * n_elem * m_beams <= 4096 and 2 * n_elem * m_beams <= 32 * period
+        wait = len(expect) if index < 2 else seg_ends[index - 2]
+        if index == 0 or args.case != "clear" or gen != prev_gen:
+            stim.append(f"M {gen} {n_elem} {k_log2} {m_beams} {wait}")
+        for frame in range(frames):
+            # X[n][k] with a per-frame scale so that some sums saturate
+            scale = int(rng.choice([16, 18, 19]))
+            x = rng.integers(-(1 << scale), 1 << scale, size=(n_elem, bins, 2))
+            x = np.clip(x, -(1 << 19), (1 << 19) - 1)
+            gen_mask = int(rng.integers(0, 256))
+            valid_mask = int(rng.integers(0, 256)) | int(rng.integers(0, 256))
+            commit = int(rng.integers(0, 2))
+            rot = int(rng.integers(0, 2))
+            change = int(prev_gen is None or prev_gen != gen)
+            prev_gen = gen
+            next_mask = 0
+            if args.store:
+                store_ready |= pending_mask
+                flip = store_ready if commit else 0
+                store_gen ^= flip
+                store_valid = flip if change else store_valid | flip
+                store_ready &= ~flip
+                gen_mask, valid_mask = store_gen, store_valid
+                pending_mask = int(rng.integers(0, 256)) & int(rng.integers(0, 256))
+                next_mask = pending_mask
+            flags.append(f"{gen_mask:02x} {valid_mask:02x} {commit} {change} {next_mask:02x}")
+
+            # beat timing: paced, burst or random inside the frame period
+            style = rng.integers(0, 3)
+            idle_total = half * (period - slots)
+            if style == 0:
+                idles = [period - slots if (p > 0 and c == 0) else 0
+                         for p in range(half) for c in range(slots)]
+            elif style == 1:
+                idles = [0] * (half * slots)
+            else:
+                cuts = np.sort(rng.integers(0, idle_total + 1, size=half * slots))
+                idles = list(np.diff(np.concatenate(([0], cuts))))
+            slack = idle_total - sum(idles)
+            for p in range(half):
+                for c in range(slots):
+                    lanes = [4 * c + lane < n_elem for lane in range(4)]
+                    lane_en = sum(1 << lane for lane in range(4) if lanes[lane])
+                    values = []
+                    for lane in range(4):
+                        for k in (p, p + half):
+                            if lanes[lane]:
+                                re, im = x[4 * c + lane, k]
+                            else:
+                                re, im = 0, 0
+                            values += [hex_of(re, DP_W), hex_of(im, DP_W)]
+                    sof = int(p == 0 and c == 0)
+                    last = int(c == slots - 1)
+                    idle = int(idles[p * slots + c])
+                    stim.append(f"B {idle} {sof} {gen} {commit} {rot} {p} {c} {last} {lane_en} "
+                                + " ".join(values))
+            if slack > 0:
+                stim.append(f"I {slack}")
+
+            # reference
+            z = np.zeros((8, bins, 2), dtype=np.int64)
+            for b in range(m_beams):
+                if not (valid_mask >> b) & 1:
+                    continue
+                bank = (gen_mask >> b) & 1
+                for k in range(bins):
+                    q = walk_pos(k, half)
+                    acc_re = 0
+                    acc_im = 0
+                    for n in range(n_elem):
+                        wr, wi = (int(v) for v in banks[bank][(q * m_beams + b) * n_elem + n])
+                        xr, xi = (int(v) for v in x[n, k])
+                        acc_re += wr * xr + wi * xi
+                        acc_im += wr * xi - wi * xr
+                    z[b, k] = rnd_sat(np.array([acc_re, acc_im]))
+            for p in range(half):
+                values = []
+                for b in range(8):
+                    for k in (p, p + half):
+                        values += [hex_of(z[b, k, 0], DP_W), hex_of(z[b, k, 1], DP_W)]
+                expect.append(f"{int(p == 0)} {gen} {commit} {rot} {p} {int(p == half - 1)} "
+                              + " ".join(values))
+        seg_ends.append(len(expect))
+    stim.append("E")
+
+    with open(os.path.join(args.out, "stim.txt"), "w") as handle:
+        handle.write("\n".join(stim) + "\n")
+    with open(os.path.join(args.out, "first_mask.txt"), "w") as handle:
+        handle.write(f"{first_mask:02x}\n")
+    with open(os.path.join(args.out, "flags.txt"), "w") as handle:
+        handle.write("\n".join(flags) + "\n")
+    with open(os.path.join(args.out, "expect.txt"), "w") as handle:
+        handle.write(f"{len(expect)}\n" + "\n".join(expect) + "\n")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,693 @@
+`timescale 1ns / 1ps
+
+module tb_wst;
+  import ib_pkg::*;
+
+  localparam int unsigned WATCHDOG = 200000;
+  localparam int unsigned ENTRIES = WORDS_PER_BANK * MACS;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = !clk;
+
+  // DUT
+  logic ctrl_dp_clear = 1'b0;
+  ib_tbl_req_t ctrl_tbl_req = '0;
+  ib_tbl_rsp_t wst_ctrl_tbl_rsp;
+  logic ctrl_wst_prepare = 1'b0;
+  logic ctrl_wst_commit = 1'b0;
+  logic [BEAM_MAX-1:0] ctrl_wst_commit_mask = '0;
+  ib_mode_t ctrl_wst_layout = '0;
+  logic [BEAM_MAX-1:0] ctrl_wst_freeze = '0;
+  logic [BEAM_MAX-1:0] ctrl_wst_override = '1;
+  logic [BEAM_MAX-1:0] wst_ctrl_ready;
+  logic [BEAM_MAX-1:0] wst_ctrl_valid;
+  logic [BEAM_MAX-1:0] wst_ctrl_gen;
+  logic wst_ctrl_layout_ready;
+  logic wst_ctrl_commit_seen;
+  logic bwe_wst_rd_en = 1'b0;
+  logic [WORD_AW-1:0] bwe_wst_rd_addr = '0;
+  logic [MACS-1:0] bwe_wst_rd_sel = '0;
+  ib_wgt_t [MACS-1:0] wst_bwe_rd_data;
+  logic bwe_wst_frame = 1'b0;
+  logic bwe_wst_commit = 1'b0;
+  logic bwe_wst_mode_change = 1'b0;
+  logic [BEAM_MAX-1:0] wst_bwe_gen;
+  logic [BEAM_MAX-1:0] wst_bwe_valid;
+  logic slv_wst_wr_valid = 1'b0;
+  logic [BEAM_W-1:0] slv_wst_wr_beam = '0;
+  logic [BIN_W-1:0] slv_wst_wr_bin = '0;
+  logic [ELEM_W-1:0] slv_wst_wr_elem = '0;
+  ib_wgt_t slv_wst_wr_data = '0;
+  logic slv_wst_done = 1'b0;
+  logic [BEAM_MAX-1:0] slv_wst_done_mask = '0;
+
+  ib_wst u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_tbl_req(ctrl_tbl_req),
+      .wst_ctrl_tbl_rsp(wst_ctrl_tbl_rsp),
+      .ctrl_wst_prepare(ctrl_wst_prepare),
+      .ctrl_wst_commit(ctrl_wst_commit),
+      .ctrl_wst_commit_mask(ctrl_wst_commit_mask),
+      .ctrl_wst_layout(ctrl_wst_layout),
+      .ctrl_wst_freeze(ctrl_wst_freeze),
+      .ctrl_wst_override(ctrl_wst_override),
+      .wst_ctrl_ready(wst_ctrl_ready),
+      .wst_ctrl_valid(wst_ctrl_valid),
+      .wst_ctrl_gen(wst_ctrl_gen),
+      .wst_ctrl_layout_ready(wst_ctrl_layout_ready),
+      .wst_ctrl_commit_seen(wst_ctrl_commit_seen),
+      .slv_wst_wr_valid(slv_wst_wr_valid),
+      .slv_wst_wr_beam(slv_wst_wr_beam),
+      .slv_wst_wr_bin(slv_wst_wr_bin),
+      .slv_wst_wr_elem(slv_wst_wr_elem),
+      .slv_wst_wr_data(slv_wst_wr_data),
+      .slv_wst_done(slv_wst_done),
+      .slv_wst_done_mask(slv_wst_done_mask),
+      .bwe_wst_rd_en(bwe_wst_rd_en),
+      .bwe_wst_rd_addr(bwe_wst_rd_addr),
+      .bwe_wst_rd_sel(bwe_wst_rd_sel),
+      .wst_bwe_rd_data(wst_bwe_rd_data),
+      .bwe_wst_frame(bwe_wst_frame),
+      .bwe_wst_commit(bwe_wst_commit),
+      .bwe_wst_mode_change(bwe_wst_mode_change),
+      .wst_bwe_gen(wst_bwe_gen),
+      .wst_bwe_valid(wst_bwe_valid)
+  );
+
+  // REFERENCE MODEL
+  // Beam flags and both banks as the specification describes them. Host
+  // writes are applied when they are answered without error.
+  logic [31:0] mirror[2][ENTRIES];
+  logic [BEAM_MAX-1:0] m_gen = '0;
+  logic [BEAM_MAX-1:0] m_valid = '0;
+  logic [BEAM_MAX-1:0] m_ready = '0;
+  logic m_prepared = 1'b0;  // between PREPARE and the mode change
+  logic m_layout_ready = 1'b0;
+  logic m_target = 1'b0;
+  int m_gather = 0;  // 0 none, 1 waiting for a frame, 2 copying, 3 copied
+  logic [BEAM_MAX-1:0] m_slv_done = '0;
+  int errors = 0;
+  int cycles = 0;
+  int commit_seen_count = 0;
+  int frames_with_commit = 0;
+
+  // Layout of the frames the engine model reads (the mode in use).
+  int read_n = 4;
+  int read_k = 16;
+  int read_m = 2;
+
+  function automatic int beam_of(int index, int n_elem, int m_beams);
+    return (index / n_elem) % m_beams;
+  endfunction
+
+  function automatic int flat_index(int beam, int bin, int elem, int n_elem, int k_bins,
+                                    int m_beams);
+    int half;
+    half = k_bins / 2;
+    return ((2 * (bin % half) + bin / half) * m_beams + beam) * n_elem + elem;
+  endfunction
+
+  task automatic fail(string text);
+    if (errors < 10) begin
+      $display("%t %s", $time, text);
+    end
+    errors++;
+  endtask
+
+  // READ CHECK
+  // Every slot of a valid beam must return that beam's weight from the bank
+  // its generation names, two clocks after the read.
+  logic [MACS-1:0][31:0] exp_word[$];
+  logic [MACS-1:0] exp_mask[$];
+  logic [WORD_AW-1:0] exp_addr[$];
+  logic [2:0] rd_pipe = '0;
+
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG) begin
+      $display("TEST FAILED: watchdog");
+      $finish;
+    end
+    if (rst_n) begin
+      // data of the read two clocks ago
+      if (rd_pipe[1]) begin
+        logic [MACS-1:0][31:0] word;
+        logic [MACS-1:0] mask;
+        word = exp_word.pop_front();
+        mask = exp_mask.pop_front();
+        for (int j = 0; j < MACS; j++) begin
+          if (mask[j] && wst_bwe_rd_data[j] != word[j]) begin
+            fail($sformatf(
+                 "word %0d slot %0d: seen %08h expected %08h",
+                 exp_addr[0],
+                 j,
+                 wst_bwe_rd_data[j],
+                 word[j]
+                 ));
+          end
+        end
+        void'(exp_addr.pop_front());
+      end
+      rd_pipe = {rd_pipe[1:0], bwe_wst_rd_en};
+
+      // reads of this clock, with the flags before any frame edge
+      if (bwe_wst_rd_en) begin
+        logic [MACS-1:0][31:0] word;
+        logic [MACS-1:0] mask;
+        for (int j = 0; j < MACS; j++) begin
+          int index;
+          int beam;
+          index   = int'(bwe_wst_rd_addr) * MACS + j;
+          word[j] = mirror[bwe_wst_rd_sel[j]][index];
+          mask[j] = 1'b0;
+          if (index < read_n * read_k * read_m) begin
+            beam = beam_of(index, read_n, read_m);
+            mask[j] = m_valid[beam];
+            if (m_valid[beam] && bwe_wst_rd_sel[j] != m_gen[beam]) begin
+              fail($sformatf(
+                   "read of beam %0d from bank %0d, generation %0d",
+                   beam,
+                   bwe_wst_rd_sel[j],
+                   m_gen[beam]
+                   ));
+            end
+          end
+          if (m_gather == 2) begin
+            mirror[m_target][index] = mirror[bwe_wst_rd_sel[j]][index];
+          end
+        end
+        exp_word.push_back(word);
+        exp_mask.push_back(mask);
+        exp_addr.push_back(bwe_wst_rd_addr);
+      end
+
+      // frame edge
+      if (bwe_wst_frame) begin
+        logic [BEAM_MAX-1:0] flip;
+        flip = bwe_wst_commit ? m_ready & ~ctrl_wst_freeze : '0;
+        if (bwe_wst_commit) begin
+          frames_with_commit++;
+        end
+        // The copy of a word read in this clock lands one clock later, so a
+        // one-word frame moves a frame later.
+        if (m_gather == 3 || (m_gather == 2 && !(bwe_wst_rd_en && bwe_wst_rd_addr == '0))) begin
+          m_gen = {BEAM_MAX{m_target}};
+          m_gather = 0;
+          m_layout_ready = 1'b1;
+        end else if (m_gather == 2) begin
+          m_gather = 3;
+        end else if (m_gather == 1) begin
+          m_gather = 2;
+        end
+        m_gen   = m_gen ^ flip;
+        m_valid = bwe_wst_mode_change ? flip : m_valid | flip;
+        m_ready = m_ready & ~flip;
+        if (bwe_wst_mode_change) begin
+          m_prepared = 1'b0;
+          m_layout_ready = 1'b0;
+          m_gather = 0;
+        end
+      end
+
+      // solver: writes at once, done one clock later (the store waits for
+      // its write queue, which the scenario leaves empty)
+      m_ready = m_ready | m_slv_done;
+      m_slv_done = '0;
+      if (slv_wst_wr_valid) begin
+        int beam;
+        beam = int'(slv_wst_wr_beam);
+        if (!ctrl_wst_override[beam] && !m_ready[beam] && !m_prepared
+            && int'(slv_wst_wr_elem) < int'(ctrl_wst_layout.n_elem)
+            && int'(slv_wst_wr_bin) < (1 << ctrl_wst_layout.k_log2)
+            && beam < int'(ctrl_wst_layout.m_beams)) begin
+          mirror[!m_gen[beam]][flat_index(
+            beam,
+            int'(slv_wst_wr_bin),
+            int'(slv_wst_wr_elem),
+            int'(ctrl_wst_layout.n_elem),
+            1<<ctrl_wst_layout.k_log2,
+            int'(ctrl_wst_layout.m_beams)
+          )] = slv_wst_wr_data;
+        end
+      end
+      if (slv_wst_done && !m_prepared) begin
+        m_slv_done = slv_wst_done_mask & ~ctrl_wst_override;
+      end
+      if (ctrl_wst_commit && !(m_prepared && !m_layout_ready)) begin
+        m_ready = m_ready | (ctrl_wst_commit_mask & ctrl_wst_override);
+      end
+      if (ctrl_wst_prepare) begin
+        logic in0;
+        logic in1;
+        m_ready = '0;
+        m_prepared = 1'b1;
+        in0 = |(m_valid & ~m_gen);
+        in1 = |(m_valid & m_gen);
+        if (in0 && in1) begin
+          m_target = 1'b0;
+          m_layout_ready = 1'b0;
+          m_gather = 1;
+        end else begin
+          m_target = in1;
+          m_gen = (m_gen & m_valid) | ({BEAM_MAX{in1}} & ~m_valid);
+          m_layout_ready = 1'b1;
+        end
+      end
+      if (ctrl_dp_clear) begin
+        m_ready = '0;
+        m_prepared = 1'b0;
+        m_layout_ready = 1'b0;
+        m_gather = 0;
+      end
+      if (wst_ctrl_commit_seen) begin
+        commit_seen_count++;
+      end
+    end
+  end
+
+  // Flags are compared one clock after the model moved, when the DUT's
+  // registers show the same edge.
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (wst_ctrl_ready != m_ready || wst_ctrl_valid != m_valid || wst_ctrl_gen != m_gen
+          || wst_ctrl_layout_ready != m_layout_ready) begin
+        fail($sformatf(
+             "flags ready %02h valid %02h gen %02h layout %0b, expected %02h %02h %02h %0b",
+             wst_ctrl_ready,
+             wst_ctrl_valid,
+             wst_ctrl_gen,
+             wst_ctrl_layout_ready,
+             m_ready,
+             m_valid,
+             m_gen,
+             m_layout_ready
+             ));
+      end
+      if (wst_bwe_gen != wst_ctrl_gen || wst_bwe_valid != wst_ctrl_valid) begin
+        fail("engine and control flags differ");
+      end
+    end
+  end
+
+  // HOST ACCESS
+  // Holds the request until the answer, which must come within four clocks,
+  // then checks the error against the expectation.
+  task automatic host_write(int beam, int bin, int elem, logic [31:0] data, bit expect_err);
+    int   wait_clocks;
+    int   n_elem;
+    int   k_bins;
+    int   m_beams;
+    logic bank;
+    wait_clocks = 0;
+    n_elem = int'(ctrl_wst_layout.n_elem);
+    k_bins = 1 << ctrl_wst_layout.k_log2;
+    m_beams = int'(ctrl_wst_layout.m_beams);
+    bank = m_layout_ready ? !m_target : !m_gen[beam];
+    ctrl_tbl_req.wr   <= 1'b1;
+    ctrl_tbl_req.rd   <= 1'b0;
+    ctrl_tbl_req.id   <= TBL_WEIGHT;
+    ctrl_tbl_req.addr <= TBL_AW'((beam << 11) | (bin << 4) | elem);
+    ctrl_tbl_req.data <= data;
+    @(negedge clk);
+    while (!wst_ctrl_tbl_rsp.ack) begin
+      wait_clocks++;
+      if (wait_clocks > 4) begin
+        fail("no answer within four clocks");
+        break;
+      end
+      @(negedge clk);
+    end
+    if (wst_ctrl_tbl_rsp.err != expect_err) begin
+      fail($sformatf(
+           "write beam %0d bin %0d elem %0d: err %0b, expected %0b",
+           beam,
+           bin,
+           elem,
+           wst_ctrl_tbl_rsp.err,
+           expect_err
+           ));
+    end
+    if (!wst_ctrl_tbl_rsp.err) begin
+      mirror[bank][flat_index(beam, bin, elem, n_elem, k_bins, m_beams)] = data;
+    end
+    ctrl_tbl_req <= '0;
+    @(negedge clk);
+  endtask
+
+  task automatic host_read(int beam, int bin, int elem);
+    ctrl_tbl_req.wr   <= 1'b0;
+    ctrl_tbl_req.rd   <= 1'b1;
+    ctrl_tbl_req.id   <= TBL_WEIGHT;
+    ctrl_tbl_req.addr <= TBL_AW'((beam << 11) | (bin << 4) | elem);
+    @(negedge clk);
+    repeat (5) begin
+      if (wst_ctrl_tbl_rsp.ack) begin
+        break;
+      end
+      @(negedge clk);
+    end
+    if (!wst_ctrl_tbl_rsp.ack || wst_ctrl_tbl_rsp.err || wst_ctrl_tbl_rsp.data != '0) begin
+      fail("weight read must answer 0 without error");
+    end
+    ctrl_tbl_req <= '0;
+    @(negedge clk);
+  endtask
+
+  task automatic fill_beam(int beam, int seed);
+    int n_elem;
+    int k_bins;
+    n_elem = int'(ctrl_wst_layout.n_elem);
+    k_bins = 1 << ctrl_wst_layout.k_log2;
+    for (int bin = 0; bin < k_bins; bin++) begin
+      for (int elem = 0; elem < n_elem; elem++) begin
+        host_write(beam, bin, elem, $urandom(seed * 65536 + bin * 16 + elem), 1'b0);
+      end
+    end
+  endtask
+
+  task automatic commit(logic [BEAM_MAX-1:0] mask);
+    ctrl_wst_commit_mask <= mask;
+    ctrl_wst_commit <= 1'b1;
+    @(negedge clk);
+    ctrl_wst_commit <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic prepare();
+    ctrl_wst_prepare <= 1'b1;
+    @(negedge clk);
+    ctrl_wst_prepare <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic soft_reset();
+    ctrl_dp_clear <= 1'b1;
+    @(negedge clk);
+    ctrl_dp_clear <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic set_layout(int n_elem, int k_log2, int m_beams);
+    ctrl_wst_layout.n_elem  <= NCNT_W'(n_elem);
+    ctrl_wst_layout.k_log2  <= KLOG_W'(k_log2);
+    ctrl_wst_layout.m_beams <= MCNT_W'(m_beams);
+    @(negedge clk);
+  endtask
+
+  // ENGINE MODEL
+  // Runs frames back to back. The next frame's pulse shares the clock of the
+  // last read, as the engine does.
+  task automatic frames(int count, bit first_commit, bit first_change);
+    int words;
+    words = (read_n * read_k * read_m + MACS - 1) / MACS;
+    bwe_wst_frame <= 1'b1;
+    bwe_wst_commit <= first_commit;
+    bwe_wst_mode_change <= first_change;
+    @(negedge clk);
+    for (int frame = 0; frame < count; frame++) begin
+      for (int word = 0; word < words; word++) begin
+        logic [MACS-1:0] sel;
+        for (int j = 0; j < MACS; j++) begin
+          int index;
+          index  = word * MACS + j;
+          sel[j] = index < read_n * read_k * read_m ? m_gen[beam_of(index, read_n, read_m)] : 1'b0;
+        end
+        // one assignment per signal and clock
+        bwe_wst_rd_en <= 1'b1;
+        bwe_wst_rd_addr <= WORD_AW'(word);
+        bwe_wst_rd_sel <= sel;
+        bwe_wst_frame <= word == words - 1 && frame < count - 1;
+        bwe_wst_commit <= 1'b0;
+        bwe_wst_mode_change <= 1'b0;
+        @(negedge clk);
+      end
+    end
+    bwe_wst_rd_en <= 1'b0;
+    bwe_wst_frame <= 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  // SCENARIOS
+  task automatic load_two_beams();
+    set_layout(4, 4, 2);
+    fill_beam(0, 1);
+    fill_beam(1, 2);
+    commit(8'b0000_0011);
+    frames(2, 1'b1, 1'b1);
+  endtask
+
+  // Commit at a frame boundary, lock, override and freeze.
+  task automatic run_commit();
+    load_two_beams();
+
+    // the commit waits for a frame that carries it
+    fill_beam(0, 3);
+    commit(8'b0000_0001);
+    frames(2, 1'b0, 1'b0);
+    host_write(0, 0, 0, 32'h1234_5678, 1'b1);
+    frames(3, 1'b1, 1'b0);
+
+    // the released bank is locked while reads may still use it
+    fill_beam(1, 4);
+    commit(8'b0000_0010);
+    fork
+      frames(2, 1'b1, 1'b0);
+      host_write(1, 3, 1, 32'h0bad_0bad, 1'b1);
+    join
+    host_write(1, 3, 1, 32'h0600_0600, 1'b0);
+    frames(1, 1'b0, 1'b0);
+
+    // override taken away while the commit is pending
+    set_layout(4, 4, 4);
+    read_m = 4;
+    frames(1, 1'b0, 1'b1);
+    fill_beam(2, 5);
+    fill_beam(3, 6);
+    commit(8'b0000_1100);
+    ctrl_wst_override <= 8'b1111_0111;
+    @(negedge clk);
+    host_write(3, 0, 0, 32'h0, 1'b1);
+    commit(8'b0000_1000);
+    frames(2, 1'b1, 1'b0);
+    host_write(3, 0, 0, 32'h0, 1'b1);
+    commit(8'b0000_1000);
+    ctrl_wst_override <= '1;
+    @(negedge clk);
+
+    // a frozen beam keeps its bank and stays ready
+    fill_beam(2, 7);
+    commit(8'b0000_0100);
+    ctrl_wst_freeze <= 8'b0000_0100;
+    @(negedge clk);
+    frames(2, 1'b1, 1'b0);
+    host_write(2, 1, 1, 32'h0, 1'b1);
+    ctrl_wst_freeze <= '0;
+    @(negedge clk);
+    frames(2, 1'b1, 1'b0);
+    host_write(2, 1, 1, 32'h0707_0707, 1'b0);
+  endtask
+
+  // Errors of the table port.
+  task automatic run_errors();
+    load_two_beams();
+    host_write(0, 15, 3, 32'h1, 1'b0);
+    host_write(0, 0, 4, 32'h1, 1'b1);
+    host_write(0, 16, 0, 32'h1, 1'b1);
+    host_write(2, 0, 0, 32'h1, 1'b1);
+    host_write(7, 127, 15, 32'h1, 1'b1);
+    ctrl_wst_override <= 8'b1111_1110;
+    @(negedge clk);
+    host_write(0, 1, 1, 32'h1, 1'b1);
+    host_write(1, 1, 1, 32'h1, 1'b0);
+    ctrl_wst_override <= '1;
+    @(negedge clk);
+    fill_beam(0, 11);
+    commit(8'b0000_0001);
+    host_write(0, 1, 1, 32'h1, 1'b1);
+    host_read(0, 1, 1);
+    host_read(7, 127, 15);
+    frames(1, 1'b1, 1'b0);
+    host_write(0, 1, 1, 32'h2, 1'b0);
+
+    // a soft reset drops ready flags and keeps the rest
+    commit(8'b0000_0010);
+    soft_reset();
+    host_write(1, 2, 2, 32'h3, 1'b0);
+    frames(2, 1'b1, 1'b0);
+  endtask
+
+  // Mode change flags and the gather after PREPARE.
+  task automatic run_modes();
+    logic [31:0] beam1_live[ENTRIES];
+    load_two_beams();
+
+    // beam 0 back to bank 0, beam 1 stays in bank 1
+    fill_beam(0, 8);
+    commit(8'b0000_0001);
+    frames(2, 1'b1, 1'b0);
+    if (m_gen[1:0] != 2'b10) begin
+      fail("setup must leave the beams in different banks");
+    end
+    for (int index = 0; index < ENTRIES; index++) begin
+      beam1_live[index] = mirror[m_gen[1]][index];
+    end
+
+    // writes wait for the gather
+    prepare();
+    set_layout(8, 4, 2);
+    host_write(0, 0, 0, 32'h1, 1'b1);
+    frames(3, 1'b0, 1'b0);
+    if (!m_layout_ready) begin
+      fail("model expects the layout ready after the gather");
+    end
+
+    // new-layout weights for beam 0 while beam 1 keeps running
+    fork
+      fill_beam(0, 9);
+      frames(300, 1'b0, 1'b0);
+    join
+    for (int index = 0; index < read_n * read_k * read_m; index++) begin
+      if (beam_of(index, read_n, read_m) == 1 && mirror[m_gen[1]][index] != beam1_live[index]) begin
+        fail($sformatf("beam 1 weight %0d changed during the gather", index));
+      end
+    end
+    commit(8'b0000_0001);
+
+    // the mode change keeps only the beam that flips with it
+    read_n = 8;
+    frames(2, 1'b1, 1'b1);
+    if (m_valid != 8'b0000_0001) begin
+      fail("only beam 0 may be valid after the mode change");
+    end
+
+    // all valid beams in one bank: layout ready at once
+    prepare();
+    @(negedge clk);
+    set_layout(2, 5, 8);
+    fill_beam(5, 10);
+    commit(8'b0010_0000);
+    read_n = 2;
+    read_k = 32;
+    read_m = 8;
+    frames(2, 1'b1, 1'b1);
+    if (m_valid != 8'b0010_0000) begin
+      fail("only beam 5 may be valid after the second mode change");
+    end
+  endtask
+
+  // Solver writes to its own beams, next to host writes to an overridden one.
+  task automatic solver_fill(int beam, int seed);
+    for (int bin = 0; bin < 16; bin++) begin
+      for (int elem = 0; elem < 5; elem++) begin
+        slv_wst_wr_valid <= 1'b1;
+        slv_wst_wr_beam  <= BEAM_W'(beam);
+        slv_wst_wr_bin   <= BIN_W'(bin);
+        slv_wst_wr_elem  <= ELEM_W'(elem);
+        slv_wst_wr_data  <= $urandom(seed * 65536 + bin * 16 + elem);
+        @(negedge clk);
+      end
+    end
+    slv_wst_wr_valid <= 1'b0;
+    repeat (8) @(negedge clk);
+  endtask
+
+  task automatic solver_done(logic [BEAM_MAX-1:0] mask);
+    slv_wst_done_mask <= mask;
+    slv_wst_done <= 1'b1;
+    @(negedge clk);
+    slv_wst_done <= 1'b0;
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic solver_repeat(int beam, int bin, int elem, int count);
+    for (int i = 0; i < count; i++) begin
+      slv_wst_wr_valid <= 1'b1;
+      slv_wst_wr_beam  <= BEAM_W'(beam);
+      slv_wst_wr_bin   <= BIN_W'(bin);
+      slv_wst_wr_elem  <= ELEM_W'(elem);
+      slv_wst_wr_data  <= 32'(i + 1);
+      @(negedge clk);
+    end
+    slv_wst_wr_valid <= 1'b0;
+    repeat (8) @(negedge clk);
+  endtask
+
+  task automatic run_solver();
+    // with N = 3 and M = 2 the two beams share slot RAMs
+    set_layout(3, 4, 2);
+    read_n = 3;
+    ctrl_wst_override <= 8'b0000_0001;
+    @(negedge clk);
+    host_write(1, 0, 0, 32'h1, 1'b1);
+    fork
+      fill_beam(0, 12);
+      begin
+        solver_fill(1, 13);
+        solver_fill(0, 14);
+      end
+    join
+
+    // beam 0 weight 36 and beam 1 weight 4 sit in slot 4 of bank 1, and both
+    // writes reach the RAM in the same clock
+    fork
+      host_write(0, 3, 0, 32'hcafe_f00d, 1'b0);
+      solver_repeat(1, 0, 1, 1);
+    join
+    solver_done(8'b0000_0011);
+    commit(8'b0000_0001);
+    frames(2, 1'b1, 1'b1);
+
+    // a ready solver beam takes no more solver writes until its flip
+    solver_fill(1, 15);
+    solver_done(8'b0000_0010);
+    solver_fill(1, 16);
+    frames(2, 1'b1, 1'b0);
+    solver_fill(1, 17);
+    solver_done(8'b0000_0010);
+    frames(2, 1'b1, 1'b0);
+  endtask
+
+  string test_name;
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) begin
+      test_name = "commit";
+    end
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int index = 0; index < ENTRIES; index++) begin
+        mirror[bank][index] = 'x;
+      end
+    end
+    ctrl_wst_layout.n_elem  <= NCNT_W'(4);
+    ctrl_wst_layout.k_log2  <= KLOG_W'(4);
+    ctrl_wst_layout.m_beams <= MCNT_W'(2);
+    repeat (4) @(negedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(negedge clk);
+    case (test_name)
+      "commit": run_commit();
+      "errors": run_errors();
+      "modes":  run_modes();
+      "solver": run_solver();
+      default:  fail({"unknown test ", test_name});
+    endcase
+    repeat (10) @(negedge clk);
+    if (commit_seen_count != frames_with_commit) begin
+      fail($sformatf(
+           "%0d commit frames, %0d commit_seen pulses", frames_with_commit, commit_seen_count));
+    end
+    $display("%s: %0d frames with commit, final gen %02h valid %02h", test_name,
+             frames_with_commit, m_gen, m_valid);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+endmodule

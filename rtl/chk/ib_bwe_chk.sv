@@ -1,0 +1,72 @@
+// Buffer bounds and beat rules of the beam-weighting engine.
+module ib_bwe_chk
+  import ib_pkg::*;
+  import ib_bwe_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 ctrl_dp_clear,
+    input logic                 ctn_bwe_valid,
+    input logic    [   IN_AW:0] in_count,
+    input logic    [ PTR_W-1:0] ring_fill,
+    input logic                 frame_push,
+    input logic                 frame_room,
+    input logic                 out_frame_push,
+    input logic                 out_frame_room,
+    input logic                 zring_write,
+    input logic    [ZPTR_W-1:0] zring_fill,
+    input logic    [ZPTR_W-1:0] zring_count,
+    input logic                 iss_go,
+    input logic    [ PTR_W-1:0] iss_need,
+    input logic                 bwe_sfb_valid,
+    input ib_bpr_t              bwe_sfb_beat
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || ctrl_dp_clear);
+
+  // BUFFER BOUNDS
+  a_in_room :
+  assert property (ctn_bwe_valid |-> in_count < (IN_AW + 1)'(IN_DEPTH));
+  a_ring_fill :
+  assert property (ring_fill <= PTR_W'(RING));
+  a_frame_room :
+  assert property (frame_push |-> frame_room);
+  a_out_frame_room :
+  assert property (out_frame_push |-> out_frame_room);
+  a_zring_room :
+  assert property (zring_write |-> zring_fill + zring_count <= ZPTR_W'(ZRING));
+
+  // WORD WINDOW
+  a_need_range :
+  assert property (iss_go |-> iss_need != '0 && iss_need <= PTR_W'(RING));
+
+  // OUTPUT BEATS
+  a_sof_pair0 :
+  assert property (bwe_sfb_valid |-> bwe_sfb_beat.tag.sof == (bwe_sfb_beat.pair == '0));
+  a_last_next_sof :
+  assert property (bwe_sfb_valid && !bwe_sfb_beat.last |-> ##1
+                                    !bwe_sfb_valid || !bwe_sfb_beat.tag.sof);
+
+endmodule
+
+bind ib_bwe ib_bwe_chk u_ib_bwe_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .ctrl_dp_clear(ctrl_dp_clear),
+    .ctn_bwe_valid(ctn_bwe_valid),
+    .in_count(in_count),
+    .ring_fill(ring_wr_q - ring_rd),
+    .frame_push(in_pop && in_head.beat.tag.sof),
+    .frame_room(u_frm_fifo.in_ready),
+    .out_frame_push(iss_start),
+    .out_frame_room(u_out.u_frame_fifo.in_ready),
+    .zring_write(u_out.in_valid),
+    .zring_fill(u_out.zr_wr_q - u_out.zr_rd_q),
+    .zring_count(u_out.in_count),
+    .iss_go(iss_go),
+    .iss_need(iss_need),
+    .bwe_sfb_valid(bwe_sfb_valid),
+    .bwe_sfb_beat(bwe_sfb_beat)
+);

@@ -1,0 +1,429 @@
+// Beam-weighting engine with 32 complex MACs on the flat product list.
+module ib_bwe
+  import ib_pkg::*;
+  import ib_bwe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_dp_clear,
+    input ib_mode_t [1:0] ctrl_mode,
+
+    input logic                 ctn_bwe_valid,
+    input ib_ctb_t              ctn_bwe_beat,
+    input ib_pair_t [LANES-1:0] ctn_bwe_data,
+
+    output logic                   bwe_wst_rd_en,
+    output logic    [ WORD_AW-1:0] bwe_wst_rd_addr,
+    output logic    [    MACS-1:0] bwe_wst_rd_sel,
+    input  ib_wgt_t [    MACS-1:0] wst_bwe_rd_data,
+    output logic                   bwe_wst_frame,
+    output logic                   bwe_wst_commit,
+    output logic                   bwe_wst_mode_change,
+    input  logic    [BEAM_MAX-1:0] wst_bwe_gen,
+    input  logic    [BEAM_MAX-1:0] wst_bwe_valid,
+
+    output logic                    bwe_sfb_valid,
+    output ib_bpr_t                 bwe_sfb_beat,
+    output ib_pair_t [BEAM_MAX-1:0] bwe_sfb_data
+);
+
+  // MODE GEOMETRY
+  ib_bwe_geom_t  [1:0] geom;
+  ib_bwe_slots_t [1:0] first;
+
+  for (genvar gen = 0; gen < 2; gen++) begin : g_mode
+    ib_bwe_mode u_mode (
+        .clk(clk),
+        .n_elem(ctrl_mode[gen].n_elem),
+        .k_log2(ctrl_mode[gen].k_log2),
+        .m_beams(ctrl_mode[gen].m_beams),
+        .geom(geom[gen]),
+        .first(first[gen])
+    );
+  end
+
+  // INPUT FIFO
+  // Corner-turn beats wait here while the engine works through a burst. The
+  // RAM's own read register is the head of the queue.
+  logic [IN_AW:0] in_wr_ptr_q;
+  logic [IN_AW:0] in_rd_ptr_q;
+  logic [IN_AW:0] in_count;
+  logic in_head_valid_q;
+  logic in_rd_en;
+  logic in_pop;
+  ib_bwe_beat_t in_wr_entry;
+  ib_bwe_beat_t in_head;
+
+  assign in_count = in_wr_ptr_q - in_rd_ptr_q;
+  assign in_rd_en = in_count != '0 && (!in_head_valid_q || in_pop);
+  assign in_wr_entry.beat = ctn_bwe_beat;
+  assign in_wr_entry.data = ctn_bwe_data;
+
+  ib_ram_1r1w #(
+      .DEPTH(IN_DEPTH),
+      .WIDTH($bits(ib_bwe_beat_t))
+  ) u_in_ram (
+      .clk(clk),
+      .wr_en(ctn_bwe_valid),
+      .wr_addr(in_wr_ptr_q[IN_AW-1:0]),
+      .wr_data(in_wr_entry),
+      .rd_en(in_rd_en),
+      .rd_addr(in_rd_ptr_q[IN_AW-1:0]),
+      .rd_data(in_head)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_wr_ptr_q <= '0;
+      in_rd_ptr_q <= '0;
+      in_head_valid_q <= 1'b0;
+    end else if (ctrl_dp_clear) begin
+      in_wr_ptr_q <= '0;
+      in_rd_ptr_q <= '0;
+      in_head_valid_q <= 1'b0;
+    end else begin
+      if (ctn_bwe_valid) begin
+        in_wr_ptr_q <= in_wr_ptr_q + 1'b1;
+      end
+      if (in_rd_en) begin
+        in_rd_ptr_q <= in_rd_ptr_q + 1'b1;
+      end
+      if (in_rd_en) begin
+        in_head_valid_q <= 1'b1;
+      end else if (in_pop) begin
+        in_head_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  // SAMPLE RING
+  // Samples sit in flat order q N + n, so pair p is bin 2p then bin 2p + 1.
+  // A word never needs more than 60 samples, so a pair that a word waits for
+  // always fits. A pair may overwrite the samples of the word issued in the
+  // same clock, because that word reads the ring before the write lands.
+  ib_dp_t ring_q[RING];
+  logic [PTR_W-1:0] ring_wr_q;
+  logic [PTR_W-1:0] ring_rd;  // lowest sample the current word needs
+  logic ring_room;
+  logic [NCNT_W-1:0] in_n_elem;
+  logic [LANES-1:0] in_lanes;
+  logic [RING_AW-1:0] in_lo_base;
+  logic [RING_AW-1:0] in_hi_base;
+  ib_bwe_frame_t frm_push;
+
+  assign in_n_elem = ctrl_mode[in_head.beat.tag.gen].n_elem;
+  assign ring_room = PTR_W'(ring_wr_q - ring_rd) + PTR_W'({in_n_elem, 1'b0}) <= PTR_W'(RING);
+  assign in_pop = in_head_valid_q && ring_room;
+  assign in_lanes = lanes_of(in_n_elem, in_head.beat.slot);
+  assign in_lo_base = ring_wr_q[RING_AW-1:0] + RING_AW'({in_head.beat.slot, 2'b00});
+  assign in_hi_base = in_lo_base + RING_AW'(in_n_elem);
+  assign frm_push.tag = in_head.beat.tag;
+  assign frm_push.base = ring_wr_q;
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < RING; t++) begin
+      logic [RING_AW-1:0] lo_off;
+      logic [RING_AW-1:0] hi_off;
+      lo_off = RING_AW'(t) - in_lo_base;
+      hi_off = RING_AW'(t) - in_hi_base;
+      if (in_pop) begin
+        if (lo_off < RING_AW'(LANES) && in_lanes[lo_off[LANE_W-1:0]]) begin
+          ring_q[t] <= in_head.data[lo_off[LANE_W-1:0]][0];
+        end else if (hi_off < RING_AW'(LANES) && in_lanes[hi_off[LANE_W-1:0]]) begin
+          ring_q[t] <= in_head.data[hi_off[LANE_W-1:0]][1];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_wr_q <= '0;
+    end else if (ctrl_dp_clear) begin
+      ring_wr_q <= '0;
+    end else if (in_pop && in_head.beat.last) begin
+      ring_wr_q <= ring_wr_q + PTR_W'({in_n_elem, 1'b0});
+    end
+  end
+
+  // FRAME QUEUE
+  logic frm_valid;
+  logic frm_pop;
+  ib_bwe_frame_t frm_head;
+
+  // The ring holds at most three frames, so the queue never fills and its
+  // ready is only watched by the checker.
+  /* verilator lint_off PINCONNECTEMPTY */
+  ib_fifo #(
+      .WIDTH($bits(ib_bwe_frame_t)),
+      .DEPTH(4)
+  ) u_frm_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(ctrl_dp_clear),
+      .in_valid(in_pop && in_head.beat.tag.sof),
+      .in_ready(),
+      .in_data(frm_push),
+      .out_valid(frm_valid),
+      .out_ready(frm_pop),
+      .out_data(frm_head),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // ISSUE
+  logic iss_active_q;
+  logic iss_gen_q;
+  logic [PTR_W-1:0] iss_base_q;
+  logic [PTR_W-1:0] iss_end_q;
+  logic [WORD_AW-1:0] iss_word_q;
+  logic [TOTAL_W-1:0] iss_left_q;
+  logic iss_seen_q;
+  logic iss_last_gen_q;
+  ib_bwe_slots_t slot_q;
+  ib_bwe_slots_t slot_next;
+  logic [NCNT_W-1:0] iss_n_elem;
+  logic [MCNT_W-1:0] iss_m_beams;
+  logic [ELEM_W-1:0] iss_step_n;
+  logic [BEAM_W-1:0] iss_step_b;
+  logic [PTR_W-1:0] iss_step_s0;
+  logic [PTR_W-1:0] iss_step_s1;
+  logic iss_step_odd;
+  logic iss_last;
+  logic [PTR_W-1:0] iss_low;
+  logic [PTR_W-1:0] iss_pair_end;
+  logic [PTR_W-1:0] iss_need;
+  logic [PTR_W-1:0] iss_have;
+  logic iss_go;
+  logic iss_start;
+  logic [MACS-1:0] iss_slot_ok;
+
+  assign iss_n_elem = geom[iss_gen_q].n_elem;
+  assign iss_m_beams = geom[iss_gen_q].m_beams;
+  assign iss_step_n = geom[iss_gen_q].step_n;
+  assign iss_step_b = geom[iss_gen_q].step_b;
+  assign iss_step_s0 = geom[iss_gen_q].step_s0;
+  assign iss_step_s1 = geom[iss_gen_q].step_s1;
+  assign iss_step_odd = geom[iss_gen_q].step_odd;
+  assign iss_last = iss_left_q <= TOTAL_W'(MACS);
+  assign iss_low = slot_q[0].start + ((slot_q[0].b == BEAM_W'(iss_m_beams - 1'b1)) ?
+      PTR_W'(slot_q[0].n) : '0);
+  assign ring_rd = iss_active_q ? iss_base_q + iss_low : iss_end_q;
+  assign iss_pair_end = slot_q[MACS-1].start + (slot_q[MACS-1].odd ? PTR_W'(iss_n_elem) :
+      PTR_W'({iss_n_elem, 1'b0}));
+  assign iss_need = iss_last ? iss_end_q - ring_rd : iss_pair_end - iss_low;
+  assign iss_have = ring_wr_q - ring_rd;
+  assign iss_go = iss_active_q && iss_have >= iss_need;
+  assign iss_start = frm_valid && (!iss_active_q || (iss_go && iss_last));
+  assign frm_pop = iss_start;
+
+  always_comb begin
+    for (int j = 0; j < MACS; j++) begin
+      logic [NCNT_W-1:0] n_sum;
+      logic [MCNT_W-1:0] b_sum;
+      logic n_carry;
+      logic b_carry;
+      iss_slot_ok[j] = iss_left_q > TOTAL_W'(j);
+      n_sum = NCNT_W'(slot_q[j].n) + NCNT_W'(iss_step_n);
+      n_carry = n_sum >= iss_n_elem;
+      b_sum = MCNT_W'(slot_q[j].b) + MCNT_W'(iss_step_b) + MCNT_W'(n_carry);
+      b_carry = b_sum >= iss_m_beams;
+      slot_next[j].n = ELEM_W'(n_carry ? n_sum - iss_n_elem : n_sum);
+      slot_next[j].b = BEAM_W'(b_carry ? b_sum - iss_m_beams : b_sum);
+      slot_next[j].odd = slot_q[j].odd ^ iss_step_odd ^ b_carry;
+      slot_next[j].start = slot_q[j].start + (b_carry ? iss_step_s1 : iss_step_s0);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      iss_active_q <= 1'b0;
+      iss_gen_q <= 1'b0;
+      iss_base_q <= '0;
+      iss_end_q <= '0;
+      iss_word_q <= '0;
+      iss_left_q <= '0;
+      iss_seen_q <= 1'b0;
+      iss_last_gen_q <= 1'b0;
+      slot_q <= '0;
+    end else if (ctrl_dp_clear) begin
+      // The generation of the last frame survives a soft reset together with
+      // the weight flags, so kept weights stay valid.
+      iss_active_q <= 1'b0;
+      iss_base_q <= '0;
+      iss_end_q <= '0;
+      iss_word_q <= '0;
+      iss_left_q <= '0;
+    end else begin
+      if (iss_start) begin
+        iss_active_q <= 1'b1;
+        iss_gen_q <= frm_head.tag.gen;
+        iss_base_q <= frm_head.base;
+        iss_end_q <= frm_head.base + geom[frm_head.tag.gen].span;
+        iss_word_q <= '0;
+        iss_left_q <= geom[frm_head.tag.gen].total;
+        iss_seen_q <= 1'b1;
+        iss_last_gen_q <= frm_head.tag.gen;
+        slot_q <= first[frm_head.tag.gen];
+      end else if (iss_go) begin
+        iss_active_q <= !iss_last;
+        iss_word_q <= iss_word_q + 1'b1;
+        iss_left_q <= iss_left_q - TOTAL_W'(MACS);
+        slot_q <= slot_next;
+      end
+    end
+  end
+
+  // WEIGHT READ
+  // The bank selects are formed in the clock of the read from the flags the
+  // store shows then, because a frame edge in the clock before may change them.
+  logic rd_valid_s1_q;
+  logic [WORD_AW-1:0] rd_word_s1_q;
+  logic [RING_AW-1:0] rd_addr_s1_q[MACS];
+  logic [BEAM_W-1:0] rd_beam_s1_q[MACS];
+  logic [MACS-1:0] rd_ok_s1_q;
+  logic [MACS-1:0] rd_head_s1_q;
+  logic [MACS-1:0] rd_end_s1_q;
+  logic [NCNT_W-1:0] rd_n_elem_s1_q;
+  logic [ELEM_W-1:0] rd_first_end_s1_q;
+  logic frame_q;
+  logic frame_commit_q;
+  logic frame_change_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_valid_s1_q <= 1'b0;
+      frame_q <= 1'b0;
+      frame_commit_q <= 1'b0;
+      frame_change_q <= 1'b0;
+    end else if (ctrl_dp_clear) begin
+      rd_valid_s1_q <= 1'b0;
+      frame_q <= 1'b0;
+      frame_commit_q <= 1'b0;
+      frame_change_q <= 1'b0;
+    end else begin
+      rd_valid_s1_q <= iss_go;
+      frame_q <= iss_start;
+      frame_commit_q <= iss_start && frm_head.tag.commit;
+      frame_change_q <= iss_start && (!iss_seen_q || frm_head.tag.gen != iss_last_gen_q);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (iss_go) begin
+      rd_word_s1_q <= iss_word_q;
+      rd_n_elem_s1_q <= iss_n_elem;
+      rd_first_end_s1_q <= ELEM_W'(iss_n_elem - 1'b1) - slot_q[0].n;
+      for (int j = 0; j < MACS; j++) begin
+        rd_addr_s1_q[j] <= RING_AW'(iss_base_q + slot_q[j].start + PTR_W'(slot_q[j].n));
+        rd_beam_s1_q[j] <= slot_q[j].b;
+        rd_ok_s1_q[j]   <= iss_slot_ok[j];
+        rd_head_s1_q[j] <= slot_q[j].n == '0;
+        rd_end_s1_q[j]  <= iss_slot_ok[j] && NCNT_W'(slot_q[j].n) == iss_n_elem - 1'b1;
+      end
+    end
+  end
+
+  assign bwe_wst_rd_en = rd_valid_s1_q;
+  assign bwe_wst_rd_addr = rd_word_s1_q;
+  assign bwe_wst_frame = frame_q;
+  assign bwe_wst_commit = frame_commit_q;
+  assign bwe_wst_mode_change = frame_change_q;
+
+  always_comb begin
+    for (int j = 0; j < MACS; j++) begin
+      bwe_wst_rd_sel[j] = wst_bwe_gen[rd_beam_s1_q[j]];
+    end
+  end
+
+  // SAMPLE SELECT
+  logic valid_s2_q;
+  logic valid_s3_q;
+  ib_dp_t x_s2_q[MACS];
+  ib_dp_t x_s3_q[MACS];
+  logic [MACS-1:0] zero_s2_q;
+  logic [MACS-1:0] zero_s3_q;
+  logic [MACS-1:0] head_s2_q;
+  logic [MACS-1:0] head_s3_q;
+  logic [MACS-1:0] end_s2_q;
+  logic [MACS-1:0] end_s3_q;
+  logic [NCNT_W-1:0] n_elem_s2_q;
+  logic [NCNT_W-1:0] n_elem_s3_q;
+  logic [ELEM_W-1:0] first_end_s2_q;
+  logic [ELEM_W-1:0] first_end_s3_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s2_q <= 1'b0;
+      valid_s3_q <= 1'b0;
+    end else if (ctrl_dp_clear) begin
+      valid_s2_q <= 1'b0;
+      valid_s3_q <= 1'b0;
+    end else begin
+      valid_s2_q <= rd_valid_s1_q;
+      valid_s3_q <= valid_s2_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rd_valid_s1_q) begin
+      for (int j = 0; j < MACS; j++) begin
+        x_s2_q[j] <= ring_q[rd_addr_s1_q[j]];
+        zero_s2_q[j] <= !rd_ok_s1_q[j] || !wst_bwe_valid[rd_beam_s1_q[j]];
+      end
+      head_s2_q <= rd_head_s1_q;
+      end_s2_q <= rd_end_s1_q;
+      n_elem_s2_q <= rd_n_elem_s1_q;
+      first_end_s2_q <= rd_first_end_s1_q;
+    end
+    if (valid_s2_q) begin
+      x_s3_q <= x_s2_q;
+      zero_s3_q <= zero_s2_q;
+      head_s3_q <= head_s2_q;
+      end_s3_q <= end_s2_q;
+      n_elem_s3_q <= n_elem_s2_q;
+      first_end_s3_q <= first_end_s2_q;
+    end
+  end
+
+  // PRODUCTS AND SEGMENTED SUM
+  logic sum_valid;
+  logic [ZOUT-1:0] sum_mask;
+  ib_dp_t [ZOUT-1:0] sum_data;
+
+  ib_bwe_sum u_sum (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(ctrl_dp_clear),
+      .in_valid(valid_s3_q),
+      .in_x(x_s3_q),
+      .in_weight(wst_bwe_rd_data),
+      .in_zero(zero_s3_q),
+      .in_head(head_s3_q),
+      .in_end(end_s3_q),
+      .in_n_elem(n_elem_s3_q),
+      .in_first_end(first_end_s3_q),
+      .out_valid(sum_valid),
+      .out_mask(sum_mask),
+      .out_data(sum_data)
+  );
+
+  // OUTPUT
+  ib_bwe_out u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(ctrl_dp_clear),
+      .ctrl_mode(ctrl_mode),
+      .frame_valid(iss_start),
+      .frame_gen(frm_head.tag.gen),
+      .frame_commit(frm_head.tag.commit),
+      .frame_rot(frm_head.tag.rot),
+      .in_valid(sum_valid),
+      .in_mask(sum_mask),
+      .in_data(sum_data),
+      .bwe_sfb_valid(bwe_sfb_valid),
+      .bwe_sfb_beat(bwe_sfb_beat),
+      .bwe_sfb_data(bwe_sfb_data)
+  );
+
+endmodule

@@ -1,0 +1,147 @@
+// Beam output queue that regroups finished outputs into bin pairs.
+module ib_bwe_out
+  import ib_pkg::*;
+  import ib_bwe_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input ib_mode_t [1:0] ctrl_mode,
+
+    input logic frame_valid,
+    input logic frame_gen,
+    input logic frame_commit,
+    input logic frame_rot,
+
+    input logic              in_valid,
+    input logic   [ZOUT-1:0] in_mask,
+    input ib_dp_t [ZOUT-1:0] in_data,
+
+    output logic                    bwe_sfb_valid,
+    output ib_bpr_t                 bwe_sfb_beat,
+    output ib_pair_t [BEAM_MAX-1:0] bwe_sfb_data
+);
+
+  // FRAME QUEUE
+  // A frame needs at least one clock per pair at the output, so fewer than
+  // FRAMES frames are ever between issue and output. The checker watches
+  // the ready.
+  typedef struct packed {
+    logic gen;
+    logic commit;
+    logic rot;
+  } frame_t;
+
+  logic   out_frame_valid;
+  logic   out_frame_pop;
+  frame_t in_frame;
+  frame_t out_tag;
+
+  assign in_frame.gen = frame_gen;
+  assign in_frame.commit = frame_commit;
+  assign in_frame.rot = frame_rot;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  ib_fifo #(
+      .WIDTH($bits(frame_t)),
+      .DEPTH(FRAMES)
+  ) u_frame_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .in_valid(frame_valid),
+      .in_ready(),
+      .in_data(in_frame),
+      .out_valid(out_frame_valid),
+      .out_ready(out_frame_pop),
+      .out_data(out_tag),
+      .count()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // OUTPUT RING
+  // Outputs arrive in walk order (q M + b), so a pair is 2M neighbours.
+  ib_dp_t zring_q[ZRING];
+  logic [ZPTR_W-1:0] zr_wr_q;
+  logic [ZPTR_W-1:0] zr_rd_q;
+  logic [ZPTR_W-1:0] in_count;
+
+  always_comb begin
+    in_count = '0;
+    for (int k = 0; k < ZOUT; k++) begin
+      in_count = in_count + ZPTR_W'(in_mask[k]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int t = 0; t < ZRING; t++) begin
+      logic [ZRING_AW-1:0] offset;
+      offset = ZRING_AW'(t) - zr_wr_q[ZRING_AW-1:0];
+      if (in_valid && offset < ZRING_AW'(ZOUT) && in_mask[offset[$clog2(ZOUT)-1:0]]) begin
+        zring_q[t] <= in_data[offset[$clog2(ZOUT)-1:0]];
+      end
+    end
+  end
+
+  // PAIR SELECT
+  logic [MCNT_W-1:0] out_m;
+  logic [PAIR_W-1:0] out_last_pair;
+  logic [PAIR_W-1:0] out_pair_q;
+  logic out_go;
+  ib_dp_t window[2*BEAM_MAX];
+  ib_pair_t [BEAM_MAX-1:0] out_data;
+
+  assign out_m = ctrl_mode[out_tag.gen].m_beams;
+  assign out_last_pair = PAIR_W'((8'd1 << (ctrl_mode[out_tag.gen].k_log2 - 1'b1)) - 1'b1);
+  assign out_go = out_frame_valid && ZPTR_W'(zr_wr_q - zr_rd_q) >= ZPTR_W'({out_m, 1'b0});
+  assign out_frame_pop = out_go && out_pair_q == out_last_pair;
+
+  always_comb begin
+    for (int i = 0; i < 2 * BEAM_MAX; i++) begin
+      window[i] = zring_q[ZRING_AW'(zr_rd_q[ZRING_AW-1:0]+ZRING_AW'(i))];
+    end
+    for (int b = 0; b < BEAM_MAX; b++) begin
+      out_data[b] = '0;
+      if (MCNT_W'(b) < out_m) begin
+        out_data[b][0] = window[b];
+        out_data[b][1] = window[MCNT_W'(b)+out_m];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      zr_wr_q <= '0;
+      zr_rd_q <= '0;
+      out_pair_q <= '0;
+      bwe_sfb_valid <= 1'b0;
+    end else if (clear) begin
+      zr_wr_q <= '0;
+      zr_rd_q <= '0;
+      out_pair_q <= '0;
+      bwe_sfb_valid <= 1'b0;
+    end else begin
+      if (in_valid) begin
+        zr_wr_q <= zr_wr_q + in_count;
+      end
+      if (out_go) begin
+        zr_rd_q <= zr_rd_q + ZPTR_W'({out_m, 1'b0});
+        out_pair_q <= out_frame_pop ? '0 : out_pair_q + 1'b1;
+      end
+      bwe_sfb_valid <= out_go;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_go) begin
+      bwe_sfb_beat.tag.sof <= out_pair_q == '0;
+      bwe_sfb_beat.tag.gen <= out_tag.gen;
+      bwe_sfb_beat.tag.commit <= out_tag.commit;
+      bwe_sfb_beat.tag.rot <= out_tag.rot;
+      bwe_sfb_beat.pair <= out_pair_q;
+      bwe_sfb_beat.last <= out_frame_pop;
+      bwe_sfb_data <= out_data;
+    end
+  end
+
+endmodule
