@@ -200,6 +200,15 @@ These figures come from each unit's own test runs (``make test``).
      - 125 clocks (K = 16) to 181 clocks (K = 128) from the last pair of frame
        m + 15 to the first sample of block m, plus up to 840 after a mode change
        at P = 1.
+   * - Beam weighting
+     - Queue of 64 corner-turn beats; sample and output rings of 64 in flops
+     - An output beat leaves about 20 clocks after the last beat of the last
+       pair its words need (19 to 26 measured). The worst backlog for a frame
+       sent at one beat a clock is 32 beats (N = 4, M = 8, K = 128).
+   * - Weight store
+     - 2 banks of 4,096 weights read a 32-weight word a clock
+     - Table access acks 4 clocks after it is first seen; a beam stays locked
+       while ready and for ``WST_RD_LAT`` clocks after its flip.
    * - FFT
      - Reorder buffer of 128 pairs; block queue of 24 (21 used at worst)
      - First output beat 103 + K/2 clocks after the first input beat; a block
@@ -305,9 +314,12 @@ packed structs of ``ib_pkg``.
    * - bwe to wst
      - word address, 32 bank selects
      - Read data returns ``WST_RD_LAT`` clocks later, each weight taken from the
-       bank its select bit names. ``bwe_wst_frame`` pulses after the last read
-       of a frame and at least one clock before the first read of the next; the
-       beam generations and valid flags update at that clock edge.
+       bank its select bit names. Each frame reads words 0 to ceil(K M N / 32)
+       - 1 in order, at most one a clock. ``bwe_wst_frame`` is asserted once per
+       frame, in the clock of the previous frame's last read or later and at
+       least one clock before the frame's first read; a read in the pulse
+       clock still uses the old flags, and the flags update at that clock edge.
+       A soft reset is not a mode change, so the flags it keeps stay in force.
    * - bwe to sfb
      - ``ib_bpr_t`` and eight ``ib_pair_t``
      - One beat per pair p of a frame with every beam's (Z[p], Z[p + D]); any

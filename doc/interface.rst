@@ -209,8 +209,13 @@ The host writes ``MODE0`` and ``MODE1`` (a shadow that nothing reads until a
 command), then writes ``MODE_CMD``.
 
 - ``PREPARE`` checks the shadow. A legal mode enters the prepared state: every
-  weight commit not yet flipped is discarded, and once the weight store holds
-  every valid beam in one bank ``STATUS.LAYOUT_READY`` rises. From then until
+  ready flag and queued solver write is dropped. If valid beams sit in both
+  banks, the words of the next whole frame are copied into bank 0 as the engine
+  reads them and every beam moves there at the following frame edge; otherwise
+  every beam moves at once to the bank of the valid beams. Then
+  ``STATUS.LAYOUT_READY`` rises. The copy needs frames to flow, so with ingress
+  stopped LAYOUT_READY stays low. Outside the prepared state LAYOUT_READY reads
+  1. From then until
   the change takes effect, host weight writes use the new mode's N, K and M and
   go to the other bank.
 - ``COMMIT`` checks the shadow (again) and, if legal, requests the change. It
