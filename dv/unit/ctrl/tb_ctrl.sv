@@ -1,0 +1,1631 @@
+module tb_ctrl;
+  import ib_pkg::*;
+
+  // REGISTER OFFSETS
+  localparam logic [15:0] A_ID = 16'h000;
+  localparam logic [15:0] A_VERSION = 16'h004;
+  localparam logic [15:0] A_CTRL = 16'h008;
+  localparam logic [15:0] A_STATUS = 16'h00C;
+  localparam logic [15:0] A_MODE0 = 16'h010;
+  localparam logic [15:0] A_MODE1 = 16'h014;
+  localparam logic [15:0] A_MODE_CMD = 16'h018;
+  localparam logic [15:0] A_MODE_STATUS = 16'h01C;
+  localparam logic [15:0] A_ACTIVE0 = 16'h020;
+  localparam logic [15:0] A_ACTIVE1 = 16'h024;
+  localparam logic [15:0] A_WCOMMIT = 16'h028;
+  localparam logic [15:0] A_WSTATUS = 16'h02C;
+  localparam logic [15:0] A_FREEZE = 16'h030;
+  localparam logic [15:0] A_OVERRIDE = 16'h034;
+  localparam logic [15:0] A_EFFECTIVE = 16'h038;
+  localparam logic [15:0] A_TBL_SEL = 16'h040;
+  localparam logic [15:0] A_TBL_ADDR = 16'h044;
+  localparam logic [15:0] A_TBL_DATA = 16'h048;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h050;
+  localparam logic [15:0] A_IRQ_ENABLE = 16'h054;
+  localparam logic [15:0] A_SYNC_ERR_CNT = 16'h060;
+  localparam logic [15:0] A_IN_FRAME_CNT = 16'h064;
+  localparam logic [15:0] A_OUT_FRAME_CNT = 16'h068;
+  localparam logic [15:0] A_DROP_CNT = 16'h070;
+
+  // FIELDS
+  localparam logic [31:0] ST_MODE_BUSY = 32'h001;
+  localparam logic [31:0] ST_PREPARED = 32'h002;
+  localparam logic [31:0] ST_SRST_BUSY = 32'h004;
+  localparam logic [31:0] ST_LOCKED = 32'h008;
+  localparam logic [31:0] ST_LAYOUT_READY = 32'h010;
+  localparam logic [31:0] ST_GEN = 32'h100;
+  localparam logic [31:0] CMD_PREPARE = 32'h1;
+  localparam logic [31:0] CMD_COMMIT = 32'h2;
+  localparam logic [31:0] CMD_SWAP = 32'h4;
+  localparam int IRQ_CFG_REJECT = 0;
+  localparam int IRQ_SYNC_ERR = 1;
+  localparam int IRQ_EGRESS_DROP = 2;
+  localparam int IRQ_MODE_DONE = 3;
+  localparam int IRQ_COMMIT_DONE = 4;
+  localparam int IRQ_SRST_DONE = 5;
+  localparam logic [31:0] RESET_MODE0 = 32'h0001_0404;
+  localparam logic [31:0] RESET_MODE1 = 32'h0001_0001;
+
+  localparam int EGR_LAT = 40;  // ingress frame start to egress sof
+  localparam int WST_LAT = 20;  // ingress frame start to commit seen
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  int   cyc = 0;
+
+  always #1 clk = !clk;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // DUT NETS
+  logic apb_psel = 1'b0;
+  logic apb_penable = 1'b0;
+  logic apb_pwrite = 1'b0;
+  logic [15:0] apb_paddr = '0;
+  logic [31:0] apb_pwdata = '0;
+  logic [3:0] apb_pstrb = '0;
+  logic [2:0] apb_pprot = '0;
+  logic [31:0] apb_prdata;
+  logic apb_pready;
+  logic apb_pslverr;
+
+  ib_mode_t [1:0] ctrl_mode;
+  logic ctrl_dp_hold;
+  logic ctrl_dp_clear;
+  logic ctrl_ing_mode_req;
+  logic ctrl_ing_commit_req;
+  logic ing_ctrl_mode_ack;
+  logic ing_ctrl_commit_ack;
+  logic ing_ctrl_gen;
+  logic ing_ctrl_locked = 1'b0;
+  logic ing_ctrl_sync_err = 1'b0;
+  logic ing_ctrl_frame;
+  ib_tbl_req_t ctrl_tbl_req;
+  ib_tbl_rsp_t tbl_rsp[4];
+  logic ctrl_wst_prepare;
+  logic ctrl_wst_commit;
+  logic [BEAM_MAX-1:0] ctrl_wst_commit_mask;
+  ib_mode_t ctrl_wst_layout;
+  logic [BEAM_MAX-1:0] ctrl_wst_freeze;
+  logic [BEAM_MAX-1:0] ctrl_wst_override;
+  logic [BEAM_MAX-1:0] wst_ctrl_ready;
+  logic [BEAM_MAX-1:0] wst_ctrl_valid;
+  logic [BEAM_MAX-1:0] wst_ctrl_gen;
+  logic wst_ctrl_layout_ready;
+  logic wst_ctrl_commit_seen;
+  logic egr_ctrl_quiet;
+  logic egr_ctrl_sof;
+  logic egr_ctrl_gen;
+  logic [LANES-1:0] egr_ctrl_drop = '0;
+  logic irq;
+
+  ib_ctrl dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .apb_psel(apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite(apb_pwrite),
+      .apb_paddr(apb_paddr),
+      .apb_pwdata(apb_pwdata),
+      .apb_pstrb(apb_pstrb),
+      .apb_pprot(apb_pprot),
+      .apb_prdata(apb_prdata),
+      .apb_pready(apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .ctrl_mode(ctrl_mode),
+      .ctrl_dp_hold(ctrl_dp_hold),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_ing_mode_req(ctrl_ing_mode_req),
+      .ctrl_ing_commit_req(ctrl_ing_commit_req),
+      .ing_ctrl_mode_ack(ing_ctrl_mode_ack),
+      .ing_ctrl_commit_ack(ing_ctrl_commit_ack),
+      .ing_ctrl_gen(ing_ctrl_gen),
+      .ing_ctrl_locked(ing_ctrl_locked),
+      .ing_ctrl_sync_err(ing_ctrl_sync_err),
+      .ing_ctrl_frame(ing_ctrl_frame),
+      .ctrl_tbl_req(ctrl_tbl_req),
+      .afb_ctrl_tbl_rsp(tbl_rsp[0]),
+      .sfb_ctrl_tbl_rsp(tbl_rsp[1]),
+      .cal_ctrl_tbl_rsp(tbl_rsp[2]),
+      .wst_ctrl_tbl_rsp(tbl_rsp[3]),
+      .ctrl_wst_prepare(ctrl_wst_prepare),
+      .ctrl_wst_commit(ctrl_wst_commit),
+      .ctrl_wst_commit_mask(ctrl_wst_commit_mask),
+      .ctrl_wst_layout(ctrl_wst_layout),
+      .ctrl_wst_freeze(ctrl_wst_freeze),
+      .ctrl_wst_override(ctrl_wst_override),
+      .wst_ctrl_ready(wst_ctrl_ready),
+      .wst_ctrl_valid(wst_ctrl_valid),
+      .wst_ctrl_gen(wst_ctrl_gen),
+      .wst_ctrl_layout_ready(wst_ctrl_layout_ready),
+      .wst_ctrl_commit_seen(wst_ctrl_commit_seen),
+      .egr_ctrl_quiet(egr_ctrl_quiet),
+      .egr_ctrl_sof(egr_ctrl_sof),
+      .egr_ctrl_gen(egr_ctrl_gen),
+      .egr_ctrl_drop(egr_ctrl_drop),
+      .irq(irq)
+  );
+
+  // RESULTS
+  // Checks live in a class so that Verilator keeps them out of line.
+  class tb_ctrl_log;
+    int errors = 0;
+
+    function void fail(input string text);
+      if (errors < 20) $display("MISMATCH at %0t: %s", $time, text);
+      errors++;
+    endfunction
+
+    function void check(input string what, input logic [31:0] seen, input logic [31:0] expected);
+      if (seen !== expected) fail($sformatf("%s seen %08h expected %08h", what, seen, expected));
+    endfunction
+  endclass
+
+  tb_ctrl_log log = new();
+
+  function automatic void fail(input string text);
+    log.fail(text);
+  endfunction
+
+  function automatic void check(input string what, input logic [31:0] seen,
+                                input logic [31:0] expected);
+    log.check(what, seen, expected);
+  endfunction
+
+  // TABLE RESPONDERS
+  int tbl_delay[4] = '{1, 1, 1, 1};  // ack in request clock delay + 1
+  bit tbl_mute[4] = '{0, 0, 0, 0};
+  bit tbl_err_next[4] = '{0, 0, 0, 0};
+  int tbl_seen[4] = '{0, 0, 0, 0};
+  int tbl_age = 0;
+  int tbl_run = 0;
+  int tbl_run_max = 0;
+  ib_tbl_req_t tbl_last;
+  logic [31:0] tbl_mem[4][2][1<<TBL_AW];
+  logic tbl_on;
+
+  assign tbl_on = ctrl_tbl_req.wr || ctrl_tbl_req.rd;
+
+  always_comb begin
+    for (int unit = 0; unit < 4; unit++) begin
+      tbl_rsp[unit].ack = tbl_on && (int'(ctrl_tbl_req.id) == unit) && !tbl_mute[unit] &&
+          (tbl_age == tbl_delay[unit]);
+      tbl_rsp[unit].err = tbl_rsp[unit].ack ? tbl_err_next[unit] : 1'b1;
+      if (tbl_rsp[unit].ack && ctrl_tbl_req.rd && !tbl_err_next[unit]) begin
+        tbl_rsp[unit].data = (unit == 3) ? '0 : tbl_mem[unit][ctrl_tbl_req.bank][ctrl_tbl_req.addr];
+      end else begin
+        tbl_rsp[unit].data = 32'hDEAD_0000 | 32'(unit);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (tbl_on) begin
+      if (tbl_age == 0) begin
+        tbl_seen[ctrl_tbl_req.id] <= tbl_seen[ctrl_tbl_req.id] + 1;
+        tbl_last <= ctrl_tbl_req;
+      end
+      if (tbl_rsp[ctrl_tbl_req.id].ack) begin
+        if (ctrl_tbl_req.wr && !tbl_err_next[ctrl_tbl_req.id]) begin
+          tbl_mem[ctrl_tbl_req.id][ctrl_tbl_req.bank][ctrl_tbl_req.addr] <= ctrl_tbl_req.data;
+        end
+        tbl_err_next[ctrl_tbl_req.id] <= 1'b0;
+      end
+      tbl_age <= tbl_age + 1;
+      tbl_run <= tbl_run + 1;
+      if (tbl_run + 1 > tbl_run_max) tbl_run_max <= tbl_run + 1;
+    end else begin
+      tbl_age <= 0;
+      tbl_run <= 0;
+    end
+  end
+
+  function automatic int tbl_total();
+    return tbl_seen[0] + tbl_seen[1] + tbl_seen[2] + tbl_seen[3];
+  endfunction
+
+  // INGRESS STAND-IN
+  // Frames start every frame_len clocks while hold is low. Requests are
+  // taken at a frame start, where the generation flips.
+  bit   ing_run = 1'b1;
+  bit   ing_hold_req = 1'b0;  // frames run but requests are not taken
+  int   frame_len = 24;
+  int   frame_timer = 0;
+  logic ing_gen_q = 1'b0;
+  logic frame_start;
+
+  assign frame_start = rst_n && ing_run && !ctrl_dp_hold && (frame_timer == frame_len - 1);
+  assign ing_ctrl_frame = frame_start;
+  assign ing_ctrl_mode_ack = frame_start && ctrl_ing_mode_req && !ing_hold_req;
+  assign ing_ctrl_commit_ack = frame_start && ctrl_ing_commit_req && !ing_hold_req;
+  assign ing_ctrl_gen = ing_gen_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_timer <= 0;
+      ing_gen_q   <= 1'b0;
+    end else begin
+      if (ctrl_dp_clear) begin
+        frame_timer <= 0;
+      end else if (ing_run && !ctrl_dp_hold) begin
+        frame_timer <= (frame_timer >= frame_len - 1) ? 0 : frame_timer + 1;
+      end
+      if (ing_ctrl_mode_ack) ing_gen_q <= !ing_gen_q;
+    end
+  end
+
+  // EGRESS STAND-IN
+  int quiet_delay = 3;
+  int hold_age = 0;
+  logic [EGR_LAT-1:0] egr_pipe_valid = '0;
+  logic [EGR_LAT-1:0] egr_pipe_gen = '0;
+  logic frame_gen;
+
+  assign frame_gen = ing_ctrl_mode_ack ? !ing_gen_q : ing_gen_q;
+  assign egr_ctrl_sof = egr_pipe_valid[EGR_LAT-1];
+  assign egr_ctrl_gen = egr_pipe_gen[EGR_LAT-1];
+  assign egr_ctrl_quiet = ctrl_dp_hold && (hold_age >= quiet_delay);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_pipe_valid <= '0;
+      egr_pipe_gen <= '0;
+      hold_age <= 0;
+    end else begin
+      if (ctrl_dp_clear) begin
+        egr_pipe_valid <= '0;
+      end else begin
+        egr_pipe_valid <= {egr_pipe_valid[EGR_LAT-2:0], frame_start};
+        egr_pipe_gen   <= {egr_pipe_gen[EGR_LAT-2:0], frame_gen};
+      end
+      hold_age <= ctrl_dp_hold ? hold_age + 1 : 0;
+    end
+  end
+
+  // WEIGHT STORE STAND-IN
+  // Layout ready is high only from a prepare, after layout_delay clocks,
+  // until the new mode reaches the store.
+  int layout_delay = 6;
+  int layout_timer = 0;
+  logic [WST_LAT-1:0] wst_pipe = '0;
+  logic [WST_LAT-1:0] wst_mode_pipe = '0;
+  logic [BEAM_MAX-1:0] wst_ready_q = '0;
+  logic [BEAM_MAX-1:0] wst_valid_q = '0;
+  logic [BEAM_MAX-1:0] wst_gen_q = '0;
+  logic wst_layout_q = 1'b0;
+  logic [BEAM_MAX-1:0] wst_flip;
+
+  assign wst_ctrl_ready = wst_ready_q;
+  assign wst_ctrl_valid = wst_valid_q;
+  assign wst_ctrl_gen = wst_gen_q;
+  assign wst_ctrl_layout_ready = wst_layout_q;
+  assign wst_ctrl_commit_seen = wst_pipe[WST_LAT-1];
+  assign wst_flip = wst_ctrl_commit_seen ? (wst_ready_q & ~ctrl_wst_freeze) : '0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wst_pipe <= '0;
+      wst_mode_pipe <= '0;
+      wst_ready_q <= '0;
+      wst_valid_q <= '0;
+      wst_gen_q <= '0;
+      wst_layout_q <= 1'b0;
+      layout_timer <= 0;
+    end else if (ctrl_dp_clear) begin
+      wst_pipe <= '0;
+      wst_mode_pipe <= '0;
+      wst_ready_q <= '0;
+      wst_layout_q <= 1'b0;
+      layout_timer <= 0;
+    end else begin
+      wst_pipe <= {wst_pipe[WST_LAT-2:0], ing_ctrl_commit_ack};
+      wst_mode_pipe <= {wst_mode_pipe[WST_LAT-2:0], ing_ctrl_mode_ack};
+      wst_gen_q <= wst_gen_q ^ wst_flip;
+      wst_valid_q <= wst_valid_q | wst_flip;
+      if (ctrl_wst_prepare) begin
+        wst_ready_q  <= '0;
+        wst_layout_q <= 1'b0;
+        layout_timer <= layout_delay;
+      end else begin
+        wst_ready_q <= (wst_ready_q & ~wst_flip) | (ctrl_wst_commit ? ctrl_wst_commit_mask : '0);
+        if (wst_mode_pipe[WST_LAT-1]) begin
+          wst_layout_q <= 1'b0;
+          layout_timer <= 0;
+        end else if (layout_timer > 0) begin
+          layout_timer <= layout_timer - 1;
+          if (layout_timer == 1) wst_layout_q <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // MONITORS
+  int prepare_pulses = 0;
+  int commit_pulses = 0;
+  logic [BEAM_MAX-1:0] commit_last_mask;
+  int clear_pulses = 0;
+  int clear_cycle = 0;
+  int hold_rise_cycle = 0;
+  int quiet_rise_cycle = 0;
+  int mode_req_rise = -1;
+  int commit_req_rise = -1;
+  int mode_acks = 0;
+  int commit_acks = 0;
+  int frames_in = 0;
+  int sofs_out = 0;
+  int seen_pulses = 0;
+  logic hold_prev = 1'b1;
+  logic quiet_prev = 1'b0;
+  logic mode_req_prev = 1'b0;
+  logic commit_req_prev = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ctrl_wst_prepare) prepare_pulses <= prepare_pulses + 1;
+      if (ctrl_wst_commit) begin
+        commit_pulses <= commit_pulses + 1;
+        commit_last_mask <= ctrl_wst_commit_mask;
+      end
+      if (ctrl_dp_clear) begin
+        clear_pulses <= clear_pulses + 1;
+        clear_cycle  <= cyc;
+      end
+      if (ctrl_dp_hold && !hold_prev) hold_rise_cycle <= cyc;
+      if (egr_ctrl_quiet && !quiet_prev) quiet_rise_cycle <= cyc;
+      if (ctrl_ing_mode_req && !mode_req_prev) mode_req_rise <= cyc;
+      if (ctrl_ing_commit_req && !commit_req_prev) commit_req_rise <= cyc;
+      if (ing_ctrl_mode_ack) mode_acks <= mode_acks + 1;
+      if (ing_ctrl_commit_ack) commit_acks <= commit_acks + 1;
+      if (ing_ctrl_frame) frames_in <= frames_in + 1;
+      if (egr_ctrl_sof) sofs_out <= sofs_out + 1;
+      if (wst_ctrl_commit_seen) seen_pulses <= seen_pulses + 1;
+    end
+    hold_prev <= ctrl_dp_hold;
+    quiet_prev <= egr_ctrl_quiet;
+    mode_req_prev <= ctrl_ing_mode_req;
+    commit_req_prev <= ctrl_ing_commit_req;
+  end
+
+  // APB HOST
+  // One process drives the bus and the tasks only hand it a transfer. This
+  // keeps the inlined task bodies small.
+  bit sync_at_setup = 1'b0;  // pulse a sync error in the setup clock of the next transfer
+  bit host_busy = 1'b0;
+  bit host_write;
+  logic [15:0] host_addr;
+  logic [31:0] host_wdata;
+  logic [3:0] host_strb;
+  logic [31:0] host_rdata;
+  bit host_err;
+  int host_waits;
+  logic host_irq;  // irq in the clock the transfer completes
+
+  always begin
+    wait (host_busy);
+    @(negedge clk);
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = host_write;
+    apb_paddr = host_addr;
+    apb_pwdata = host_write ? host_wdata : $urandom;
+    apb_pstrb = host_write ? host_strb : 4'h0;
+    apb_pprot = 3'($urandom);
+    if (sync_at_setup) ing_ctrl_sync_err = 1'b1;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    if (sync_at_setup) begin
+      ing_ctrl_sync_err = 1'b0;
+      sync_at_setup = 1'b0;
+    end
+    host_waits = 0;
+    while (!apb_pready) begin
+      @(negedge clk);
+      host_waits++;
+      if (host_waits > 100) begin
+        fail($sformatf("pready stuck at %03h", host_addr));
+        break;
+      end
+    end
+    host_rdata = apb_prdata;
+    host_err   = apb_pslverr;
+    host_irq   = irq;
+    @(posedge clk);
+    #0.2;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    host_busy = 1'b0;
+  end
+
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                     output int waits);
+    host_write = write;
+    host_addr  = addr;
+    host_wdata = data;
+    host_strb  = strb;
+    host_busy  = 1'b1;
+    wait (!host_busy);
+    rdata = host_rdata;
+    err   = host_err;
+    waits = host_waits;
+  endtask
+
+  task automatic wr(input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    apb(1'b1, addr, data, 4'hF, rdata, err, waits);
+    if (err) fail($sformatf("write %03h got PSLVERR", addr));
+  endtask
+
+  task automatic wr_err(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] strb);
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    apb(1'b1, addr, data, strb, rdata, err, waits);
+    if (!err) fail($sformatf("write %03h strb %h expected PSLVERR", addr, strb));
+  endtask
+
+  task automatic rd(input logic [15:0] addr, output logic [31:0] data);
+    bit err;
+    int waits;
+    apb(1'b0, addr, '0, 4'h0, data, err, waits);
+    if (err) fail($sformatf("read %03h got PSLVERR", addr));
+  endtask
+
+  task automatic rd_check(input logic [15:0] addr, input logic [31:0] expected,
+                          input logic [31:0] mask = '1);
+    logic [31:0] data;
+    rd(addr, data);
+    check($sformatf("read %03h", addr), data & mask, expected & mask);
+  endtask
+
+  task automatic poll(input logic [15:0] addr, input logic [31:0] expected, input logic [31:0] mask,
+                      input int max_reads = 400);
+    logic [31:0] data;
+    for (int tries = 0; tries < max_reads; tries++) begin
+      rd(addr, data);
+      if ((data & mask) == (expected & mask)) return;
+    end
+    fail($sformatf("poll %03h for %08h/%08h, last %08h", addr, expected, mask, data));
+  endtask
+
+  task automatic command(input logic [31:0] cmd, input logic [3:0] reason);
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    apb(1'b1, A_MODE_CMD, cmd, 4'hF, rdata, err, waits);
+    if (err) fail("MODE_CMD got PSLVERR");
+    check("MODE_CMD wait states", waits, 2);
+    rd_check(A_MODE_STATUS, 32'(reason));
+  endtask
+
+  task automatic set_mode(input logic [31:0] mode0, input logic [31:0] mode1);
+    wr(A_MODE0, mode0);
+    wr(A_MODE1, mode1);
+  endtask
+
+  task automatic idle(input int clocks);
+    repeat (clocks) @(posedge clk);
+  endtask
+
+  // Wait for the change in flight
+  task automatic settle();
+    poll(A_STATUS, 0, ST_MODE_BUSY | ST_PREPARED | ST_SRST_BUSY);
+  endtask
+
+  task automatic soft_reset();
+    logic [31:0] ctrl;
+    rd(A_CTRL, ctrl);
+    wr(A_CTRL, (ctrl & 32'h1) | 32'h2);
+    poll(A_STATUS, 0, ST_SRST_BUSY);
+  endtask
+
+  function automatic logic [31:0] mode0_of(input ib_mode_t mode);
+    return {
+      mode.tbl_sel, 6'd0, mode.train_en, 4'd0, mode.m_beams, 5'd0, mode.k_log2, 3'd0, mode.n_elem
+    };
+  endfunction
+
+  function automatic logic [31:0] mode1_of(input ib_mode_t mode);
+    return {3'd0, mode.r_decim, 3'd0, mode.p_period};
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // RESET
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    idle(4);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // TESTS
+  string build = ".";
+
+  // REGISTER MAP
+  typedef struct {
+    string name;
+    logic [15:0] offset;
+    string access;
+    logic [31:0] reset;
+    logic [31:0] mask;
+  } reg_entry_t;
+
+  reg_entry_t reg_map[$];
+
+  task automatic load_map();
+    int fd;
+    reg_entry_t entry;
+    logic [31:0] offset;
+    fd = $fopen({build, "/regs.txt"}, "r");
+    if (fd == 0) begin
+      fail("regs.txt missing");
+      return;
+    end
+    while ($fscanf(
+        fd, "%s %h %s %h %h", entry.name, offset, entry.access, entry.reset, entry.mask
+    ) == 5) begin
+      entry.offset = offset[15:0];
+      reg_map.push_back(entry);
+    end
+    $fclose(fd);
+    if (reg_map.size() != 27) fail($sformatf("regs.txt has %0d entries", reg_map.size()));
+  endtask
+
+  task automatic test_regs();
+    logic [31:0] data;
+    logic [31:0] previous;
+    logic [31:0] expected;
+    logic [3:0] strb;
+    bit err;
+    int waits;
+    bit mapped[64];
+    int count;
+    logic [15:0] aliases[5] = '{16'h0080, 16'h0100, 16'h1010, 16'h8010, 16'hFFFC};
+
+    load_map();
+
+    // Reset values, zero wait states
+    foreach (reg_map[i]) begin
+      mapped[reg_map[i].offset[7:2]] = 1'b1;
+      if (reg_map[i].access == "TBL") continue;
+      apb(1'b0, reg_map[i].offset, '0, '0, data, err, waits);
+      check({reg_map[i].name, " reset"}, data, reg_map[i].reset);
+      check({reg_map[i].name, " read error"}, 32'(err), 0);
+      check({reg_map[i].name, " read wait states"}, waits, 0);
+    end
+
+    // Unmapped words
+    for (int word = 0; word < 64; word++) begin
+      if (mapped[word]) continue;
+      apb(1'b0, 16'(word * 4), '0, '0, data, err, waits);
+      check($sformatf("unmapped read %03h error", word * 4), 32'(err), 1);
+      check($sformatf("unmapped read %03h data", word * 4), data, 0);
+      apb(1'b1, 16'(word * 4), $urandom, 4'hF, data, err, waits);
+      check($sformatf("unmapped write %03h error", word * 4), 32'(err), 1);
+    end
+    foreach (aliases[i]) begin
+      apb(1'b0, aliases[i], '0, '0, data, err, waits);
+      check($sformatf("alias read %04h error", aliases[i]), 32'(err), 1);
+      apb(1'b1, aliases[i], 32'h0000_0203, 4'hF, data, err, waits);
+      check($sformatf("alias write %04h error", aliases[i]), 32'(err), 1);
+    end
+    rd_check(A_MODE0, RESET_MODE0);
+
+    // Address bits 1:0 are ignored
+    rd_check(16'h0003, 32'h4942_4D56);
+    wr(16'h0016, 32'h0002_0003);
+    rd_check(A_MODE1, 32'h0002_0003);
+    wr(A_MODE1, RESET_MODE1);
+
+    // RW registers honour pstrb per byte
+    foreach (reg_map[i]) begin
+      if (reg_map[i].access != "RW") continue;
+      expected = reg_map[i].reset;
+      for (int round = 0; round < 24; round++) begin
+        data = $urandom;
+        strb = (round == 0) ? 4'hF : 4'($urandom);
+        apb(1'b1, reg_map[i].offset, data, strb, previous, err, waits);
+        check({reg_map[i].name, " write error"}, 32'(err), 0);
+        check({reg_map[i].name, " write wait states"}, waits, 0);
+        expected = ((expected & ~strobe_mask(strb)) | (data & strobe_mask(strb))) & reg_map[i].mask;
+        rd_check(reg_map[i].offset, expected);
+      end
+      wr(reg_map[i].offset, reg_map[i].reset);
+    end
+
+    // Effective masks follow the shadow while no commit is in flight
+    wr(A_FREEZE, 32'hA5);
+    wr(A_OVERRIDE, 32'h3C);
+    idle(2);
+    rd_check(A_EFFECTIVE, 32'h3CA5);
+    check("ctrl_wst_freeze", 32'(ctrl_wst_freeze), 32'hA5);
+    check("ctrl_wst_override", 32'(ctrl_wst_override), 32'h3C);
+    wr(A_FREEZE, 32'h00);
+    wr(A_OVERRIDE, 32'hFF);
+    idle(2);
+    rd_check(A_EFFECTIVE, 32'hFF00);
+
+    // Read-only registers ignore writes
+    foreach (reg_map[i]) begin
+      if (reg_map[i].access != "RO") continue;
+      rd(reg_map[i].offset, previous);
+      apb(1'b1, reg_map[i].offset, ~previous, 4'hF, data, err, waits);
+      check({reg_map[i].name, " RO write error"}, 32'(err), 0);
+      rd_check(reg_map[i].offset, previous);
+    end
+
+    // Full strobes needed on MODE_CMD, WCOMMIT and TBL_DATA writes
+    count = prepare_pulses;
+    wr_err(A_MODE_CMD, CMD_PREPARE, 4'h7);
+    wr_err(A_MODE_CMD, CMD_COMMIT, 4'h1);
+    wr_err(A_MODE_CMD, CMD_PREPARE, 4'h0);
+    idle(4);
+    check("prepare after bad strobe", prepare_pulses, count);
+    rd_check(A_STATUS, 0, ST_PREPARED | ST_MODE_BUSY);
+    rd_check(A_IRQ_STATUS, 0);
+    check("mode request after bad strobe", 32'(ctrl_ing_mode_req), 0);
+
+    count = commit_pulses;
+    wr_err(A_WCOMMIT, 32'hFF, 4'hE);
+    idle(4);
+    check("commit after bad strobe", commit_pulses, count);
+    check("commit request after bad strobe", 32'(ctrl_ing_commit_req), 0);
+
+    count = tbl_total();
+    wr(A_TBL_ADDR, 32'h0123);
+    wr_err(A_TBL_DATA, 32'h5555_AAAA, 4'hB);
+    check("table request after bad strobe", tbl_total(), count);
+    rd_check(A_TBL_ADDR, 32'h0124);
+    apb(1'b0, A_TBL_DATA, '0, '0, data, err, waits);
+    check("table read error", 32'(err), 0);
+    check("table read forwarded", tbl_total(), count + 1);
+    wr(A_TBL_ADDR, 0);
+
+    // An empty WCOMMIT does nothing
+    count = commit_pulses;
+    wr(A_WCOMMIT, 32'h0000_FF00);
+    idle(4);
+    check("empty commit pulse", commit_pulses, count);
+    check("empty commit request", 32'(ctrl_ing_commit_req), 0);
+
+    // Write-only registers read zero
+    count = commit_pulses;
+    wr(A_WCOMMIT, 32'h0000_0011);
+    rd_check(A_WCOMMIT, 0);
+    check("WCOMMIT pulse", commit_pulses, count + 1);
+    check("WCOMMIT mask", 32'(commit_last_mask), 32'h11);
+    command(32'h0, 4'd0);
+    rd_check(A_MODE_CMD, 0);
+    rd_check(A_STATUS, 0, ST_PREPARED | ST_MODE_BUSY);
+    command(CMD_PREPARE, 4'd0);
+    rd_check(A_STATUS, ST_PREPARED, ST_PREPARED | ST_MODE_BUSY);
+  endtask
+
+  // TABLE PORT
+  task automatic test_table();
+    logic [31:0] data;
+    logic [31:0] value;
+    logic [13:0] addr;
+    bit err;
+    int waits;
+    int count;
+
+    // Every owner and every ack delay
+    for (int id = 0; id < 4; id++) begin
+      wr(A_TBL_SEL, 32'(id));
+      for (int delay = 0; delay < 8; delay++) begin
+        tbl_delay[id] = delay;
+        addr = 14'($urandom);
+        value = $urandom;
+        wr(A_TBL_ADDR, 32'(addr));
+        count = tbl_seen[id];
+        apb(1'b1, A_TBL_DATA, value, 4'hF, data, err, waits);
+        check($sformatf("tbl %0d write error", id), 32'(err), 0);
+        check($sformatf("tbl %0d delay %0d write waits", id, delay), waits, delay + 1);
+        check($sformatf("tbl %0d requests", id), tbl_seen[id], count + 1);
+        check("request kind", {30'd0, tbl_last.wr, tbl_last.rd}, 32'h2);
+        check("request id", 32'(tbl_last.id), 32'(id));
+        check("request bank", 32'(tbl_last.bank), 1);
+        check("request addr", 32'(tbl_last.addr), 32'(addr));
+        check("request data", tbl_last.data, value);
+        check("stored entry", tbl_mem[id][1][addr], value);
+        rd_check(A_TBL_ADDR, 32'(addr + 14'd1));
+
+        wr(A_TBL_ADDR, 32'(addr));
+        apb(1'b0, A_TBL_DATA, '0, '0, data, err, waits);
+        check($sformatf("tbl %0d read error", id), 32'(err), 0);
+        check($sformatf("tbl %0d delay %0d read waits", id, delay), waits, delay + 1);
+        check($sformatf("tbl %0d read data", id), data, (id == 3) ? 0 : value);
+        check("read kind", {30'd0, tbl_last.wr, tbl_last.rd}, 32'h1);
+        check("read bank", 32'(tbl_last.bank), 1);
+        rd_check(A_TBL_ADDR, 32'(addr + 14'd1));
+      end
+      tbl_delay[id] = 1;
+    end
+
+    // Error from the owner
+    wr(A_TBL_SEL, 2);
+    tbl_delay[2] = 2;
+    wr(A_TBL_ADDR, 32'h0200);
+    tbl_mem[2][1][14'h0200] = 32'h1111_2222;
+    tbl_err_next[2] = 1'b1;
+    apb(1'b1, A_TBL_DATA, 32'h3333_4444, 4'hF, data, err, waits);
+    check("owner error", 32'(err), 1);
+    check("owner error waits", waits, 3);
+    check("entry kept after error", tbl_mem[2][1][14'h0200], 32'h1111_2222);
+    rd_check(A_TBL_ADDR, 32'h0201);
+    wr(A_TBL_ADDR, 32'h0200);
+    tbl_err_next[2] = 1'b1;
+    apb(1'b0, A_TBL_DATA, '0, '0, data, err, waits);
+    check("owner read error", 32'(err), 1);
+    check("owner read error data", data, 0);
+    rd_check(A_TBL_ADDR, 32'h0201);
+    tbl_delay[2] = 1;
+
+    // Time-out after eight clocks
+    wr(A_TBL_SEL, 1);
+    wr(A_TBL_ADDR, 32'h0010);
+    tbl_mute[1] = 1'b1;
+    tbl_run_max = 0;
+    apb(1'b1, A_TBL_DATA, 32'h7777, 4'hF, data, err, waits);
+    check("time-out error", 32'(err), 1);
+    check("time-out waits", waits, 8);
+    check("time-out request length", tbl_run_max, 8);
+    apb(1'b0, A_TBL_DATA, '0, '0, data, err, waits);
+    check("time-out read error", 32'(err), 1);
+    check("time-out read waits", waits, 8);
+    rd_check(A_TBL_ADDR, 32'h0012);
+    tbl_mute[1] = 1'b0;
+    rd_check(A_TBL_DATA, tbl_mem[1][1][14'h0012]);
+
+    // Tables not built
+    for (int id = 4; id < 8; id++) begin
+      wr(A_TBL_SEL, 32'(id));
+      wr(A_TBL_ADDR, 32'h0040);
+      count = tbl_total();
+      apb(1'b1, A_TBL_DATA, $urandom, 4'hF, data, err, waits);
+      check($sformatf("id %0d write error", id), 32'(err), 1);
+      check($sformatf("id %0d write waits", id), waits, 0);
+      apb(1'b0, A_TBL_DATA, '0, '0, data, err, waits);
+      check($sformatf("id %0d read error", id), 32'(err), 1);
+      check($sformatf("id %0d read waits", id), waits, 0);
+      check($sformatf("id %0d read data", id), data, 0);
+      check($sformatf("id %0d not forwarded", id), tbl_total(), count);
+      rd_check(A_TBL_ADDR, 32'h0042);
+    end
+
+    // Address carries
+    wr(A_TBL_SEL, 0);
+    wr(A_TBL_ADDR, 32'h000F);
+    wr(A_TBL_DATA, 32'h1);
+    check("carry address used", 32'(tbl_last.addr), 32'h000F);
+    rd_check(A_TBL_ADDR, 32'h0010);
+    wr(A_TBL_ADDR, 32'h07FF);
+    wr(A_TBL_DATA, 32'h2);
+    rd_check(A_TBL_ADDR, 32'h0800);
+    wr(A_TBL_ADDR, 32'h3FFF);
+    wr(A_TBL_DATA, 32'h3);
+    rd_check(A_TBL_ADDR, 32'h0000);
+
+    // Streams
+    wr(A_TBL_ADDR, 32'h0100);
+    for (int idx = 0; idx < 16; idx++) wr(A_TBL_DATA, 32'hCAFE_0000 + idx);
+    rd_check(A_TBL_ADDR, 32'h0110);
+    wr(A_TBL_ADDR, 32'h0100);
+    for (int idx = 0; idx < 16; idx++) rd_check(A_TBL_DATA, 32'hCAFE_0000 + idx);
+
+    // Bank selection across TABLE_SWAP
+    wr(A_CTRL, 1);
+    ing_run = 1'b0;
+    set_mode(32'h0002_0508, 32'h0001_0002);
+    command(CMD_COMMIT | CMD_SWAP, 4'd0);
+    rd_check(A_ACTIVE0, 32'h8002_0508);
+    rd_check(A_STATUS, ST_MODE_BUSY, ST_MODE_BUSY);
+    for (int id = 0; id < 3; id++) begin
+      wr(A_TBL_SEL, 32'(id));
+      wr(A_TBL_ADDR, 32'h0020);
+      count = tbl_total();
+      apb(1'b1, A_TBL_DATA, $urandom, 4'hF, data, err, waits);
+      check($sformatf("in-flight write %0d error", id), 32'(err), 1);
+      check($sformatf("in-flight write %0d waits", id), waits, 0);
+      apb(1'b0, A_TBL_DATA, '0, '0, data, err, waits);
+      check($sformatf("in-flight read %0d error", id), 32'(err), 1);
+      check($sformatf("in-flight %0d not forwarded", id), tbl_total(), count);
+      rd_check(A_TBL_ADDR, 32'h0022);
+    end
+    poll(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY);
+    wr(A_TBL_SEL, 3);
+    wr(A_TBL_DATA, 32'h0101_0202);
+    check("weight bank while requested", 32'(tbl_last.bank), 0);
+    ing_run = 1'b1;
+    settle();
+    rd_check(A_ACTIVE0, 32'h8002_0508);
+    wr(A_TBL_SEL, 0);
+    wr(A_TBL_DATA, 32'h0);
+    check("bank after swap", 32'(tbl_last.bank), 0);
+
+    set_mode(32'h0001_0404, 32'h0001_0001);
+    command(CMD_COMMIT, 4'd0);
+    settle();
+    rd_check(A_ACTIVE0, 32'h8001_0404);
+    wr(A_TBL_DATA, 32'h0);
+    check("bank after commit without swap", 32'(tbl_last.bank), 0);
+
+    command(CMD_PREPARE | CMD_SWAP, 4'd0);
+    command(CMD_COMMIT, 4'd0);
+    settle();
+    rd_check(A_ACTIVE0, 32'h8001_0404);
+
+    command(CMD_PREPARE, 4'd0);
+    command(CMD_COMMIT | CMD_SWAP, 4'd0);
+    settle();
+    rd_check(A_ACTIVE0, 32'h0001_0404);
+    wr(A_TBL_DATA, 32'h0);
+    check("bank after second swap", 32'(tbl_last.bank), 1);
+
+    // Weight table between PREPARE and LAYOUT_READY
+    layout_delay = 40;
+    command(CMD_PREPARE, 4'd0);
+    rd_check(A_STATUS, 0, ST_LAYOUT_READY);
+    wr(A_TBL_SEL, 3);
+    count = tbl_total();
+    apb(1'b1, A_TBL_DATA, 32'h1234, 4'hF, data, err, waits);
+    check("weight write before layout ready", 32'(err), 1);
+    check("weight write before layout waits", waits, 0);
+    apb(1'b0, A_TBL_DATA, '0, '0, data, err, waits);
+    check("weight read before layout ready", 32'(err), 1);
+    check("weight access not forwarded", tbl_total(), count);
+    wr(A_TBL_SEL, 1);
+    wr(A_TBL_DATA, 32'h5678);
+    check("prototype while prepared", tbl_total(), count + 1);
+    poll(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY);
+    wr(A_TBL_SEL, 3);
+    wr(A_TBL_DATA, 32'h1234);
+    check("weight write after layout ready", tbl_total(), count + 2);
+    soft_reset();
+    layout_delay = 6;
+  endtask
+
+  // MODE CHANGE HANDSHAKES
+  task automatic check_mode(input string what, input ib_mode_t seen, input logic [31:0] mode0,
+                            input logic [31:0] mode1, input bit tbl_sel);
+    check({what, " mode0"}, mode0_of(seen), (mode0 & 32'h010F_071F) | {tbl_sel, 31'd0});
+    check({what, " mode1"}, mode1_of(seen), mode1 & 32'h1FFF_1FFF);
+  endtask
+
+  task automatic test_mode();
+    logic [31:0] mode_a0 = 32'h0003_0606;  // N 6, K 64, M 3
+    logic [31:0] mode_a1 = 32'h0005_0002;  // P 2, R 5
+    logic [31:0] mode_b0 = 32'h0008_0410;  // N 16, K 16, M 8
+    logic [31:0] mode_b1 = 32'h0001_0008;
+    logic [31:0] mode_c0 = 32'h0001_0702;
+    logic [31:0] mode_c1 = 32'h0001_0001;
+    logic [31:0] data;
+    int prepares;
+    int commits;
+    int acks;
+    int stamps;
+    int rise;
+
+    wr(A_CTRL, 1);
+    check("hold after enable", 32'(ctrl_dp_hold), 0);
+
+    // Prepare
+    prepares = prepare_pulses;
+    set_mode(mode_a0, mode_a1);
+    command(CMD_PREPARE, 4'd0);
+    check("prepare pulse", prepare_pulses, prepares + 1);
+    rd_check(A_STATUS, ST_PREPARED, ST_PREPARED | ST_MODE_BUSY);
+    check_mode("layout while prepared", ctrl_wst_layout, mode_a0, mode_a1, 1'b0);
+    rd_check(A_ACTIVE0, RESET_MODE0);
+    rd_check(A_ACTIVE1, RESET_MODE1);
+    check_mode("entry in use", ctrl_mode[ing_ctrl_gen], RESET_MODE0, RESET_MODE1, 1'b0);
+    check("no mode request while prepared", 32'(ctrl_ing_mode_req), 0);
+
+    command(CMD_PREPARE, 4'd11);
+    rd_check(A_IRQ_STATUS, 32'h1, 32'h1);
+    wr(A_IRQ_STATUS, 32'h3F);
+    rd_check(A_STATUS, ST_PREPARED, ST_PREPARED);
+    check("no prepare on refusal", prepare_pulses, prepares + 1);
+
+    // A weight commit waits for the mode
+    commits = commit_pulses;
+    acks = commit_acks;
+    rise = commit_req_rise;
+    wr(A_WCOMMIT, 32'h05);
+    idle(2);
+    check("commit pulse", commit_pulses, commits + 1);
+    check("commit mask", 32'(commit_last_mask), 32'h05);
+    idle(3 * frame_len);
+    check("commit request held back", commit_req_rise, rise);
+    check("no commit stamped while prepared", commit_acks, acks);
+
+    // Commit
+    ing_hold_req = 1'b1;
+    command(CMD_COMMIT, 4'd0);
+    check("no prepare pulse after prepare", prepare_pulses, prepares + 1);
+    check("mode request", 32'(ctrl_ing_mode_req), 1);
+    check("commit request", 32'(ctrl_ing_commit_req), 1);
+    check("requests rise together", mode_req_rise, commit_req_rise);
+    check_mode("new entry", ctrl_mode[!ing_ctrl_gen], mode_a0, mode_a1, 1'b0);
+    check_mode("old entry", ctrl_mode[ing_ctrl_gen], RESET_MODE0, RESET_MODE1, 1'b0);
+    rd_check(A_ACTIVE0, mode_a0);
+    rd_check(A_ACTIVE1, mode_a1);
+    rd_check(A_STATUS, ST_MODE_BUSY | ST_PREPARED, ST_MODE_BUSY | ST_PREPARED | ST_GEN);
+    check_mode("layout while requested", ctrl_wst_layout, mode_a0, mode_a1, 1'b0);
+
+    // Busy refusal, and a failing rule outranks busy
+    command(CMD_COMMIT, 4'd11);
+    command(CMD_PREPARE, 4'd11);
+    set_mode(32'h0003_0601, mode_a1);
+    command(CMD_COMMIT, 4'd1);
+    set_mode(mode_a0, mode_a1);
+    idle(50);
+    check("mode request held", 32'(ctrl_ing_mode_req), 1);
+    check("commit request held", 32'(ctrl_ing_commit_req), 1);
+    check("no prepare on busy", prepare_pulses, prepares + 1);
+    wr(A_IRQ_STATUS, 32'h3F);
+
+    // Ingress takes the mode and the commit at one frame
+    acks = mode_acks;
+    stamps = commit_acks;
+    ing_hold_req = 1'b0;
+    while (mode_acks == acks) @(posedge clk);
+    check("commit rides the first frame", commit_acks, stamps + 1);
+    @(negedge clk);
+    check("mode request drops", 32'(ctrl_ing_mode_req), 0);
+    check("commit request drops", 32'(ctrl_ing_commit_req), 0);
+    rd_check(A_STATUS, ST_MODE_BUSY | ST_GEN | ST_LAYOUT_READY,
+             ST_MODE_BUSY | ST_PREPARED | ST_GEN | ST_LAYOUT_READY);
+    rd_check(A_IRQ_STATUS, 32'h08, 32'h08);
+    command(CMD_COMMIT, 4'd11);
+
+    // Old frames leaving the egress do not end the change
+    do @(negedge clk); while (!(egr_ctrl_sof && !egr_ctrl_gen));
+    rd_check(A_STATUS, ST_MODE_BUSY, ST_MODE_BUSY);
+    command(CMD_PREPARE, 4'd11);
+    poll(A_STATUS, 0, ST_MODE_BUSY);
+    poll(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY);
+    rd_check(A_IRQ_STATUS, 32'h10, 32'h10);
+    rd_check(A_WSTATUS, 32'h0005_0500);
+    rd_check(A_ACTIVE0, mode_a0);
+    check_mode("active entry", ctrl_mode[ing_ctrl_gen], mode_a0, mode_a1, 1'b0);
+    check_mode("layout after change", ctrl_wst_layout, mode_a0, mode_a1, 1'b0);
+
+    // COMMIT without PREPARE drops a pending commit
+    ing_run = 1'b0;
+    wr(A_WCOMMIT, 32'h02);
+    idle(2);
+    check("commit request when idle", 32'(ctrl_ing_commit_req), 1);
+    prepares = prepare_pulses;
+    stamps   = commit_acks;
+    set_mode(mode_b0, mode_b1);
+    command(CMD_COMMIT, 4'd0);
+    check("prepare pulse with commit", prepare_pulses, prepares + 1);
+    check("pending commit dropped", 32'(ctrl_ing_commit_req), 0);
+    check("mode requested", 32'(ctrl_ing_mode_req), 1);
+    check_mode("layout on commit", ctrl_wst_layout, mode_b0, mode_b1, 1'b0);
+
+    // A commit written while requested rides the first frame too
+    wr(A_WCOMMIT, 32'h40);
+    idle(2);
+    check("commit request while requested", 32'(ctrl_ing_commit_req), 1);
+    acks = mode_acks;
+    ing_run = 1'b1;
+    while (mode_acks == acks) @(posedge clk);
+    check("late commit rides the first frame", commit_acks, stamps + 1);
+    settle();
+    poll(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY);
+    rd_check(A_ACTIVE0, mode_b0);
+    rd_check(A_ACTIVE1, mode_b1);
+    check_mode("entry after second change", ctrl_mode[ing_ctrl_gen], mode_b0, mode_b1, 1'b0);
+    rd_check(A_STATUS, 0, ST_GEN);
+
+    // Effective masks hold while a commit is in flight
+    ing_run = 1'b0;
+    rd_check(A_EFFECTIVE, 32'hFF00);
+    wr(A_WCOMMIT, 32'h80);
+    wr(A_FREEZE, 32'h0F);
+    wr(A_OVERRIDE, 32'hF0);
+    idle(10);
+    rd_check(A_EFFECTIVE, 32'hFF00);
+    check("held freeze", 32'(ctrl_wst_freeze), 0);
+    ing_run = 1'b1;
+    poll(A_EFFECTIVE, 32'hF00F, 32'hFFFF);
+    check("freeze follows", 32'(ctrl_wst_freeze), 32'h0F);
+    check("override follows", 32'(ctrl_wst_override), 32'hF0);
+
+    // A stamped commit holds the masks even with no beam ready
+    acks = commit_acks;
+    wr(A_WCOMMIT, 32'h01);
+    while (commit_acks == acks) @(posedge clk);
+    wr(A_FREEZE, 32'h33);
+    idle(2);
+    rd_check(A_EFFECTIVE, 32'hF00F);
+    poll(A_EFFECTIVE, 32'hF033, 32'hFFFF);
+
+    // A frozen ready beam does not hold the masks
+    wr(A_WCOMMIT, 32'h01);
+    poll(A_IRQ_STATUS, 32'h10, 32'h10);
+    wr(A_IRQ_STATUS, 32'h10);
+    poll(A_IRQ_STATUS, 32'h10, 32'h10);
+    rd_check(A_WSTATUS, 32'h01, 32'h01);
+    wr(A_FREEZE, 32'h00);
+    poll(A_EFFECTIVE, 32'hF000, 32'hFFFF);
+    wr(A_WCOMMIT, 32'h01);
+    poll(A_WSTATUS, 32'h0000_0100, 32'h0001_01FF);
+
+    // A stamped commit in flight keeps LAYOUT_READY low after PREPARE
+    layout_delay = 1;
+    acks = commit_acks;
+    wr(A_WCOMMIT, 32'h02);
+    while (commit_acks == acks) @(posedge clk);
+    stamps = seen_pulses;
+    command(CMD_PREPARE, 4'd0);
+    rd_check(A_STATUS, 0, ST_LAYOUT_READY);
+    check("store reports ready", 32'(wst_ctrl_layout_ready), 1);
+    poll(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY);
+    check("ready after the stamped commit", seen_pulses, stamps + 1);
+
+    // COMMIT with PREPARE prepares again and drops waiting commits
+    wr(A_WCOMMIT, 32'h04);
+    prepares = prepare_pulses;
+    ing_hold_req = 1'b1;
+    command(CMD_COMMIT | CMD_PREPARE, 4'd0);
+    check("prepare pulse again", prepare_pulses, prepares + 1);
+    check("waiting commit dropped", 32'(ctrl_ing_commit_req), 0);
+    check("mode requested again", 32'(ctrl_ing_mode_req), 1);
+    ing_hold_req = 1'b0;
+    settle();
+    layout_delay = 6;
+
+    // A commit written in the clock its predecessor is taken
+    ing_hold_req = 1'b1;
+    wr(A_WCOMMIT, 32'h01);
+    do @(negedge clk); while (frame_timer != frame_len - 2);
+    ing_hold_req = 1'b0;
+    acks = commit_acks;
+    wr(A_WCOMMIT, 32'h08);
+    check("first commit taken with the write", commit_acks, acks + 1);
+    while (commit_acks == acks + 1) @(posedge clk);
+    check("second commit taken", commit_acks, acks + 2);
+    poll(A_WSTATUS, 32'h0000_0800, 32'h0000_08FF);
+
+    // Soft reset from the prepared state
+    set_mode(mode_c0, mode_c1);
+    command(CMD_PREPARE, 4'd0);
+    check_mode("layout prepared", ctrl_wst_layout, mode_c0, mode_c1, 1'b0);
+    soft_reset();
+    rd_check(A_STATUS, 0, ST_PREPARED | ST_MODE_BUSY);
+    idle(2);
+    check_mode("layout after soft reset", ctrl_wst_layout, mode_b0, mode_b1, 1'b0);
+    rd_check(A_ACTIVE0, mode_b0);
+    command(CMD_COMMIT, 4'd0);
+    settle();
+    rd_check(A_ACTIVE0, mode_c0);
+    rd(A_WSTATUS, data);
+    check("WSTATUS mirrors", data, {8'd0, wst_ctrl_gen, wst_ctrl_valid, wst_ctrl_ready});
+
+    // A change committed before the layout was ready ends the wait
+    layout_delay = 400;
+    set_mode(mode_a0, mode_a1);
+    command(CMD_PREPARE, 4'd0);
+    command(CMD_COMMIT, 4'd0);
+    rd_check(A_STATUS, 0, ST_LAYOUT_READY);
+    settle();
+    rd_check(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY);
+    check("store layout still low", 32'(wst_ctrl_layout_ready), 0);
+    wr(A_TBL_SEL, 3);
+    rd_check(A_TBL_DATA, 0);
+    layout_delay = 6;
+  endtask
+
+  // LEGALITY RULES
+  task automatic test_legal();
+    int fd;
+    logic [31:0] mode0;
+    logic [31:0] mode1;
+    int reason;
+    int index = 0;
+    logic [31:0] active0;
+    logic [31:0] active1;
+
+    wr(A_CTRL, 1);
+    frame_len = 12;
+    fd = $fopen({build, "/legal.txt"}, "r");
+    if (fd == 0) begin
+      fail("legal.txt missing");
+      return;
+    end
+    rd(A_ACTIVE0, active0);
+    rd(A_ACTIVE1, active1);
+    while ($fscanf(
+        fd, "%h %h %d", mode0, mode1, reason
+    ) == 3) begin
+      bit use_commit = (index % 4) == 3;
+      set_mode(mode0, mode1);
+      command(use_commit ? CMD_COMMIT : CMD_PREPARE, 4'(reason));
+      rd_check(A_IRQ_STATUS, (reason != 0) ? 32'h1 : 32'h0, 32'h1);
+      wr(A_IRQ_STATUS, 32'h1);
+      if (reason != 0) begin
+        rd_check(A_STATUS, 0, ST_PREPARED | ST_MODE_BUSY);
+      end else if (use_commit) begin
+        settle();
+        active0 = mode0 & 32'h010F_071F;
+        active1 = mode1 & 32'h1FFF_1FFF;
+      end else begin
+        rd_check(A_STATUS, ST_PREPARED, ST_PREPARED | ST_MODE_BUSY);
+        idle(1);
+        check_mode($sformatf("vector %0d layout", index), ctrl_wst_layout, mode0, mode1, 1'b0);
+        if (index % 2 == 0) begin
+          soft_reset();
+        end else begin
+          command(CMD_COMMIT, 4'd0);
+          settle();
+          active0 = mode0 & 32'h010F_071F;
+          active1 = mode1 & 32'h1FFF_1FFF;
+        end
+      end
+      rd_check(A_ACTIVE0, active0);
+      rd_check(A_ACTIVE1, active1);
+      index++;
+    end
+    $fclose(fd);
+    if (index < 400) fail($sformatf("only %0d legality vectors", index));
+    $display("legality vectors: %0d", index);
+  endtask
+
+  // INTERRUPTS AND COUNTERS
+  int sync_count = 0;
+  int drop_count[4] = '{0, 0, 0, 0};
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ing_ctrl_sync_err) sync_count <= sync_count + 1;
+      for (int lane = 0; lane < 4; lane++) begin
+        if (egr_ctrl_drop[lane]) drop_count[lane] <= drop_count[lane] + 1;
+      end
+    end
+  end
+
+  task automatic pulse_sync(input int count);
+    repeat (count) begin
+      @(negedge clk);
+      ing_ctrl_sync_err = 1'b1;
+      @(negedge clk);
+      ing_ctrl_sync_err = 1'b0;
+    end
+  endtask
+
+  task automatic test_irq_counters();
+    int frames_base = frames_in;
+    int sofs_base = sofs_out;
+    int sync_base = sync_count;
+    int drop_base[4] = drop_count;
+
+    // Counting
+    wr(A_CTRL, 1);
+    frame_len = 10;
+    for (int step = 0; step < 600; step++) begin
+      @(negedge clk);
+      ing_ctrl_sync_err = ($urandom % 3) == 0;
+      egr_ctrl_drop = 4'($urandom);
+    end
+    @(negedge clk);
+    ing_ctrl_sync_err = 1'b0;
+    egr_ctrl_drop = '0;
+    ing_run = 1'b0;
+    idle(EGR_LAT + 4);
+    rd_check(A_SYNC_ERR_CNT, sync_count - sync_base);
+    rd_check(A_IN_FRAME_CNT, frames_in - frames_base);
+    rd_check(A_OUT_FRAME_CNT, sofs_out - sofs_base);
+    for (int lane = 0; lane < 4; lane++) begin
+      rd_check(A_DROP_CNT + 16'(4 * lane), drop_count[lane] - drop_base[lane]);
+    end
+    if (frames_in - frames_base < 50 || sofs_out - sofs_base < 50 || sync_count - sync_base < 100)
+      fail("too few events counted");
+    rd_check(A_IRQ_STATUS, 32'h06);
+    check("irq masked", 32'(irq), 0);
+
+    // A read does not clear
+    rd_check(A_SYNC_ERR_CNT, sync_count - sync_base);
+    rd_check(A_DROP_CNT + 16'h4, drop_count[1] - drop_base[1]);
+
+    // Any write clears, whatever the strobes
+    begin
+      logic [31:0] rdata;
+      bit err;
+      int waits;
+      apb(1'b1, A_SYNC_ERR_CNT, 32'h1234, 4'h0, rdata, err, waits);
+      check("counter clear error", 32'(err), 0);
+    end
+    rd_check(A_SYNC_ERR_CNT, 0);
+    for (int step = 0; step < 5; step++) begin
+      @(negedge clk);
+      egr_ctrl_drop = 4'b0110;
+      @(negedge clk);
+      egr_ctrl_drop = 4'b0000;
+    end
+    wr(A_DROP_CNT + 16'h8, 32'hFFFF_FFFF);
+    rd_check(A_DROP_CNT + 16'h8, 0);
+    rd_check(A_DROP_CNT + 16'h4, drop_count[1] - drop_base[1]);
+    rd_check(A_DROP_CNT + 16'h0, drop_count[0] - drop_base[0]);
+    rd_check(A_OUT_FRAME_CNT, sofs_out - sofs_base);
+
+    // An event in the clearing clock is counted
+    sync_at_setup = 1'b1;
+    wr(A_SYNC_ERR_CNT, 0);
+    rd_check(A_SYNC_ERR_CNT, 1);
+
+    // Saturation
+    @(negedge clk);
+    dut.u_regs.cnt_q[0] = 32'hFFFF_FFFD;
+    dut.u_regs.cnt_q[6] = 32'hFFFF_FFFE;
+    pulse_sync(5);
+    repeat (3) begin
+      @(negedge clk);
+      egr_ctrl_drop = 4'h8;
+      @(negedge clk);
+      egr_ctrl_drop = 4'h0;
+    end
+    rd_check(A_SYNC_ERR_CNT, 32'hFFFF_FFFF);
+    rd_check(A_DROP_CNT + 16'hC, 32'hFFFF_FFFF);
+    pulse_sync(1);
+    rd_check(A_SYNC_ERR_CNT, 32'hFFFF_FFFF);
+    wr(A_SYNC_ERR_CNT, 0);
+    rd_check(A_SYNC_ERR_CNT, 0);
+    pulse_sync(1);
+    rd_check(A_SYNC_ERR_CNT, 1);
+
+    // W1C honours pstrb
+    begin
+      logic [31:0] rdata;
+      bit err;
+      int waits;
+      apb(1'b1, A_IRQ_STATUS, 32'h3F, 4'hE, rdata, err, waits);
+    end
+    rd_check(A_IRQ_STATUS, 32'h06);
+    wr(A_IRQ_STATUS, 32'h02);
+    rd_check(A_IRQ_STATUS, 32'h04);
+    wr(A_IRQ_STATUS, 32'h3F);
+    rd_check(A_IRQ_STATUS, 32'h00);
+
+    // Level, enable and the register stage
+    pulse_sync(1);
+    rd_check(A_IRQ_STATUS, 32'h02);
+    check("irq with enable clear", 32'(irq), 0);
+    wr(A_IRQ_ENABLE, 32'h02);
+    check("irq in the write clock", 32'(host_irq), 0);
+    check("irq after enable", 32'(irq), 1);
+    wr(A_IRQ_ENABLE, 32'h3D);
+    check("irq in the second write clock", 32'(host_irq), 1);
+    check("irq after other enables", 32'(irq), 0);
+    wr(A_IRQ_ENABLE, 32'h3F);
+    idle(2);
+    check("irq all enabled", 32'(irq), 1);
+    sync_at_setup = 1'b1;
+    wr(A_IRQ_STATUS, 32'h02);
+    rd_check(A_IRQ_STATUS, 32'h02);
+    idle(2);
+    check("irq kept by new event", 32'(irq), 1);
+    wr(A_IRQ_STATUS, 32'h02);
+    check("irq in the clearing clock", 32'(host_irq), 1);
+    check("irq after clear", 32'(irq), 0);
+
+    // Every source
+    for (int lane = 0; lane < 4; lane++) begin
+      @(negedge clk);
+      egr_ctrl_drop = 4'(1 << lane);
+      @(negedge clk);
+      egr_ctrl_drop = '0;
+      rd_check(A_IRQ_STATUS, 32'h04);
+      wr(A_IRQ_STATUS, 32'h04);
+    end
+    set_mode(32'h0001_0401, RESET_MODE1);
+    command(CMD_PREPARE, 4'd1);
+    rd_check(A_IRQ_STATUS, 32'h01);
+    wr(A_IRQ_STATUS, 32'h01);
+    set_mode(RESET_MODE0, RESET_MODE1);
+    ing_run = 1'b1;
+    command(CMD_COMMIT, 4'd0);
+    poll(A_IRQ_STATUS, 32'h08, 32'h08);
+    settle();
+    rd_check(A_IRQ_STATUS, 32'h08);
+    wr(A_IRQ_STATUS, 32'h08);
+    wr(A_WCOMMIT, 32'h01);
+    poll(A_IRQ_STATUS, 32'h10, 32'h10);
+    rd_check(A_IRQ_STATUS, 32'h10);
+    wr(A_IRQ_STATUS, 32'h10);
+    soft_reset();
+    rd_check(A_IRQ_STATUS, 32'h20);
+    idle(2);
+    check("irq for soft reset", 32'(irq), 1);
+    wr(A_IRQ_STATUS, 32'h20);
+    idle(2);
+    check("irq idle", 32'(irq), 0);
+  endtask
+
+  // SOFT RESET AND ENABLE
+  task automatic test_srst();
+    int clears;
+    logic [31:0] mode_a0 = 32'h0002_0508;
+    logic [31:0] mode_a1 = 32'h0003_0002;
+
+    rd_check(A_CTRL, 0);
+    check("hold out of reset", 32'(ctrl_dp_hold), 1);
+    wr(A_CTRL, 1);
+    check("hold after enable", 32'(ctrl_dp_hold), 0);
+
+    // Pending requests
+    quiet_delay = 20;
+    ing_run = 1'b0;
+    set_mode(mode_a0, mode_a1);
+    command(CMD_COMMIT, 4'd0);
+    wr(A_WCOMMIT, 32'h03);
+    idle(2);
+    check("mode request pending", 32'(ctrl_ing_mode_req), 1);
+    check("commit request pending", 32'(ctrl_ing_commit_req), 1);
+    wr(A_TBL_ADDR, 32'h0123);
+    wr(A_FREEZE, 32'h11);
+    wr(A_IRQ_ENABLE, 32'h20);
+
+    // Soft reset
+    clears = clear_pulses;
+    wr(A_CTRL, 3);
+    check("hold at once", 32'(ctrl_dp_hold), 1);
+    rd_check(A_STATUS, ST_SRST_BUSY, ST_SRST_BUSY);
+    rd_check(A_CTRL, 3);
+    check("no clear before quiet", clear_pulses, clears);
+    poll(A_STATUS, 0, ST_SRST_BUSY);
+    check("one clear", clear_pulses, clears + 1);
+    check("clear waits for quiet", clear_cycle - hold_rise_cycle, quiet_delay + 1);
+    check("clear after quiet", clear_cycle - quiet_rise_cycle, 1);
+    rd_check(A_CTRL, 1);
+    check("hold drops with enable", 32'(ctrl_dp_hold), 0);
+    check("mode request dropped", 32'(ctrl_ing_mode_req), 0);
+    check("commit request dropped", 32'(ctrl_ing_commit_req), 0);
+    rd_check(A_STATUS, 0, ST_MODE_BUSY | ST_PREPARED);
+    rd_check(A_IRQ_STATUS, 32'h20);
+    rd_check(A_ACTIVE0, RESET_MODE0);
+    rd_check(A_MODE0, mode_a0);
+    rd_check(A_TBL_ADDR, 32'h0123);
+    rd_check(A_FREEZE, 32'h11);
+    check("irq after soft reset", 32'(irq), 1);
+    wr(A_IRQ_STATUS, 32'h3F);
+    ing_run = 1'b1;
+    idle(100);
+    check("dropped mode never taken", 32'(ing_ctrl_gen), 0);
+    command(CMD_COMMIT, 4'd0);
+    settle();
+    rd_check(A_ACTIVE0, mode_a0);
+
+    // Clearing ENABLE runs the same sequence and keeps hold
+    clears = clear_pulses;
+    wr(A_CTRL, 0);
+    check("hold on disable", 32'(ctrl_dp_hold), 1);
+    rd_check(A_CTRL, 2);
+    poll(A_STATUS, 0, ST_SRST_BUSY);
+    check("clear on disable", clear_pulses, clears + 1);
+    rd_check(A_CTRL, 0);
+    idle(5);
+    check("hold while disabled", 32'(ctrl_dp_hold), 1);
+    rd_check(A_IRQ_STATUS, 32'h20, 32'h20);
+    wr(A_IRQ_STATUS, 32'h3F);
+
+    // No sequence when ENABLE stays 0, none when it is set
+    wr(A_CTRL, 0);
+    rd_check(A_STATUS, 0, ST_SRST_BUSY);
+    idle(40);
+    check("no clear on repeated disable", clear_pulses, clears + 1);
+    wr(A_CTRL, 1);
+    check("hold drops on enable", 32'(ctrl_dp_hold), 0);
+    idle(40);
+    check("no clear on enable", clear_pulses, clears + 1);
+
+    // Soft reset while disabled
+    wr(A_CTRL, 0);
+    poll(A_STATUS, 0, ST_SRST_BUSY);
+    wr(A_CTRL, 2);
+    rd_check(A_CTRL, 2);
+    poll(A_STATUS, 0, ST_SRST_BUSY);
+    check("clears while disabled", clear_pulses, clears + 3);
+    check("hold after soft reset while disabled", 32'(ctrl_dp_hold), 1);
+
+    // Commands refused while the sequence runs
+    quiet_delay = 60;
+    wr(A_CTRL, 3);
+    set_mode(RESET_MODE0, RESET_MODE1);
+    command(CMD_PREPARE, 4'd11);
+    command(CMD_COMMIT, 4'd11);
+    poll(A_STATUS, 0, ST_SRST_BUSY);
+    command(CMD_PREPARE, 4'd0);
+    soft_reset();
+    rd_check(A_STATUS, 0, ST_PREPARED);
+
+    // Quiet already high when hold rises
+    quiet_delay = 0;
+    clears = clear_pulses;
+    wr(A_CTRL, 3);
+    poll(A_STATUS, 0, ST_SRST_BUSY);
+    check("clear with early quiet", clear_pulses, clears + 1);
+    check("clear two clocks into hold", clear_cycle - hold_rise_cycle, 2);
+  endtask
+
+  // FIRST CLOCK AFTER RESET
+  task automatic first_access(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                              output logic [31:0] rdata, output bit err, output int waits);
+    // Reset ends at this negedge and the setup phase starts with it.
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = addr;
+    apb_pwdata = data;
+    apb_pstrb = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    waits = 0;
+    while (!apb_pready && waits < 20) begin
+      @(negedge clk);
+      waits++;
+    end
+    rdata = apb_prdata;
+    err   = apb_pslverr;
+    @(posedge clk);
+    #0.2;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+  endtask
+
+  task automatic test_first_clock();
+    logic [31:0] data;
+    bit err;
+    int waits;
+
+    // Read and write in the first clock
+    rst_n = 1'b0;
+    idle(3);
+    first_access(1'b0, A_ID, '0, data, err, waits);
+    check("first read data", data, 32'h4942_4D56);
+    check("first read waits", waits, 0);
+    check("first read error", 32'(err), 0);
+    rst_n = 1'b0;
+    idle(3);
+    first_access(1'b1, A_MODE0, 32'h0002_0508, data, err, waits);
+    check("first write waits", waits, 0);
+    check("first write error", 32'(err), 0);
+    rd_check(A_MODE0, 32'h0002_0508);
+
+    // An access phase held through reset is answered after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    apb_psel = 1'b1;
+    apb_pwrite = 1'b0;
+    apb_paddr = A_VERSION;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    for (int step = 0; step < 4; step++) begin
+      check("pready in reset", 32'(apb_pready), 0);
+      @(negedge clk);
+    end
+    rst_n = 1'b1;
+    waits = 0;
+    while (!apb_pready && waits < 20) begin
+      @(negedge clk);
+      waits++;
+    end
+    check("held access waits", waits, 1);
+    check("held access data", apb_prdata, 32'h0001_0000);
+    @(posedge clk);
+    #0.2;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    rd_check(A_MODE0, RESET_MODE0);
+
+    // Reset in mid-traffic
+    wr(A_CTRL, 1);
+    ing_run = 1'b0;
+    set_mode(32'h0002_0508, 32'h0001_0002);
+    command(CMD_COMMIT, 4'd0);
+    poll(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY);
+    wr(A_TBL_SEL, 3);
+    wr(A_TBL_ADDR, 32'h0077);
+    tbl_mute[3] = 1'b1;
+    @(negedge clk);
+    apb_psel   = 1'b1;
+    apb_pwrite = 1'b1;
+    apb_paddr  = A_TBL_DATA;
+    apb_pwdata = 32'h1;
+    apb_pstrb  = 4'hF;
+    @(negedge clk);
+    apb_penable = 1'b1;
+    idle(3);
+    @(negedge clk);
+    check("table request before reset", 32'(ctrl_tbl_req.wr), 1);
+    rst_n = 1'b0;
+    #0.2;
+    check("pready in mid-traffic reset", 32'(apb_pready), 0);
+    check("table request in reset", 32'(ctrl_tbl_req.wr), 0);
+    check("mode request in reset", 32'(ctrl_ing_mode_req), 0);
+    check("hold in reset", 32'(ctrl_dp_hold), 1);
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    tbl_mute[3] = 1'b0;
+    idle(3);
+    first_access(1'b0, A_TBL_ADDR, '0, data, err, waits);
+    check("TBL_ADDR after reset", data, 0);
+    check("access after mid-traffic reset waits", waits, 0);
+    rd_check(A_MODE0, RESET_MODE0);
+    rd_check(A_ACTIVE0, RESET_MODE0);
+    rd_check(A_STATUS, 32'h10);
+    check_mode("entry 0 after reset", ctrl_mode[0], RESET_MODE0, RESET_MODE1, 1'b0);
+    check_mode("entry 1 after reset", ctrl_mode[1], RESET_MODE0, RESET_MODE1, 1'b0);
+  endtask
+
+  // EVERY TEST IN ONE RUN
+  task automatic restart();
+    ing_run = 1'b1;
+    ing_hold_req = 1'b0;
+    frame_len = 24;
+    quiet_delay = 3;
+    layout_delay = 6;
+    tbl_delay = '{1, 1, 1, 1};
+    tbl_mute = '{0, 0, 0, 0};
+    ing_ctrl_sync_err = 1'b0;
+    egr_ctrl_drop = '0;
+    idle(4);
+    reset_dut();
+  endtask
+
+  task automatic test_all();
+    test_regs();
+    restart();
+    test_table();
+    restart();
+    test_mode();
+    restart();
+    test_legal();
+    restart();
+    test_irq_counters();
+    restart();
+    test_srst();
+    restart();
+    test_first_clock();
+  endtask
+
+  initial begin
+    string test = "all";
+    void'($value$plusargs("build=%s", build));
+    void'($value$plusargs("test=%s", test));
+    reset_dut();
+    case (test)
+      "regs":  test_regs();
+      "table": test_table();
+      "mode":  test_mode();
+      "legal": test_legal();
+      "irq":   test_irq_counters();
+      "srst":  test_srst();
+      "first": test_first_clock();
+      "all":   test_all();
+      default: fail({"unknown test ", test});
+    endcase
+    idle(10);
+    if (log.errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d mismatches)", log.errors);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    repeat (400000) @(posedge clk);
+    $display("TEST FAILED watchdog at cycle %0d", cyc);
+    $finish;
+  end
+
+endmodule

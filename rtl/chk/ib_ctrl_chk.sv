@@ -1,0 +1,168 @@
+// Handshake and invariant checks for ib_ctrl.
+module ib_ctrl_chk
+  import ib_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    input logic apb_psel,
+    input logic apb_penable,
+    input logic apb_pready,
+    input logic apb_pslverr,
+
+    input ib_mode_t [1:0] ctrl_mode,
+    input logic           ctrl_dp_hold,
+    input logic           ctrl_dp_clear,
+    input logic           ctrl_ing_mode_req,
+    input logic           ctrl_ing_commit_req,
+    input logic           ing_ctrl_mode_ack,
+    input logic           ing_ctrl_commit_ack,
+    input logic           ing_ctrl_gen,
+
+    input ib_tbl_req_t ctrl_tbl_req,
+    input logic        core_tbl_done,
+
+    input logic                ctrl_wst_prepare,
+    input logic                ctrl_wst_commit,
+    input logic [BEAM_MAX-1:0] ctrl_wst_freeze,
+    input logic [BEAM_MAX-1:0] ctrl_wst_override,
+    input logic                wst_ctrl_commit_seen,
+    input logic                mask_hold,
+
+    input logic egr_ctrl_quiet,
+
+    input logic [1:0] core_mode_status,  // prepared, change in flight
+    input logic       active_gen_q,
+    input logic [7:0] stamp_cnt_q,
+    input logic       regs_enable,
+    input logic       srst_busy_q
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic tbl_active;
+  logic in_flight;
+  logic prepared_only;
+  logic [3:0] tbl_run_q;
+
+  assign tbl_active = ctrl_tbl_req.wr || ctrl_tbl_req.rd;
+  assign in_flight = core_mode_status[0];
+  assign prepared_only = core_mode_status[1] && !core_mode_status[0];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_run_q <= '0;
+    end else begin
+      tbl_run_q <= tbl_active ? tbl_run_q + 4'd1 : '0;
+    end
+  end
+
+  // APB
+  a_ready_pulse :
+  assert property (apb_pready |=> !apb_pready);
+  a_err_with_ready :
+  assert property (apb_pslverr |-> apb_pready);
+  a_ready_in_access :
+  assert property (apb_pready |-> apb_psel && apb_penable);
+
+  // TABLE PORT
+  a_tbl_one_kind :
+  assert property (!(ctrl_tbl_req.wr && ctrl_tbl_req.rd));
+  a_tbl_id_built :
+  assert property (tbl_active |-> ctrl_tbl_req.id <= TBL_WEIGHT);
+  a_tbl_stable :
+  assert property (tbl_active && !core_tbl_done |=> $stable(ctrl_tbl_req));
+  a_tbl_drop :
+  assert property (core_tbl_done |=> !tbl_active);
+  a_tbl_bound :
+  assert property (tbl_run_q <= 4'd8);
+  a_tbl_shadow_safe :
+  assert property (tbl_active && (ctrl_tbl_req.id != TBL_WEIGHT) |-> !in_flight);
+
+  // MODE HANDSHAKE
+  a_mode_ack_req :
+  assert property (ing_ctrl_mode_ack |-> ctrl_ing_mode_req);
+  a_mode_req_held :
+  assert property (ctrl_ing_mode_req && !ing_ctrl_mode_ack && !ctrl_dp_clear |=> ctrl_ing_mode_req);
+  a_mode_req_drop :
+  assert property (ctrl_ing_mode_req && ing_ctrl_mode_ack |=> !ctrl_ing_mode_req);
+  a_gen_follows :
+  assert property (!ctrl_ing_mode_req && !$past(
+      ing_ctrl_mode_ack
+  ) |-> active_gen_q == ing_ctrl_gen);
+  for (genvar gen = 0; gen < 2; gen++) begin : g_entry
+    a_entry_in_use :
+    assert property (!$stable(
+        ctrl_mode[gen]
+    ) |-> $past(
+        !in_flight
+    ) && ($past(
+        active_gen_q
+    ) != gen));
+  end
+
+  // WEIGHT COMMIT HANDSHAKE
+  a_commit_ack_req :
+  assert property (ing_ctrl_commit_ack |-> ctrl_ing_commit_req);
+  a_commit_req_held :
+  assert property (ctrl_ing_commit_req && !ing_ctrl_commit_ack && !ctrl_dp_clear
+      |=> ctrl_ing_commit_req || ctrl_wst_prepare);
+  a_commit_req_drop :
+  assert property (ing_ctrl_commit_ack |=> !ctrl_ing_commit_req);
+  a_commit_waits :
+  assert property (prepared_only |-> !ctrl_ing_commit_req);
+  a_stamp_over :
+  assert property (!(stamp_cnt_q == '1 && ing_ctrl_commit_ack));
+  a_stamp_under :
+  assert property (!(stamp_cnt_q == '0 && wst_ctrl_commit_seen && !ctrl_dp_clear));
+  a_prepare_pulse :
+  assert property (ctrl_wst_prepare |=> !ctrl_wst_prepare);
+  a_commit_pulse :
+  assert property (ctrl_wst_commit |=> !ctrl_wst_commit);
+  a_masks_held :
+  assert property ($past(mask_hold) |-> $stable(ctrl_wst_freeze) && $stable(ctrl_wst_override));
+
+  // SOFT RESET
+  a_clear_pulse :
+  assert property (ctrl_dp_clear |=> !ctrl_dp_clear);
+  a_clear_held :
+  assert property (ctrl_dp_clear |-> ctrl_dp_hold && srst_busy_q);
+  a_clear_quiet :
+  assert property (ctrl_dp_clear |-> $past(egr_ctrl_quiet && ctrl_dp_hold));
+  a_hold_enable :
+  assert property (!regs_enable |-> ctrl_dp_hold);
+
+endmodule
+
+bind ib_ctrl ib_ctrl_chk u_ib_ctrl_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .apb_psel(apb_psel),
+    .apb_penable(apb_penable),
+    .apb_pready(apb_pready),
+    .apb_pslverr(apb_pslverr),
+    .ctrl_mode(ctrl_mode),
+    .ctrl_dp_hold(ctrl_dp_hold),
+    .ctrl_dp_clear(ctrl_dp_clear),
+    .ctrl_ing_mode_req(ctrl_ing_mode_req),
+    .ctrl_ing_commit_req(ctrl_ing_commit_req),
+    .ing_ctrl_mode_ack(ing_ctrl_mode_ack),
+    .ing_ctrl_commit_ack(ing_ctrl_commit_ack),
+    .ing_ctrl_gen(ing_ctrl_gen),
+    .ctrl_tbl_req(ctrl_tbl_req),
+    .core_tbl_done(core_tbl_done),
+    .ctrl_wst_prepare(ctrl_wst_prepare),
+    .ctrl_wst_commit(ctrl_wst_commit),
+    .ctrl_wst_freeze(ctrl_wst_freeze),
+    .ctrl_wst_override(ctrl_wst_override),
+    .wst_ctrl_commit_seen(wst_ctrl_commit_seen),
+    .mask_hold(mask_hold),
+    .egr_ctrl_quiet(egr_ctrl_quiet),
+    .core_mode_status(core_status[1:0]),
+    .active_gen_q(active_gen_q),
+    .stamp_cnt_q(stamp_cnt_q),
+    .regs_enable(regs_enable),
+    .srst_busy_q(srst_busy_q)
+);

@@ -1,0 +1,478 @@
+// APB4 slave and register file of the control block.
+module ib_ctrl_regs
+  import ib_pkg::*;
+#(
+    parameter int unsigned CNT_W = 32
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // APB4 SLAVE
+    input  logic        apb_psel,
+    input  logic        apb_penable,
+    input  logic        apb_pwrite,
+    input  logic [15:2] apb_paddr,
+    input  logic [31:0] apb_pwdata,
+    input  logic [ 3:0] apb_pstrb,
+    output logic [31:0] apb_prdata,
+    output logic        apb_pready,
+    output logic        apb_pslverr,
+
+    // SHADOW AND CONTROL FIELDS
+    output ib_mode_t                regs_shadow_mode,
+    output logic     [BEAM_MAX-1:0] regs_freeze,
+    output logic     [BEAM_MAX-1:0] regs_override,
+    output logic                    regs_enable,
+    output logic                    regs_srst_start,
+
+    // MODE COMMAND
+    output logic       regs_cmd_start,
+    output logic [2:0] regs_cmd,
+    input  logic       core_cmd_done,
+
+    // WEIGHT COMMIT
+    output logic                regs_wcommit,
+    output logic [BEAM_MAX-1:0] regs_wcommit_mask,
+
+    // TABLE ACCESS
+    output logic              regs_tbl_start,
+    output logic              regs_tbl_wr,
+    output logic [       2:0] regs_tbl_id,
+    output logic [TBL_AW-1:0] regs_tbl_addr,
+    output logic [TBL_DW-1:0] regs_tbl_wdata,
+    input  logic              core_tbl_refuse,
+    input  logic              core_tbl_done,
+    input  logic              core_tbl_err,
+    input  logic [TBL_DW-1:0] core_tbl_rdata,
+
+    // STATUS FROM THE CORE
+    input logic     [         8:0] core_status,
+    input logic     [         3:0] core_reason,
+    input ib_mode_t                core_active_mode,
+    input logic     [BEAM_MAX-1:0] core_eff_freeze,
+    input logic     [BEAM_MAX-1:0] core_eff_override,
+    input logic     [BEAM_MAX-1:0] wst_ctrl_ready,
+    input logic     [BEAM_MAX-1:0] wst_ctrl_valid,
+    input logic     [BEAM_MAX-1:0] wst_ctrl_gen,
+
+    // EVENTS
+    input logic             core_cfg_reject,
+    input logic             core_mode_done,
+    input logic             core_srst_done,
+    input logic             wst_ctrl_commit_seen,
+    input logic             ing_ctrl_sync_err,
+    input logic             ing_ctrl_frame,
+    input logic             egr_ctrl_sof,
+    input logic [LANES-1:0] egr_ctrl_drop,
+
+    output logic irq
+);
+
+  // WORD ADDRESSES
+  localparam int unsigned WORD_W = 5;
+  localparam logic [WORD_W-1:0] ADDR_ID = 5'h00;
+  localparam logic [WORD_W-1:0] ADDR_VERSION = 5'h01;
+  localparam logic [WORD_W-1:0] ADDR_CTRL = 5'h02;
+  localparam logic [WORD_W-1:0] ADDR_STATUS = 5'h03;
+  localparam logic [WORD_W-1:0] ADDR_MODE0 = 5'h04;
+  localparam logic [WORD_W-1:0] ADDR_MODE1 = 5'h05;
+  localparam logic [WORD_W-1:0] ADDR_MODE_CMD = 5'h06;
+  localparam logic [WORD_W-1:0] ADDR_MODE_STATUS = 5'h07;
+  localparam logic [WORD_W-1:0] ADDR_ACTIVE0 = 5'h08;
+  localparam logic [WORD_W-1:0] ADDR_ACTIVE1 = 5'h09;
+  localparam logic [WORD_W-1:0] ADDR_WCOMMIT = 5'h0A;
+  localparam logic [WORD_W-1:0] ADDR_WSTATUS = 5'h0B;
+  localparam logic [WORD_W-1:0] ADDR_FREEZE = 5'h0C;
+  localparam logic [WORD_W-1:0] ADDR_OVERRIDE = 5'h0D;
+  localparam logic [WORD_W-1:0] ADDR_EFFECTIVE = 5'h0E;
+  localparam logic [WORD_W-1:0] ADDR_TBL_SEL = 5'h10;
+  localparam logic [WORD_W-1:0] ADDR_TBL_ADDR = 5'h11;
+  localparam logic [WORD_W-1:0] ADDR_TBL_DATA = 5'h12;
+  localparam logic [WORD_W-1:0] ADDR_IRQ_STATUS = 5'h14;
+  localparam logic [WORD_W-1:0] ADDR_IRQ_ENABLE = 5'h15;
+  localparam logic [WORD_W-1:0] ADDR_SYNC_ERR_CNT = 5'h18;
+  localparam logic [WORD_W-1:0] ADDR_IN_FRAME_CNT = 5'h19;
+  localparam logic [WORD_W-1:0] ADDR_OUT_FRAME_CNT = 5'h1A;
+  localparam logic [WORD_W-1:0] ADDR_DROP_CNT = 5'h1C;  // four words, one per lane
+
+  localparam logic [31:0] ID_VALUE = 32'h4942_4D56;
+  localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+
+  // IRQ BITS
+  localparam int unsigned IRQ_W = 6;
+  localparam int unsigned IRQ_CFG_REJECT = 0;
+  localparam int unsigned IRQ_SYNC_ERR = 1;
+  localparam int unsigned IRQ_EGRESS_DROP = 2;
+  localparam int unsigned IRQ_MODE_DONE = 3;
+  localparam int unsigned IRQ_COMMIT_DONE = 4;
+  localparam int unsigned IRQ_SRST_DONE = 5;
+
+  // COUNTERS
+  localparam int unsigned CNT_NUM = 3 + LANES;
+  localparam int unsigned CNT_SYNC_ERR = 0;
+  localparam int unsigned CNT_IN_FRAME = 1;
+  localparam int unsigned CNT_OUT_FRAME = 2;
+  localparam int unsigned CNT_DROP = 3;
+
+  typedef enum logic [1:0] {
+    APB_IDLE,
+    APB_CMD,
+    APB_TABLE,
+    APB_RESP
+  } apb_state_e;
+
+  // REGISTER STATE
+  apb_state_e apb_state_q;
+  logic acc_table_q;  // the transfer in progress is a TBL_DATA access
+  logic acc_write_q;
+  logic [31:0] prdata_q;
+  logic pready_q;
+  logic pslverr_q;
+
+  logic enable_q;
+  ib_mode_t shadow_q;
+  logic [BEAM_MAX-1:0] freeze_q;
+  logic [BEAM_MAX-1:0] override_q;
+  logic [2:0] tbl_sel_q;
+  logic [TBL_AW-1:0] tbl_addr_q;
+  logic [IRQ_W-1:0] irq_status_q;
+  logic [IRQ_W-1:0] irq_enable_q;
+  logic irq_q;
+  logic [CNT_NUM-1:0][CNT_W-1:0] cnt_q;
+
+  // DECODE
+  logic [WORD_W-1:0] word;
+  logic in_range;
+  logic mapped;
+  logic full_strobe;
+  logic decode;
+  logic dec_err;
+  logic dec_cmd;
+  logic dec_table;
+  logic is_tbl_data;
+
+  assign word = apb_paddr[WORD_W+1:2];
+  assign in_range = apb_paddr[15:WORD_W+2] == '0;
+  assign full_strobe = apb_pstrb == 4'hF;
+  assign is_tbl_data = word == ADDR_TBL_DATA;
+
+  always_comb begin
+    unique case (word)
+      ADDR_ID, ADDR_VERSION, ADDR_CTRL, ADDR_STATUS, ADDR_MODE0, ADDR_MODE1, ADDR_MODE_CMD,
+      ADDR_MODE_STATUS, ADDR_ACTIVE0, ADDR_ACTIVE1, ADDR_WCOMMIT, ADDR_WSTATUS, ADDR_FREEZE,
+      ADDR_OVERRIDE, ADDR_EFFECTIVE, ADDR_TBL_SEL, ADDR_TBL_ADDR, ADDR_TBL_DATA, ADDR_IRQ_STATUS,
+      ADDR_IRQ_ENABLE, ADDR_SYNC_ERR_CNT, ADDR_IN_FRAME_CNT, ADDR_OUT_FRAME_CNT, ADDR_DROP_CNT,
+      ADDR_DROP_CNT + 5'd1, ADDR_DROP_CNT + 5'd2, ADDR_DROP_CNT + 5'd3:
+      mapped = in_range;
+      default: mapped = 1'b0;
+    endcase
+  end
+
+  // A transfer is taken in the first clock psel is seen idle, whether or not
+  // penable is already high. An access phase that started during reset is
+  // therefore still answered.
+  assign decode = (apb_state_q == APB_IDLE) && apb_psel;
+
+  always_comb begin
+    dec_err = !mapped;
+    if (mapped && apb_pwrite && !full_strobe &&
+        (word == ADDR_MODE_CMD || word == ADDR_WCOMMIT || is_tbl_data)) begin
+      dec_err = 1'b1;
+    end
+    if (mapped && is_tbl_data && core_tbl_refuse) begin
+      dec_err = 1'b1;
+    end
+    dec_cmd   = mapped && !dec_err && apb_pwrite && (word == ADDR_MODE_CMD);
+    dec_table = mapped && !dec_err && is_tbl_data;
+  end
+
+  assign regs_cmd_start = decode && dec_cmd;
+  assign regs_cmd = apb_pwdata[2:0];
+  assign regs_tbl_start = decode && dec_table;
+  assign regs_tbl_wr = apb_pwrite;
+  assign regs_tbl_id = tbl_sel_q;
+  assign regs_tbl_addr = tbl_addr_q;
+  assign regs_tbl_wdata = apb_pwdata;
+
+  // READ MUX
+  logic [31:0] read_data;
+
+  always_comb begin
+    read_data = '0;
+    unique case (word)
+      ADDR_ID: read_data = ID_VALUE;
+      ADDR_VERSION: read_data = VERSION_VALUE;
+      ADDR_CTRL: read_data[1:0] = {core_status[2], enable_q};
+      ADDR_STATUS: read_data[8:0] = core_status;
+      ADDR_MODE0: begin
+        read_data[4:0]   = shadow_q.n_elem;
+        read_data[10:8]  = shadow_q.k_log2;
+        read_data[19:16] = shadow_q.m_beams;
+        read_data[24]    = shadow_q.train_en;
+      end
+      ADDR_MODE1: begin
+        read_data[12:0]  = shadow_q.p_period;
+        read_data[28:16] = shadow_q.r_decim;
+      end
+      ADDR_MODE_STATUS: read_data[3:0] = core_reason;
+      ADDR_ACTIVE0: begin
+        read_data[4:0]   = core_active_mode.n_elem;
+        read_data[10:8]  = core_active_mode.k_log2;
+        read_data[19:16] = core_active_mode.m_beams;
+        read_data[24]    = core_active_mode.train_en;
+        read_data[31]    = core_active_mode.tbl_sel;
+      end
+      ADDR_ACTIVE1: begin
+        read_data[12:0]  = core_active_mode.p_period;
+        read_data[28:16] = core_active_mode.r_decim;
+      end
+      ADDR_WSTATUS: read_data[23:0] = {wst_ctrl_gen, wst_ctrl_valid, wst_ctrl_ready};
+      ADDR_FREEZE: read_data[7:0] = freeze_q;
+      ADDR_OVERRIDE: read_data[7:0] = override_q;
+      ADDR_EFFECTIVE: read_data[15:0] = {core_eff_override, core_eff_freeze};
+      ADDR_TBL_SEL: read_data[2:0] = tbl_sel_q;
+      ADDR_TBL_ADDR: read_data[TBL_AW-1:0] = tbl_addr_q;
+      ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_q;
+      ADDR_IRQ_ENABLE: read_data[IRQ_W-1:0] = irq_enable_q;
+      ADDR_SYNC_ERR_CNT: read_data = 32'(cnt_q[CNT_SYNC_ERR]);
+      ADDR_IN_FRAME_CNT: read_data = 32'(cnt_q[CNT_IN_FRAME]);
+      ADDR_OUT_FRAME_CNT: read_data = 32'(cnt_q[CNT_OUT_FRAME]);
+      ADDR_DROP_CNT: read_data = 32'(cnt_q[CNT_DROP]);
+      ADDR_DROP_CNT + 5'd1: read_data = 32'(cnt_q[CNT_DROP+1]);
+      ADDR_DROP_CNT + 5'd2: read_data = 32'(cnt_q[CNT_DROP+2]);
+      ADDR_DROP_CNT + 5'd3: read_data = 32'(cnt_q[CNT_DROP+3]);
+      default: read_data = '0;
+    endcase
+  end
+
+  // TRANSFER SEQUENCE
+  // Register writes take effect at the edge that ends the setup phase and
+  // have acted by the clock in which the access completes.
+  logic access_end;
+  logic reg_write;
+
+  assign access_end = (apb_state_q == APB_RESP) && apb_psel && apb_penable;
+  assign reg_write  = decode && apb_pwrite && !dec_err;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      apb_state_q <= APB_IDLE;
+      acc_table_q <= 1'b0;
+      acc_write_q <= 1'b0;
+      prdata_q <= '0;
+      pready_q <= 1'b0;
+      pslverr_q <= 1'b0;
+    end else begin
+      unique case (apb_state_q)
+        APB_IDLE: begin
+          if (decode) begin
+            acc_table_q <= mapped && is_tbl_data;
+            acc_write_q <= apb_pwrite;
+            prdata_q    <= (dec_err || apb_pwrite) ? '0 : read_data;
+            if (dec_cmd) begin
+              apb_state_q <= APB_CMD;
+            end else if (dec_table) begin
+              apb_state_q <= APB_TABLE;
+            end else begin
+              apb_state_q <= APB_RESP;
+              pready_q    <= 1'b1;
+              pslverr_q   <= dec_err;
+            end
+          end
+        end
+        APB_CMD: begin
+          if (core_cmd_done) begin
+            apb_state_q <= APB_RESP;
+            pready_q    <= 1'b1;
+          end
+        end
+        APB_TABLE: begin
+          if (core_tbl_done) begin
+            apb_state_q <= APB_RESP;
+            pready_q    <= 1'b1;
+            pslverr_q   <= core_tbl_err;
+            prdata_q    <= (acc_write_q || core_tbl_err) ? '0 : core_tbl_rdata;
+          end
+        end
+        APB_RESP: begin
+          apb_state_q <= APB_IDLE;
+          pready_q    <= 1'b0;
+          pslverr_q   <= 1'b0;
+        end
+        default: apb_state_q <= APB_IDLE;
+      endcase
+    end
+  end
+
+  assign apb_prdata  = prdata_q;
+  assign apb_pready  = pready_q;
+  assign apb_pslverr = pslverr_q;
+
+  // WRITE STROBES
+  logic write_ctrl;
+  logic write_mode0;
+  logic write_mode1;
+  logic write_freeze;
+  logic write_override;
+  logic write_tbl_sel;
+  logic write_tbl_addr;
+  logic write_irq_status;
+  logic write_irq_enable;
+
+  assign write_ctrl = reg_write && (word == ADDR_CTRL);
+  assign write_mode0 = reg_write && (word == ADDR_MODE0);
+  assign write_mode1 = reg_write && (word == ADDR_MODE1);
+  assign write_freeze = reg_write && (word == ADDR_FREEZE);
+  assign write_override = reg_write && (word == ADDR_OVERRIDE);
+  assign write_tbl_sel = reg_write && (word == ADDR_TBL_SEL);
+  assign write_tbl_addr = reg_write && (word == ADDR_TBL_ADDR);
+  assign write_irq_status = reg_write && (word == ADDR_IRQ_STATUS);
+  assign write_irq_enable = reg_write && (word == ADDR_IRQ_ENABLE);
+
+  assign regs_wcommit = reg_write && (word == ADDR_WCOMMIT);
+  assign regs_wcommit_mask = apb_pwdata[BEAM_MAX-1:0];
+
+  // Clearing ENABLE runs the same drain and clear as SOFT_RESET.
+  assign regs_srst_start = write_ctrl && apb_pstrb[0] &&
+      (apb_pwdata[1] || (enable_q && !apb_pwdata[0]));
+
+  // CONTROL AND SHADOW REGISTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+      shadow_q <= '{
+          train_en: 1'b0,
+          r_decim: PERIOD_W'(1),
+          p_period: PERIOD_W'(1),
+          m_beams: MCNT_W'(1),
+          k_log2: KLOG_W'(KLOG_MIN),
+          n_elem: NCNT_W'(4),
+          tbl_sel: 1'b0
+      };
+      freeze_q <= '0;
+      override_q <= '1;
+      tbl_sel_q <= '0;
+      tbl_addr_q <= '0;
+      irq_enable_q <= '0;
+    end else begin
+      if (write_ctrl && apb_pstrb[0]) begin
+        enable_q <= apb_pwdata[0];
+      end
+
+      if (write_mode0) begin
+        if (apb_pstrb[0]) shadow_q.n_elem <= apb_pwdata[4:0];
+        if (apb_pstrb[1]) shadow_q.k_log2 <= apb_pwdata[10:8];
+        if (apb_pstrb[2]) shadow_q.m_beams <= apb_pwdata[19:16];
+        if (apb_pstrb[3]) shadow_q.train_en <= apb_pwdata[24];
+      end
+
+      if (write_mode1) begin
+        if (apb_pstrb[0]) shadow_q.p_period[7:0] <= apb_pwdata[7:0];
+        if (apb_pstrb[1]) shadow_q.p_period[12:8] <= apb_pwdata[12:8];
+        if (apb_pstrb[2]) shadow_q.r_decim[7:0] <= apb_pwdata[23:16];
+        if (apb_pstrb[3]) shadow_q.r_decim[12:8] <= apb_pwdata[28:24];
+      end
+
+      if (write_freeze && apb_pstrb[0]) begin
+        freeze_q <= apb_pwdata[7:0];
+      end
+
+      if (write_override && apb_pstrb[0]) begin
+        override_q <= apb_pwdata[7:0];
+      end
+
+      if (write_tbl_sel && apb_pstrb[0]) begin
+        tbl_sel_q <= apb_pwdata[2:0];
+      end
+
+      // Every TBL_DATA access advances the address, an erroring one too. A
+      // host stream keeps its address sequence and the failed entry is the
+      // one below TBL_ADDR.
+      if (access_end && acc_table_q) begin
+        tbl_addr_q <= tbl_addr_q + TBL_AW'(1);
+      end else if (write_tbl_addr) begin
+        if (apb_pstrb[0]) tbl_addr_q[7:0] <= apb_pwdata[7:0];
+        if (apb_pstrb[1]) tbl_addr_q[TBL_AW-1:8] <= apb_pwdata[TBL_AW-1:8];
+      end
+
+      if (write_irq_enable && apb_pstrb[0]) begin
+        irq_enable_q <= apb_pwdata[IRQ_W-1:0];
+      end
+    end
+  end
+
+  assign regs_shadow_mode = shadow_q;
+  assign regs_freeze = freeze_q;
+  assign regs_override = override_q;
+  assign regs_enable = enable_q;
+
+  // INTERRUPTS
+  logic [IRQ_W-1:0] irq_set;
+  logic [IRQ_W-1:0] irq_clear;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_CFG_REJECT] = core_cfg_reject;
+    irq_set[IRQ_SYNC_ERR] = ing_ctrl_sync_err;
+    irq_set[IRQ_EGRESS_DROP] = |egr_ctrl_drop;
+    irq_set[IRQ_MODE_DONE] = core_mode_done;
+    irq_set[IRQ_COMMIT_DONE] = wst_ctrl_commit_seen;
+    irq_set[IRQ_SRST_DONE] = core_srst_done;
+    irq_clear = (write_irq_status && apb_pstrb[0]) ? apb_pwdata[IRQ_W-1:0] : '0;
+  end
+
+  // A new event wins over a clear in the same clock and is not lost.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_status_q <= '0;
+      irq_q <= 1'b0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+      irq_q <= |(irq_status_q & irq_enable_q);
+    end
+  end
+
+  assign irq = irq_q;
+
+  // EVENT COUNTERS
+  logic [CNT_NUM-1:0] cnt_event;
+  logic [CNT_NUM-1:0] cnt_clear;
+
+  always_comb begin
+    cnt_event = {egr_ctrl_drop, egr_ctrl_sof, ing_ctrl_frame, ing_ctrl_sync_err};
+    cnt_clear[CNT_SYNC_ERR] = reg_write && (word == ADDR_SYNC_ERR_CNT);
+    cnt_clear[CNT_IN_FRAME] = reg_write && (word == ADDR_IN_FRAME_CNT);
+    cnt_clear[CNT_OUT_FRAME] = reg_write && (word == ADDR_OUT_FRAME_CNT);
+    for (int lane = 0; lane < LANES; lane++) begin
+      cnt_clear[CNT_DROP+lane] = reg_write && (word == ADDR_DROP_CNT + WORD_W'(lane));
+    end
+  end
+
+  // An event in the clearing clock counts from zero.
+  logic [CNT_NUM-1:0][CNT_W-1:0] cnt_next;
+  logic [CNT_NUM-1:0] cnt_load;
+
+  always_comb begin
+    for (int idx = 0; idx < CNT_NUM; idx++) begin
+      logic [CNT_W-1:0] base;
+      logic bump;
+      base = cnt_clear[idx] ? '0 : cnt_q[idx];
+      bump = cnt_event[idx] && !(&base);
+      cnt_next[idx] = base + CNT_W'(bump);
+      cnt_load[idx] = cnt_clear[idx] || bump;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cnt_q <= '0;
+    end else begin
+      for (int idx = 0; idx < CNT_NUM; idx++) begin
+        if (cnt_load[idx]) begin
+          cnt_q[idx] <= cnt_next[idx];
+        end
+      end
+    end
+  end
+
+endmodule

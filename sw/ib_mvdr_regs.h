@@ -1,0 +1,167 @@
+#ifndef IB_MVDR_REGS_H
+#define IB_MVDR_REGS_H
+
+/* REGISTER OFFSETS */
+#define IB_MVDR_ID_OFFSET            0x000u
+#define IB_MVDR_VERSION_OFFSET       0x004u
+#define IB_MVDR_CTRL_OFFSET          0x008u
+#define IB_MVDR_STATUS_OFFSET        0x00Cu
+#define IB_MVDR_MODE0_OFFSET         0x010u
+#define IB_MVDR_MODE1_OFFSET         0x014u
+#define IB_MVDR_MODE_CMD_OFFSET      0x018u
+#define IB_MVDR_MODE_STATUS_OFFSET   0x01Cu
+#define IB_MVDR_ACTIVE0_OFFSET       0x020u
+#define IB_MVDR_ACTIVE1_OFFSET       0x024u
+#define IB_MVDR_WCOMMIT_OFFSET       0x028u
+#define IB_MVDR_WSTATUS_OFFSET       0x02Cu
+#define IB_MVDR_FREEZE_OFFSET        0x030u
+#define IB_MVDR_OVERRIDE_OFFSET      0x034u
+#define IB_MVDR_EFFECTIVE_OFFSET     0x038u
+#define IB_MVDR_TBL_SEL_OFFSET       0x040u
+#define IB_MVDR_TBL_ADDR_OFFSET      0x044u
+#define IB_MVDR_TBL_DATA_OFFSET      0x048u
+#define IB_MVDR_IRQ_STATUS_OFFSET    0x050u
+#define IB_MVDR_IRQ_ENABLE_OFFSET    0x054u
+#define IB_MVDR_SYNC_ERR_CNT_OFFSET  0x060u
+#define IB_MVDR_IN_FRAME_CNT_OFFSET  0x064u
+#define IB_MVDR_OUT_FRAME_CNT_OFFSET 0x068u
+#define IB_MVDR_DROP_CNT_OFFSET(lane) (0x070u + 4u * (unsigned)(lane))
+
+/* FIXED VALUES */
+#define IB_MVDR_ID_VALUE      0x49424D56u
+#define IB_MVDR_VERSION_VALUE 0x00010000u
+#define IB_MVDR_LANES         4u
+#define IB_MVDR_BEAMS         8u
+
+/* CTRL */
+#define IB_MVDR_CTRL_ENABLE_SHIFT     0u
+#define IB_MVDR_CTRL_ENABLE_MASK      0x00000001u
+#define IB_MVDR_CTRL_SOFT_RESET_SHIFT 1u
+#define IB_MVDR_CTRL_SOFT_RESET_MASK  0x00000002u
+
+/* STATUS */
+#define IB_MVDR_STATUS_MODE_BUSY_SHIFT    0u
+#define IB_MVDR_STATUS_MODE_BUSY_MASK     0x00000001u
+#define IB_MVDR_STATUS_PREPARED_SHIFT     1u
+#define IB_MVDR_STATUS_PREPARED_MASK      0x00000002u
+#define IB_MVDR_STATUS_SRST_BUSY_SHIFT    2u
+#define IB_MVDR_STATUS_SRST_BUSY_MASK     0x00000004u
+#define IB_MVDR_STATUS_LOCKED_SHIFT       3u
+#define IB_MVDR_STATUS_LOCKED_MASK        0x00000008u
+#define IB_MVDR_STATUS_LAYOUT_READY_SHIFT 4u
+#define IB_MVDR_STATUS_LAYOUT_READY_MASK  0x00000010u
+#define IB_MVDR_STATUS_GEN_SHIFT          8u
+#define IB_MVDR_STATUS_GEN_MASK           0x00000100u
+
+/* MODE0 AND ACTIVE0 */
+#define IB_MVDR_MODE0_N_SHIFT       0u
+#define IB_MVDR_MODE0_N_MASK        0x0000001Fu
+#define IB_MVDR_MODE0_K_LOG2_SHIFT  8u
+#define IB_MVDR_MODE0_K_LOG2_MASK   0x00000700u
+#define IB_MVDR_MODE0_M_SHIFT       16u
+#define IB_MVDR_MODE0_M_MASK        0x000F0000u
+#define IB_MVDR_MODE0_TRAIN_SHIFT   24u
+#define IB_MVDR_MODE0_TRAIN_MASK    0x01000000u
+#define IB_MVDR_ACTIVE0_TBL_SEL_SHIFT 31u
+#define IB_MVDR_ACTIVE0_TBL_SEL_MASK  0x80000000u
+
+/* MODE1 AND ACTIVE1 */
+#define IB_MVDR_MODE1_P_SHIFT  0u
+#define IB_MVDR_MODE1_P_MASK   0x00001FFFu
+#define IB_MVDR_MODE1_R_SHIFT  16u
+#define IB_MVDR_MODE1_R_MASK   0x1FFF0000u
+
+#define IB_MVDR_MODE0_VALUE(n, k_log2, m, train)                            \
+  ((((unsigned)(n) << IB_MVDR_MODE0_N_SHIFT) & IB_MVDR_MODE0_N_MASK) |      \
+   (((unsigned)(k_log2) << IB_MVDR_MODE0_K_LOG2_SHIFT) &                    \
+    IB_MVDR_MODE0_K_LOG2_MASK) |                                            \
+   (((unsigned)(m) << IB_MVDR_MODE0_M_SHIFT) & IB_MVDR_MODE0_M_MASK) |      \
+   (((unsigned)(train) << IB_MVDR_MODE0_TRAIN_SHIFT) &                      \
+    IB_MVDR_MODE0_TRAIN_MASK))
+
+#define IB_MVDR_MODE1_VALUE(p, r)                                           \
+  ((((unsigned)(p) << IB_MVDR_MODE1_P_SHIFT) & IB_MVDR_MODE1_P_MASK) |      \
+   (((unsigned)(r) << IB_MVDR_MODE1_R_SHIFT) & IB_MVDR_MODE1_R_MASK))
+
+/* MODE_CMD */
+#define IB_MVDR_MODE_CMD_PREPARE    0x00000001u
+#define IB_MVDR_MODE_CMD_COMMIT     0x00000002u
+#define IB_MVDR_MODE_CMD_TABLE_SWAP 0x00000004u
+
+/* MODE_STATUS REASON CODES */
+#define IB_MVDR_MODE_STATUS_REASON_SHIFT 0u
+#define IB_MVDR_MODE_STATUS_REASON_MASK  0x0000000Fu
+
+#define IB_MVDR_REASON_OK          0u
+#define IB_MVDR_REASON_N_RANGE     1u  /* 2 <= N <= 16 */
+#define IB_MVDR_REASON_K_RANGE     2u  /* 4 <= K_LOG2 <= 7 */
+#define IB_MVDR_REASON_M_RANGE     3u  /* 1 <= M <= 8 */
+#define IB_MVDR_REASON_P_RANGE     4u  /* 1 <= P <= 4096 */
+#define IB_MVDR_REASON_R_RANGE     5u  /* 1 <= R <= 4096 */
+#define IB_MVDR_REASON_INPUT_RATE  6u  /* P >= ceil(N / 4) */
+#define IB_MVDR_REASON_MAC_RATE    7u  /* 2 N M <= 32 P */
+#define IB_MVDR_REASON_WEIGHTS     8u  /* K N M <= 4096 */
+#define IB_MVDR_REASON_STATE       9u  /* K N (N + 1) / 2 <= 8704 when training */
+#define IB_MVDR_REASON_ROW_RATE    10u /* R P >= 2 ceil((N + 8) / 2) when training */
+#define IB_MVDR_REASON_BUSY        11u
+
+/* WCOMMIT AND WSTATUS */
+#define IB_MVDR_WCOMMIT_MASK_SHIFT  0u
+#define IB_MVDR_WCOMMIT_MASK_MASK   0x000000FFu
+#define IB_MVDR_WSTATUS_READY_SHIFT 0u
+#define IB_MVDR_WSTATUS_READY_MASK  0x000000FFu
+#define IB_MVDR_WSTATUS_VALID_SHIFT 8u
+#define IB_MVDR_WSTATUS_VALID_MASK  0x0000FF00u
+#define IB_MVDR_WSTATUS_GEN_SHIFT   16u
+#define IB_MVDR_WSTATUS_GEN_MASK    0x00FF0000u
+
+/* FREEZE, OVERRIDE AND EFFECTIVE */
+#define IB_MVDR_FREEZE_MASK_MASK              0x000000FFu
+#define IB_MVDR_OVERRIDE_MASK_MASK            0x000000FFu
+#define IB_MVDR_EFFECTIVE_FREEZE_SHIFT        0u
+#define IB_MVDR_EFFECTIVE_FREEZE_MASK         0x000000FFu
+#define IB_MVDR_EFFECTIVE_OVERRIDE_SHIFT      8u
+#define IB_MVDR_EFFECTIVE_OVERRIDE_MASK       0x0000FF00u
+
+/* TABLE PORT */
+#define IB_MVDR_TBL_AFB_PROTO 0u
+#define IB_MVDR_TBL_SFB_PROTO 1u
+#define IB_MVDR_TBL_CAL       2u
+#define IB_MVDR_TBL_WEIGHT    3u
+#define IB_MVDR_TBL_DELAY     4u /* not built, every access returns an error */
+
+#define IB_MVDR_TBL_SEL_MASK          0x00000007u
+#define IB_MVDR_TBL_ADDR_MASK         0x00003FFFu
+#define IB_MVDR_TBL_ADDR_ELEMENT_SHIFT 0u
+#define IB_MVDR_TBL_ADDR_ELEMENT_MASK  0x0000000Fu
+#define IB_MVDR_TBL_ADDR_BIN_SHIFT     4u
+#define IB_MVDR_TBL_ADDR_BIN_MASK      0x000007F0u
+#define IB_MVDR_TBL_ADDR_BEAM_SHIFT    11u
+#define IB_MVDR_TBL_ADDR_BEAM_MASK     0x00003800u
+#define IB_MVDR_TBL_ADDR_INDEX_SHIFT   0u
+#define IB_MVDR_TBL_ADDR_INDEX_MASK    0x000003FFu
+
+#define IB_MVDR_TBL_ADDR_VALUE(beam, bin, element)                          \
+  ((((unsigned)(beam) << IB_MVDR_TBL_ADDR_BEAM_SHIFT) &                     \
+    IB_MVDR_TBL_ADDR_BEAM_MASK) |                                           \
+   (((unsigned)(bin) << IB_MVDR_TBL_ADDR_BIN_SHIFT) &                       \
+    IB_MVDR_TBL_ADDR_BIN_MASK) |                                            \
+   (((unsigned)(element) << IB_MVDR_TBL_ADDR_ELEMENT_SHIFT) &               \
+    IB_MVDR_TBL_ADDR_ELEMENT_MASK))
+
+#define IB_MVDR_TBL_DATA_PROTO_MASK 0x0000FFFFu
+#define IB_MVDR_TBL_DATA_I_SHIFT    0u
+#define IB_MVDR_TBL_DATA_I_MASK     0x0000FFFFu
+#define IB_MVDR_TBL_DATA_Q_SHIFT    16u
+#define IB_MVDR_TBL_DATA_Q_MASK     0xFFFF0000u
+
+/* IRQ_STATUS AND IRQ_ENABLE */
+#define IB_MVDR_IRQ_CFG_REJECT  0x00000001u
+#define IB_MVDR_IRQ_SYNC_ERR    0x00000002u
+#define IB_MVDR_IRQ_EGRESS_DROP 0x00000004u
+#define IB_MVDR_IRQ_MODE_DONE   0x00000008u
+#define IB_MVDR_IRQ_COMMIT_DONE 0x00000010u
+#define IB_MVDR_IRQ_SRST_DONE   0x00000020u
+#define IB_MVDR_IRQ_ALL         0x0000003Fu
+
+#endif /* IB_MVDR_REGS_H */
