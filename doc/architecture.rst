@@ -329,6 +329,21 @@ packed structs of ``ib_pkg``.
      - One beat per output sample n with every beam's y[n]; sof when n mod D
        is 0.
 
+Control handshakes
+~~~~~~~~~~~~~~~~~~
+
+- A table request is held from the clock after the APB decode through the
+  owner's ack clock, then stays low for at least one clock. Each owner gives
+  one ack per request, with err and data in the same clock, within 8 clocks; a
+  later ack is ignored.
+- Ingress acks a mode or commit request while it is high, and
+  ``ing_ctrl_gen`` shows the new generation no later than the clock after the
+  mode ack. A request is low for at least one clock after every ack.
+- During a soft reset ``egr_ctrl_quiet`` is sampled from the second clock of
+  hold, and the one-clock clear comes no sooner than the third.
+- The weight store pulses ``wst_ctrl_commit_seen`` for every frame carrying a
+  commit; control tracks up to 255 in flight.
+
 Weight layout
 -------------
 

@@ -415,6 +415,38 @@ Writes to read-only registers are ignored. RW registers honour pstrb per byte;
      - 0
      - Output samples dropped on lane e.
 
+Access timing
+-------------
+
+Plain registers answer with no wait states and a register write takes effect
+at the edge that ends the setup phase. A ``MODE_CMD`` write takes exactly two
+wait states, and ``MODE_STATUS``, ``STATUS`` and ``ACTIVE0``/``ACTIVE1`` are up to
+date when it completes. A ``TBL_DATA`` access waits 1 to 8 clocks; one refused
+by control answers at once. Any address with paddr[15:7] not zero returns
+PSLVERR. irq follows a status change by one clock.
+
+- A COMMIT written together with PREPARE prepares again, so waiting commits are
+  dropped. TABLE_SWAP is read only together with COMMIT. Rule 11 also refuses
+  commands while ``STATUS.SRST_BUSY`` is high.
+- A change ends at the first output frame of the new generation at egress, or
+  at the clear of a soft reset. ``STATUS.PREPARED`` is high from an accepted
+  PREPARE or COMMIT until the first frame of the new mode enters. ``ACTIVE0``
+  and ``ACTIVE1`` show the newest mode, including a committed one that ingress
+  has not taken yet. ``CTRL.SOFT_RESET`` reads 1 during any drain, including
+  one started by clearing ENABLE.
+- ``STATUS.LAYOUT_READY`` falls at PREPARE (or a COMMIT without PREPARE) and
+  rises when the weight store reports the layout ready with no commit in
+  flight, when the new mode reaches egress, or at a soft reset.
+- A ``WCOMMIT`` with mask 0 does nothing. The effective masks follow FREEZE and
+  OVERRIDE only while no unfrozen ready beam, no commit riding a frame and no
+  waiting commit exist, so a frozen ready beam can still be unfrozen.
+- Any write clears a counter whatever pstrb says, and an event in the clock of
+  the clear counts as one. A new interrupt event wins over a W1C in the same
+  clock, and the W1C honours pstrb[0].
+- ``TBL_ADDR`` advances after every ``TBL_DATA`` access, including one answered
+  with PSLVERR, so a host stream keeps its address sequence. A read that errors
+  returns 0. The pstrb rule for ``TBL_DATA`` applies to writes only.
+
 Table port
 ----------
 

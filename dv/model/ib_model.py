@@ -306,19 +306,15 @@ class IbModel:
         if addr == IRQ_ENABLE:
             return self.irq_enable, False
         if addr == SYNC_ERR_CNT:
-            value, self.sync_err_cnt = self.sync_err_cnt, 0
-            return value, False
+            return self.sync_err_cnt, False
         if addr == IN_FRAME_CNT:
-            value, self.in_frame_cnt = self.in_frame_cnt, 0
-            return value, False
+            return self.in_frame_cnt, False
         if addr == OUT_FRAME_CNT:
             total = self.out_frames_total()
-            value, self.out_frame_base = min(COUNT_MAX, total - self.out_frame_base), total
-            return value, False
+            return min(COUNT_MAX, total - self.out_frame_base), False
         if DROP_CNT <= addr < DROP_CNT + 4 * LANES:
             lane = (addr - DROP_CNT) // 4
-            value, self.drop_cnt[lane] = self.drop_cnt[lane], 0
-            return value, False
+            return self.drop_cnt[lane], False
         return 0, True
 
     # MODE COMMANDS
@@ -331,6 +327,8 @@ class IbModel:
             return
         mode = Mode.from_regs(self.mode0, self.mode1)
         code = legality(mode, self.in_flight)
+        if not code and data & 3 == 1 and self.prepared is not None:
+            code = 11
         if code:
             self.reject(code)
             return
