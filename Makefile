@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test elab model-test clean
+.PHONY: all ci venv lint test elab model-test mutants clean
 
 all: ci
 
@@ -27,6 +27,9 @@ lint:
 # SIMULATION
 test: $(PYTHON)
 	$(PYTHON) dv/run.py --python $(PYTHON) --build $(BUILD)/tests
+
+mutants: $(PYTHON)
+	$(PYTHON) dv/mutants.py run --python $(PYTHON) --build $(BUILD)/mutants
 
 model-test: $(PYTHON)
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model

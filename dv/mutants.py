@@ -3,10 +3,12 @@
 
 import argparse
 import os
+import random
 import re
 import shutil
 import subprocess
 import sys
+import tempfile
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
@@ -26,6 +28,7 @@ OPERATORS = [
     (">>>", ">>"),
     (" + ", " - "),
     (" - ", " + "),
+    (" * ", " + "),
     ("if (", "if (!"),
 ]
 CONTROL = re.compile(r"if \(|==|!=|&&|\|\||1'b[01]| < | > ")
@@ -61,7 +64,7 @@ def candidates(kind):
         with open(os.path.join(ROOT, "rtl", name)) as handle:
             for number, text in enumerate(handle, 1):
                 code = text.split("//")[0]
-                if not code.strip() or "assert" in code:
+                if not code.strip() or re.search(r"assert|localparam|genvar|parameter", code):
                     continue
                 is_control = bool(CONTROL.search(code))
                 is_data = bool(DATA.search(code)) and not is_control
@@ -83,8 +86,11 @@ def draw(count, tests):
     taken = {(r["file"], r["line"]) for r in rows}
     for kind in ("control", "data"):
         pool = "\n".join(c for c in candidates(kind) if tuple(c.split(":")) not in taken)
-        picked = subprocess.run(["shuf", "--random-source=/dev/zero", "-n", str(count)],
-                                input=pool, capture_output=True, text=True, check=True)
+        with tempfile.NamedTemporaryFile() as source:
+            source.write(random.Random(f"ibarra-{kind}-{len(rows)}").randbytes(1 << 16))
+            source.flush()
+            picked = subprocess.run(["shuf", f"--random-source={source.name}", "-n", str(count)],
+                                    input=pool, capture_output=True, text=True, check=True)
         for place in picked.stdout.split():
             path, number = place.split(":")
             with open(os.path.join(ROOT, path)) as handle:
@@ -115,7 +121,7 @@ def run_one(row, python, build):
         handle.writelines(lines)
     result = subprocess.run([python, os.path.join(copy, "dv", "run.py"), "--root", copy,
                              "--python", python, "--build", os.path.join(build, row["id"]),
-                             "-j", "1", row["test"]], capture_output=True, text=True)
+                             "-j", "1"] + row["test"].split("+"), capture_output=True, text=True)
     if "FAIL (build)" in result.stdout:
         return "no build"
     if "FAIL (wall-clock" in result.stdout:
