@@ -9,3 +9,4 @@ rtl/chk/ib_fft_chk.sv
 rtl/chk/ib_bwe_chk.sv
 rtl/chk/ib_wst_chk.sv
 rtl/chk/ib_ctrl_chk.sv
+rtl/chk/ib_top_chk.sv

@@ -1,0 +1,906 @@
+module tb_top;
+
+  import ib_pkg::*;
+  import ib_top_tb_pkg::*;
+
+  localparam int PERIOD = 2;  // ns, one rising edge at every odd ns
+  localparam int FIFO_BEATS = 64;
+
+  // CLOCK AND DUT
+  logic clk = 1'b0;
+  always #(PERIOD / 2) clk = ~clk;
+
+  ib_top_if bus (.clk(clk));
+
+  logic [  3:0] axi_awid;
+  logic [ 31:0] axi_awaddr;
+  logic [  7:0] axi_awlen;
+  logic [  2:0] axi_awsize;
+  logic [  1:0] axi_awburst;
+  logic         axi_awlock;
+  logic [  3:0] axi_awcache;
+  logic [  2:0] axi_awprot;
+  logic         axi_awvalid;
+  logic         axi_awready;
+  logic [127:0] axi_wdata;
+  logic [ 15:0] axi_wstrb;
+  logic         axi_wlast;
+  logic         axi_wvalid;
+  logic         axi_wready;
+  logic         axi_bready;
+
+  ib_top u_dut (
+      .clk(clk),
+      .rst_n(bus.rst_n),
+      .apb_psel(bus.psel),
+      .apb_penable(bus.penable),
+      .apb_pwrite(bus.pwrite),
+      .apb_paddr(bus.paddr),
+      .apb_pwdata(bus.pwdata),
+      .apb_pstrb(bus.pstrb),
+      .apb_pprot(bus.pprot),
+      .apb_prdata(bus.prdata),
+      .apb_pready(bus.pready),
+      .apb_pslverr(bus.pslverr),
+      .rx_tvalid(bus.rx_tvalid),
+      .rx_tready(bus.rx_tready),
+      .rx_tdata(bus.rx_tdata),
+      .rx_tuser(bus.rx_tuser),
+      .tx_tvalid(bus.tx_tvalid),
+      .tx_tready(bus.tx_tready),
+      .tx_tdata(bus.tx_tdata),
+      .tx_tkeep(bus.tx_tkeep),
+      .tx_tuser(bus.tx_tuser),
+      .axi_awid(axi_awid),
+      .axi_awaddr(axi_awaddr),
+      .axi_awlen(axi_awlen),
+      .axi_awsize(axi_awsize),
+      .axi_awburst(axi_awburst),
+      .axi_awlock(axi_awlock),
+      .axi_awcache(axi_awcache),
+      .axi_awprot(axi_awprot),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_wdata(axi_wdata),
+      .axi_wstrb(axi_wstrb),
+      .axi_wlast(axi_wlast),
+      .axi_wvalid(axi_wvalid),
+      .axi_wready(axi_wready),
+      .axi_bid(4'd0),
+      .axi_bresp(2'd0),
+      .axi_bvalid(1'b0),
+      .axi_bready(axi_bready),
+      .irq(bus.irq)
+  );
+
+  always @(posedge clk) begin
+    axi_awready <= 1'($urandom);
+    axi_wready  <= 1'($urandom);
+  end
+
+  // TEST STATE
+  typedef struct {
+    int first;
+    int n;
+    int k;
+    int m;
+    int p;
+  } segment_t;
+
+  string build_dir;
+  string test_name;
+  int seed;
+  int stall_pct;
+  int gap_pct;
+  int stall_window;
+  bit stall_given;
+  bit recon;
+  longint watchdog_cycles;
+
+  apb_host host;
+  adc_source source[LANES];
+  stream_sink sink[LANES];
+  lane_scoreboard board[LANES];
+
+  host_op_t ops[$];
+  int next_op;
+  longint meta[string];
+  bit sink_random;
+  bit skip_frame_counts;
+  segment_t segments[$];
+  longint drops_total[LANES];  // DROP_CNT as last read
+  longint quiet_from = NEVER;  // input handshakes are an error in this window
+  longint quiet_until = NEVER;
+  longint quiet_breach;
+
+  // WATCHDOG
+  longint cycles;
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (watchdog_cycles > 0 && cycles > watchdog_cycles) begin
+      $display("%0t ERROR watchdog expired after %0d cycles in test %s", $time, cycles, test_name);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  always @(negedge clk)
+    if (|(bus.rx_tvalid & bus.rx_tready) && $time + PERIOD / 2 >= quiet_from &&
+        $time + PERIOD / 2 < quiet_until && quiet_breach == 0)
+      quiet_breach = $time + PERIOD / 2;
+
+  // FILE READERS
+  function automatic bit load_meta(string path);
+    int fd;
+    string line;
+    string key;
+    string word;
+    longint value[5];
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    while ($fgets(
+        line, fd
+    )) begin
+      if ($sscanf(line, "%s %s", key, word) != 2) continue;
+      if (key == "sink") begin
+        sink_random = word == "random";
+      end else if (key.substr(0, 6) == "segment" && key != "segments") begin
+        void'($sscanf(
+            line, "%s %d %d %d %d %d", key, value[0], value[1], value[2], value[3], value[4]
+        ));
+        segments.push_back('{first: int'(value[0]), n: int'(value[1]), k: int'(value[2]),
+                           m: int'(value[3]), p: int'(value[4])});
+      end else if ($sscanf(line, "%s %d", key, value[0]) == 2) begin
+        meta[key] = value[0];
+      end
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  function automatic bit load_host(string path);
+    int fd;
+    string line;
+    string word;
+    host_op_t op;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    while ($fgets(
+        line, fd
+    )) begin
+      if ($sscanf(line, "%s", word) != 1) continue;
+      op = '{kind: OP_IDLE, addr: '0, data: '0, mask: '1, count: 0};
+      case (word)
+        "W": begin
+          op.kind = OP_W;
+          void'($sscanf(line, "%s %h %h", word, op.addr, op.data));
+        end
+        "WE": begin
+          op.kind = OP_WE;
+          void'($sscanf(line, "%s %h %h", word, op.addr, op.data));
+        end
+        "R": begin
+          op.kind = OP_R;
+          void'($sscanf(line, "%s %h %h %h", word, op.addr, op.data, op.mask));
+        end
+        "POLL": begin
+          op.kind = OP_POLL;
+          void'($sscanf(line, "%s %h %h %h %d", word, op.addr, op.data, op.mask, op.count));
+        end
+        "AT": begin
+          op.kind = OP_AT;
+          void'($sscanf(line, "%s %d", word, op.count));
+        end
+        "IDLE": begin
+          op.kind = OP_IDLE;
+          void'($sscanf(line, "%s %d", word, op.count));
+        end
+        "END": op.kind = OP_END;
+        default: begin
+          tb_log::error($sformatf("host.txt: unknown operation '%s'", word));
+          continue;
+        end
+      endcase
+      ops.push_back(op);
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  function automatic bit load_vectors();
+    bit ok = 1'b1;
+    ok &= load_meta({build_dir, "/meta.txt"});
+    ok &= load_host({build_dir, "/host.txt"});
+    for (int lane = 0; lane < LANES; lane++) begin
+      ok &= source[lane].load($sformatf("%s/rx%0d.txt", build_dir, lane));
+      ok &= board[lane].load($sformatf("%s/tx%0d.txt", build_dir, lane));
+    end
+    if (!ok) begin
+      tb_log::error($sformatf("vector files missing in %s", build_dir));
+      return 1'b0;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      string key = $sformatf("tx%0d_count", lane);
+      if (!meta.exists(key) || meta[key] != board[lane].expected.size())
+        tb_log::error(
+            $sformatf(
+            "meta %s disagrees with tx%0d.txt (%0d beats)", key, lane, board[lane].expected.size()
+            ));
+    end
+    return 1'b1;
+  endfunction
+
+  // HOST OPERATIONS
+  // Runs operations up to the next AT or END mark, which is left in place.
+  task automatic run_ops();
+    bit found;
+    while (next_op < ops.size() && ops[next_op].kind != OP_AT && ops[next_op].kind != OP_END) begin
+      host_op_t op = ops[next_op];
+      case (op.kind)
+        OP_W: host.write(op.addr, op.data);
+        OP_WE: host.write(op.addr, op.data, 1'b1);
+        OP_R:
+        if (!skip_frame_counts || (op.addr != REG_IN_FRAME_CNT && op.addr != REG_OUT_FRAME_CNT))
+          host.check(op.addr, op.data, op.mask, $sformatf("(host.txt line %0d)", next_op + 1));
+        OP_POLL: host.poll(op.addr, op.data, op.mask, op.count, found);
+        OP_IDLE: repeat (op.count) @(posedge clk);
+        default: ;
+      endcase
+      next_op++;
+    end
+  endtask
+
+  function automatic int next_pause();
+    return next_op < ops.size() && ops[next_op].kind == OP_AT ? ops[next_op].count : NEVER;
+  endfunction
+
+  function automatic void set_pause(int frame);
+    for (int lane = 0; lane < LANES; lane++) source[lane].pause_frame = frame;
+  endfunction
+
+  function automatic bit sources_paused();
+    for (int lane = 0; lane < LANES; lane++) if (!source[lane].paused()) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit sources_done();
+    for (int lane = 0; lane < LANES; lane++) if (!source[lane].done()) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit outputs_seen();
+    for (int lane = 0; lane < LANES; lane++)
+    if (board[lane].index < board[lane].expected.size()) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit sync_offered();
+    for (int lane = 0; lane < LANES; lane++) if (source[lane].offering_sync()) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // RESET
+  // rst_n is asserted a quarter period after a falling edge and released on a
+  // falling edge, so the two synchronizer edges follow at known times.
+  task automatic assert_reset();
+    @(negedge clk);
+    #(PERIOD / 4.0);
+    bus.rst_n = 1'b0;
+  endtask
+
+  task automatic check_quiet(string when);
+    if (bus.pready) tb_log::error($sformatf("apb_pready high %s", when));
+    if (bus.rx_tready != '0) tb_log::error($sformatf("rx_tready %b %s", bus.rx_tready, when));
+    if (bus.tx_tvalid != '0) tb_log::error($sformatf("tx_tvalid %b %s", bus.tx_tvalid, when));
+  endtask
+
+  // Holds reset, releases it and starts an APB read of ID, with an input beat
+  // offered and every output lane ready, in the first clock after the two
+  // synchronizer clocks.
+  task automatic reset_cycle(int low_cycles);
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    for (int lane = 0; lane < LANES; lane++) sink[lane].force_high = 1'b1;
+    repeat (low_cycles) begin
+      @(negedge clk);
+      check_quiet("in reset");
+    end
+    bus.rst_n = 1'b1;
+
+    @(negedge clk);
+    check_quiet("in the second synchronizer clock");
+    @(posedge clk);
+    host.setup(1'b0, REG_ID, 32'h0, 4'b0000);
+    if (bus.rx_tvalid == '0) tb_log::error("no input beat offered in the first clock after reset");
+    host.complete(rdata, err);
+    waits = host.last_waits;
+    if (rdata != 32'h4942_4D56 || err)
+      tb_log::error($sformatf("ID read in the first clock after reset: %08h pslverr %0d", rdata, err
+                    ));
+    if (bus.rx_tready != '0) tb_log::error("rx_tready high after reset with ENABLE clear");
+    for (int lane = 0; lane < LANES; lane++) sink[lane].force_high = 1'b0;
+
+    // The access after reset must take no longer than any other.
+    host.read(REG_ID, rdata);
+    if (waits > host.last_waits)
+      tb_log::error($sformatf(
+                    "ID read after reset waited %0d clocks, later reads %0d", waits, host.last_waits
+                    ));
+  endtask
+
+  task automatic power_on_reset();
+    bus.rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    bus.rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+  endtask
+
+  // Waits until the stream is in mid-traffic and no lane offers the first beat
+  // of a frame. Such a beat must stay offered through a reset and would lock
+  // the restarted stream on the wrong frame.
+  task automatic approach_mid_traffic();
+    int goal = board[0].expected.size() / 3;
+    while (board[0].index < goal || board[0].index == 0) @(posedge clk);
+    for (int lane = 0; lane < LANES; lane++) source[lane].hold_sync = 1'b1;
+    while (sync_offered()) @(posedge clk);
+    repeat ($urandom_range(7)) @(posedge clk);
+  endtask
+
+  function automatic void restart_stream();
+    for (int lane = 0; lane < LANES; lane++) begin
+      source[lane].rewind = 1'b1;
+      source[lane].hold_sync = 1'b0;
+    end
+  endfunction
+
+  task automatic hard_reset_mid_traffic();
+    int rerun_end;
+    approach_mid_traffic();
+    tb_log::note("rst_n asserted in mid-traffic");
+    assert_reset();
+    restart_stream();
+    for (int lane = 0; lane < LANES; lane++) board[lane].restart();
+    reset_cycle($urandom_range(2, 9));
+
+    // Registers are back at reset values, so the start-up operations run again.
+    rerun_end = next_op;
+    next_op   = 0;
+    run_ops();
+    if (next_op != rerun_end) tb_log::error("host.txt start-up sequence differs on the rerun");
+    set_pause(next_pause());
+  endtask
+
+  // Clearing ENABLE clears the datapath as a soft reset does.
+  task automatic soft_reset_mid_traffic(bit via_enable);
+    longint write_time;
+    tx_beat_t held[LANES];
+    bit held_valid[LANES];
+    int taken_at_write[LANES];
+    logic [31:0] rdata;
+    bit any_held;
+    int busy_clocks;
+
+    // A beat held on an output lane keeps the clear busy until the sink takes it.
+    approach_mid_traffic();
+    for (int lane = 0; lane < LANES; lane++) sink[lane].force_low = 1'b1;
+    while (bus.tx_tvalid == '0) @(posedge clk);
+    repeat ($urandom_range(1, 4)) @(posedge clk);
+    tb_log::note(
+        via_enable ? "ENABLE cleared in mid-traffic" : "soft reset written in mid-traffic");
+    host.write(REG_CTRL, via_enable ? 32'h0 : 32'h3);
+    write_time = $time;
+    quiet_from = write_time + 2 * PERIOD;
+    restart_stream();
+
+    // Ingress stops one clock after the access phase at the latest.
+    @(posedge clk);
+    @(negedge clk);
+    for (int lane = 0; lane < LANES; lane++) begin
+      held_valid[lane] = bus.tx_tvalid[lane];
+      held[lane] = '{
+          user: bus.tx_tuser[lane],
+          keep: bus.tx_tkeep[lane],
+          data: bus.tx_tdata[lane]
+      };
+      taken_at_write[lane] = board[lane].taken;
+      any_held |= held_valid[lane];
+    end
+    tb_log::note($sformatf("output lanes holding a beat: %b", bus.tx_tvalid));
+    @(posedge clk);
+
+    // The clear waits for every held beat.
+    repeat (16) @(posedge clk);
+    if (!any_held) tb_log::error("no output beat held at the soft reset");
+    host.check(REG_STATUS, 32'h1 << STATUS_SRST_BUSY, 32'h1 << STATUS_SRST_BUSY,
+               "SRST_BUSY while output beats are held");
+    if (!via_enable) host.check(REG_CTRL, 32'h3, 32'h3, "SOFT_RESET while output beats are held");
+    quiet_until = $time;
+    for (int lane = 0; lane < LANES; lane++) sink[lane].force_low = 1'b0;
+
+    // Back-to-back polls put an APB access in the first clock after the clear,
+    // while the sources keep offering beats and the sinks are ready.
+    busy_clocks = 0;
+    do begin
+      host.read(via_enable ? REG_STATUS : REG_CTRL, rdata);
+      busy_clocks += 2;
+    end while (rdata[via_enable?STATUS_SRST_BUSY : CTRL_SOFT_RESET] && busy_clocks < 4000);
+    if (busy_clocks >= 4000) tb_log::error("datapath clear never finished");
+    if (via_enable) host.write(REG_CTRL, 32'h1);
+    host.check(REG_STATUS, 32'h0, 32'h1 << STATUS_SRST_BUSY, "SRST_BUSY after the clear");
+    if (quiet_breach != 0)
+      tb_log::error(
+          $sformatf(
+          "input beat accepted at %0t, after the soft reset write at %0t", quiet_breach, write_time
+          ));
+    for (int lane = 0; lane < LANES; lane++) begin
+      int extra = board[lane].taken - taken_at_write[lane];
+      if (extra != int'(held_valid[lane]))
+        tb_log::error($sformatf(
+                      "tx%0d: %0d beats left after the soft reset, %0d were offered",
+                      lane,
+                      extra,
+                      held_valid[lane]
+                      ));
+      else if (held_valid[lane] && board[lane].last != held[lane])
+        tb_log::error(
+            $sformatf(
+            "tx%0d: held beat %016h changed to %016h", lane, held[lane].data, board[lane].last.data
+            ));
+      board[lane].restart();
+    end
+
+    host.check(REG_IRQ_STATUS, 32'h1 << IRQ_SRST_DONE, 32'h1 << IRQ_SRST_DONE, "SRST_DONE");
+    host.write(REG_IRQ_STATUS, 32'h1 << IRQ_SRST_DONE);
+  endtask
+
+  // Holds every output lane long enough to overflow its FIFO.
+  task automatic egress_overflow();
+    while (board[0].index < board[0].expected.size() / 4 || board[0].index == 0) @(posedge clk);
+    tb_log::note($sformatf("output lanes stalled for %0d clocks", stall_window));
+    for (int lane = 0; lane < LANES; lane++) sink[lane].force_low = 1'b1;
+    repeat (stall_window) @(posedge clk);
+    for (int lane = 0; lane < LANES; lane++) sink[lane].force_low = 1'b0;
+  endtask
+
+  task automatic collect_drops();
+    logic [31:0] count;
+    for (int lane = 0; lane < LANES; lane++) begin
+      host.read(REG_DROP_CNT + 16'(4 * lane), count);
+      drops_total[lane] = count;
+    end
+  endtask
+
+  function automatic bit lossy_complete();
+    for (int lane = 0; lane < LANES; lane++)
+    if (board[lane].seen + drops_total[lane] < board[lane].expected.size()) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // VECTOR RUN
+  task automatic run_vectors();
+    logic [31:0] rdata;
+    int frame;
+
+    if (!load_vectors()) return;
+    if (meta.exists("cycles_max")) watchdog_cycles = meta["cycles_max"] * 3 + 20000;
+    if (sink_random && !stall_given) stall_pct = 40;
+    for (int lane = 0; lane < LANES; lane++) sink[lane].stall_pct = stall_pct;
+    $display("sink stalls %0d%% of clocks", stall_pct);
+
+    power_on_reset();
+    run_ops();
+    set_pause(next_pause());
+
+    if (test_name != "vectors") begin
+      for (int index = next_op; index < ops.size(); index++)
+      if (ops[index].kind == OP_AT) begin
+        tb_log::error("reset and overflow tests take a scenario without AT operations");
+        return;
+      end
+      case (test_name)
+        "reset": hard_reset_mid_traffic();
+        "soft_reset": soft_reset_mid_traffic(1'b0);
+        "disable": soft_reset_mid_traffic(1'b1);
+        "overflow": begin
+          for (int lane = 0; lane < LANES; lane++) board[lane].lossy = 1'b1;
+          egress_overflow();
+        end
+        default: tb_log::error($sformatf("unknown test '%s'", test_name));
+      endcase
+    end
+
+    while (next_op < ops.size() && ops[next_op].kind == OP_AT) begin
+      frame = ops[next_op].count;
+      next_op++;
+      while (!sources_paused()) @(posedge clk);
+      run_ops();
+      repeat (16) @(posedge clk);
+      set_pause(next_pause());
+    end
+    set_pause(NEVER);
+
+    while (!sources_done()) @(posedge clk);
+    if (test_name == "overflow") begin
+      do begin
+        repeat (256) @(posedge clk);
+        collect_drops();
+      end while (!lossy_complete());
+    end else begin
+      while (!outputs_seen()) @(posedge clk);
+    end
+
+    // The closing checks assume every beat was delivered, and the frame
+    // counters keep counting through a soft reset.
+    if (next_op < ops.size() && ops[next_op].kind == OP_END) next_op++;
+    if (test_name == "soft_reset" || test_name == "disable") skip_frame_counts = 1'b1;
+    if (test_name != "overflow") run_ops();
+    repeat (4 * FIFO_BEATS + 200) @(posedge clk);
+
+    // COUNTS AND DROPS
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (test_name == "overflow") begin
+        if (board[lane].seen + drops_total[lane] != board[lane].expected.size())
+          tb_log::error($sformatf(
+                        "tx%0d: %0d beats seen and %0d dropped, %0d expected",
+                        lane,
+                        board[lane].seen,
+                        drops_total[lane],
+                        board[lane].expected.size()
+                        ));
+        tb_log::note($sformatf(
+                     "tx%0d: %0d beats seen, %0d dropped", lane, board[lane].seen, drops_total[lane]
+                     ));
+      end else if (board[lane].index != board[lane].expected.size()) begin
+        tb_log::error($sformatf(
+                      "tx%0d: %0d beats seen, %0d expected",
+                      lane,
+                      board[lane].index,
+                      board[lane].expected.size()
+                      ));
+      end
+    end
+
+    if (test_name == "overflow") begin
+      collect_drops();
+      if (drops_total[0] == 0) tb_log::error("stall window dropped nothing on tx0");
+      host.check(REG_IRQ_STATUS, 32'h1 << IRQ_EGRESS_DROP, 32'h1 << IRQ_EGRESS_DROP, "EGRESS_DROP");
+    end else begin
+      for (int lane = 0; lane < LANES; lane++)
+      host.check(REG_DROP_CNT + 16'(4 * lane), 32'h0, '1, $sformatf("DROP_CNT[%0d]", lane));
+      host.check(REG_IRQ_STATUS, 32'h0, 32'h1 << IRQ_EGRESS_DROP, "EGRESS_DROP");
+    end
+    report_reconstruction();
+  endtask
+
+  // RECONSTRUCTION
+  // With unity weights and calibration, output sample n of beam b reproduces
+  // input sample n of element b mod N.
+  task automatic report_reconstruction();
+    int elements;
+    int columns;
+    if (!recon) return;
+    if (segments.size() != 1) begin
+      tb_log::error("reconstruction needs a scenario of one segment");
+      return;
+    end
+    elements = segments[0].n;
+    columns  = (elements + LANES - 1) / LANES;
+    for (int beam = 0; beam < segments[0].m; beam++) begin
+      int  element = beam % elements;
+      int  lane = element % LANES;
+      int  per_snapshot = 0;
+      int  ahead = 0;
+      int  out_lane = beam % LANES;
+      int  half = beam / LANES;
+      int  compared = 0;
+      real signal_power = 0.0;
+      real error_power = 0.0;
+      real peak = 0.0;
+
+      for (int column = 0; column < columns; column++) begin
+        if (LANES * column + lane < elements) per_snapshot++;
+        if (LANES * column + lane < elements && column < element / LANES) ahead++;
+      end
+
+      for (int n = 0; n < board[out_lane].received.size(); n++) begin
+        int beat = n * per_snapshot + ahead;
+        logic [31:0] x;
+        logic [31:0] y;
+        real error_i;
+        real error_q;
+        if (beat >= source[lane].beat_data.size()) break;
+        x = source[lane].beat_data[beat];
+        y = board[out_lane].received[n].data[32*half+:32];
+        error_i = real'($signed(x[15:0])) - real'($signed(y[15:0]));
+        error_q = real'($signed(x[31:16])) - real'($signed(y[31:16]));
+        signal_power += real'($signed(x[15:0])) ** 2 + real'($signed(x[31:16])) ** 2;
+        error_power += error_i ** 2 + error_q ** 2;
+        if (error_i < 0) error_i = -error_i;
+        if (error_q < 0) error_q = -error_q;
+        if (error_i > peak) peak = error_i;
+        if (error_q > peak) peak = error_q;
+        compared++;
+      end
+
+      if (compared == 0) tb_log::error($sformatf("no output sample to compare for beam %0d", beam));
+      else
+        $display(
+            "RECONSTRUCTION beam %0d from element %0d: %0d samples, SNR %0.1f dB, peak error %0.0f LSB",
+            beam,
+            element,
+            compared,
+            10.0 * $log10(
+                signal_power / (error_power + 1.0e-3)
+            ),
+            peak
+        );
+    end
+  endtask
+
+  // SMOKE TEST WITHOUT VECTORS
+  typedef struct {
+    logic [31:0] mode0;
+    logic [31:0] mode1;
+    int reason;
+  } illegal_mode_t;
+
+  task automatic check_reset_values();
+    host.check(REG_ID, 32'h4942_4D56, '1, "ID");
+    host.check(REG_VERSION, 32'h0001_0000, '1, "VERSION");
+    host.check(REG_CTRL, 32'h0, 32'h3, "CTRL");
+    host.check(REG_STATUS, 32'h10, 32'h11F, "STATUS");
+    host.check(REG_MODE0, 32'h0001_0404, 32'h010F_071F, "MODE0");
+    host.check(REG_MODE1, 32'h0001_0001, 32'h1FFF_1FFF, "MODE1");
+    host.check(REG_MODE_STATUS, 32'h0, 32'hF, "MODE_STATUS");
+    host.check(REG_ACTIVE0, 32'h0001_0404, 32'h810F_071F, "ACTIVE0");
+    host.check(REG_ACTIVE1, 32'h0001_0001, 32'h1FFF_1FFF, "ACTIVE1");
+    host.check(REG_WSTATUS, 32'h0, 32'hFF_FFFF, "WSTATUS");
+    host.check(REG_FREEZE, 32'h0, 32'hFF, "FREEZE");
+    host.check(REG_OVERRIDE, 32'hFF, 32'hFF, "OVERRIDE");
+    host.check(REG_EFFECTIVE, 32'hFF00, 32'hFFFF, "EFFECTIVE");
+    host.check(REG_TBL_SEL, 32'h0, 32'h7, "TBL_SEL");
+    host.check(REG_TBL_ADDR, 32'h0, 32'h3FFF, "TBL_ADDR");
+    host.check(REG_IRQ_STATUS, 32'h0, 32'h3F, "IRQ_STATUS");
+    host.check(REG_IRQ_ENABLE, 32'h0, 32'h3F, "IRQ_ENABLE");
+    host.check(REG_SYNC_ERR_CNT, 32'h0, '1, "SYNC_ERR_CNT");
+    host.check(REG_IN_FRAME_CNT, 32'h0, '1, "IN_FRAME_CNT");
+    host.check(REG_OUT_FRAME_CNT, 32'h0, '1, "OUT_FRAME_CNT");
+    for (int lane = 0; lane < LANES; lane++)
+      host.check(REG_DROP_CNT + 16'(4 * lane), 32'h0, '1, $sformatf("DROP_CNT[%0d]", lane));
+  endtask
+
+  task automatic check_illegal_modes();
+    illegal_mode_t cases[$];
+    logic [31:0] rdata;
+    // N, K_LOG2, M, TRAIN in MODE0 and P, R in MODE1
+    cases.push_back('{mode0: 32'h0001_0401, mode1: 32'h0001_0001, reason: 1});  // N = 1
+    cases.push_back('{mode0: 32'h0001_0411, mode1: 32'h0001_0004, reason: 1});  // N = 17
+    cases.push_back('{mode0: 32'h0000_0301, mode1: 32'h0000_0000, reason: 1
+                    });  // lowest code wins
+    cases.push_back('{mode0: 32'h0001_0304, mode1: 32'h0001_0001, reason: 2});  // K_LOG2 = 3
+    cases.push_back('{mode0: 32'h0001_0004, mode1: 32'h0001_0001, reason: 2});  // K_LOG2 = 0
+    cases.push_back('{mode0: 32'h0000_0404, mode1: 32'h0001_0001, reason: 3});  // M = 0
+    cases.push_back('{mode0: 32'h0009_0404, mode1: 32'h0001_0001, reason: 3});  // M = 9
+    cases.push_back('{mode0: 32'h0001_0404, mode1: 32'h0001_0000, reason: 4});  // P = 0
+    cases.push_back('{mode0: 32'h0001_0404, mode1: 32'h0001_1001, reason: 4});  // P = 4097
+    cases.push_back('{mode0: 32'h0001_0404, mode1: 32'h0000_0001, reason: 5});  // R = 0
+    cases.push_back('{mode0: 32'h0001_0404, mode1: 32'h1001_0001, reason: 5});  // R = 4097
+    cases.push_back('{mode0: 32'h0001_0410, mode1: 32'h0001_0003, reason: 6});  // N = 16, P = 3
+    cases.push_back('{mode0: 32'h0001_0405, mode1: 32'h0001_0001, reason: 6});  // N = 5, P = 1
+    cases.push_back('{mode0: 32'h0008_0410, mode1: 32'h0001_0004, reason: 7});  // 256 > 128
+    cases.push_back('{mode0: 32'h0008_0710, mode1: 32'h0001_0008, reason: 8});  // K N M = 16384
+    cases.push_back('{mode0: 32'h0101_0710, mode1: 32'h0100_0004, reason: 9});  // 17408 entries
+    cases.push_back('{mode0: 32'h0101_0410, mode1: 32'h0001_0004, reason: 10});  // R P = 4 < 24
+    cases.push_back('{mode0: 32'h0101_0410, mode1: 32'h0006_0003, reason: 6
+                    });  // rules 6 and 10, lowest wins
+
+    foreach (cases[index]) begin
+      logic [31:0] command = index % 2 == 0 ? 32'h1 : 32'h2;
+      host.write(REG_MODE0, cases[index].mode0);
+      host.write(REG_MODE1, cases[index].mode1);
+      host.write(REG_MODE_CMD, command);
+      host.check(REG_MODE_STATUS, 32'(cases[index].reason), 32'hF, $sformatf(
+                 "REASON for MODE0 %08h MODE1 %08h command %0d",
+                 cases[index].mode0,
+                 cases[index].mode1,
+                 command
+                 ));
+      host.check(REG_IRQ_STATUS, 32'h1, 32'h1, "CFG_REJECT");
+      host.check(REG_STATUS, 32'h0, 32'h3, "MODE_BUSY and PREPARED after a rejected command");
+      host.check(REG_ACTIVE0, 32'h0001_0404, 32'h010F_071F, "ACTIVE0 after a rejected command");
+      host.check(REG_ACTIVE1, 32'h0001_0001, 32'h1FFF_1FFF, "ACTIVE1 after a rejected command");
+      if (index == 0) begin
+        if (bus.irq) tb_log::error("irq high with IRQ_ENABLE clear");
+        host.write(REG_IRQ_ENABLE, 32'h1);
+        repeat (2) @(posedge clk);
+        @(negedge clk);
+        if (!bus.irq) tb_log::error("irq low two clocks after CFG_REJECT was enabled");
+        @(posedge clk);
+        host.write(REG_IRQ_STATUS, 32'h1);
+        repeat (2) @(posedge clk);
+        @(negedge clk);
+        if (bus.irq) tb_log::error("irq high two clocks after CFG_REJECT was cleared");
+        @(posedge clk);
+        host.write(REG_IRQ_ENABLE, 32'h0);
+      end
+      host.write(REG_IRQ_STATUS, 32'h1);
+    end
+    host.check(REG_IRQ_STATUS, 32'h0, 32'h1, "CFG_REJECT after the last clear");
+
+    // Partial strobes on MODE_CMD
+    host.write(REG_MODE_CMD, 32'h1, 1'b1, 4'b0001);
+    host.write(REG_MODE_CMD, 32'h2, 1'b1, 4'b0111);
+
+    // Shadow back to the reset mode
+    host.write(REG_MODE0, 32'h0001_0404);
+    host.write(REG_MODE1, 32'h0001_0001);
+  endtask
+
+  task automatic check_register_access();
+    logic [15:0] holes[$] = '{
+        16'h03C,
+        16'h04C,
+        16'h058,
+        16'h05C,
+        16'h06C,
+        16'h080,
+        16'h100,
+        16'hFFFC
+    };
+    logic [31:0] rdata;
+    foreach (holes[index]) begin
+      host.write(holes[index], $urandom, 1'b1);
+      host.read(holes[index], rdata, 1'b1);
+    end
+
+    // Read-only registers ignore writes
+    host.write(REG_ID, 32'h0);
+    host.check(REG_ID, 32'h4942_4D56, '1, "ID after a write");
+    host.write(REG_ACTIVE0, 32'hFFFF_FFFF);
+    host.check(REG_ACTIVE0, 32'h0001_0404, 32'h010F_071F, "ACTIVE0 after a write");
+
+    // Byte strobes
+    host.write(REG_MODE1, 32'hFFFF_FFFF, 1'b0, 4'b0000);
+    host.check(REG_MODE1, 32'h0001_0001, 32'h1FFF_1FFF, "MODE1 after a write without strobes");
+    host.write(REG_MODE1, 32'h5A5A_5A2B, 1'b0, 4'b0001);
+    host.check(REG_MODE1, 32'h0001_002B, 32'h1FFF_1FFF, "MODE1 after a byte 0 write");
+    host.write(REG_MODE1, 32'h0A5A_5A5A, 1'b0, 4'b1000);
+    host.check(REG_MODE1, 32'h0A01_002B, 32'h1FFF_1FFF, "MODE1 after a byte 3 write");
+    host.write(REG_MODE1, 32'h0001_0001);
+    host.write(REG_FREEZE, 32'hA5, 1'b0, 4'b1110);
+    host.check(REG_FREEZE, 32'h0, 32'hFF, "FREEZE after a write without byte 0");
+  endtask
+
+  // Frames of the reset mode (N = 4, K = 16): one beat a lane a snapshot.
+  function automatic void make_smoke_frames(int frames);
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int frame = 0; frame < frames; frame++)
+      for (int snapshot = 0; snapshot < 8; snapshot++) begin
+        source[lane].beat_data.push_back($urandom);
+        source[lane].beat_user.push_back(snapshot == 0);
+        source[lane].beat_frame.push_back(frame);
+      end
+    end
+  endfunction
+
+  task automatic run_smoke();
+    localparam int FRAMES = 20;
+    localparam int SAMPLES = (FRAMES - 15) * 8;
+    int accepted;
+
+    watchdog_cycles = 60000;
+    for (int lane = 0; lane < LANES; lane++) begin
+      source[lane].pause_frame = NEVER;
+      source[lane].gap_pct = gap_pct;
+      sink[lane].stall_pct = 0;
+    end
+
+    // Beats are offered through reset and while ENABLE is clear.
+    make_smoke_frames(FRAMES);
+    bus.rst_n = 1'b0;
+    repeat (4) begin
+      @(negedge clk);
+      check_quiet("in reset");
+    end
+    reset_cycle(2);
+
+    check_reset_values();
+    check_register_access();
+    check_illegal_modes();
+    for (int lane = 0; lane < LANES; lane++) accepted += source[lane].accepted;
+    if (accepted != 0)
+      tb_log::error($sformatf("%0d input beats taken with ENABLE clear", accepted));
+
+    // Beams are not valid after reset, so every output sample is zero.
+    for (int lane = 0; lane < LANES; lane++)
+      for (int sample = 0; sample < (lane == 0 ? SAMPLES : 0); sample ++)
+        board[lane].expected.push_back('{user: sample % 8 == 0, keep: 8'h0F, data: 64'h0});
+    host.write(REG_CTRL, 32'h1);
+    while (!sources_done() || !outputs_seen()) @(posedge clk);
+    repeat (600) @(posedge clk);
+    for (int lane = 0; lane < LANES; lane++)
+      if (board[lane].index != board[lane].expected.size())
+        tb_log::error($sformatf(
+                      "tx%0d: %0d beats seen, %0d expected",
+                      lane,
+                      board[lane].index,
+                      board[lane].expected.size()
+                      ));
+
+    host.check(REG_STATUS, 32'h1 << STATUS_LOCKED, 32'h1 << STATUS_LOCKED, "LOCKED");
+    host.check(REG_IN_FRAME_CNT, FRAMES, '1, "IN_FRAME_CNT");
+    host.check(REG_IN_FRAME_CNT, FRAMES, '1, "IN_FRAME_CNT after a read");
+    host.check(REG_OUT_FRAME_CNT, SAMPLES / 8, '1, "OUT_FRAME_CNT");
+    host.write(REG_IN_FRAME_CNT, 32'h5A);
+    host.check(REG_IN_FRAME_CNT, 0, '1, "IN_FRAME_CNT after a write");
+    host.check(REG_OUT_FRAME_CNT, SAMPLES / 8, '1, "OUT_FRAME_CNT after a write elsewhere");
+    host.check(REG_SYNC_ERR_CNT, 0, '1, "SYNC_ERR_CNT");
+    host.check(REG_IRQ_STATUS, 32'h0, 32'h6, "SYNC_ERR and EGRESS_DROP");
+    for (int lane = 0; lane < LANES; lane++)
+      host.check(REG_DROP_CNT + 16'(4 * lane), 32'h0, '1, $sformatf("DROP_CNT[%0d]", lane));
+
+    // A legal command clears the reason.
+    host.write(REG_MODE0, 32'h0001_0409);
+    host.write(REG_MODE_CMD, 32'h1);
+    host.check(REG_MODE_STATUS, 32'h6, 32'hF, "REASON for N = 9, P = 1");
+    host.write(REG_MODE0, 32'h0001_0404);
+    host.write(REG_MODE_CMD, 32'h1);
+    host.check(REG_MODE_STATUS, 32'h0, 32'hF, "REASON after a legal PREPARE");
+  endtask
+
+  // MAIN
+  initial begin
+    if (!$value$plusargs("build=%s", build_dir)) build_dir = ".";
+    if (!$value$plusargs("test=%s", test_name)) test_name = "vectors";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    stall_given = $value$plusargs("stall=%d", stall_pct);
+    if (!stall_given) stall_pct = 0;
+    recon = $test$plusargs("recon");
+    if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 0;
+    if (!$value$plusargs("stall_window=%d", stall_window)) stall_window = 4000;
+    void'($urandom(seed));
+    watchdog_cycles = 200000;
+
+    bus.rst_n       = 1'b0;
+    bus.psel        = 1'b0;
+    bus.penable     = 1'b0;
+    bus.pwrite      = 1'b0;
+    bus.paddr       = '0;
+    bus.pwdata      = '0;
+    bus.pstrb       = '0;
+    bus.pprot       = '0;
+    bus.rx_tvalid   = '0;
+    bus.rx_tdata    = '0;
+    bus.rx_tuser    = '0;
+    bus.tx_tready   = '0;
+
+    host            = new(bus);
+    for (int lane = 0; lane < LANES; lane++) begin
+      source[lane] = new(bus, lane);
+      source[lane].gap_pct = gap_pct;
+      sink[lane] = new(bus, lane);
+      sink[lane].stall_pct = stall_pct;
+      board[lane] = new(bus, lane);
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      automatic int index = lane;
+      fork
+        source[index].run();
+        sink[index].run();
+        board[index].run();
+      join_none
+    end
+
+    $display("test %s seed %0d stall %0d%% gap %0d%% build %s", test_name, seed, stall_pct,
+             gap_pct, build_dir);
+    if (test_name == "smoke") run_smoke();
+    else run_vectors();
+
+    if (tb_log::errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", tb_log::errors);
+    $finish;
+  end
+
+endmodule
