@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test elab model-test mutants clean
+.PHONY: all ci venv lint test elab model-test mutants formal clean
 
 all: ci
 
@@ -33,6 +33,16 @@ mutants: $(PYTHON)
 
 model-test: $(PYTHON)
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
+
+# FORMAL
+# Bounded proofs state their depth in their names; an undecided run fails.
+PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36
+
+formal: $(addprefix $(BUILD)/formal/,$(addsuffix /PASS,$(PROOFS)))
+
+$(BUILD)/formal/%/PASS: formal/%.sby formal/ib_conserve_fv.sv $(TOP_F)
+	mkdir -p $(BUILD)/formal
+	cd formal && sby -f -d $(abspath $(BUILD))/formal/$* $*.sby
 
 # ELABORATION
 elab:
