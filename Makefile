@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test elab model-test mutants formal clean
+.PHONY: all ci venv lint test elab model-test mutants formal coverage clean
 
 all: ci
 
@@ -27,6 +27,10 @@ lint:
 # SIMULATION
 test: $(PYTHON)
 	$(PYTHON) dv/run.py --python $(PYTHON) --build $(BUILD)/tests
+
+coverage: $(PYTHON)
+	$(PYTHON) dv/run.py --coverage --python $(PYTHON) --build $(BUILD)/coverage
+	$(PYTHON) dv/coverage.py $(BUILD)/coverage
 
 mutants: $(PYTHON)
 	$(PYTHON) dv/mutants.py run --python $(PYTHON) --build $(BUILD)/mutants

@@ -14,6 +14,7 @@ import tomllib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 LOCKS = {}
+COVERAGE = False
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-initial", "unique", "--x-assign", "unique", "-O2",
@@ -63,6 +64,8 @@ def one(entry, python, build_root):
             if run(cmd, log, ROOT) != 0:
                 return entry, "FAIL (generator)"
         cmd = ["verilator"] + VERILATOR_FLAGS + ["--top-module", entry["top"], "-o", "sim"]
+        if COVERAGE:
+            cmd += ["--coverage-line"]
         cmd += ["-I" + os.path.join(ROOT, "rtl")] + entry.get("vflags", [])
         cmd += sources(entry, build)
         # Tests with the same sources share one model.
@@ -77,6 +80,7 @@ def one(entry, python, build_root):
                 if run(cmd + ["-Mdir", obj], log, ROOT) != 0:
                     return entry, "FAIL (build)"
         sim = [os.path.join(obj, "sim"), "+verilator+rand+reset+2",
+               "+verilator+coverage+file+" + os.path.join(build, "coverage.dat"),
                "+build=" + build] + [expand(arg, build) for arg in entry.get("plusargs", [])]
         try:
             log.write("$ " + " ".join(sim) + "\n")
@@ -99,7 +103,10 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
     parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--root", help="source tree to build from (a mutant copy)")
+    parser.add_argument("--coverage", action="store_true", help="build with line coverage")
     args = parser.parse_args()
+    global COVERAGE
+    COVERAGE = args.coverage
     if args.root:
         ROOT = os.path.abspath(args.root)
     tests = [t for t in load_tests() if not args.names or t["name"] in args.names]
