@@ -96,9 +96,9 @@ class Writer:
         line[4:7] = [1, gen, pack_mode(mode)]
         self.modes[gen] = mode
 
-    def clear(self):
+    def clear(self, reset=False):
         line = self.at(len(self.clock))
-        line[3] = 1
+        line[3] = 2 if reset else 1
         self.seg += 1
         self.idle(2)
 
@@ -247,6 +247,28 @@ def case_clear(w):
     w.idle(600)
 
 
+def case_reset(w):
+    # Each reset or clear follows the first column of a frame, so a stale
+    # column that survived it would start a frame of its own.
+    gen = 0
+    w.set_mode(gen, full_rate(4, 4, 0))
+    w.segment(gen, 12, cut=8 * 5 + 1)
+    w.clear(reset=True)
+    w.segment(gen, 24)
+    gen ^= 1
+    w.set_mode(gen, full_rate(16, 7, 1))
+    w.segment(gen, 6, cut=256 * 3 + 1)
+    w.clear(reset=True)
+    w.segment(gen, 18, cut=256 * 17 + 1)
+    w.clear()
+    gen ^= 1
+    w.set_mode(gen, full_rate(4, 4, 0))
+    w.segment(gen, 12, cut=8 * 7 + 1)
+    w.clear()
+    w.segment(gen, 24)
+    w.idle(600)
+
+
 def case_gaps(w):
     rng = w.rng
     gen = 0
@@ -272,7 +294,8 @@ def case_rates(w):
     w.idle(600)
 
 
-CASES = {"sizes": case_sizes, "change": case_change, "clear": case_clear, "gaps": case_gaps,
+CASES = {"sizes": case_sizes, "change": case_change, "clear": case_clear, "reset": case_reset,
+         "gaps": case_gaps,
          "rates": case_rates}
 
 

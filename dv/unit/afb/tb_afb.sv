@@ -49,6 +49,7 @@ module tb_afb;
     ib_col_t col;
     logic [LANES*$bits(ib_in_t)-1:0] data;
     logic clear;
+    logic reset;
     logic mode_we;
     logic mode_gen;
     ib_mode_t mode;
@@ -103,6 +104,7 @@ module tb_afb;
       line.valid = fields[0][0];
       line.col = ib_col_t'(fields[1]);
       line.clear = fields[2][0];
+      line.reset = fields[2][1];
       line.mode_we = fields[3][0];
       line.mode = ib_mode_t'(mode_bits);
       stim.push_back(line);
@@ -295,7 +297,7 @@ module tb_afb;
     if (running) begin
       if (afb_fft_valid) check_beat();
       valid_prev <= afb_fft_valid;
-      if (ctrl_dp_clear) begin
+      if (ctrl_dp_clear || !rst_n) begin
         check_clear();
         valid_prev <= 1'b0;
       end
@@ -335,6 +337,7 @@ module tb_afb;
       ing_afb_col   = stim[index].col;
       ing_afb_data  = stim[index].data;
       ctrl_dp_clear = stim[index].clear;
+      rst_n = !stim[index].reset;
       if (stim[index].mode_we) ctrl_mode[stim[index].mode_gen] = stim[index].mode;
       @(negedge clk);
     end

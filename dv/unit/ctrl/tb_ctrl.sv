@@ -519,6 +519,7 @@ module tb_ctrl;
     rd(A_CTRL, ctrl);
     wr(A_CTRL, (ctrl & 32'h1) | 32'h2);
     poll(A_STATUS, 0, ST_SRST_BUSY);
+    rd_check(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY);
   endtask
 
   function automatic logic [31:0] mode0_of(input ib_mode_t mode);

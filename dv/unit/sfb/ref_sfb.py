@@ -188,11 +188,17 @@ class Writer:
         for beam in range(beams):
             xs[beam] = test_signal(self.rng, count, beam)
             zr[beam], zi[beam] = analysis(xs[beam], h, size, frames)
+        # Beams at or past M carry noise on the input and must still put out zero.
+        unused = (BEAMS - beams, frames, size)
+        zr_in, zi_in = zr.copy(), zi.copy()
+        zr_in[beams:] = self.rng.integers(-(1 << 19), 1 << 19, unused)
+        zi_in[beams:] = self.rng.integers(-(1 << 19), 1 << 19, unused)
         for m in range(frames):
             for p in range(hop):
                 values = []
                 for beam in range(BEAMS):
-                    values += [zr[beam, m, p], zi[beam, m, p], zr[beam, m, p + hop], zi[beam, m, p + hop]]
+                    values += [zr_in[beam, m, p], zi_in[beam, m, p],
+                               zr_in[beam, m, p + hop], zi_in[beam, m, p + hop]]
                 self.event(f"B {self.gap(gap_mode)} {gen} {int(m % 2 == 0)} {int(p == hop - 1)} "
                            + " ".join(str(int(v)) for v in values))
         ys = np.zeros((BEAMS, 2, count), dtype=np.int64)
