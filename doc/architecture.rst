@@ -170,6 +170,8 @@ ended contribute nothing. With unity weights the bank gives y[n] = x[n] when
 leaves once frame n div D + 15 has been synthesized, so in time it follows its
 input by at least 15D samples. The prototypes in ``dv/tests/cases`` are designed for that.
 
+The synthesis bank puts out zero for beams b >= M whatever its input.
+
 Sample n of a mode is complete once frame ``n div D + 15`` of the mode has been
 synthesized, or the mode has ended (a frame of another generation arrives).
 Each input sample therefore leaves in exactly one output sample per beam. A

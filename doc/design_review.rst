@@ -5,7 +5,7 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. Each fault below was shown with a concrete failing
 case, and the plan was fixed. A second reading of the fixed plan added R1 to
 R6. The last column names the test or run that covers the case, or "planned"
-where that test does not exist yet.
+where that test does not exist yet. Test names are those of ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +24,7 @@ where that test does not exist yet.
      - high
      - Forward solve U^T z = a with a unconjugated, backward solve conj(U) w
        = y, s = z^H D^-1 z.
-     - planned (solver test with interferers at non-mirror angles)
+     - planned: solver test with interferers at non-mirror angles
    * - DR2
      - N = 2, K = 128, M = 8, P = 2, update period of one frame. Refresh r+1
        writes bins 0 and 1 into the pending bank of refresh r while its commit
@@ -33,7 +33,7 @@ where that test does not exist yet.
      - The pending bank is locked from ready until its flip passes the
        engine's read stage. A refresh starts only after the previous commit has
        taken effect.
-     - wst unit test (lock); planned (top level with a one-frame update period)
+     - ``wst_commit`` (lock); planned: top level with a one-frame update period
    * - DR3
      - A refresh samples override = 0, the host then overrides beam 1 and
        writes it while the solver still writes beam 1, and the commit mixes
@@ -42,27 +42,28 @@ where that test does not exist yet.
      - Shadow freeze and override masks, effective only when no commit or
        refresh is in flight; host writes are checked against the effective
        mask.
-     - ctrl and wst unit tests (effective masks, PSLVERR)
+     - ``wst_commit``, ``wst_errors`` (override and PSLVERR), ``ctrl_all``
+       (effective masks)
    * - DR4
      - E_k and s_floor were in input units while D is scaled by 2^-e_k. After
        a 50 dB jammer sets e_k = 10 the loading is 30 dB too high.
      - high
      - E_k kept in the scaled units of D and shifted with it; s_floor scaled
        by 2^-e_k.
-     - planned (renormalization test)
+     - planned: renormalization test
    * - DR5
      - "d = 0 absorbs the row" also fires for x_j = 0, so a zero calibration
        coefficient on element 0 freezes training of the whole bin.
      - medium
      - Absorb only when d = 0 and x_j != 0; otherwise pass row and g on.
-     - planned (muted-element test)
+     - planned: muted-element test
    * - DR6
      - The middle PE's single input queue took two forward visits and its own
        turn output. At N = 12 with depth 17 it deadlocks.
      - high
      - Separate forward and backward queues per PE, backward first, credit for
        a whole visit.
-     - planned (formal progress and random interleave at every N)
+     - planned: formal progress and random interleave at every N
    * - DR7
      - The flat weight layout depends on N, K and M. An old-mode refresh and
        new-mode host writes hit the same words, and old pending weights could
@@ -71,26 +72,26 @@ where that test does not exist yet.
      - A mode change request discards pending weights and blocks solver
        writes, host writes use the new layout, each beam has a valid flag, and
        beams without new weights output zero.
-     - wst unit test (mode-change valid flags); top-level K change scenario
+     - ``wst_modes`` (valid flags), ``top_kchange``
    * - DR8
      - An all-zero bin has largest d = 0, below the low watermark, so every row
        shifted it up and e_k wrapped after about 128 rows.
      - high
      - Shift up only when the largest d is nonzero; e_k saturates.
-     - planned (all-zero bin run past the exponent range)
+     - planned: all-zero bin run past the exponent range
    * - DR9
      - An update period shorter than a refresh queues refreshes, missing the
        20,000-cycle target.
      - medium
      - A boundary that finds a refresh running or uncommitted is skipped and
        counted.
-     - planned (short update period test)
+     - planned: short update period test
    * - DR10
      - N = 2, P = 1, M = 8 is legal but needs eight output samples a clock;
        four synthesis engines and 32-bit lanes give four.
      - high
      - Eight synthesis engines; 64-bit egress lanes carry beams e and e + 4.
-     - sfb unit test at N = 2, P = 1, M = 8; top-level scenario
+     - ``sfb_full_rate``, ``top_n2_k16_m8_p1``
    * - DR11
      - Each lane's filter needs 16 history reads a clock, each synthesis
        engine 16 state accesses, and the shared prototype 16 reads, against
@@ -98,34 +99,35 @@ where that test does not exist yet.
      - high
      - History, synthesis state and prototypes split into 16 banks by tap and
        parity.
-     - afb and sfb unit tests at full rate; elab
+     - ``afb_rates``, ``afb_sizes``, ``sfb_full_rate``, ``make elab``
    * - DR12
      - With one training buffer, N = 16, K = 16, P = 4, R = 6 trains every
        other frame; the hazard window was misstated.
      - medium
      - Double-buffered training buffer; window restated as 24 x K/2 per chain.
-     - planned (array throughput at the checker's limit)
+     - planned: array throughput at the checker's limit
    * - DR13
      - Lane n mod 4 with a per-lane FFT caps the input at N/ceil(N/4), 2.5 at
        N = 5.
      - medium
      - None needed: the per-lane FFT bounds each lane to one sample a clock.
        The ceilings are listed in the interface specification.
-     - ctrl unit test (rule 6 at and past each ceiling)
+     - ``ctrl_legal``, ``top_legality`` (rule 6 at and past each ceiling)
    * - DR14
      - The busiest PE does about 297 operations per bin and a scan slice could
        delay a refresh by about 4,600 cycles.
      - medium
      - Budget restated for the busiest PE (about 9,500 cycles); scans yield to
        a refresh at the next item.
-     - planned (refresh cycles at N = 16, K = 64, M = 4 with a scan running)
+     - planned: refresh cycles at N = 16, K = 64, M = 4 with a scan running
    * - DR15
      - At P = 1 an output lane is busy every clock, so a FIFO only delays a
        loss.
      - medium
      - The specification states the stall allowance per duty and the drop
        counter.
-     - egress unit test at P = 1 and P = 2
+     - ``egress_p1``, ``egress_p2``, ``top_egress_within``,
+       ``top_egress_overflow``
    * - R1
      - Old mode N = 4, M = 2 with beam 0 in bank 0 and beam 1 in bank 1. After
        a request for N = 8, beam 0's new weights go to bank 1 at addresses 0 to
@@ -134,7 +136,7 @@ where that test does not exist yet.
      - PREPARE gathers every valid beam into one bank during one frame (the
        engine's merged words are written back) and moves them at the next
        frame. New-layout writes are accepted only after that.
-     - wst unit test (gather)
+     - ``wst_modes`` (gather)
    * - R2
      - A refresh marks four beams ready, the host freezes beam 0 before the
        frame sync, beam 0 never flips and keeps its bank locked, so every later
@@ -142,33 +144,34 @@ where that test does not exist yet.
      - medium
      - Effective masks are held from the start of a refresh until all its
        flips have passed the engine, and while a host commit is in flight.
-     - ctrl unit test (mask hold); planned (refresh test)
+     - ``ctrl_all`` (mask hold for host commits); planned: refresh test
    * - R3
      - N = 16, K = 128, P = 4 to N = 4, K = 128, P = 1 at full rate. The old
        frame's backlog of 256 filter clocks never drains, and a new frame needs
        1,216 samples of history against 1,088 per slot.
      - high
      - Analysis history sized for the backlog under every sequence of legal
-       modes at full rate.
-     - afb unit test (mode change at full rate)
+       modes at full rate (16 banks of 512 words per lane). The planned 1,088
+       words per slot also failed in steady state at N = 16, K = 128, P = 4.
+     - ``afb_change``
    * - R4
      - A soft reset during a 16-beat AXI burst abandons 11 beats, and an egress
        lane drops tvalid without a handshake.
      - high
      - Soft reset holds every offered egress beat until taken before clearing.
        The AXI4 writer will complete accepted bursts and collect responses.
-     - egress unit test; top-level soft reset test; planned (AXI4 writer)
+     - ``egress_p1``, ``egress_p2``, ``top_soft_reset``; planned: AXI4 writer
    * - R5
      - A soft reset in mid-snapshot leaves a free-running source at slot 2,
        which the cleared ingress takes as slot 0, permuting elements for good.
      - high
      - After any reset ingress discards beats on every active lane until each
        holds a frame-sync beat, then starts at slot 0 of that frame.
-     - ingress unit test; top-level soft reset test
+     - ``ingress_lanes``, ``top_soft_reset``, ``top_soft_reset_n5``
    * - R6
      - N = 16, K = 64, P = 4, R = 6 keeps both training buffers busy, so a
        scan that yielded to training never gets the array back.
      - medium
      - A scan that yielded gets its next bin after at most two training frames,
        with a refresh still first; this is part of the job-progress bound.
-     - planned (scheduler progress proof)
+     - planned: scheduler progress proof

@@ -8,14 +8,19 @@ with OpenSTA at the slow corner (SS, RVT cells) against one clock of 2,083 ps
 platform's memory macros. The netlist is not placed, so the timing below has
 gate delays and pin loads but no wires, and the clock is ideal.
 
-Each netlist is timed twice in one OpenROAD session. The first report is the
-Yosys netlist as written. Yosys does not buffer high-fanout nets, and a RAM
-address that drives 256 macros then takes over 2 ns by itself, so the second
-report follows ``repair_design``, which buffers and resizes for slew and load
-as the floorplan step will. We judge the RTL on the second report.
+Each netlist is timed three times in one OpenROAD session:
 
-We synthesize unit by unit. The whole block is several hundred thousand cells
-and Yosys takes about 3 minutes per 90,000 cells on a build host, so one run of
+- The Yosys netlist as written.
+- After ``repair_design``, which resizes cells for slew and load as the
+  floorplan step will. Without placement it cannot build buffer trees, so a
+  register that drives a RAM address into 256 macros stays slower than a
+  clock period.
+- With the nets that a register drives into more than 64 pins cut. What is
+  left is the logic, and we judge the RTL on this report. The cut nets are
+  listed in the log.
+
+We synthesize unit by unit. The whole block is about CELLS_TOTAL cells and
+Yosys takes about 3 minutes per 90,000 cells on a build host, so one run of
 ``ib_top`` does not fit. The eight synthesis engines of ``ib_sfb`` alone are
 too large as well, so ``ib_sfb`` is run with ``ib_sfb_engine`` as a black box
 and one engine is run on its own.
@@ -24,8 +29,8 @@ Running
 -------
 
 ``make synth`` runs the macro tiling check and then every unit, and prints the
-table below. It fails if a unit could not be synthesized or if a setup slack
-is negative. ``make synth-<unit>`` (for example ``make synth-ib_fft``) runs one
+table below. It fails if a unit could not be synthesized or if the logic
+setup slack of a unit is negative. ``make synth-<unit>`` (for example ``make synth-ib_fft``) runs one
 unit. Results go to ``build/syn/<unit>``: the netlist is
 ``results/asap7/<unit>/base/1_2_yosys.v``, the Yosys report is
 ``reports/asap7/<unit>/base/synth_stat.txt`` and the timing report is
@@ -41,7 +46,7 @@ unit. Results go to ``build/syn/<unit>``: the netlist is
    * - ``syn/ib_top.sdc``
      - Clock, port delays and exceptions, used for ``ib_top`` and every unit.
    * - ``syn/sta.tcl``
-     - Slow-corner timing of one netlist, before and after ``repair_design``.
+     - Slow-corner timing of one netlist.
    * - ``syn/synth.mk``
      - Make targets, included by the main ``Makefile``.
    * - ``syn/summary.py``
@@ -71,7 +76,7 @@ the block.
    * - Between units
      - 833 ps
      - 30 ps
-     - 833 ps
+     - 1,250 ps
      - -10 ps
    * - APB, AXI4-Stream, AXI4, ``irq``
      - 625 ps
@@ -80,7 +85,7 @@ the block.
      - -10 ps
 
 A unit may therefore spend 1,250 ps from an input to its first flop and
-1,250 ps from its last flop to an output. The minimum input delay is the
+833 ps from its last flop to an output. The minimum input delay is the
 clock-to-output time of a driving flop at the fast corner, and the minimum
 output delay is the hold time of a receiving flop. The reasons are written
 next to each number in the SDC.
@@ -140,21 +145,185 @@ written. The check passes.
 Results
 -------
 
+Each setup column is the worst slack of one report. "Repaired" follows
+``repair_design``. "Logic" also cuts the nets that a register drives into more
+than 64 pins, which only a placed buffer tree can fix (see below), and is the
+number ``make synth`` checks. "Internal" is the worst path from a register to a
+register, free of the port budgets. Hold is taken from the last report. Cell
+counts include the macros.
+
 .. list-table::
    :header-rows: 1
 
    * - Unit
      - Cells
      - RAM macros
-     - Setup slack
-     - Hold slack
+     - Repaired (ps)
+     - Logic (ps)
+     - Internal (ps)
+     - Hold (ps)
+   * - ``ib_ctrl``
+     - 3,911
+     - none
+     - 649
+     - 649
+     - 1,257
+     - 22
+   * - ``ib_ingress``
+     - 6,432
+     - none
+     - 331
+     - 331
+     - 1,354
+     - 37
+   * - ``ib_afb``
+     - 448,910
+     - 256 ``fakeregfile_128x64``
+     - -709
+     - 302
+     - -709
+     - 42
+   * - ``ib_fft`` (one of four)
+     - 73,317
+     - 2 ``fakeregfile_128x64``
+     - 478
+     - 478
+     - 478
+     - 48
+   * - ``ib_cal``
+     - 92,451
+     - 16 ``fakeram7_256x32``
+     - 373
+     - 373
+     - 373
+     - 52
+   * - ``ib_ctn``
+     - 8,702
+     - 32 ``fakeregfile_128x64``
+     - 734
+     - 734
+     - 1,313
+     - 64
+   * - ``ib_bwe`` (see below)
+     - 635,226
+     - 6 ``fakeregfile_64x64``
+     - -240
+     - -240
+     - 21
+     - -20
+   * - ``ib_wst``
+     - WST_CELLS
+     - WST_MACROS
+     - WST_REP
+     - WST_LOGIC
+     - WST_INT
+     - WST_HOLD
+   * - ``ib_sfb`` without engines
+     - 202,557
+     - 40 ``fakeregfile_128x64``
+     - 688
+     - 688
+     - 1,188
+     - 57
+   * - ``ib_sfb_engine`` (one of eight)
+     - 165,368
+     - 4 ``fakeregfile_128x64``, 60 ``fakeregfile_64x64``
+     - -268
+     - -268
+     - 407
+     - -20
+   * - ``ib_egress``
+     - 5,565
+     - 8 ``fakeregfile_64x64``
+     - 693
+     - 693
+     - 1,511
+     - -20
 
-Failing paths
--------------
+With four FFTs and eight engines the block holds about CELLS_TOTAL cells and
+MACROS_TOTAL macros. The 240 partial sum banks of the engines (64 x 80, two macros each)
+account for more than half of them. The RAM macros of the whole block are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macro
+     - Count
+     - Used by
+   * - ``fakeregfile_128x64``
+     - 368
+     - ``ib_afb`` (256), ``ib_sfb`` (40), ``ib_ctn`` (32), engines (32),
+       FFTs (8)
+   * - ``fakeregfile_64x64``
+     - 494
+     - engines (480), ``ib_egress`` (8), ``ib_bwe`` (6)
+   * - ``fakeram7_256x32``
+     - 16
+     - ``ib_cal``
+
+Findings
+--------
+
+The designers own the fixes below. No unit RTL was changed for synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Path
+     - Slack
+     - Cause and fix
+   * - ``ib_afb``
+     - ``u_wr.wr_lane_addr_s2`` to the write address of every history macro,
+       and the lane write data to 64 macros each (135 nets)
+     - -709 ps
+     - One register drives 257 macro pins unbuffered. A placed buffer tree
+       fixes it, and the logic passes with 302 ps once these nets are cut. To
+       take it out of the floorplan's hands, register the write address and
+       data once per lane (four copies) so each copy drives 64 pins.
+   * - ``ib_sfb_engine``
+     - ``coef_s3`` to ``prod_im_lo_s4``
+     - -268 ps
+     - The 16 x 11 partial product takes 1,500 ps after the port, which the
+       833 ps input budget does not leave. ``coef_s3`` is a register in
+       ``ib_sfb``, so inside ``ib_sfb`` the path starts at a clock-to-output
+       time of about 100 ps plus the fan-out to eight engines, and an estimated
+       +350 ps remains. The engine's own registers pass with 407 ps. No RTL
+       change is needed, but the path must be checked once ``ib_sfb`` is run
+       whole after placement.
+   * - ``ib_bwe``, ``ib_egress``, ``ib_sfb_engine``
+     - Input ports straight to macro write data
+     - -20 ps hold
+     - The macro hold time is 50 ps and the input minimum is 30 ps. Hold
+       repair after clock tree synthesis adds the delay. No RTL change.
+   * - ``ib_bwe``
+     - ``scan_re_q`` and ``scan_im_q`` in ``ib_bwe_sum``
+     - not run
+     - Each is an unpacked array of 6 x 32 words of 42 bits (8,064 bits), so
+       Yosys infers a memory and the flow refuses it. These are pipeline
+       registers, not RAM. Declare them as packed arrays so they become plain
+       registers. The figures in the table come from a run with the memory
+       limit raised to 16,384 bits for this unit only.
+   * - ``ib_bwe``
+     - ``wst_bwe_gen`` through the bank select to ``bwe_wst_rd_sel``
+     - -240 ps
+     - A combinational path from ``ib_wst`` through ``ib_bwe`` and back to
+       ``ib_wst`` in one clock. Register ``bwe_wst_rd_sel`` with the read
+       address, or send the beam index and let ``ib_wst`` look up its own
+       generation.
+   * - ``ib_bwe``
+     - ``u_sum.scan_im_q`` to ``u_sum.carry_im_q`` (and the real part)
+     - +21 ps
+     - The 42-bit running carry add closes only before wires are added and
+       will fail after placement. Split the add over two stages (two 21-bit
+       halves with the carry registered between them).
+WST_FINDING
 
 Not run
 -------
 
 - ``ib_top`` as one netlist, for the size reason given above.
+- ``ib_sfb`` with its engines. The paths between ``ib_sfb`` and its engines
+  are timed only through the port budgets of the engine run.
 - Placement, wires and the fast corner. Hold is checked at the slow corner
   only, with fast-corner input minimums.
