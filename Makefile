@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test elab model-test mutants formal coverage clean
+.PHONY: all ci venv lint test elab model-test study mutants formal coverage clean
 
 all: ci
 
@@ -34,6 +34,9 @@ coverage: $(PYTHON)
 
 mutants: $(PYTHON)
 	$(PYTHON) dv/mutants.py run --python $(PYTHON) --build $(BUILD)/mutants
+
+study: $(PYTHON)
+	$(PYTHON) dv/model/study.py --cache $(BUILD)/study
 
 model-test: $(PYTHON)
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model

@@ -156,7 +156,7 @@ def chosen(rows):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--cache", default="/work/build_model")
+    parser.add_argument("--cache", default=os.path.join("build", "study"))
     parser.add_argument("--recon-bins", type=int, default=128)
     args = parser.parse_args()
     for bins in (16, 32, 64, 128):
