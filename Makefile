@@ -10,7 +10,7 @@ export TMPDIR := /tmp
 
 all: ci
 
-ci: lint test model-test elab
+ci: lint test model-test elab mutants formal
 
 venv: $(PYTHON)
 
