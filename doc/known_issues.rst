@@ -33,10 +33,12 @@ Targets not measured or not met
        within one grid step
      - Not measured, because they need the adaptive core. The fixed-point
        chain alone loses 0.14 dB against float64 weights (``make study``).
-   * - 90% line and branch coverage
-     - ``make coverage`` runs outside CI; its figure is in
-       ``doc/synthesis.rst`` and the README is not yet a CI gate because the
-       cover points of a test plan do not exist yet.
+   * - 90% line and branch coverage, with the test plan's cover points
+     - Missed for branches. ``make coverage`` measures 99.6% of lines and 89.0%
+       of branches over all tests, with no exclusion. Most missed branches are
+       per-bit conditions in ``ib_fft_stage`` and ``ib_wst``. There is no test
+       plan with cover points yet. The target is not a CI gate until it is
+       met, because a failing gate would stop every landing.
    * - Timing at 480 MHz, layout
      - See ``doc/synthesis.rst``. No layout has been run.
 

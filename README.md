@@ -71,11 +71,12 @@ creates with NumPy, SciPy and pytest.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Reconstruction with unity weights, N = 4, K = 64 | error 60 dB below the signal | 78.2 dB SNR, peak error 8 LSB | `make test` (`top_recon`) |
-| Dropped samples at full input rate, with a sink that never stalls | 0 | 0 in all 12 mode scenarios, including N = 16 K = 64 M = 4 P = 4, N = 4 K = 128 M = 4 P = 1, N = 2 K = 16 M = 8 P = 1 and K changes under traffic | `make test` (`top_*`) |
+| Dropped samples at full input rate | 0 | 0 in every top-level scenario that stays within the sink allowance, including N = 16 K = 64 M = 4 P = 4, N = 4 K = 128 M = 4 P = 1, N = 2 K = 16 M = 8 P = 1, N = 5 K = 32 M = 6 P = 2, N = 8 K = 64 M = 8 P = 4 and K changes under traffic | `make test` (`top_*`) |
 | Output SINR loss of the fixed-point chain against float64, two interferers at 50 dB INR | within 0.5 dB | 0.14 dB | `make study` |
-| Reconstruction of the bit-exact model at the specified widths, K = 128 | 60 dB | 72.7 dB | `make study` |
+| Reconstruction of the bit-exact model at the specified widths, K = 16 to 128 | 60 dB | 78.8 dB to 72.7 dB | `make study` |
 | Mutants killed | 30, at most 2 waived | 28 killed, 2 waived as equivalent | `make mutants` |
 | Stream conservation, calibration through corner turn | proved | bounded proofs pass at depth 48 (order) and 36 (data) | `make formal` |
+| Line and branch coverage of the RTL over all tests | 90% each | 99.6% lines, 89.0% branches (missed) | `make coverage` |
 
 The weight refresh time, SINR with adapted weights and the Capon scan targets
 need the adaptive core and have not been measured. Synthesis and timing are
