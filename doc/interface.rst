@@ -272,9 +272,15 @@ generation and valid flags are kept. ``STATUS.SRST_BUSY`` is high until the
 clear is done, then ``IRQ_STATUS.SRST_DONE`` is set; with ENABLE set ingress
 then searches for frame sync.
 
+Ingress takes no beat from the second clock after the access phase of the
+write. The beat an output lane offers in the clock after the access phase is
+the last of the old stream, and the clear waits until every such beat is
+taken.
+
 During rst_n and the two synchronizer clocks after it, apb_pready is low, every
-rx_tready is low and every tx_tvalid is low. The first clock after that accepts
-an APB access; input beats are taken once ENABLE is set.
+rx_tready is low and every tx_tvalid is low. The setup phase of an APB access may fall
+in the first clock after that, and the access completes with the usual wait
+states. Input beats are taken once ENABLE is set.
 
 Register map
 ------------
