@@ -56,6 +56,13 @@ def run(cmd, log, cwd):
 
 
 def one(entry, python, build_root):
+    try:
+        return attempt(entry, python, build_root)
+    except OSError as error:
+        return entry, f"FAIL (runner: {error})"
+
+
+def attempt(entry, python, build_root):
     build = os.path.join(build_root, entry["name"])
     os.makedirs(build, exist_ok=True)
     with open(os.path.join(build, "run.log"), "w") as log:
@@ -107,6 +114,7 @@ def main():
     args = parser.parse_args()
     global COVERAGE
     COVERAGE = args.coverage
+    args.build = os.path.abspath(args.build)
     if args.root:
         ROOT = os.path.abspath(args.root)
     tests = [t for t in load_tests() if not args.names or t["name"] in args.names]
