@@ -58,3 +58,5 @@ elab:
 
 clean:
 	rm -rf $(BUILD)
+
+include syn/synth.mk

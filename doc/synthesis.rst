@@ -19,7 +19,7 @@ Each netlist is timed three times in one OpenROAD session:
   left is the logic, and we judge the RTL on this report. The cut nets are
   listed in the log.
 
-We synthesize unit by unit. The whole block is about CELLS_TOTAL cells and
+We synthesize unit by unit. The whole block is about 4.5 million cells and
 Yosys takes about 3 minutes per 90,000 cells on a build host, so one run of
 ``ib_top`` does not fit. The eight synthesis engines of ``ib_sfb`` alone are
 too large as well, so ``ib_sfb`` is run with ``ib_sfb_engine`` as a black box
@@ -29,9 +29,9 @@ Running
 -------
 
 ``make synth`` runs the macro tiling check and then every unit, and prints the
-table below. It fails if a unit could not be synthesized or if the logic
-setup slack of a unit is negative. ``make synth-<unit>`` (for example ``make synth-ib_fft``) runs one
-unit. Results go to ``build/syn/<unit>``: the netlist is
+table below. It fails if a unit could not be synthesized or if the logic setup
+slack of a unit is negative. ``make synth-<unit>`` (for example
+``make synth-ib_fft``) runs one unit. Results go to ``build/syn/<unit>``: the netlist is
 ``results/asap7/<unit>/base/1_2_yosys.v``, the Yosys report is
 ``reports/asap7/<unit>/base/synth_stat.txt`` and the timing report is
 ``sta.log``.
@@ -101,7 +101,7 @@ RAM macros
 ----------
 
 ``ib_ram_1r1w`` and ``ib_ram_1rw`` keep their behavioural model in every
-simulation build and for arrays of 4,096 bits or less. Under
+simulation build and for arrays under 4,096 bits. Under
 ``IB_ASAP7_MACROS`` a larger array is tiled in depth and width from one macro
 kind by ``ib_ram_1r1w_macro`` or ``ib_ram_1rw_macro``.
 
@@ -163,11 +163,11 @@ counts include the macros.
      - Internal (ps)
      - Hold (ps)
    * - ``ib_ctrl``
-     - 3,911
+     - 3,854
      - none
-     - 649
-     - 649
-     - 1,257
+     - 576
+     - 576
+     - 1,161
      - 22
    * - ``ib_ingress``
      - 6,432
@@ -211,13 +211,13 @@ counts include the macros.
      - -240
      - 21
      - -20
-   * - ``ib_wst``
-     - WST_CELLS
-     - WST_MACROS
-     - WST_REP
-     - WST_LOGIC
-     - WST_INT
-     - WST_HOLD
+   * - ``ib_wst`` (see below)
+     - 1,507,467
+     - none
+     - 490
+     - 490
+     - 1,216
+     - 26
    * - ``ib_sfb`` without engines
      - 202,557
      - 40 ``fakeregfile_128x64``
@@ -240,9 +240,10 @@ counts include the macros.
      - 1,511
      - -20
 
-With four FFTs and eight engines the block holds about CELLS_TOTAL cells and
-MACROS_TOTAL macros. The 240 partial sum banks of the engines (64 x 80, two macros each)
-account for more than half of them. The RAM macros of the whole block are:
+With four FFTs and eight engines the block holds about 4.5 million cells and
+878 macros. The 240 partial sum banks of the engines (64 x 80, two macros
+each) account for more than half of the macros. The RAM macros of the whole
+block are:
 
 .. list-table::
    :header-rows: 1
@@ -302,27 +303,40 @@ The designers own the fixes below. No unit RTL was changed for synthesis.
      - Each is an unpacked array of 6 x 32 words of 42 bits (8,064 bits), so
        Yosys infers a memory and the flow refuses it. These are pipeline
        registers, not RAM. Declare them as packed arrays so they become plain
-       registers. The figures in the table come from a run with the memory
-       limit raised to 16,384 bits for this unit only.
+       registers.
    * - ``ib_bwe``
      - ``wst_bwe_gen`` through the bank select to ``bwe_wst_rd_sel``
      - -240 ps
-     - A combinational path from ``ib_wst`` through ``ib_bwe`` and back to
-       ``ib_wst`` in one clock. Register ``bwe_wst_rd_sel`` with the read
-       address, or send the beam index and let ``ib_wst`` look up its own
-       generation.
+     - A combinational feedthrough of 240 ps, and the unit budgets leave a
+       feedthrough no time. At the top level the path runs from ``gen_q`` in
+       ``ib_wst`` through this select and back into the RAM read enables of
+       ``ib_wst`` in one clock, which should close but ties the two units
+       together. Register the select in ``ib_bwe`` with the read address, or
+       send the beam index and let ``ib_wst`` look up its own generation.
    * - ``ib_bwe``
      - ``u_sum.scan_im_q`` to ``u_sum.carry_im_q`` (and the real part)
      - +21 ps
      - The 42-bit running carry add closes only before wires are added and
        will fail after placement. Split the add over two stages (two 21-bit
        halves with the carry registered between them).
-WST_FINDING
+   * - ``ib_wst``
+     - Weight banks
+     - size
+     - The 64 bank RAMs are 128 x 32, exactly 4,096 bits, so the wrappers kept
+       them in flops (265,676 flops and 1.5 million cells, a third of the
+       block). The wrappers now tile arrays of 4,096 bits or more from
+       macros, so they become 64 ``fakeregfile_128x64``. The figures in the
+       table are from before that change; ``make synth-ram-check`` passes
+       with it, and ``ib_wst`` has not been synthesized again.
 
 Not run
 -------
 
 - ``ib_top`` as one netlist, for the size reason given above.
+- ``ib_bwe`` as written, because the flow refuses its scan arrays. Its
+  figures come from a run with ``SYNTH_MEMORY_MAX_BITS=16384``. ``make synth``
+  therefore fails on ``ib_bwe``, and also on the budget paths of ``ib_bwe``
+  and ``ib_sfb_engine`` described above.
 - ``ib_sfb`` with its engines. The paths between ``ib_sfb`` and its engines
   are timed only through the port budgets of the engine run.
 - Placement, wires and the fast corner. Hold is checked at the slow corner

@@ -15,11 +15,12 @@ module ib_ram_1r1w #(
 
 `ifdef IB_ASAP7_MACROS
   // MACRO MAPPING
-  // The layout flow refuses inferred memories over 4,096 bits, so larger
-  // arrays are tiled from register-file macros.
-  localparam int unsigned FLOP_BITS_MAX = 4096;
+  // The layout flow refuses inferred memories over 4,096 bits. Arrays of
+  // exactly 4,096 bits are tiled from macros too, because the weight banks
+  // are that size and would otherwise cost a quarter of a million flops.
+  localparam int unsigned MACRO_BITS_MIN = 4096;
 
-  if (DEPTH * WIDTH > FLOP_BITS_MAX) begin : g_macro
+  if (DEPTH * WIDTH >= MACRO_BITS_MIN) begin : g_macro
     ib_ram_1r1w_macro #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)

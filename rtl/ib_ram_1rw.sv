@@ -14,11 +14,11 @@ module ib_ram_1rw #(
 
 `ifdef IB_ASAP7_MACROS
   // MACRO MAPPING
-  // The layout flow refuses inferred memories over 4,096 bits, so larger
-  // arrays are tiled from single-port SRAM macros.
-  localparam int unsigned FLOP_BITS_MAX = 4096;
+  // The layout flow refuses inferred memories over 4,096 bits. Arrays of
+  // exactly 4,096 bits are tiled from single-port SRAM macros too.
+  localparam int unsigned MACRO_BITS_MIN = 4096;
 
-  if (DEPTH * WIDTH > FLOP_BITS_MAX) begin : g_macro
+  if (DEPTH * WIDTH >= MACRO_BITS_MIN) begin : g_macro
     ib_ram_1rw_macro #(
         .DEPTH(DEPTH),
         .WIDTH(WIDTH)

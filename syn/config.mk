@@ -1,0 +1,31 @@
+export PLATFORM = asap7
+export IB_UNIT ?= ib_top
+export DESIGN_NAME = $(IB_UNIT)
+export DESIGN_NICKNAME = $(IB_UNIT)
+
+# SOURCES
+# Packages are read first and the remaining modules are found in rtl/ by name.
+export VERILOG_FILES = $(IB_ROOT)/rtl/ib_pkg.sv \
+  $(filter-out $(IB_ROOT)/rtl/ib_pkg.sv,$(wildcard $(IB_ROOT)/rtl/*_pkg.sv)) \
+  $(IB_ROOT)/rtl/$(IB_UNIT).sv
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_SLANG_ARGS = -y $(IB_ROOT)/rtl
+export VERILOG_DEFINES = -D IB_ASAP7_MACROS
+export SYNTH_ARGS = -noabc
+export SYNTH_BLACKBOXES = $(IB_BLACKBOXES)
+export SDC_FILE = $(IB_ROOT)/syn/ib_top.sdc
+
+# LIBRARIES
+export CORNER = WC
+export CORNERS = WC BC
+export IB_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+  fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeram7_2048x39
+export ADDITIONAL_LIBS = $(foreach m,$(IB_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export ADDITIONAL_LEFS = $(foreach m,$(IB_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+# Adders are left to ABC rather than mapped to the full-adder cells.
+export ADDER_MAP_FILE :=

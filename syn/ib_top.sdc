@@ -1,0 +1,54 @@
+# Times in ps, as in the ASAP7 libraries.
+set clk_period 2083
+
+# CLOCK
+# 480 MHz. The clock is ideal until clock tree synthesis.
+create_clock -name clk -period $clk_period [get_ports clk]
+
+set clk_port [get_ports clk]
+set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
+set data_outputs [all_outputs]
+
+# UNIT BOUNDARY
+# A unit run sees the nets between units as ports. The output and input
+# budgets add up to one period, so units that meet them also meet on the
+# path between them. The driving unit gets 833 ps (40%) from its last flop
+# to the output, enough for a flop, a little logic and the route to the next
+# unit, and the receiving unit gets the other 1,250 ps (60%) from its input
+# to its first flop.
+set_input_delay -max 833 -clock clk $data_inputs
+set_output_delay -max 1250 -clock clk $data_outputs
+
+# The earliest input change is the clock to output of a driving flop, 34 ps
+# for DFFHQNx1 at the fast corner, taken as 30 ps.
+set_input_delay -min 30 -clock clk $data_inputs
+
+# The receiving flop needs up to about 10 ps of hold at the fast corner.
+set_output_delay -min -10 -clock clk $data_outputs
+
+# CHIP PORTS
+# APB, the stream lanes, the AXI4 master and irq meet the SoC fabric. Its
+# register slices and the route to the block edge are allowed 625 ps (30%)
+# on either side. The minimum values are the same flop and hold figures as
+# above. These override the unit budget on the ports that carry these names.
+set chip_ports {apb_* rx_* tx_* axi_* irq}
+set chip_inputs [get_ports -quiet -filter "direction == input" $chip_ports]
+set chip_outputs [get_ports -quiet -filter "direction == output" $chip_ports]
+if {[llength $chip_inputs] > 0} {
+  set_input_delay -max 625 -clock clk $chip_inputs
+  set_input_delay -min 30 -clock clk $chip_inputs
+}
+if {[llength $chip_outputs] > 0} {
+  set_output_delay -max 625 -clock clk $chip_outputs
+  set_output_delay -min -10 -clock clk $chip_outputs
+}
+
+# RESET
+# Before placement the reset nets are not buffered, so their recovery and
+# removal checks mean nothing yet. Cut the reset port and the asynchronous
+# flop pins and time them after clock tree synthesis.
+set_false_path -from [get_ports rst_n]
+set async_pins [get_pins -quiet {*/RESETN */SETN}]
+if {[llength $async_pins] > 0} {
+  set_false_path -to $async_pins
+}

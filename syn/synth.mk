@@ -1,0 +1,45 @@
+# SYNTHESIS
+# Units are synthesized one at a time, because the whole block is too large
+# for one run on a build host. The eight synthesis engines alone exceed that
+# size, so ib_sfb is run with its engines as black boxes and one engine is
+# run on its own.
+FLOW_HOME ?= /opt/orfs/flow
+SYN_UNITS ?= ib_ctrl ib_ingress ib_fft ib_cal ib_ctn ib_afb ib_bwe ib_wst ib_sfb \
+  ib_sfb_engine ib_egress
+SYN_BUILD ?= $(abspath $(BUILD))/syn
+SYN_BLACKBOXES_ib_sfb = ib_sfb_engine
+syn_empty :=
+syn_space := $(syn_empty) $(syn_empty)
+
+.PHONY: synth synth-ram-check $(addprefix synth-,$(SYN_UNITS))
+
+# Every unit is tried even when one fails, and the summary then fails for a
+# unit without results or with negative slack.
+synth: synth-ram-check
+	-$(MAKE) -k -f $(firstword $(MAKEFILE_LIST)) $(addprefix synth-,$(SYN_UNITS))
+	/usr/bin/python3 syn/summary.py $(SYN_BUILD) $(SYN_UNITS)
+
+# OpenROAD needs a LEF view of every instance, so the black boxes are cut
+# from the copy of the netlist that is timed. Paths through them go untimed.
+$(addprefix synth-,$(SYN_UNITS)): synth-%:
+	mkdir -p $(SYN_BUILD)/$*
+	rm -f $(SYN_BUILD)/$*/sta.log
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  IB_ROOT=$(CURDIR) IB_UNIT=$* IB_BLACKBOXES="$(SYN_BLACKBOXES_$*)" \
+	  WORK_HOME=$(SYN_BUILD)/$* $(SYN_BUILD)/$*/results/asap7/$*/base/1_2_yosys.v
+	awk -v cut='^ *($(subst $(syn_space),|,$(or $(SYN_BLACKBOXES_$*),-)))( |$$)' \
+	  '$$0 ~ cut {skip = 1} !skip {print} skip && /^ *\);/ {skip = 0}' \
+	  $(SYN_BUILD)/$*/results/asap7/$*/base/1_2_yosys.v > $(SYN_BUILD)/$*/netlist.v
+	FLOW_HOME=$(FLOW_HOME) IB_ROOT=$(CURDIR) IB_UNIT=$* NETLIST=$(SYN_BUILD)/$*/netlist.v \
+	  openroad -no_init -exit syn/sta.tcl > $(SYN_BUILD)/$*/sta.log
+
+# MACRO TILING CHECK
+# The macro-built RAM wrappers run random traffic against a reference, with
+# our own models of the macros.
+synth-ram-check:
+	mkdir -p $(SYN_BUILD)
+	verilator --binary --timing -Wall +define+IB_ASAP7_MACROS -y rtl -y syn/model \
+	  -y syn/tb syn/tb/tb_ram_macro.sv --top-module tb_ram_macro \
+	  -Mdir $(SYN_BUILD)/ram_check
+	$(SYN_BUILD)/ram_check/Vtb_ram_macro | tee $(SYN_BUILD)/ram_check.log
+	grep -q "TEST PASSED" $(SYN_BUILD)/ram_check.log

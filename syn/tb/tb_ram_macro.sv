@@ -1,0 +1,69 @@
+// RAM wrapper shapes of the design under random traffic.
+module tb_ram_macro;
+
+  localparam int unsigned CYCLES = 40000;
+  localparam int unsigned SHAPES = 10;
+
+  logic clk;
+  int unsigned mismatches[SHAPES];
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // SHAPES IN USE
+  ib_ram_1r1w_check #(128, 80) u_fft_rob (
+      .clk(clk),
+      .mismatches(mismatches[0])
+  );
+  ib_ram_1r1w_check #(512, 40) u_ctn_ring (
+      .clk(clk),
+      .mismatches(mismatches[1])
+  );
+  ib_ram_1r1w_check #(512, 32) u_afb_history (
+      .clk(clk),
+      .mismatches(mismatches[2])
+  );
+  ib_ram_1r1w_check #(1024, 258) u_sfb_outq (
+      .clk(clk),
+      .mismatches(mismatches[3])
+  );
+  ib_ram_1r1w_check #(64, 80) u_sfb_bank (
+      .clk(clk),
+      .mismatches(mismatches[4])
+  );
+  ib_ram_1r1w_check #(64, 66) u_egress_buffer (
+      .clk(clk),
+      .mismatches(mismatches[5])
+  );
+  ib_ram_1r1w_check #(64, 337) u_bwe_input (
+      .clk(clk),
+      .mismatches(mismatches[6])
+  );
+  ib_ram_1rw_check #(256, 32) u_cal_coef (
+      .clk(clk),
+      .mismatches(mismatches[7])
+  );
+
+  // OTHER MACRO KINDS
+  ib_ram_1r1w_check #(96, 40) u_regfile_32 (
+      .clk(clk),
+      .mismatches(mismatches[8])
+  );
+  ib_ram_1rw_check #(4096, 40) u_sram_2048 (
+      .clk(clk),
+      .mismatches(mismatches[9])
+  );
+
+  initial begin
+    automatic int unsigned total = 0;
+    repeat (CYCLES) @(posedge clk);
+    foreach (mismatches[shape]) total += mismatches[shape];
+    if (total == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d mismatches", total);
+    end
+    $finish;
+  end
+
+endmodule
