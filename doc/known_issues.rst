@@ -39,8 +39,17 @@ Targets not measured or not met
        per-bit conditions in ``ib_fft_stage`` and ``ib_wst``. There is no test
        plan with cover points yet. The target is not a CI gate until it is
        met, because a failing gate would stop every landing.
-   * - Timing at 480 MHz, layout
-     - See ``doc/synthesis.rst``. No layout has been run.
+   * - Timing at 480 MHz, slow corner, before placement (``make synth``,
+       unit by unit)
+     - Not met yet. ``ib_bwe`` is refused by the flow as written (two unpacked
+       pipeline arrays become memories) and has a -240 ps feedthrough from
+       ``wst_bwe_gen`` to ``bwe_wst_rd_sel``; ``ib_afb`` shows -709 ps on an
+       unbuffered write address into 257 macro pins; ``ib_sfb_engine`` shows
+       -268 ps on a port budget. No RTL fix has been tried yet. The fixes are
+       listed in ``doc/synthesis.rst``.
+   * - Whole-block synthesis, layout, fast corner
+     - Not run. The block is about 4.5 million cells, too large for one run
+       here, so ``make synth`` works unit by unit.
 
 Weaknesses
 ----------
