@@ -533,4 +533,53 @@ Not yet built
 The training array, state store, steering generator, weight solver, spectrum
 scan, AXI4 writer and job scheduler are specified in ``architecture.rst`` at the
 level of their behaviour and are listed in ``known_issues.rst``. Their
-registers are not mapped yet.
+registers are planned at the offsets below. Until they are built these offsets
+return PSLVERR like any unlisted address.
+
+.. list-table:: Planned registers
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Fields
+   * - 0x080
+     - UPDATE_PERIOD
+     - [15:0] frames between update boundaries, 0 stops refreshes.
+   * - 0x084
+     - LAMBDA
+     - [15:0] forgetting factor as an unsigned fraction.
+   * - 0x088
+     - EPS
+     - [15:0] loading relative to the trace, unsigned fraction.
+   * - 0x08C
+     - S_FLOOR
+     - [15:0] loading floor in the bin's scaled units.
+   * - 0x090
+     - FC_FS
+     - [23:0] centre frequency over sample rate, signed fraction.
+   * - 0x094
+     - SCAN_CTRL
+     - [0] START, [1] SUM_BINS, [15:8] last direction index (0 to 255).
+   * - 0x098
+     - SCAN_BASE
+     - AXI4 byte address of the scan results, 16-byte aligned.
+   * - 0x09C
+     - DUMP_CTRL
+     - [0] weights after every refresh, [1] state dump request.
+   * - 0x0A0
+     - DUMP_BASE
+     - AXI4 byte address of the dumps, 16-byte aligned.
+   * - 0x0A4
+     - JOB_STATUS
+     - [0] REFRESH_BUSY, [1] SCAN_BUSY, [2] AXI_ERROR (sticky).
+   * - 0x0A8
+     - REFRESH_SKIP_CNT
+     - Update boundaries skipped because a refresh was running or uncommitted.
+   * - 0x0AC
+     - TRAIN_SKIP_CNT
+     - Training frames skipped because both buffers were busy.
+
+The interrupts REFRESH_DONE, REFRESH_SKIP, SCAN_DONE, AXI_ERROR and TRAIN_SKIP
+will take IRQ_STATUS bits 8 to 12. The delay table (TBL_SEL 4) holds N delays
+for each of 8 beam sets and 256 scan directions, 24 bits each, addressed by
+BEAM (beam set or scan), BIN (direction) and ELEMENT.
