@@ -580,6 +580,7 @@ return PSLVERR like any unlisted address.
      - Training frames skipped because both buffers were busy.
 
 The interrupts REFRESH_DONE, REFRESH_SKIP, SCAN_DONE, AXI_ERROR and TRAIN_SKIP
-will take IRQ_STATUS bits 8 to 12. The delay table (TBL_SEL 4) holds N delays
-for each of 8 beam sets and 256 scan directions, 24 bits each, addressed by
-BEAM (beam set or scan), BIN (direction) and ELEMENT.
+will take IRQ_STATUS bits 8 to 12. The delay table (TBL_SEL 4) holds a delay
+per element for each of 8 beam sets and 256 scan directions, 24 bits each. Its
+entry is addressed by ELEMENT in TBL_ADDR[3:0] and by row in TBL_ADDR[12:4],
+rows 0 to 7 being the beam sets and rows 8 to 263 the scan directions.
