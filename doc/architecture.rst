@@ -362,32 +362,206 @@ Every array over 4,096 bits sits behind ``ib_ram_1r1w`` or ``ib_ram_1rw``.
 Data RAMs are not reset, so every reader of history, state or a table is gated
 by a fill count or a valid flag.
 
+Training
+--------
+
+The training half of the adaptive core turns calibrated frames into a per-bin
+triangular factor of the exponentially weighted covariance. Three units do the
+work: the training decimator ``ib_trn`` copies selected frames into a
+double-buffered training buffer, the SGR array ``ib_sgr`` runs squared Givens
+rotations on two chains of eight PEs, and the state store ``ib_tst`` holds D,
+U, a block exponent and a trace for every bin. The beams keep flowing while
+the array trains, and nothing in the main path waits for it.
+
+Frame selection
+~~~~~~~~~~~~~~~
+
+Analysis frames of a mode are numbered f = 0, 1, ... from the start of the
+mode, as samples are. Frame f is selected when ``f mod R = 0``, the mode has
+TRAIN set and ``CTRL.TRAIN_EN`` is 1 at the frame's first calibrated beat.
+A selected frame is copied whole into a free training buffer. If both buffers
+hold rows that the array has not taken, the frame is skipped, counted in
+``TRAIN_SKIP_CNT`` and flagged in ``IRQ_STATUS.TRAIN_SKIP``. Skipped frames are
+therefore consecutive selected frames, and the first selected frame that starts
+after a buffer frees is trained. Clearing ``TRAIN_EN`` in mid-frame lets the
+frame being copied finish, so no half frame is ever trained.
+
+A buffer offers its rows once the whole frame is written. Row k holds the
+calibrated samples ``X'[n][k]`` for n = 0 .. N-1 and its energy
+``E = sum_n (re^2 + im^2)``, exact in LSBs of 2^-36. A buffer is free again
+when the array has read every row of it. When a frame of a new generation is
+selected, buffers that still hold rows of the old generation are dropped.
+
+The array takes one row per ``T_row(N) = ceil((N + 8)/2)`` clocks at least, so
+with ``R P >= 2 T_row(N)`` (rule 10) a frame's rows are read before the frame
+after next is selected and no frame is skipped in steady state. Skips can
+occur after a mode change or a soft reset while in-flight rows of the old mode
+drain.
+
+PE float
+~~~~~~~~
+
+Scalars of the update whose range the block exponent does not bound are held
+as a PE float ``(m, x)`` of value ``m 2^x``, with m zero or in ``[2^23, 2^24)``
+and x a signed exponent of ``PF_E_W`` bits. All operations truncate.
+
+- ``pf(a)`` for an integer a > 0: with b the bit length of a, ``m = a >>
+  (b - 24)`` and ``x = b - 24`` (a left shift when b < 24). ``pf(0) = (0, 0)``.
+- ``mul(A, B)``: with ``P = A.m B.m``, ``(P >> 24, A.x + B.x + 24)`` when ``P
+  >= 2^47``, else ``(P >> 23, A.x + B.x + 23)``. A zero operand gives zero.
+- ``add(A, B)`` for A.x >= B.x: ``S = A.m + (B.m >> (A.x - B.x))``, then ``(S
+  >> 1, A.x + 1)`` when ``S >= 2^24``, else ``(S, A.x)``. A shift of 24 or more
+  gives zero.
+- ``rcp(A)`` for A.m != 0: ``Q = floor(2^47 / A.m)``; ``(2^23, -46 - A.x)``
+  when ``Q = 2^24``, else ``(Q, -47 - A.x)``. The RTL forms Q from a table seed
+  and Newton steps and corrects the last bit, so the result is exact.
+- ``sh(A, s) = (A.m, A.x + s)``.
+- ``int(A)`` rounds to an integer: ``A.m << A.x`` when A.x >= 0, else
+  ``rnd(A.m, -A.x)``.
+
+SGR update
+~~~~~~~~~~
+
+We store D and the unit upper triangle U of every bin, scaled by ``2^e`` with
+e the bin's block exponent, so that ``U^H D U`` equals the conjugate of
+``Phi = sum_t lambda^(n-t) x_t x_t^H`` in LSBs of 2^-36 times ``2^e``. Entry
+d_j is an unsigned integer of ``SGR_D_W`` bits. Entry u_ji (i > j) is complex
+with parts of ``SGR_U_W`` bits and LSB ``2^-SGR_U_FRAC``. lambda is ``L /
+2^16`` with L the ``LAMBDA`` register, sampled when the row is admitted, and
+``lam(v) = rnd(L v, 16)``.
+
+A row of bin k is admitted with the shift s and the new exponent e of the
+next section, and with ``linv = sh(rcp(pf(L)), 16)``. It enters as the stream
+x_0 .. x_{N-1} (the calibrated samples sign-extended to ``SGR_X_W`` bits) with
+the row weight ``w = (2^23, -23)``, which is 1/g. Visit j = 0 .. N-1 reads d_j
+and u_ji, consumes the stream head ``x_j``, passes ``x'_i`` for i > j to visit
+j + 1 and writes d_j and u_ji back:
+
+1. Shift the stored value: ``ds = rnd(d_j, s)`` for s > 0, ``d_j << -s``
+   otherwise, saturated to ``SGR_D_W`` bits. ``q = sh(rcp(pf(d_j)), s)``, or zero when d_j = 0.
+2. ``p = re(x_j)^2 + im(x_j)^2``, exact.
+3. ``gam = rcp(w)``, or zero when w is absorbed.
+4. ``c = int(sh(mul(gam, pf(p)), -e))``, or 0 when gam or p is zero.
+5. ``d'_j = min(lam(ds) + c, 2^SGR_D_W - 1)``.
+6. ``kap = sh(mul(gam, rcp(pf(d'_j))), -e)``, or zero when gam or d'_j is zero.
+7. The next row weight: w stays absorbed; otherwise it stays w when p = 0; it
+   becomes absorbed when ``ds = 0``; else ``w' = add(w, sh(mul(mul(pf(p), q),
+   linv), -e))``, and a w' of ``2^PF_W_INF`` or more becomes absorbed.
+8. For each i > j, in stream order:
+   ``x'_i = sat(x_i - rnd(x_j u_ji, SGR_U_FRAC), SGR_X_W)``, the complex
+   product exact. With ``b`` the bit length of ``max(|re(x_j)|, |im(x_j)|)``,
+   ``kx = rnd(conj(x_j) kap.m, b)`` per part, and ``t = kap.x + b +
+   SGR_U_FRAC``, ``du = rnd(kx x'_i, -t)`` per part for t < 0 and ``(kx x'_i)
+   << t`` otherwise, clamped to ``+-2^SGR_U_W``. Then ``u'_ji = sat(u_ji + du,
+   SGR_U_W)``.
+
+The write-back of step 5 is stored with ``q' = rcp(pf(d'_j))`` beside it, so
+the next row's step 1 costs no reciprocal. In exact arithmetic these steps are
+``d' = lambda d + g |x_j|^2``, ``k = g conj(x_j) / d'``, ``u' = u + k x'`` and
+``1/g' = 1/g + |x_j|^2 / (lambda d)``, with ``g = 2^-e`` at entry. A visit with
+d = 0 and x_j != 0 absorbs the row (u_ji becomes x_i / x_j and later visits see
+g = 0). A visit with d = 0 and x_j = 0 passes the row and g on, so a muted
+element does not stop the training of the others.
+
+Renormalization and trace
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The store keeps, for every bin, the exponent e (``EXP_W`` bits, from EXP_MIN
+to EXP_MAX) and the trace T of ``SGR_D_W`` bits in the units of D. T bounds
+every d_j of the bin, so the shift is chosen from T and the row energy E alone
+when the row is admitted:
+
+- ``bT`` is the bit length of T, and ``bE`` is 0 when E = 0, else ``max(0,
+  bitlen(E) - e)``. ``top = max(bT, bE)``.
+- When ``top > SGR_HEAD``, ``s = min(top - SGR_HEAD, EXP_MAX - e)``.
+- Otherwise, when T or E is nonzero and ``top < SGR_HEAD - SGR_UP_GAP``, ``s =
+  -min(SGR_HEAD - top, e - EXP_MIN)``.
+- Otherwise s = 0.
+
+The new exponent is ``e + s``, and the trace becomes ``T' = min(lam(Ts) + Es,
+2^SGR_D_W - 1)``, with Ts shifted as ds is and ``Es = rnd(E, e + s)`` for
+``e + s > 0``, ``E << -(e + s)`` otherwise. Both are written at admission. After
+the shift T and the row's share each stay below ``2^SGR_HEAD``, so no d_j
+reaches its top bit. A bin with T = 0 and E = 0 is never shifted, so an
+all-zero bin keeps its exponent however long it runs. At EXP_MAX the values
+saturate instead.
+
+Array and interleave
+~~~~~~~~~~~~~~~~~~~~
+
+Chain c holds PEs 0 to 7 and trains the bins of parity c, local bin ``b = k
+div 2``. Visit j runs on PE ``min(j, N-1-j)``, so a row streams out along the
+chain and back, and each PE carries N + 1 cell operations per row. A visit
+processes one stream element a clock. Each PE has a forward and a backward
+input queue, each holding at least one whole visit. Backward visits go first,
+and a visit starts only when its destination queue can take its whole output.
+The backward chain ends at PE 0, which always drains, so the chain cannot
+deadlock.
+
+Admission is round-robin over the chain's local bins that have a row on offer.
+A bin has a busy flag, set at admission and cleared when the row's last state
+write lands, and only idle bins are admitted. A row's generation selects the
+mode (N, K). When the next row on offer has another generation, the array stops
+admitting, lets every row in flight retire, has the store sweep, and goes on in
+the new mode.
+
+State layout and sweep
+~~~~~~~~~~~~~~~~~~~~~~
+
+Each PE owns two banks of ``ib_tst``. PE i of chain c serves the rows ``jl =
+i`` and ``jh = N-1-i`` when ``i <= jh``; the other PEs are idle in that mode.
+
+- The d bank holds ``ib_dq_t`` words (d and its reciprocal q) at address ``2b``
+  for row jl and ``2b + 1`` for row jh.
+- The u bank holds ``ib_u_t`` words at ``b (N - 1) + o``, with ``o = i' - jl -
+  1`` for u_jl,i' and ``o = (N - 1 - jl) + (i' - jh - 1)`` for u_jh,i'. When jl
+  = jh only the first group exists.
+
+A sweep sets every bin to D = 0, q = 0, U = I, e = 0 and T = 0. It is a
+per-bin flag, set for every bin at once after rst_n, a soft reset and a mode
+change, so it takes one clock. A flagged bin reads as swept, and its flag
+clears when its first row retires, because every visit of a row writes its
+d_j and all its u_ji. The store ignores state writes of a row that was in
+flight at a soft reset.
+
+Training interfaces
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Beat
+     - Rules
+   * - cal to trn
+     - as cal to ctn
+     - The decimator listens to the corner turn's input and never stalls it.
+   * - trn to sgr, per chain
+     - ``ib_trn_offer_t``; read request of local bin and element;
+       ``ib_trn_elem_t``
+     - ``avail`` shows the rows of the oldest full buffer. The array takes a
+       bin with a one-clock ``take`` pulse (the bit clears the next clock),
+       then reads its N elements, data returning ``TRN_RD_LAT`` clocks after
+       the request. The buffer frees once every row is taken and read.
+   * - sgr to tst, admission, per chain
+     - bin, energy; ``ib_adm_t``
+     - The answer returns ``TST_ADM_LAT`` clocks after the request; the
+       store updates e and T then.
+   * - sgr to tst, per PE
+     - d bank and u bank read and write, with the bin
+     - Read data returns ``TST_RD_LAT`` clocks after the request, through the
+       sweep flag of the bin.
+   * - sgr to tst, retire, per chain
+     - bin
+     - The row's last state write has landed; the bin's sweep flag clears.
+
+
 Adaptive core (not built)
 -------------------------
 
-The adaptive core is specified here at the level of its behaviour so the main
-path leaves room for it. None of it is in the RTL yet.
+The rest of the adaptive core is specified here at the level of its behaviour
+so the main path leaves room for it. None of it is in the RTL yet.
 
-- **Training decimator.** One analysis frame in R is copied, after
-  calibration, into a double-buffered training buffer together with each row's
-  energy. A frame selected while both buffers are busy is skipped and counted.
-- **SGR training array.** Sixteen complex PEs as two chains of eight, chain 0
-  for even bins and chain 1 for odd ones. A row of bin k is N visits and visit
-  j runs on PE min(j, N-1-j) of its chain. The update is the squared Givens
-  rotation on D and the unit upper triangle U with the row weight carried as
-  1/g, and lambda applied to d. A visit with d = 0 and x_j != 0 absorbs the row;
-  with d = 0 and x_j = 0 it passes the row and g on. Each PE has separate
-  forward and backward input queues of at least one visit, backward visits go
-  first, and a visit starts only when its destination queue can take all of its
-  output. The row interval is ceil((N + 8)/2) clocks, 12 at N = 16.
-- **Bin interleave.** Admission is round-robin over a chain's bins; a bin's
-  busy flag is set at admission and cleared when its last state write lands, and
-  only idle bins are admitted.
-- **State store.** Sixteen banks of 768 entries of D and U plus a per-bin block
-  exponent, largest-d tracking and trace E_k kept in the units of D. A row whose
-  energy would exceed the headroom renormalizes the bin on the fly; a bin whose
-  largest d is nonzero and below a low watermark is shifted up; e_k saturates.
-  Reset, soft reset and a mode change sweep every bin to D = 0, U = I.
 - **Loading and solver.** Loading s_k = max(eps E_k / N, s_floor 2^-e_k) is
   applied to a working copy. The solver runs the forward solve U^T z = a with a
   unconjugated, s = z^H D^-1 z, then conj(U) w~ = D^-1 z and w = w~ / s.

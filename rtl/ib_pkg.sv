@@ -52,14 +52,15 @@ package ib_pkg;
   localparam int unsigned SFB_SHIFT = 18;  // 2^-33 products to 2^-15
 
   // TABLE PORT
-  localparam int unsigned TBL_AW = 14;
+  localparam int unsigned TBL_AW = 17;  // state table needs bin, row, column and word
   localparam int unsigned TBL_DW = 32;
   typedef enum logic [2:0] {
     TBL_AFB_PROTO = 3'd0,
     TBL_SFB_PROTO = 3'd1,
     TBL_CAL = 3'd2,
     TBL_WEIGHT = 3'd3,
-    TBL_DELAY = 3'd4
+    TBL_DELAY = 3'd4,
+    TBL_STATE = 3'd5
   } ib_tbl_id_e;
 
   // WEIGHT READ LATENCY
@@ -87,6 +88,79 @@ package ib_pkg;
   } ib_out_t;
 
   typedef ib_dp_t [1:0] ib_pair_t;  // [0] index p, [1] index p + K/2
+
+  // TRAINING ARRAY AND STATE STORE
+  localparam int unsigned CHAINS = 2;  // chain c trains the bins of parity c
+  localparam int unsigned CHAIN_PES = 8;
+  localparam int unsigned PES = CHAINS * CHAIN_PES;
+  localparam int unsigned CBIN_MAX = K_MAX / CHAINS;  // bins of one chain
+  localparam int unsigned CBIN_W = $clog2(CBIN_MAX);
+  localparam int unsigned PE_W = $clog2(CHAIN_PES);
+  localparam int unsigned TRN_ROWS_MAX = 1408;  // K N with training, N = 11 and K = 128
+  localparam int unsigned TRN_RD_LAT = 2;  // training buffer read to data
+  localparam int unsigned TST_RD_LAT = 2;  // state bank read to data
+  localparam int unsigned TST_ADM_LAT = 3;  // admission request to shift and exponent
+
+  localparam int unsigned SGR_X_W = 24;  // stream parts, LSB 2^-18
+  localparam int unsigned SGR_U_W = 24;  // u parts
+  localparam int unsigned SGR_U_FRAC = 20;  // u LSB 2^-20
+  localparam int unsigned SGR_D_W = 40;  // d and trace, LSB 2^-36 in the bin's scale
+  localparam int unsigned SGR_HEAD = SGR_D_W - 2;  // renormalization target bit length
+  localparam int unsigned SGR_UP_GAP = 8;  // low watermark below the target
+  localparam int unsigned PF_M_W = 24;  // PE float mantissa
+  localparam int unsigned PF_E_W = 10;  // PE float exponent, signed
+  localparam int unsigned PF_W_INF = 40;  // a row weight 1/g at or above 2^40 reads as absorbed
+  localparam int unsigned NRG_W = 44;  // row energy, LSB 2^-36
+  localparam int unsigned EXP_W = 6;  // block exponent, signed
+  localparam int signed EXP_MIN = -32;
+  localparam int signed EXP_MAX = 31;
+  localparam int unsigned SHIFT_W = 7;  // renormalization shift, signed
+  localparam int unsigned LAMBDA_W = 16;
+  localparam int unsigned TST_DEPTH_D = 2 * CBIN_MAX;  // d entries of one PE
+  localparam int unsigned TST_DEPTH_U = 640;  // u entries of one PE, (N - 1) K / 2 at N = 11
+  localparam int unsigned TST_DAW = $clog2(TST_DEPTH_D);
+  localparam int unsigned TST_UAW = $clog2(TST_DEPTH_U);
+
+  typedef struct packed {
+    logic signed [PF_E_W-1:0] exp;
+    logic [PF_M_W-1:0]        man;  // zero, or normalized with the top bit set
+  } ib_pf_t;
+
+  typedef struct packed {
+    logic signed [SGR_U_W-1:0] im;
+    logic signed [SGR_U_W-1:0] re;
+  } ib_u_t;
+
+  typedef struct packed {
+    ib_pf_t              q;  // 1/d, zero when d is zero
+    logic [SGR_D_W-1:0]  d;
+  } ib_dq_t;
+
+  // Row offer from the training buffer, one per chain
+  typedef struct packed {
+    logic                 gen;  // mode generation of the buffered frame
+    logic [CBIN_MAX-1:0]  avail;  // local bins with a row not yet taken
+  } ib_trn_offer_t;
+
+  // Row read return, one element a beat
+  typedef struct packed {
+    logic [NRG_W-1:0] energy;  // row energy of the bin read
+    ib_dp_t           x;
+  } ib_trn_elem_t;
+
+  // Admission request to the state store, one per chain
+  typedef struct packed {
+    logic [LAMBDA_W-1:0] lambda;  // LAMBDA sampled for this row
+    logic [NRG_W-1:0]    energy;
+    logic [CBIN_W-1:0]   bin;  // local bin of the chain
+  } ib_adm_req_t;
+
+  // Admission answer of the state store
+  typedef struct packed {
+    logic signed [SHIFT_W-1:0] shift;  // positive shifts the bin down
+    logic signed [EXP_W-1:0]   exp;  // block exponent after the shift
+  } ib_adm_t;
+
 
   // MODE
   typedef struct packed {
