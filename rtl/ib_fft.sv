@@ -79,7 +79,7 @@ module ib_fft
 
   // INPUT REGISTER
   logic                  valid_s0;
-  logic     [PAIR_W-1:0] beat_s0;
+  logic                  first_s0;
   logic     [KLOG_W-1:0] k_log2_s0;
   ib_pair_t              data_s0;
 
@@ -93,20 +93,20 @@ module ib_fft
 
   always_ff @(posedge clk) begin
     if (in_accept) begin
-      beat_s0   <= in_beat;
-      k_log2_s0 <= in_k_log2_beat;
+      first_s0  <= in_first;
+      k_log2_s0 <= in_k_log2;
       data_s0   <= in_data;
     end
   end
 
   // STAGES
   logic     [  STAGES:0] stage_valid;
-  logic     [PAIR_W-1:0] stage_beat  [STAGES+1];
+  logic     [  STAGES:0] stage_first;
   logic     [KLOG_W-1:0] stage_k_log2[STAGES+1];
   ib_pair_t              stage_data  [STAGES+1];
 
   assign stage_valid[0]  = valid_s0;
-  assign stage_beat[0]   = beat_s0;
+  assign stage_first[0]  = valid_s0 && first_s0;
   assign stage_k_log2[0] = k_log2_s0;
   assign stage_data[0]   = data_s0;
 
@@ -119,11 +119,11 @@ module ib_fft
         .rst_n(rst_n),
         .clear(clear),
         .in_valid(stage_valid[stage]),
-        .in_beat(stage_beat[stage]),
+        .in_first(stage_first[stage]),
         .in_k_log2(stage_k_log2[stage]),
         .in_data(stage_data[stage]),
         .out_valid(stage_valid[stage+1]),
-        .out_beat(stage_beat[stage+1]),
+        .out_first(stage_first[stage+1]),
         .out_k_log2(stage_k_log2[stage+1]),
         .out_data(stage_data[stage+1])
     );
@@ -133,6 +133,9 @@ module ib_fft
   // Beat t of the last stage holds pair bitrev(t), so the pairs of a block are
   // written at the block base plus the reversed beat.
   logic                  wr_valid;
+  logic                  wr_first;
+  logic     [PAIR_W-1:0] wr_beat_q;
+  logic     [KLOG_W-1:0] wr_k_log2_q;
   logic     [PAIR_W-1:0] wr_beat;
   logic     [KLOG_W-1:0] wr_k_log2;
   logic                  wr_last;
@@ -144,8 +147,9 @@ module ib_fft
   ib_pair_t              rob_wr_data_q;
 
   assign wr_valid  = stage_valid[STAGES];
-  assign wr_beat   = stage_beat[STAGES];
-  assign wr_k_log2 = stage_k_log2[STAGES];
+  assign wr_first  = stage_first[STAGES];
+  assign wr_beat   = wr_first ? '0 : wr_beat_q;
+  assign wr_k_log2 = wr_first ? stage_k_log2[STAGES] : wr_k_log2_q;
   assign wr_last   = wr_beat == last_pair(wr_k_log2);
   assign wr_pair   = bit_reverse(wr_beat) >> (KLOG_W'(KLOG_MAX) - wr_k_log2);
 
@@ -169,6 +173,8 @@ module ib_fft
 
   always_ff @(posedge clk) begin
     if (wr_valid) begin
+      wr_beat_q     <= wr_beat + PAIR_W'(1);
+      wr_k_log2_q   <= wr_k_log2;
       rob_wr_addr_q <= wr_base_q + ROB_AW'(wr_pair);
       rob_wr_data_q <= stage_data[STAGES];
     end

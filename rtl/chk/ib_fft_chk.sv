@@ -126,6 +126,20 @@ module ib_fft_chk
   a_tag_count :
   assert property (tag_count <= TAG_CW'(TAG_DEPTH));
 
+  // STAGE SIZE QUEUES
+  // The stages are reached by upward name, so they need no checker ports. A
+  // push into a full queue would be dropped and shift every later size.
+  for (genvar stage = 0; stage < KLOG_MAX; stage++) begin : g_stage_chk
+    a_size_room :
+    assert property (g_stage[stage].u_stage.size_push |-> g_stage[stage].u_stage.size_ready);
+    a_size_out :
+    assert property (g_stage[stage].u_stage.size_pop |-> g_stage[stage].u_stage.size_valid);
+    if (stage > 0) begin : g_commutator_chk
+      a_size_com :
+      assert property (g_stage[stage].u_stage.com_first |-> g_stage[stage].u_stage.size_valid);
+    end
+  end
+
   // REORDER BUFFER ROOM
   // A write lands on data that is one buffer behind in stream order, which must
   // have been read at or before this clock.
