@@ -22,7 +22,7 @@ $(PYTHON):
 lint:
 	verilator --lint-only -Wall --top-module ib_top rtl/lint.vlt -f $(TOP_F)
 	slang --top ib_top -Werror -f $(TOP_F)
-	verilator --lint-only -Wall -Wno-UNUSEDSIGNAL --top-module ib_top rtl/lint.vlt -f $(TOP_F) -f $(CHK_F)
+	verilator --lint-only -Wall --top-module ib_top rtl/lint.vlt -f $(TOP_F) -f $(CHK_F)
 
 # SIMULATION
 test: $(PYTHON)

@@ -237,6 +237,11 @@ ignored, so an out-of-range value can only be one that fits its field.
 history. Beams that do not commit at the first frame of the new mode become not
 valid and output zero until their first commit.
 
+While ``STATUS.PREPARED`` is high, a write to ``MODE0`` or ``MODE1`` returns
+PSLVERR and is dropped. The shadow therefore still holds the mode whose layout
+was prepared when COMMIT reads it. A host that wants another mode clears the
+prepared state with a soft reset first.
+
 Weights
 -------
 
@@ -311,13 +316,16 @@ Writes to read-only registers are ignored. RW registers honour pstrb per byte;
      - CTRL
      - RW
      - 0
-     - [0] ENABLE, [1] SOFT_RESET (write 1 starts, reads 1 until done).
+     - [0] ENABLE, [1] SOFT_RESET (write 1 starts, reads 1 until done), [2]
+       TRAIN_EN.
    * - 0x00C
      - STATUS
      - RO
      - 0x0000_0010
      - [0] MODE_BUSY, [1] PREPARED, [2] SRST_BUSY, [3] LOCKED, [4]
-       LAYOUT_READY, [8] GEN (generation of frames now entering).
+       LAYOUT_READY, [5] TRAIN_BUSY (a training frame is being copied, a
+       buffer holds rows not yet read, or the array holds a row), [8] GEN
+       (generation of frames now entering).
    * - 0x010
      - MODE0
      - RW
@@ -378,23 +386,25 @@ Writes to read-only registers are ignored. RW registers honour pstrb per byte;
      - RW
      - 0
      - [2:0] table: 0 analysis prototype, 1 synthesis prototype, 2 calibration,
-       3 weights, 4 delay (not built).
+       3 weights, 4 delay (not built), 5 training state.
    * - 0x044
      - TBL_ADDR
      - RW
      - 0
-     - [3:0] ELEMENT, [10:4] BIN, [13:11] BEAM; prototypes use [9:0] INDEX.
+     - [3:0] ELEMENT, [10:4] BIN, [13:11] BEAM. Prototypes use [9:0] INDEX
+       and the state table [16:0].
    * - 0x048
      - TBL_DATA
      - RW
      - 0
-     - Prototypes [15:0]; calibration and weights I [15:0], Q [31:16].
+     - Prototypes [15:0], calibration and weights I [15:0] and Q [31:16],
+       state words as listed under State table.
    * - 0x050
      - IRQ_STATUS
      - W1C
      - 0
      - [0] CFG_REJECT, [1] SYNC_ERR, [2] EGRESS_DROP, [3] MODE_DONE, [4]
-       COMMIT_DONE, [5] SRST_DONE.
+       COMMIT_DONE, [5] SRST_DONE, [12] TRAIN_SKIP.
    * - 0x054
      - IRQ_ENABLE
      - RW
@@ -420,6 +430,22 @@ Writes to read-only registers are ignored. RW registers honour pstrb per byte;
      - RO, WC
      - 0
      - Output samples dropped on lane e.
+   * - 0x084
+     - LAMBDA
+     - RW
+     - 0xFF00
+     - [15:0] forgetting factor L as an unsigned fraction, lambda = L / 2^16.
+       Each row takes the value in force when it is admitted.
+   * - 0x0AC
+     - TRAIN_SKIP_CNT
+     - RO, WC
+     - 0
+     - Selected training frames skipped because both buffers held rows.
+   * - 0x0B0
+     - TRAIN_ROW_CNT
+     - RO, WC
+     - 0
+     - Training rows retired, both chains together.
 
 Access timing
 -------------
@@ -428,7 +454,7 @@ Plain registers answer with no wait states and a register write takes effect
 at the edge that ends the setup phase. A ``MODE_CMD`` write takes exactly two
 wait states, and ``MODE_STATUS``, ``STATUS`` and ``ACTIVE0``/``ACTIVE1`` are up to
 date when it completes. A ``TBL_DATA`` access waits 1 to 8 clocks; one refused
-by control answers at once. Any address with paddr[15:7] not zero returns
+by control answers at once. Any address with paddr[15:8] not zero returns
 PSLVERR. irq follows a status change by one clock.
 
 - A COMMIT written together with PREPARE prepares again, so waiting commits are
@@ -446,9 +472,13 @@ PSLVERR. irq follows a status change by one clock.
 - A ``WCOMMIT`` with mask 0 does nothing. The effective masks follow FREEZE and
   OVERRIDE only while no unfrozen ready beam, no commit riding a frame and no
   waiting commit exist, so a frozen ready beam can still be unfrozen.
-- Any write clears a counter whatever pstrb says, and an event in the clock of
-  the clear counts as one. A new interrupt event wins over a W1C in the same
-  clock, and the W1C honours pstrb[0].
+- A ``MODE0`` or ``MODE1`` write refused because a change is prepared answers
+  with no wait states. The ``MODE_CMD`` write that prepares has already raised
+  ``STATUS.PREPARED`` when it completes, so the next access sees the refusal.
+- Any write clears a counter whatever pstrb says, and the events in the clock
+  of the clear are counted. Both chains can retire a row in one clock, and
+  ``TRAIN_ROW_CNT`` then adds two. A new interrupt event wins over a W1C in the
+  same clock, and the W1C honours pstrb per byte.
 - ``TBL_ADDR`` advances after every ``TBL_DATA`` access, including one answered
   with PSLVERR, so a host stream keeps its address sequence. A read that errors
   returns 0. The pstrb rule for ``TBL_DATA`` applies to writes only.
@@ -458,7 +488,9 @@ Table port
 
 ``TBL_SEL`` picks a table and ``TBL_ADDR`` an entry. Each access to
 ``TBL_DATA`` reads or writes that entry and then adds one to ``TBL_ADDR``, so
-ELEMENT carries into BIN and BIN into BEAM. An access waits (pready low) for at
+ELEMENT carries into BIN and BIN into BEAM. For the state table all 17 bits
+count as one number. For every other ``TBL_SEL`` value only bits 13:0 count, so
+BEAM wraps to 0 and bits 16:14 are kept. An access waits (pready low) for at
 most 8 clocks.
 
 .. list-table::
@@ -484,11 +516,67 @@ most 8 clocks.
      - (BEAM, BIN, ELEMENT) through the mode in use
      - The beam's pending bank
      - Not readable, returns 0
+   * - Training state
+     - (bin, row, column, word), see below
+     - Not writable, returns PSLVERR
+     - The state the array trains
 
 The shadow bank is the one the newest mode does not read. A write or read of a
 shadow bank while a mode change is in flight returns PSLVERR, because frames of
 the old mode may still read it. Tables are RAM and are not reset; the host loads
 every entry a mode uses before enabling it.
+
+State table
+~~~~~~~~~~~
+
+The state table shows the stored D, U, block exponent e and trace T of every
+bin, in the units of ``architecture.rst`` (section Training), for the mode the
+array trains. After a mode change that is the new mode once the rows of the old
+one have retired and the store has swept. Control forwards every state table
+access to the state store, also while a mode change is in flight.
+
+.. list-table::
+   :header-rows: 1
+
+   * - TBL_ADDR bits
+     - Field
+   * - 1:0
+     - WORD
+   * - 5:2
+     - Column i
+   * - 9:6
+     - Row j
+   * - 16:10
+     - Bin k
+
+.. list-table::
+   :header-rows: 1
+
+   * - Entry
+     - Word 0
+     - Word 1
+     - Word 2
+     - Word 3
+   * - i > j
+     - re(u_ji), sign-extended
+     - im(u_ji), sign-extended
+     - 0
+     - 0
+   * - i = j
+     - d_j[31:0]
+     - d_j[39:32]
+     - q.m
+     - q.x, sign-extended
+   * - j = 1, i = 0
+     - e, sign-extended
+     - T[31:0]
+     - T[39:32]
+     - 0
+
+Any other entry reads 0, and so does every entry with i or j >= N or k >= K. A
+swept bin reads as swept (D = 0, q = 0, U = I, e = 0, T = 0). A read while the
+array holds a row, and every write, returns PSLVERR. To read a settled state
+the host clears ``CTRL.TRAIN_EN`` and waits for ``STATUS.TRAIN_BUSY`` to read 0.
 
 Interrupts and counters
 -----------------------
@@ -530,10 +618,10 @@ than 64 arrive.
 Not yet built
 -------------
 
-The training array, state store, steering generator, weight solver, spectrum
-scan, AXI4 writer and job scheduler are specified in ``architecture.rst`` at the
-level of their behaviour and are listed in ``known_issues.rst``. Their
-registers are planned at the offsets below. Until they are built these offsets
+The steering generator, weight solver, spectrum scan, AXI4 writer and job
+scheduler are specified in ``architecture.rst`` at the level of their behaviour
+and are listed in ``known_issues.rst``. Their registers are planned at the
+offsets below. Until they are built these offsets
 return PSLVERR like any unlisted address.
 
 .. list-table:: Planned registers
@@ -545,9 +633,6 @@ return PSLVERR like any unlisted address.
    * - 0x080
      - UPDATE_PERIOD
      - [15:0] frames between update boundaries, 0 stops refreshes.
-   * - 0x084
-     - LAMBDA
-     - [15:0] forgetting factor as an unsigned fraction.
    * - 0x088
      - EPS
      - [15:0] loading relative to the trace, unsigned fraction.
@@ -575,12 +660,9 @@ return PSLVERR like any unlisted address.
    * - 0x0A8
      - REFRESH_SKIP_CNT
      - Update boundaries skipped because a refresh was running or uncommitted.
-   * - 0x0AC
-     - TRAIN_SKIP_CNT
-     - Training frames skipped because both buffers were busy.
 
-The interrupts REFRESH_DONE, REFRESH_SKIP, SCAN_DONE, AXI_ERROR and TRAIN_SKIP
-will take IRQ_STATUS bits 8 to 12. The delay table (TBL_SEL 4) holds a delay
+The interrupts REFRESH_DONE, REFRESH_SKIP, SCAN_DONE and AXI_ERROR will take
+IRQ_STATUS bits 8 to 11. The delay table (TBL_SEL 4) holds a delay
 per element for each of 8 beam sets and 256 scan directions, 24 bits each. Its
 entry is addressed by ELEMENT in TBL_ADDR[3:0] and by row in TBL_ADDR[12:4],
 rows 0 to 7 being the beam sets and rows 8 to 263 the scan directions.

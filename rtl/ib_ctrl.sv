@@ -44,6 +44,7 @@ module ib_ctrl
     input  ib_tbl_rsp_t sfb_ctrl_tbl_rsp,
     input  ib_tbl_rsp_t cal_ctrl_tbl_rsp,
     input  ib_tbl_rsp_t wst_ctrl_tbl_rsp,
+    input  ib_tbl_rsp_t tst_ctrl_tbl_rsp,
 
     // WEIGHT STORE
     output logic                    ctrl_wst_prepare,
@@ -63,6 +64,14 @@ module ib_ctrl
     input logic             egr_ctrl_sof,
     input logic             egr_ctrl_gen,
     input logic [LANES-1:0] egr_ctrl_drop,
+
+    // TRAINING
+    output logic                ctrl_trn_enable,
+    output logic [LAMBDA_W-1:0] ctrl_sgr_lambda,
+    input  logic                trn_ctrl_skip,
+    input  logic                trn_ctrl_busy,
+    input  logic                sgr_tst_idle,
+    input  logic [  CHAINS-1:0] sgr_ctrl_row,
 
     output logic irq
 );
@@ -94,6 +103,8 @@ module ib_ctrl
   logic [BEAM_MAX-1:0] regs_override;
   logic regs_enable;
   logic regs_srst_start;
+  logic regs_train_enable;
+  logic [LAMBDA_W-1:0] regs_lambda;
   logic regs_cmd_start;
   logic [2:0] regs_cmd;
   logic regs_wcommit;
@@ -137,6 +148,8 @@ module ib_ctrl
       .regs_override(regs_override),
       .regs_enable(regs_enable),
       .regs_srst_start(regs_srst_start),
+      .regs_train_enable(regs_train_enable),
+      .regs_lambda(regs_lambda),
       .regs_cmd_start(regs_cmd_start),
       .regs_cmd(regs_cmd),
       .core_cmd_done(core_cmd_done),
@@ -167,6 +180,8 @@ module ib_ctrl
       .ing_ctrl_frame(ing_ctrl_frame),
       .egr_ctrl_sof(egr_ctrl_sof),
       .egr_ctrl_drop(egr_ctrl_drop),
+      .trn_ctrl_skip(trn_ctrl_skip),
+      .sgr_ctrl_row(sgr_ctrl_row),
       .irq(irq)
   );
 
@@ -428,10 +443,13 @@ module ib_ctrl
 
   assign change_in_flight = (mode_state_q == MODE_REQUEST) || (mode_state_q == MODE_DRAIN);
 
+  // The state store answers every state table access itself, an error
+  // included, so control forwards them all.
   always_comb begin
     unique case (regs_tbl_id)
       3'(TBL_AFB_PROTO), 3'(TBL_SFB_PROTO), 3'(TBL_CAL): core_tbl_refuse = change_in_flight;
       3'(TBL_WEIGHT): core_tbl_refuse = layout_wait_q;
+      3'(TBL_STATE): core_tbl_refuse = 1'b0;
       default: core_tbl_refuse = 1'b1;
     endcase
   end
@@ -442,6 +460,7 @@ module ib_ctrl
       TBL_SFB_PROTO: tbl_rsp = sfb_ctrl_tbl_rsp;
       TBL_CAL: tbl_rsp = cal_ctrl_tbl_rsp;
       TBL_WEIGHT: tbl_rsp = wst_ctrl_tbl_rsp;
+      TBL_STATE: tbl_rsp = tst_ctrl_tbl_rsp;
       default: tbl_rsp = '0;
     endcase
   end
@@ -506,6 +525,7 @@ module ib_ctrl
     core_status[2] = srst_busy_q;
     core_status[3] = ing_ctrl_locked;
     core_status[4] = layout_ready;
+    core_status[5] = trn_ctrl_busy || !sgr_tst_idle;
     core_status[8] = ing_ctrl_gen;
   end
 
@@ -525,5 +545,7 @@ module ib_ctrl
   assign ctrl_wst_layout = layout_q;
   assign ctrl_wst_freeze = eff_freeze_q;
   assign ctrl_wst_override = eff_override_q;
+  assign ctrl_trn_enable = regs_train_enable;
+  assign ctrl_sgr_lambda = regs_lambda;
 
 endmodule

@@ -25,6 +25,10 @@ module ib_ctrl_regs
     output logic                    regs_enable,
     output logic                    regs_srst_start,
 
+    // TRAINING
+    output logic                regs_train_enable,
+    output logic [LAMBDA_W-1:0] regs_lambda,
+
     // MODE COMMAND
     output logic       regs_cmd_start,
     output logic [2:0] regs_cmd,
@@ -56,63 +60,79 @@ module ib_ctrl_regs
     input logic     [BEAM_MAX-1:0] wst_ctrl_gen,
 
     // EVENTS
-    input logic             core_cfg_reject,
-    input logic             core_mode_done,
-    input logic             core_srst_done,
-    input logic             wst_ctrl_commit_seen,
-    input logic             ing_ctrl_sync_err,
-    input logic             ing_ctrl_frame,
-    input logic             egr_ctrl_sof,
-    input logic [LANES-1:0] egr_ctrl_drop,
+    input logic              core_cfg_reject,
+    input logic              core_mode_done,
+    input logic              core_srst_done,
+    input logic              wst_ctrl_commit_seen,
+    input logic              ing_ctrl_sync_err,
+    input logic              ing_ctrl_frame,
+    input logic              egr_ctrl_sof,
+    input logic [ LANES-1:0] egr_ctrl_drop,
+    input logic              trn_ctrl_skip,
+    input logic [CHAINS-1:0] sgr_ctrl_row,
 
     output logic irq
 );
 
   // WORD ADDRESSES
-  localparam int unsigned WORD_W = 5;
-  localparam logic [WORD_W-1:0] ADDR_ID = 5'h00;
-  localparam logic [WORD_W-1:0] ADDR_VERSION = 5'h01;
-  localparam logic [WORD_W-1:0] ADDR_CTRL = 5'h02;
-  localparam logic [WORD_W-1:0] ADDR_STATUS = 5'h03;
-  localparam logic [WORD_W-1:0] ADDR_MODE0 = 5'h04;
-  localparam logic [WORD_W-1:0] ADDR_MODE1 = 5'h05;
-  localparam logic [WORD_W-1:0] ADDR_MODE_CMD = 5'h06;
-  localparam logic [WORD_W-1:0] ADDR_MODE_STATUS = 5'h07;
-  localparam logic [WORD_W-1:0] ADDR_ACTIVE0 = 5'h08;
-  localparam logic [WORD_W-1:0] ADDR_ACTIVE1 = 5'h09;
-  localparam logic [WORD_W-1:0] ADDR_WCOMMIT = 5'h0A;
-  localparam logic [WORD_W-1:0] ADDR_WSTATUS = 5'h0B;
-  localparam logic [WORD_W-1:0] ADDR_FREEZE = 5'h0C;
-  localparam logic [WORD_W-1:0] ADDR_OVERRIDE = 5'h0D;
-  localparam logic [WORD_W-1:0] ADDR_EFFECTIVE = 5'h0E;
-  localparam logic [WORD_W-1:0] ADDR_TBL_SEL = 5'h10;
-  localparam logic [WORD_W-1:0] ADDR_TBL_ADDR = 5'h11;
-  localparam logic [WORD_W-1:0] ADDR_TBL_DATA = 5'h12;
-  localparam logic [WORD_W-1:0] ADDR_IRQ_STATUS = 5'h14;
-  localparam logic [WORD_W-1:0] ADDR_IRQ_ENABLE = 5'h15;
-  localparam logic [WORD_W-1:0] ADDR_SYNC_ERR_CNT = 5'h18;
-  localparam logic [WORD_W-1:0] ADDR_IN_FRAME_CNT = 5'h19;
-  localparam logic [WORD_W-1:0] ADDR_OUT_FRAME_CNT = 5'h1A;
-  localparam logic [WORD_W-1:0] ADDR_DROP_CNT = 5'h1C;  // four words, one per lane
+  localparam int unsigned WORD_W = 6;
+  localparam logic [WORD_W-1:0] ADDR_ID = 6'h00;
+  localparam logic [WORD_W-1:0] ADDR_VERSION = 6'h01;
+  localparam logic [WORD_W-1:0] ADDR_CTRL = 6'h02;
+  localparam logic [WORD_W-1:0] ADDR_STATUS = 6'h03;
+  localparam logic [WORD_W-1:0] ADDR_MODE0 = 6'h04;
+  localparam logic [WORD_W-1:0] ADDR_MODE1 = 6'h05;
+  localparam logic [WORD_W-1:0] ADDR_MODE_CMD = 6'h06;
+  localparam logic [WORD_W-1:0] ADDR_MODE_STATUS = 6'h07;
+  localparam logic [WORD_W-1:0] ADDR_ACTIVE0 = 6'h08;
+  localparam logic [WORD_W-1:0] ADDR_ACTIVE1 = 6'h09;
+  localparam logic [WORD_W-1:0] ADDR_WCOMMIT = 6'h0A;
+  localparam logic [WORD_W-1:0] ADDR_WSTATUS = 6'h0B;
+  localparam logic [WORD_W-1:0] ADDR_FREEZE = 6'h0C;
+  localparam logic [WORD_W-1:0] ADDR_OVERRIDE = 6'h0D;
+  localparam logic [WORD_W-1:0] ADDR_EFFECTIVE = 6'h0E;
+  localparam logic [WORD_W-1:0] ADDR_TBL_SEL = 6'h10;
+  localparam logic [WORD_W-1:0] ADDR_TBL_ADDR = 6'h11;
+  localparam logic [WORD_W-1:0] ADDR_TBL_DATA = 6'h12;
+  localparam logic [WORD_W-1:0] ADDR_IRQ_STATUS = 6'h14;
+  localparam logic [WORD_W-1:0] ADDR_IRQ_ENABLE = 6'h15;
+  localparam logic [WORD_W-1:0] ADDR_SYNC_ERR_CNT = 6'h18;
+  localparam logic [WORD_W-1:0] ADDR_IN_FRAME_CNT = 6'h19;
+  localparam logic [WORD_W-1:0] ADDR_OUT_FRAME_CNT = 6'h1A;
+  localparam logic [WORD_W-1:0] ADDR_DROP_CNT = 6'h1C;  // four words, one per lane
+  localparam logic [WORD_W-1:0] ADDR_LAMBDA = 6'h21;
+  localparam logic [WORD_W-1:0] ADDR_TRAIN_SKIP_CNT = 6'h2B;
+  localparam logic [WORD_W-1:0] ADDR_TRAIN_ROW_CNT = 6'h2C;
 
   localparam logic [31:0] ID_VALUE = 32'h4942_4D56;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
+  localparam logic [LAMBDA_W-1:0] LAMBDA_RESET = 16'hFF00;
 
   // IRQ BITS
-  localparam int unsigned IRQ_W = 6;
+  localparam int unsigned IRQ_W = 13;
   localparam int unsigned IRQ_CFG_REJECT = 0;
   localparam int unsigned IRQ_SYNC_ERR = 1;
   localparam int unsigned IRQ_EGRESS_DROP = 2;
   localparam int unsigned IRQ_MODE_DONE = 3;
   localparam int unsigned IRQ_COMMIT_DONE = 4;
   localparam int unsigned IRQ_SRST_DONE = 5;
+  localparam int unsigned IRQ_TRAIN_SKIP = 12;
+  localparam logic [IRQ_W-1:0] IRQ_BUILT = 13'h103F;  // bits 6 to 11 are not built
+
+  // TABLE ADDRESS FIELDS
+  // The older tables count only ELEMENT, BIN and BEAM, so BEAM wraps to zero.
+  localparam int unsigned TBL_FIELD_W = ELEM_W + BIN_W + BEAM_W;
+  localparam logic [TBL_AW-1:0] TBL_FIELD_MASK = TBL_AW'((1 << TBL_FIELD_W) - 1);
 
   // COUNTERS
-  localparam int unsigned CNT_NUM = 3 + LANES;
+  localparam int unsigned CNT_NUM = 5 + LANES;
   localparam int unsigned CNT_SYNC_ERR = 0;
   localparam int unsigned CNT_IN_FRAME = 1;
   localparam int unsigned CNT_OUT_FRAME = 2;
   localparam int unsigned CNT_DROP = 3;
+  localparam int unsigned CNT_TRAIN_SKIP = CNT_DROP + LANES;
+  localparam int unsigned CNT_TRAIN_ROW = CNT_TRAIN_SKIP + 1;
+  localparam int unsigned STEP_W = $clog2(CHAINS + 1);  // both chains may retire a row at once
 
   typedef enum logic [1:0] {
     APB_IDLE,
@@ -130,6 +150,8 @@ module ib_ctrl_regs
   logic pslverr_q;
 
   logic enable_q;
+  logic train_enable_q;
+  logic [LAMBDA_W-1:0] lambda_q;
   ib_mode_t shadow_q;
   logic [BEAM_MAX-1:0] freeze_q;
   logic [BEAM_MAX-1:0] override_q;
@@ -150,11 +172,15 @@ module ib_ctrl_regs
   logic dec_cmd;
   logic dec_table;
   logic is_tbl_data;
+  logic is_shadow;
+  logic prepared;
 
   assign word = apb_paddr[WORD_W+1:2];
   assign in_range = apb_paddr[15:WORD_W+2] == '0;
   assign full_strobe = apb_pstrb == 4'hF;
   assign is_tbl_data = word == ADDR_TBL_DATA;
+  assign is_shadow = (word == ADDR_MODE0) || (word == ADDR_MODE1);
+  assign prepared = core_status[1];
 
   always_comb begin
     unique case (word)
@@ -162,7 +188,8 @@ module ib_ctrl_regs
       ADDR_MODE_STATUS, ADDR_ACTIVE0, ADDR_ACTIVE1, ADDR_WCOMMIT, ADDR_WSTATUS, ADDR_FREEZE,
       ADDR_OVERRIDE, ADDR_EFFECTIVE, ADDR_TBL_SEL, ADDR_TBL_ADDR, ADDR_TBL_DATA, ADDR_IRQ_STATUS,
       ADDR_IRQ_ENABLE, ADDR_SYNC_ERR_CNT, ADDR_IN_FRAME_CNT, ADDR_OUT_FRAME_CNT, ADDR_DROP_CNT,
-      ADDR_DROP_CNT + 5'd1, ADDR_DROP_CNT + 5'd2, ADDR_DROP_CNT + 5'd3:
+      ADDR_DROP_CNT + 6'd1, ADDR_DROP_CNT + 6'd2, ADDR_DROP_CNT + 6'd3, ADDR_LAMBDA,
+      ADDR_TRAIN_SKIP_CNT, ADDR_TRAIN_ROW_CNT:
       mapped = in_range;
       default: mapped = 1'b0;
     endcase
@@ -180,6 +207,11 @@ module ib_ctrl_regs
       dec_err = 1'b1;
     end
     if (mapped && is_tbl_data && core_tbl_refuse) begin
+      dec_err = 1'b1;
+    end
+    // The prepared layout was checked against this shadow, and a COMMIT
+    // must not carry a different one into the weight store.
+    if (mapped && apb_pwrite && is_shadow && prepared) begin
       dec_err = 1'b1;
     end
     dec_cmd   = mapped && !dec_err && apb_pwrite && (word == ADDR_MODE_CMD);
@@ -202,7 +234,7 @@ module ib_ctrl_regs
     unique case (word)
       ADDR_ID: read_data = ID_VALUE;
       ADDR_VERSION: read_data = VERSION_VALUE;
-      ADDR_CTRL: read_data[1:0] = {core_status[2], enable_q};
+      ADDR_CTRL: read_data[2:0] = {train_enable_q, core_status[2], enable_q};
       ADDR_STATUS: read_data[8:0] = core_status;
       ADDR_MODE0: begin
         read_data[4:0]   = shadow_q.n_elem;
@@ -238,9 +270,12 @@ module ib_ctrl_regs
       ADDR_IN_FRAME_CNT: read_data = 32'(cnt_q[CNT_IN_FRAME]);
       ADDR_OUT_FRAME_CNT: read_data = 32'(cnt_q[CNT_OUT_FRAME]);
       ADDR_DROP_CNT: read_data = 32'(cnt_q[CNT_DROP]);
-      ADDR_DROP_CNT + 5'd1: read_data = 32'(cnt_q[CNT_DROP+1]);
-      ADDR_DROP_CNT + 5'd2: read_data = 32'(cnt_q[CNT_DROP+2]);
-      ADDR_DROP_CNT + 5'd3: read_data = 32'(cnt_q[CNT_DROP+3]);
+      ADDR_DROP_CNT + 6'd1: read_data = 32'(cnt_q[CNT_DROP+1]);
+      ADDR_DROP_CNT + 6'd2: read_data = 32'(cnt_q[CNT_DROP+2]);
+      ADDR_DROP_CNT + 6'd3: read_data = 32'(cnt_q[CNT_DROP+3]);
+      ADDR_LAMBDA: read_data[LAMBDA_W-1:0] = lambda_q;
+      ADDR_TRAIN_SKIP_CNT: read_data = 32'(cnt_q[CNT_TRAIN_SKIP]);
+      ADDR_TRAIN_ROW_CNT: read_data = 32'(cnt_q[CNT_TRAIN_ROW]);
       default: read_data = '0;
     endcase
   end
@@ -318,6 +353,8 @@ module ib_ctrl_regs
   logic write_tbl_addr;
   logic write_irq_status;
   logic write_irq_enable;
+  logic write_lambda;
+  logic [TBL_AW-1:0] write_mask;  // pstrb spread over the data bits
 
   assign write_ctrl = reg_write && (word == ADDR_CTRL);
   assign write_mode0 = reg_write && (word == ADDR_MODE0);
@@ -328,6 +365,13 @@ module ib_ctrl_regs
   assign write_tbl_addr = reg_write && (word == ADDR_TBL_ADDR);
   assign write_irq_status = reg_write && (word == ADDR_IRQ_STATUS);
   assign write_irq_enable = reg_write && (word == ADDR_IRQ_ENABLE);
+  assign write_lambda = reg_write && (word == ADDR_LAMBDA);
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < TBL_AW; bit_index++) begin
+      write_mask[bit_index] = apb_pstrb[bit_index/8];
+    end
+  end
 
   assign regs_wcommit = reg_write && (word == ADDR_WCOMMIT);
   assign regs_wcommit_mask = apb_pwdata[BEAM_MAX-1:0];
@@ -336,10 +380,20 @@ module ib_ctrl_regs
   assign regs_srst_start = write_ctrl && apb_pstrb[0] &&
       (apb_pwdata[1] || (enable_q && !apb_pwdata[0]));
 
+  // NEXT TABLE ADDRESS
+  logic [TBL_AW-1:0] tbl_addr_inc;
+  logic [TBL_AW-1:0] tbl_addr_next;
+
+  assign tbl_addr_inc = tbl_addr_q + TBL_AW'(1);
+  assign tbl_addr_next = (tbl_sel_q == 3'(TBL_STATE)) ? tbl_addr_inc :
+      ((tbl_addr_q & ~TBL_FIELD_MASK) | (tbl_addr_inc & TBL_FIELD_MASK));
+
   // CONTROL AND SHADOW REGISTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable_q <= 1'b0;
+      train_enable_q <= 1'b0;
+      lambda_q <= LAMBDA_RESET;
       shadow_q <= '{
           train_en: 1'b0,
           r_decim: PERIOD_W'(1),
@@ -357,6 +411,12 @@ module ib_ctrl_regs
     end else begin
       if (write_ctrl && apb_pstrb[0]) begin
         enable_q <= apb_pwdata[0];
+        train_enable_q <= apb_pwdata[2];
+      end
+
+      if (write_lambda) begin
+        lambda_q <= (lambda_q & ~write_mask[LAMBDA_W-1:0]) |
+            (apb_pwdata[LAMBDA_W-1:0] & write_mask[LAMBDA_W-1:0]);
       end
 
       if (write_mode0) begin
@@ -389,14 +449,15 @@ module ib_ctrl_regs
       // host stream keeps its address sequence and the failed entry is the
       // one below TBL_ADDR.
       if (access_end && acc_table_q) begin
-        tbl_addr_q <= tbl_addr_q + TBL_AW'(1);
+        tbl_addr_q <= tbl_addr_next;
       end else if (write_tbl_addr) begin
-        if (apb_pstrb[0]) tbl_addr_q[7:0] <= apb_pwdata[7:0];
-        if (apb_pstrb[1]) tbl_addr_q[TBL_AW-1:8] <= apb_pwdata[TBL_AW-1:8];
+        tbl_addr_q <= (tbl_addr_q & ~write_mask[TBL_AW-1:0]) |
+            (apb_pwdata[TBL_AW-1:0] & write_mask[TBL_AW-1:0]);
       end
 
-      if (write_irq_enable && apb_pstrb[0]) begin
-        irq_enable_q <= apb_pwdata[IRQ_W-1:0];
+      if (write_irq_enable) begin
+        irq_enable_q <= ((irq_enable_q & ~write_mask[IRQ_W-1:0]) |
+                         (apb_pwdata[IRQ_W-1:0] & write_mask[IRQ_W-1:0])) & IRQ_BUILT;
       end
     end
   end
@@ -405,6 +466,8 @@ module ib_ctrl_regs
   assign regs_freeze = freeze_q;
   assign regs_override = override_q;
   assign regs_enable = enable_q;
+  assign regs_train_enable = train_enable_q;
+  assign regs_lambda = lambda_q;
 
   // INTERRUPTS
   logic [IRQ_W-1:0] irq_set;
@@ -418,7 +481,8 @@ module ib_ctrl_regs
     irq_set[IRQ_MODE_DONE] = core_mode_done;
     irq_set[IRQ_COMMIT_DONE] = wst_ctrl_commit_seen;
     irq_set[IRQ_SRST_DONE] = core_srst_done;
-    irq_clear = (write_irq_status && apb_pstrb[0]) ? apb_pwdata[IRQ_W-1:0] : '0;
+    irq_set[IRQ_TRAIN_SKIP] = trn_ctrl_skip;
+    irq_clear = write_irq_status ? (apb_pwdata[IRQ_W-1:0] & write_mask[IRQ_W-1:0]) : '0;
   end
 
   // A new event wins over a clear in the same clock and is not lost.
@@ -435,31 +499,45 @@ module ib_ctrl_regs
   assign irq = irq_q;
 
   // EVENT COUNTERS
-  logic [CNT_NUM-1:0] cnt_event;
+  logic [CNT_NUM-1:0][STEP_W-1:0] cnt_step;
   logic [CNT_NUM-1:0] cnt_clear;
 
   always_comb begin
-    cnt_event = {egr_ctrl_drop, egr_ctrl_sof, ing_ctrl_frame, ing_ctrl_sync_err};
-    cnt_clear[CNT_SYNC_ERR] = reg_write && (word == ADDR_SYNC_ERR_CNT);
-    cnt_clear[CNT_IN_FRAME] = reg_write && (word == ADDR_IN_FRAME_CNT);
+    cnt_step = '0;
+    cnt_step[CNT_SYNC_ERR] = STEP_W'(ing_ctrl_sync_err);
+    cnt_step[CNT_IN_FRAME] = STEP_W'(ing_ctrl_frame);
+    cnt_step[CNT_OUT_FRAME] = STEP_W'(egr_ctrl_sof);
+    for (int lane = 0; lane < LANES; lane++) begin
+      cnt_step[CNT_DROP+lane] = STEP_W'(egr_ctrl_drop[lane]);
+    end
+    cnt_step[CNT_TRAIN_SKIP] = STEP_W'(trn_ctrl_skip);
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      cnt_step[CNT_TRAIN_ROW] += STEP_W'(sgr_ctrl_row[chain]);
+    end
+
+    cnt_clear[CNT_SYNC_ERR]  = reg_write && (word == ADDR_SYNC_ERR_CNT);
+    cnt_clear[CNT_IN_FRAME]  = reg_write && (word == ADDR_IN_FRAME_CNT);
     cnt_clear[CNT_OUT_FRAME] = reg_write && (word == ADDR_OUT_FRAME_CNT);
     for (int lane = 0; lane < LANES; lane++) begin
       cnt_clear[CNT_DROP+lane] = reg_write && (word == ADDR_DROP_CNT + WORD_W'(lane));
     end
+    cnt_clear[CNT_TRAIN_SKIP] = reg_write && (word == ADDR_TRAIN_SKIP_CNT);
+    cnt_clear[CNT_TRAIN_ROW]  = reg_write && (word == ADDR_TRAIN_ROW_CNT);
   end
 
-  // An event in the clearing clock counts from zero.
+  // Events in the clearing clock count from zero. The carry out of the sum
+  // saturates the counter.
   logic [CNT_NUM-1:0][CNT_W-1:0] cnt_next;
   logic [CNT_NUM-1:0] cnt_load;
 
   always_comb begin
     for (int idx = 0; idx < CNT_NUM; idx++) begin
       logic [CNT_W-1:0] base;
-      logic bump;
+      logic [  CNT_W:0] sum;
       base = cnt_clear[idx] ? '0 : cnt_q[idx];
-      bump = cnt_event[idx] && !(&base);
-      cnt_next[idx] = base + CNT_W'(bump);
-      cnt_load[idx] = cnt_clear[idx] || bump;
+      sum = {1'b0, base} + (CNT_W + 1)'(cnt_step[idx]);
+      cnt_next[idx] = sum[CNT_W] ? '1 : sum[CNT_W-1:0];
+      cnt_load[idx] = cnt_clear[idx] || (cnt_step[idx] != '0);
     end
   end
 

@@ -95,6 +95,14 @@ module ib_top
   logic wst_ctrl_layout_ready;
   logic wst_ctrl_commit_seen;
 
+  logic ctrl_trn_enable;
+  logic [LAMBDA_W-1:0] ctrl_sgr_lambda;
+  logic trn_ctrl_skip;
+  logic trn_ctrl_busy;
+  logic [CHAINS-1:0] sgr_ctrl_row;
+  logic sgr_tst_idle;
+  ib_tbl_rsp_t tst_ctrl_tbl_rsp;
+
   logic egr_ctrl_quiet;
   logic egr_ctrl_sof;
   logic egr_ctrl_gen;
@@ -188,6 +196,13 @@ module ib_top
       .egr_ctrl_sof(egr_ctrl_sof),
       .egr_ctrl_gen(egr_ctrl_gen),
       .egr_ctrl_drop(egr_ctrl_drop),
+      .ctrl_trn_enable(ctrl_trn_enable),
+      .ctrl_sgr_lambda(ctrl_sgr_lambda),
+      .trn_ctrl_skip(trn_ctrl_skip),
+      .trn_ctrl_busy(trn_ctrl_busy),
+      .sgr_tst_idle(sgr_tst_idle),
+      .sgr_ctrl_row(sgr_ctrl_row),
+      .tst_ctrl_tbl_rsp(tst_ctrl_tbl_rsp),
       .irq(irq)
   );
 
@@ -382,6 +397,13 @@ module ib_top
       .egr_ctrl_gen(egr_ctrl_gen),
       .egr_ctrl_drop(egr_ctrl_drop)
   );
+
+  // TRAINING PLACEHOLDER
+  assign trn_ctrl_skip = 1'b0;
+  assign trn_ctrl_busy = 1'b0;
+  assign sgr_ctrl_row = '0;
+  assign sgr_tst_idle = 1'b1;
+  assign tst_ctrl_tbl_rsp = '0;
 
   // AXI4 WRITE MASTER
   // Idle until the spectrum scan and dumps are built. The response channel

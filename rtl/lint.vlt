@@ -15,3 +15,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ib_top.sv" -match "*'fft_cal_*"
 // Checkers disable their properties on the asynchronous reset through
 // disable iff, which Verilator reads as a synchronous use of the same net.
 lint_off -rule SYNCASYNCNET -file "*rtl/chk/*"
+
+// The FIFO checker is bound to the whole handshake, and no property reads in_valid.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/ib_fifo_chk.sv"

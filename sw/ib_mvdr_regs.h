@@ -26,18 +26,24 @@
 #define IB_MVDR_IN_FRAME_CNT_OFFSET  0x064u
 #define IB_MVDR_OUT_FRAME_CNT_OFFSET 0x068u
 #define IB_MVDR_DROP_CNT_OFFSET(lane) (0x070u + 4u * (unsigned)(lane))
+#define IB_MVDR_LAMBDA_OFFSET         0x084u
+#define IB_MVDR_TRAIN_SKIP_CNT_OFFSET 0x0ACu
+#define IB_MVDR_TRAIN_ROW_CNT_OFFSET  0x0B0u
 
 /* FIXED VALUES */
 #define IB_MVDR_ID_VALUE      0x49424D56u
 #define IB_MVDR_VERSION_VALUE 0x00010000u
 #define IB_MVDR_LANES         4u
 #define IB_MVDR_BEAMS         8u
+#define IB_MVDR_LAMBDA_RESET  0x0000FF00u
 
 /* CTRL */
 #define IB_MVDR_CTRL_ENABLE_SHIFT     0u
 #define IB_MVDR_CTRL_ENABLE_MASK      0x00000001u
 #define IB_MVDR_CTRL_SOFT_RESET_SHIFT 1u
 #define IB_MVDR_CTRL_SOFT_RESET_MASK  0x00000002u
+#define IB_MVDR_CTRL_TRAIN_EN_SHIFT   2u
+#define IB_MVDR_CTRL_TRAIN_EN_MASK    0x00000004u
 
 /* STATUS */
 #define IB_MVDR_STATUS_MODE_BUSY_SHIFT    0u
@@ -50,6 +56,8 @@
 #define IB_MVDR_STATUS_LOCKED_MASK        0x00000008u
 #define IB_MVDR_STATUS_LAYOUT_READY_SHIFT 4u
 #define IB_MVDR_STATUS_LAYOUT_READY_MASK  0x00000010u
+#define IB_MVDR_STATUS_TRAIN_BUSY_SHIFT   5u
+#define IB_MVDR_STATUS_TRAIN_BUSY_MASK    0x00000020u
 #define IB_MVDR_STATUS_GEN_SHIFT          8u
 #define IB_MVDR_STATUS_GEN_MASK           0x00000100u
 
@@ -129,9 +137,10 @@
 #define IB_MVDR_TBL_CAL       2u
 #define IB_MVDR_TBL_WEIGHT    3u
 #define IB_MVDR_TBL_DELAY     4u /* not built, every access returns an error */
+#define IB_MVDR_TBL_STATE     5u /* read only, refused while the array holds a row */
 
 #define IB_MVDR_TBL_SEL_MASK          0x00000007u
-#define IB_MVDR_TBL_ADDR_MASK         0x00003FFFu
+#define IB_MVDR_TBL_ADDR_MASK         0x0001FFFFu
 #define IB_MVDR_TBL_ADDR_ELEMENT_SHIFT 0u
 #define IB_MVDR_TBL_ADDR_ELEMENT_MASK  0x0000000Fu
 #define IB_MVDR_TBL_ADDR_BIN_SHIFT     4u
@@ -149,6 +158,26 @@
    (((unsigned)(element) << IB_MVDR_TBL_ADDR_ELEMENT_SHIFT) &               \
     IB_MVDR_TBL_ADDR_ELEMENT_MASK))
 
+/* State table address: bin, row j, column i and word */
+#define IB_MVDR_TBL_ADDR_WORD_SHIFT      0u
+#define IB_MVDR_TBL_ADDR_WORD_MASK       0x00000003u
+#define IB_MVDR_TBL_ADDR_COLUMN_SHIFT    2u
+#define IB_MVDR_TBL_ADDR_COLUMN_MASK     0x0000003Cu
+#define IB_MVDR_TBL_ADDR_ROW_SHIFT       6u
+#define IB_MVDR_TBL_ADDR_ROW_MASK        0x000003C0u
+#define IB_MVDR_TBL_ADDR_STATE_BIN_SHIFT 10u
+#define IB_MVDR_TBL_ADDR_STATE_BIN_MASK  0x0001FC00u
+
+#define IB_MVDR_TBL_ADDR_STATE_VALUE(bin, row, column, word)                \
+  ((((unsigned)(bin) << IB_MVDR_TBL_ADDR_STATE_BIN_SHIFT) &                 \
+    IB_MVDR_TBL_ADDR_STATE_BIN_MASK) |                                      \
+   (((unsigned)(row) << IB_MVDR_TBL_ADDR_ROW_SHIFT) &                       \
+    IB_MVDR_TBL_ADDR_ROW_MASK) |                                            \
+   (((unsigned)(column) << IB_MVDR_TBL_ADDR_COLUMN_SHIFT) &                 \
+    IB_MVDR_TBL_ADDR_COLUMN_MASK) |                                         \
+   (((unsigned)(word) << IB_MVDR_TBL_ADDR_WORD_SHIFT) &                     \
+    IB_MVDR_TBL_ADDR_WORD_MASK))
+
 #define IB_MVDR_TBL_DATA_PROTO_MASK 0x0000FFFFu
 #define IB_MVDR_TBL_DATA_I_SHIFT    0u
 #define IB_MVDR_TBL_DATA_I_MASK     0x0000FFFFu
@@ -162,6 +191,11 @@
 #define IB_MVDR_IRQ_MODE_DONE   0x00000008u
 #define IB_MVDR_IRQ_COMMIT_DONE 0x00000010u
 #define IB_MVDR_IRQ_SRST_DONE   0x00000020u
-#define IB_MVDR_IRQ_ALL         0x0000003Fu
+#define IB_MVDR_IRQ_TRAIN_SKIP  0x00001000u
+#define IB_MVDR_IRQ_ALL         0x0000103Fu
+
+/* LAMBDA */
+#define IB_MVDR_LAMBDA_SHIFT 0u
+#define IB_MVDR_LAMBDA_MASK  0x0000FFFFu
 
 #endif /* IB_MVDR_REGS_H */

@@ -11,6 +11,7 @@ module ib_ctrl_chk
     input logic apb_pslverr,
 
     input ib_mode_t [1:0] ctrl_mode,
+    input ib_mode_t       regs_shadow_mode,
     input logic           ctrl_dp_hold,
     input logic           ctrl_dp_clear,
     input logic           ctrl_ing_mode_req,
@@ -43,13 +44,18 @@ module ib_ctrl_chk
   default disable iff (!rst_n);
 
   logic tbl_active;
+  logic tbl_shadow;
   logic in_flight;
+  logic prepared;
   logic prepared_only;
   logic [3:0] tbl_run_q;
 
   assign tbl_active = ctrl_tbl_req.wr || ctrl_tbl_req.rd;
+  assign tbl_shadow = (ctrl_tbl_req.id == TBL_AFB_PROTO) || (ctrl_tbl_req.id == TBL_SFB_PROTO) ||
+      (ctrl_tbl_req.id == TBL_CAL);
   assign in_flight = core_mode_status[0];
-  assign prepared_only = core_mode_status[1] && !core_mode_status[0];
+  assign prepared = core_mode_status[1];
+  assign prepared_only = prepared && !in_flight;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,7 +77,7 @@ module ib_ctrl_chk
   a_tbl_one_kind :
   assert property (!(ctrl_tbl_req.wr && ctrl_tbl_req.rd));
   a_tbl_id_built :
-  assert property (tbl_active |-> ctrl_tbl_req.id <= TBL_WEIGHT);
+  assert property (tbl_active |-> (ctrl_tbl_req.id <= TBL_WEIGHT) || (ctrl_tbl_req.id == TBL_STATE));
   a_tbl_stable :
   assert property (tbl_active && !core_tbl_done |=> $stable(ctrl_tbl_req));
   a_tbl_drop :
@@ -79,7 +85,7 @@ module ib_ctrl_chk
   a_tbl_bound :
   assert property (tbl_run_q <= 4'd8);
   a_tbl_shadow_safe :
-  assert property (tbl_active && (ctrl_tbl_req.id != TBL_WEIGHT) |-> !in_flight);
+  assert property (tbl_active && tbl_shadow |-> !in_flight);
 
   // MODE HANDSHAKE
   a_mode_ack_req :
@@ -102,6 +108,9 @@ module ib_ctrl_chk
         active_gen_q
     ) != gen));
   end
+
+  a_shadow_held :
+  assert property (prepared |=> $stable(regs_shadow_mode));
 
   // WEIGHT COMMIT HANDSHAKE
   a_commit_ack_req :
@@ -144,6 +153,7 @@ bind ib_ctrl ib_ctrl_chk u_ib_ctrl_chk (
     .apb_pready(apb_pready),
     .apb_pslverr(apb_pslverr),
     .ctrl_mode(ctrl_mode),
+    .regs_shadow_mode(regs_shadow_mode),
     .ctrl_dp_hold(ctrl_dp_hold),
     .ctrl_dp_clear(ctrl_dp_clear),
     .ctrl_ing_mode_req(ctrl_ing_mode_req),

@@ -8,7 +8,7 @@ import random
 REGISTERS = [
     ("ID", 0x000, "RO", 0x49424D56, 0),
     ("VERSION", 0x004, "RO", 0x00010000, 0),
-    ("CTRL", 0x008, "CTRL", 0x00000000, 0x1),
+    ("CTRL", 0x008, "CTRL", 0x00000000, 0x5),
     ("STATUS", 0x00C, "RO", 0x00000010, 0),
     ("MODE0", 0x010, "RW", 0x00010404, 0x010F071F),
     ("MODE1", 0x014, "RW", 0x00010001, 0x1FFF1FFF),
@@ -22,14 +22,25 @@ REGISTERS = [
     ("OVERRIDE", 0x034, "RW", 0xFF, 0xFF),
     ("EFFECTIVE", 0x038, "RO", 0xFF00, 0),
     ("TBL_SEL", 0x040, "RW", 0, 0x7),
-    ("TBL_ADDR", 0x044, "RW", 0, 0x3FFF),
+    ("TBL_ADDR", 0x044, "RW", 0, 0x1FFFF),
     ("TBL_DATA", 0x048, "TBL", 0, 0),
-    ("IRQ_STATUS", 0x050, "W1C", 0, 0x3F),
-    ("IRQ_ENABLE", 0x054, "RW", 0, 0x3F),
+    ("IRQ_STATUS", 0x050, "W1C", 0, 0x103F),
+    ("IRQ_ENABLE", 0x054, "RW", 0, 0x103F),
     ("SYNC_ERR_CNT", 0x060, "RC", 0, 0),
     ("IN_FRAME_CNT", 0x064, "RC", 0, 0),
     ("OUT_FRAME_CNT", 0x068, "RC", 0, 0),
-] + [(f"DROP_CNT{e}", 0x070 + 4 * e, "RC", 0, 0) for e in range(4)]
+] + [(f"DROP_CNT{e}", 0x070 + 4 * e, "RC", 0, 0) for e in range(4)] + [
+    ("LAMBDA", 0x084, "RW", 0xFF00, 0xFFFF),
+    ("TRAIN_SKIP_CNT", 0x0AC, "RC", 0, 0),
+    ("TRAIN_ROW_CNT", 0x0B0, "RC", 0, 0),
+]
+
+MODE0_FIELDS = 0x010F071F
+MODE1_FIELDS = 0x1FFF1FFF
+TBL_STATE = 5
+TBL_ADDR_BITS = 17
+TBL_FIELD_BITS = 14  # ELEMENT, BIN and BEAM of the older tables
+COUNT_MAX = (1 << 32) - 1
 
 
 def ceil_div(a, b):
@@ -55,6 +66,28 @@ def reason(n, k_log2, m, p, r, train):
         if not holds:
             return code
     return 0
+
+
+def strobed(old, new, strb, fields):
+    """Register value after a write with byte strobes, outside-field bits dropped."""
+    lanes = sum(0xFF << (8 * lane) for lane in range(4) if strb >> lane & 1)
+    return ((old & ~lanes) | (new & lanes)) & fields
+
+
+def next_table_address(sel, addr):
+    """TBL_ADDR after a TBL_DATA access."""
+    if sel == TBL_STATE:
+        return (addr + 1) % (1 << TBL_ADDR_BITS)
+    field = (1 << TBL_FIELD_BITS) - 1
+    return (addr & ~field) | ((addr + 1) & field)
+
+
+def saturating_count(preset, steps):
+    """A counter after one clock per step, each step adding its pulse count."""
+    count = preset
+    for step in steps:
+        count = min(count + bin(step).count("1"), COUNT_MAX)
+    return count
 
 
 def directed():
@@ -96,11 +129,147 @@ def random_case(rng):
     return (n, k_log2, m, p, r, rng.randint(0, 1))
 
 
+def address_cases(rng):
+    starts = [0x00000, 0x0000F, 0x003FF, 0x00FFF, 0x03FFF, 0x07FFF, 0x0FFFF, 0x13FFF, 0x1BFFF,
+              0x1FFFE, 0x1FFFF]
+    cases = [(sel, addr) for sel in (0, 3, TBL_STATE) for addr in starts]
+    cases += [(rng.choice([0, 1, 2, 3, TBL_STATE, TBL_STATE]), rng.getrandbits(TBL_ADDR_BITS))
+              for _ in range(40)]
+    return [(sel, addr, next_table_address(sel, addr)) for sel, addr in cases]
+
+
+def count_cases(rng):
+    """Counter presets and pulse patterns, one clock per step: 0 skip counter, 1 row counter."""
+    cases = [
+        (0, 0, [1, 0, 1, 1, 0, 0, 1]),
+        (0, COUNT_MAX - 3, [1] * 6),
+        (0, COUNT_MAX - 1, [1, 0, 1, 1]),
+        (0, COUNT_MAX, [1]),
+        (1, 0, [3, 3, 1, 2, 0, 3]),
+        (1, COUNT_MAX - 1, [3]),
+        (1, COUNT_MAX - 2, [3]),
+        (1, COUNT_MAX - 2, [1, 2]),
+        (1, COUNT_MAX - 3, [3, 3]),
+        (1, COUNT_MAX, [3, 1, 2]),
+        (1, COUNT_MAX - 5, [3, 0, 3, 3]),
+    ]
+    for _ in range(12):
+        which = rng.randint(0, 1)
+        preset = rng.choice([rng.getrandbits(32), COUNT_MAX - rng.randint(0, 40)])
+        steps = [rng.randint(0, 1 if which == 0 else 3) for _ in range(rng.randint(1, 30))]
+        cases.append((which, preset, steps))
+    return [(which, preset, saturating_count(preset, steps), steps)
+            for which, preset, steps in cases]
+
+
+class ShadowModel:
+    """MODE0 and MODE1 writes, mode commands and STATUS.PREPARED, with the ingress held."""
+
+    def __init__(self):
+        self.shadow = [0x00010404, 0x00010001]
+        self.active = list(self.shadow)
+        self.pending = None  # committed, not yet taken by the ingress
+        self.prepared = False
+        self.last_reason = 0
+
+    def fields(self):
+        mode0, mode1 = self.shadow
+        return (mode0 & 0x1F, mode0 >> 8 & 0x7, mode0 >> 16 & 0xF, mode1 & 0x1FFF,
+                mode1 >> 16 & 0x1FFF, mode0 >> 24 & 0x1)
+
+    def write(self, index, data, strb):
+        if self.prepared:
+            return 1
+        self.shadow[index] = strobed(self.shadow[index], data, strb,
+                                     (MODE0_FIELDS, MODE1_FIELDS)[index])
+        return 0
+
+    def command(self, bits):
+        prepare = bits & 1 and not bits & 2
+        commit = bits & 2
+        if not (prepare or commit):
+            return self.last_reason
+        code = reason(*self.fields())
+        busy = self.pending is not None or (prepare and self.prepared)
+        if code == 0 and busy:
+            code = 11
+        if code == 0:
+            self.prepared = True
+            if commit:
+                self.pending = list(self.shadow)
+        self.last_reason = code
+        return code
+
+    def take(self):
+        self.active = self.pending
+        self.pending = None
+        self.prepared = False
+
+    def soft_reset(self):
+        self.pending = None
+        self.prepared = False
+
+    def newest(self):
+        return self.pending if self.pending is not None else self.active
+
+
+LEGAL_MODES = [(4, 4, 1, 1, 1, 0), (6, 6, 3, 2, 5, 0), (16, 4, 8, 4, 1, 0), (2, 7, 1, 1, 1, 0),
+               (8, 5, 4, 2, 3, 1), (16, 6, 1, 4, 6, 1), (5, 4, 2, 2, 7, 1)]
+
+
+def shadow_script(rng, steps):
+    """Host steps and the answers the shadow rule gives."""
+    model = ShadowModel()
+    lines = []
+    for _ in range(steps):
+        pick = rng.random()
+        if pick < 0.35:
+            n, k_log2, m, p, r, train = rng.choice(LEGAL_MODES)
+            pair = (n | k_log2 << 8 | m << 16 | train << 24, p | r << 16)
+            if rng.random() < 0.6:
+                writes = [(0, pair[0], 0xF), (1, pair[1], 0xF)]
+            elif rng.random() < 0.5:
+                index = rng.randint(0, 1)
+                writes = [(index, pair[index], rng.randint(0, 15))]
+            else:
+                writes = [(rng.randint(0, 1), rng.getrandbits(32), rng.randint(0, 15))]
+            for index, data, strb in writes:
+                data |= rng.getrandbits(32) & ~(MODE0_FIELDS, MODE1_FIELDS)[index]
+                err = model.write(index, data, strb)
+                lines.append(f"w{index} {data:08x} {strb:x} {err}")
+        elif pick < 0.45:
+            lines.append(f"r0 {model.shadow[0]:08x}")
+            lines.append(f"r1 {model.shadow[1]:08x}")
+        elif pick < 0.70:
+            bits = rng.choice([1, 1, 2, 2, 3, 0])
+            code = model.command(bits)
+            lines.append(f"cmd {bits:x} {code}")
+        elif pick < 0.80:
+            if model.pending is not None:
+                model.take()
+                lines.append("take")
+        elif pick < 0.85:
+            model.soft_reset()
+            lines.append("srst")
+        else:
+            newest = model.newest()
+            lines.append(f"st {int(model.prepared)} {newest[0]:08x} {newest[1]:08x}")
+    if model.pending is not None:
+        model.take()
+        lines.append("take")
+    if model.prepared:
+        model.soft_reset()
+        lines.append("srst")
+    lines.append(f"st {int(model.prepared)} {model.newest()[0]:08x} {model.newest()[1]:08x}")
+    return lines
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--random", type=int, default=400)
+    parser.add_argument("--shadow-steps", type=int, default=300)
     args = parser.parse_args()
     rng = random.Random(args.seed)
     os.makedirs(args.out, exist_ok=True)
@@ -119,6 +288,18 @@ def main():
                 mode0 |= rng.getrandbits(32) & ~0x010F071F
                 mode1 |= rng.getrandbits(32) & ~0x1FFF1FFF
             handle.write(f"{mode0:08x} {mode1:08x} {reason(n, k_log2, m, p, r, train)}\n")
+
+    with open(os.path.join(args.out, "addr.txt"), "w") as handle:
+        for sel, addr, expected in address_cases(rng):
+            handle.write(f"{sel} {addr:05x} {expected:05x}\n")
+
+    with open(os.path.join(args.out, "counts.txt"), "w") as handle:
+        for which, preset, expected, steps in count_cases(rng):
+            pattern = "".join(f"{step:x}" for step in steps)
+            handle.write(f"{which} {preset:08x} {expected:08x} {pattern}\n")
+
+    with open(os.path.join(args.out, "shadow.txt"), "w") as handle:
+        handle.write("\n".join(shadow_script(rng, args.shadow_steps)) + "\n")
 
 
 if __name__ == "__main__":

@@ -26,6 +26,9 @@ module tb_ctrl;
   localparam logic [15:0] A_IN_FRAME_CNT = 16'h064;
   localparam logic [15:0] A_OUT_FRAME_CNT = 16'h068;
   localparam logic [15:0] A_DROP_CNT = 16'h070;
+  localparam logic [15:0] A_LAMBDA = 16'h084;
+  localparam logic [15:0] A_TRAIN_SKIP_CNT = 16'h0AC;
+  localparam logic [15:0] A_TRAIN_ROW_CNT = 16'h0B0;
 
   // FIELDS
   localparam logic [31:0] ST_MODE_BUSY = 32'h001;
@@ -33,6 +36,7 @@ module tb_ctrl;
   localparam logic [31:0] ST_SRST_BUSY = 32'h004;
   localparam logic [31:0] ST_LOCKED = 32'h008;
   localparam logic [31:0] ST_LAYOUT_READY = 32'h010;
+  localparam logic [31:0] ST_TRAIN_BUSY = 32'h020;
   localparam logic [31:0] ST_GEN = 32'h100;
   localparam logic [31:0] CMD_PREPARE = 32'h1;
   localparam logic [31:0] CMD_COMMIT = 32'h2;
@@ -43,11 +47,21 @@ module tb_ctrl;
   localparam int IRQ_MODE_DONE = 3;
   localparam int IRQ_COMMIT_DONE = 4;
   localparam int IRQ_SRST_DONE = 5;
+  localparam int IRQ_TRAIN_SKIP = 12;
+  localparam logic [31:0] CTRL_ENABLE = 32'h1;
+  localparam logic [31:0] CTRL_SOFT_RESET = 32'h2;
+  localparam logic [31:0] CTRL_TRAIN_EN = 32'h4;
+  localparam logic [31:0] MODE0_FIELDS = 32'h010F_071F;
+  localparam logic [31:0] MODE1_FIELDS = 32'h1FFF_1FFF;
   localparam logic [31:0] RESET_MODE0 = 32'h0001_0404;
   localparam logic [31:0] RESET_MODE1 = 32'h0001_0001;
 
   localparam int EGR_LAT = 40;  // ingress frame start to egress sof
   localparam int WST_LAT = 20;  // ingress frame start to commit seen
+  localparam int TBL_UNITS = 6;  // one responder per table id, the delay table has none
+  localparam int TBL_TST = 5;
+  localparam int CNT_TRAIN_SKIP = 7;  // counter index in ib_ctrl_regs
+  localparam int CNT_TRAIN_ROW = 8;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -81,7 +95,7 @@ module tb_ctrl;
   logic ing_ctrl_sync_err = 1'b0;
   logic ing_ctrl_frame;
   ib_tbl_req_t ctrl_tbl_req;
-  ib_tbl_rsp_t tbl_rsp[4];
+  ib_tbl_rsp_t tbl_rsp[TBL_UNITS];
   logic ctrl_wst_prepare;
   logic ctrl_wst_commit;
   logic [BEAM_MAX-1:0] ctrl_wst_commit_mask;
@@ -97,6 +111,12 @@ module tb_ctrl;
   logic egr_ctrl_sof;
   logic egr_ctrl_gen;
   logic [LANES-1:0] egr_ctrl_drop = '0;
+  logic ctrl_trn_enable;
+  logic [LAMBDA_W-1:0] ctrl_sgr_lambda;
+  logic trn_ctrl_skip = 1'b0;
+  logic trn_ctrl_busy = 1'b0;
+  logic sgr_tst_idle = 1'b1;
+  logic [CHAINS-1:0] sgr_ctrl_row = '0;
   logic irq;
 
   ib_ctrl dut (
@@ -128,6 +148,7 @@ module tb_ctrl;
       .sfb_ctrl_tbl_rsp(tbl_rsp[1]),
       .cal_ctrl_tbl_rsp(tbl_rsp[2]),
       .wst_ctrl_tbl_rsp(tbl_rsp[3]),
+      .tst_ctrl_tbl_rsp(tbl_rsp[TBL_TST]),
       .ctrl_wst_prepare(ctrl_wst_prepare),
       .ctrl_wst_commit(ctrl_wst_commit),
       .ctrl_wst_commit_mask(ctrl_wst_commit_mask),
@@ -143,6 +164,12 @@ module tb_ctrl;
       .egr_ctrl_sof(egr_ctrl_sof),
       .egr_ctrl_gen(egr_ctrl_gen),
       .egr_ctrl_drop(egr_ctrl_drop),
+      .ctrl_trn_enable(ctrl_trn_enable),
+      .ctrl_sgr_lambda(ctrl_sgr_lambda),
+      .trn_ctrl_skip(trn_ctrl_skip),
+      .trn_ctrl_busy(trn_ctrl_busy),
+      .sgr_tst_idle(sgr_tst_idle),
+      .sgr_ctrl_row(sgr_ctrl_row),
       .irq(irq)
   );
 
@@ -173,26 +200,33 @@ module tb_ctrl;
   endfunction
 
   // TABLE RESPONDERS
-  int tbl_delay[4] = '{1, 1, 1, 1};  // ack in request clock delay + 1
-  bit tbl_mute[4] = '{0, 0, 0, 0};
-  bit tbl_err_next[4] = '{0, 0, 0, 0};
-  int tbl_seen[4] = '{0, 0, 0, 0};
+  // The state store stand-in refuses writes, and reads while the array is
+  // busy, and keeps one bank.
+  int tbl_delay[TBL_UNITS] = '{1, 1, 1, 1, 1, 1};  // ack in request clock delay + 1
+  bit tbl_mute[TBL_UNITS] = '{0, 0, 0, 0, 0, 0};
+  bit tbl_err_next[TBL_UNITS] = '{0, 0, 0, 0, 0, 0};
+  int tbl_seen[TBL_UNITS] = '{0, 0, 0, 0, 0, 0};
   int tbl_age = 0;
   int tbl_run = 0;
   int tbl_run_max = 0;
   ib_tbl_req_t tbl_last;
-  logic [31:0] tbl_mem[4][2][1<<TBL_AW];
+  logic [31:0] tbl_mem[TBL_UNITS][2][1<<TBL_AW];
   logic tbl_on;
+  logic [TBL_UNITS-1:0] tbl_refuse;
 
   assign tbl_on = ctrl_tbl_req.wr || ctrl_tbl_req.rd;
 
   always_comb begin
-    for (int unit = 0; unit < 4; unit++) begin
+    for (int unit = 0; unit < TBL_UNITS; unit++) begin
+      tbl_refuse[unit] = tbl_err_next[unit] ||
+          ((unit == TBL_TST) && (ctrl_tbl_req.wr || !sgr_tst_idle));
       tbl_rsp[unit].ack = tbl_on && (int'(ctrl_tbl_req.id) == unit) && !tbl_mute[unit] &&
           (tbl_age == tbl_delay[unit]);
-      tbl_rsp[unit].err = tbl_rsp[unit].ack ? tbl_err_next[unit] : 1'b1;
-      if (tbl_rsp[unit].ack && ctrl_tbl_req.rd && !tbl_err_next[unit]) begin
-        tbl_rsp[unit].data = (unit == 3) ? '0 : tbl_mem[unit][ctrl_tbl_req.bank][ctrl_tbl_req.addr];
+      tbl_rsp[unit].err = tbl_rsp[unit].ack ? tbl_refuse[unit] : 1'b1;
+      if (tbl_rsp[unit].ack && ctrl_tbl_req.rd && !tbl_refuse[unit]) begin
+        if (unit == 3) tbl_rsp[unit].data = '0;
+        else if (unit == TBL_TST) tbl_rsp[unit].data = tbl_mem[unit][0][ctrl_tbl_req.addr];
+        else tbl_rsp[unit].data = tbl_mem[unit][ctrl_tbl_req.bank][ctrl_tbl_req.addr];
       end else begin
         tbl_rsp[unit].data = 32'hDEAD_0000 | 32'(unit);
       end
@@ -206,7 +240,7 @@ module tb_ctrl;
         tbl_last <= ctrl_tbl_req;
       end
       if (tbl_rsp[ctrl_tbl_req.id].ack) begin
-        if (ctrl_tbl_req.wr && !tbl_err_next[ctrl_tbl_req.id]) begin
+        if (ctrl_tbl_req.wr && !tbl_refuse[ctrl_tbl_req.id]) begin
           tbl_mem[ctrl_tbl_req.id][ctrl_tbl_req.bank][ctrl_tbl_req.addr] <= ctrl_tbl_req.data;
         end
         tbl_err_next[ctrl_tbl_req.id] <= 1'b0;
@@ -221,7 +255,7 @@ module tb_ctrl;
   end
 
   function automatic int tbl_total();
-    return tbl_seen[0] + tbl_seen[1] + tbl_seen[2] + tbl_seen[3];
+    return tbl_seen.sum();
   endfunction
 
   // INGRESS STAND-IN
@@ -390,6 +424,8 @@ module tb_ctrl;
   // One process drives the bus and the tasks only hand it a transfer. This
   // keeps the inlined task bodies small.
   bit sync_at_setup = 1'b0;  // pulse a sync error in the setup clock of the next transfer
+  bit skip_at_setup = 1'b0;
+  logic [CHAINS-1:0] rows_at_setup = '0;
   bit host_busy = 1'b0;
   bit host_write;
   logic [15:0] host_addr;
@@ -411,11 +447,21 @@ module tb_ctrl;
     apb_pstrb = host_write ? host_strb : 4'h0;
     apb_pprot = 3'($urandom);
     if (sync_at_setup) ing_ctrl_sync_err = 1'b1;
+    if (skip_at_setup) trn_ctrl_skip = 1'b1;
+    if (rows_at_setup != '0) sgr_ctrl_row = rows_at_setup;
     @(negedge clk);
     apb_penable = 1'b1;
     if (sync_at_setup) begin
       ing_ctrl_sync_err = 1'b0;
       sync_at_setup = 1'b0;
+    end
+    if (skip_at_setup) begin
+      trn_ctrl_skip = 1'b0;
+      skip_at_setup = 1'b0;
+    end
+    if (rows_at_setup != '0) begin
+      sgr_ctrl_row  = '0;
+      rows_at_setup = '0;
     end
     host_waits = 0;
     while (!apb_pready) begin
@@ -574,7 +620,7 @@ module tb_ctrl;
       reg_map.push_back(entry);
     end
     $fclose(fd);
-    if (reg_map.size() != 27) fail($sformatf("regs.txt has %0d entries", reg_map.size()));
+    if (reg_map.size() != 30) fail($sformatf("regs.txt has %0d entries", reg_map.size()));
   endtask
 
   task automatic test_regs();
@@ -586,7 +632,7 @@ module tb_ctrl;
     int waits;
     bit mapped[64];
     int count;
-    logic [15:0] aliases[5] = '{16'h0080, 16'h0100, 16'h1010, 16'h8010, 16'hFFFC};
+    logic [15:0] aliases[5] = '{16'h0184, 16'h0100, 16'h1010, 16'h8010, 16'hFFFC};
 
     load_map();
 
@@ -786,6 +832,7 @@ module tb_ctrl;
 
     // Tables not built
     for (int id = 4; id < 8; id++) begin
+      if (id == TBL_TST) continue;
       wr(A_TBL_SEL, 32'(id));
       wr(A_TBL_ADDR, 32'h0040);
       count = tbl_total();
@@ -960,12 +1007,14 @@ module tb_ctrl;
     rd_check(A_STATUS, ST_MODE_BUSY | ST_PREPARED, ST_MODE_BUSY | ST_PREPARED | ST_GEN);
     check_mode("layout while requested", ctrl_wst_layout, mode_a0, mode_a1, 1'b0);
 
-    // Busy refusal, and a failing rule outranks busy
+    // Busy refusal, and the shadow is locked while requested
     command(CMD_COMMIT, 4'd11);
     command(CMD_PREPARE, 4'd11);
-    set_mode(32'h0003_0601, mode_a1);
-    command(CMD_COMMIT, 4'd1);
-    set_mode(mode_a0, mode_a1);
+    wr_err(A_MODE0, 32'h0003_0601, 4'hF);
+    wr_err(A_MODE1, mode_b1, 4'h3);
+    rd_check(A_MODE0, mode_a0);
+    rd_check(A_MODE1, mode_a1);
+    command(CMD_COMMIT, 4'd11);
     idle(50);
     check("mode request held", 32'(ctrl_ing_mode_req), 1);
     check("commit request held", 32'(ctrl_ing_commit_req), 1);
@@ -1437,9 +1486,11 @@ module tb_ctrl;
     check("clears while disabled", clear_pulses, clears + 3);
     check("hold after soft reset while disabled", 32'(ctrl_dp_hold), 1);
 
-    // Commands refused while the sequence runs
+    // Commands refused while the sequence runs, a failing rule first
     quiet_delay = 60;
     wr(A_CTRL, 3);
+    set_mode(32'h0001_0401, RESET_MODE1);
+    command(CMD_COMMIT, 4'd1);
     set_mode(RESET_MODE0, RESET_MODE1);
     command(CMD_PREPARE, 4'd11);
     command(CMD_COMMIT, 4'd11);
@@ -1569,6 +1620,400 @@ module tb_ctrl;
     check_mode("entry 1 after reset", ctrl_mode[1], RESET_MODE0, RESET_MODE1, 1'b0);
   endtask
 
+  // TRAINING REGISTERS
+  int skip_count = 0;
+  int row_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (trn_ctrl_skip) skip_count <= skip_count + 1;
+      row_count <= row_count + $countones(sgr_ctrl_row);
+    end
+  end
+
+  task automatic drive_train(input bit skip, input logic [CHAINS-1:0] rows);
+    @(negedge clk);
+    trn_ctrl_skip = skip;
+    sgr_ctrl_row  = rows;
+  endtask
+
+  task automatic test_counts();
+    int fd;
+    int which;
+    logic [31:0] preset;
+    logic [31:0] expected;
+    string pattern;
+    int cases = 0;
+    logic [15:0] addr;
+    int step;
+
+    fd = $fopen({build, "/counts.txt"}, "r");
+    if (fd == 0) begin
+      fail("counts.txt missing");
+      return;
+    end
+    while ($fscanf(
+        fd, "%d %h %h %s", which, preset, expected, pattern
+    ) == 4) begin
+      addr = (which == 0) ? A_TRAIN_SKIP_CNT : A_TRAIN_ROW_CNT;
+      @(negedge clk);
+      if (which == 0) dut.u_regs.cnt_q[CNT_TRAIN_SKIP] = preset;
+      else dut.u_regs.cnt_q[CNT_TRAIN_ROW] = preset;
+      for (int idx = 0; idx < pattern.len(); idx++) begin
+        step = pattern.substr(idx, idx).atohex();
+        if (which == 0) drive_train(step[0], '0);
+        else drive_train(1'b0, CHAINS'(step));
+      end
+      drive_train(1'b0, '0);
+      rd_check(addr, expected);
+      cases++;
+    end
+    $fclose(fd);
+    if (cases < 20) fail($sformatf("only %0d counter cases", cases));
+  endtask
+
+  task automatic test_addresses();
+    int fd;
+    int sel;
+    logic [31:0] start;
+    logic [31:0] expected;
+    logic [31:0] data;
+    bit err;
+    int waits;
+    int count;
+    int cases = 0;
+
+    fd = $fopen({build, "/addr.txt"}, "r");
+    if (fd == 0) begin
+      fail("addr.txt missing");
+      return;
+    end
+    while ($fscanf(
+        fd, "%d %h %h", sel, start, expected
+    ) == 3) begin
+      wr(A_TBL_SEL, 32'(sel));
+      wr(A_TBL_ADDR, start);
+      count = tbl_total();
+      apb(1'b0, A_TBL_DATA, '0, '0, data, err, waits);
+      check($sformatf("table %0d at %05h forwarded", sel, start), tbl_total(), count + 1);
+      check($sformatf("table %0d request address", sel), 32'(tbl_last.addr), start);
+      rd_check(A_TBL_ADDR, expected);
+      cases++;
+    end
+    $fclose(fd);
+    if (cases < 60) fail($sformatf("only %0d address cases", cases));
+  endtask
+
+  task automatic test_train();
+    logic [31:0] data;
+    logic [31:0] value;
+    logic [31:0] lambda;
+    logic [TBL_AW-1:0] addr;
+    logic [3:0] strb;
+    bit err;
+    int waits;
+    int count;
+    int clears;
+    int skips;
+    int rows;
+
+    // TRAIN_EN
+    rd_check(A_CTRL, 0);
+    check("train enable out of reset", 32'(ctrl_trn_enable), 0);
+    wr(A_CTRL, CTRL_ENABLE | CTRL_TRAIN_EN);
+    check("train enable follows the write", 32'(ctrl_trn_enable), 1);
+    rd_check(A_CTRL, CTRL_ENABLE | CTRL_TRAIN_EN);
+    apb(1'b1, A_CTRL, CTRL_ENABLE, 4'hE, data, err, waits);
+    check("CTRL without byte 0 error", 32'(err), 0);
+    rd_check(A_CTRL, CTRL_ENABLE | CTRL_TRAIN_EN);
+    clears = clear_pulses;
+    wr(A_CTRL, CTRL_ENABLE);
+    check("train enable cleared", 32'(ctrl_trn_enable), 0);
+    rd_check(A_STATUS, 0, ST_SRST_BUSY);
+    wr(A_CTRL, CTRL_ENABLE | CTRL_TRAIN_EN);
+    idle(10);
+    check("no drain from TRAIN_EN", clear_pulses, clears);
+    check("hold stays low", 32'(ctrl_dp_hold), 0);
+
+    // Soft reset and disable keep TRAIN_EN
+    wr(A_CTRL, CTRL_ENABLE | CTRL_SOFT_RESET | CTRL_TRAIN_EN);
+    poll(A_STATUS, 0, ST_SRST_BUSY);
+    rd_check(A_CTRL, CTRL_ENABLE | CTRL_TRAIN_EN);
+    wr(A_CTRL, CTRL_TRAIN_EN);
+    poll(A_STATUS, 0, ST_SRST_BUSY);
+    rd_check(A_CTRL, CTRL_TRAIN_EN);
+    check("train enable while disabled", 32'(ctrl_trn_enable), 1);
+    check("drains", clear_pulses, clears + 2);
+    wr(A_CTRL, CTRL_ENABLE | CTRL_TRAIN_EN);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // LAMBDA drives the array
+    lambda = 32'hFF00;
+    check("lambda out of reset", 32'(ctrl_sgr_lambda), lambda);
+    for (int round = 0; round < 16; round++) begin
+      value = $urandom;
+      strb  = (round == 0) ? 4'h0 : 4'($urandom);
+      apb(1'b1, A_LAMBDA, value, strb, data, err, waits);
+      check("LAMBDA write error", 32'(err), 0);
+      lambda = ((lambda & ~strobe_mask(strb)) | (value & strobe_mask(strb))) & 32'hFFFF;
+      check("lambda port", 32'(ctrl_sgr_lambda), lambda);
+      rd_check(A_LAMBDA, lambda);
+    end
+
+    // TRAIN_BUSY
+    for (int combo = 0; combo < 4; combo++) begin
+      @(negedge clk);
+      trn_ctrl_busy = combo[0];
+      sgr_tst_idle  = combo[1];
+      rd_check(A_STATUS, (combo[0] || !combo[1]) ? ST_TRAIN_BUSY : 0, ST_TRAIN_BUSY);
+    end
+    @(negedge clk);
+    trn_ctrl_busy = 1'b0;
+
+    // Counter saturation against the reference
+    test_counts();
+    wr(A_TRAIN_SKIP_CNT, 0);
+    wr(A_TRAIN_ROW_CNT, 0);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // Random traffic
+    skips = skip_count;
+    rows  = row_count;
+    for (int step = 0; step < 400; step++) begin
+      drive_train(($urandom % 5) == 0, CHAINS'($urandom));
+    end
+    drive_train(1'b0, '0);
+    rd_check(A_TRAIN_SKIP_CNT, skip_count - skips);
+    rd_check(A_TRAIN_ROW_CNT, row_count - rows);
+    if (skip_count - skips < 40 || row_count - rows < 300) fail("too few training events");
+    rd_check(A_IRQ_STATUS, 32'h1000);
+
+    // Any write clears, and events in the clearing clock count
+    apb(1'b1, A_TRAIN_ROW_CNT, 32'h55, 4'h0, data, err, waits);
+    check("row counter clear error", 32'(err), 0);
+    rd_check(A_TRAIN_ROW_CNT, 0);
+    rd_check(A_TRAIN_SKIP_CNT, skip_count - skips);
+    rows_at_setup = '1;
+    wr(A_TRAIN_ROW_CNT, 0);
+    rd_check(A_TRAIN_ROW_CNT, CHAINS);
+    skip_at_setup = 1'b1;
+    wr(A_TRAIN_SKIP_CNT, 0);
+    rd_check(A_TRAIN_SKIP_CNT, 1);
+    drive_train(1'b0, 2'b01);
+    drive_train(1'b0, 2'b10);
+    drive_train(1'b0, '0);
+    rd_check(A_TRAIN_ROW_CNT, CHAINS + 2);
+
+    // TRAIN_SKIP interrupt, its byte lane and its enable
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    rd_check(A_IRQ_STATUS, 0);
+    drive_train(1'b1, '0);
+    drive_train(1'b0, '0);
+    rd_check(A_IRQ_STATUS, 32'h1000);
+    idle(2);
+    check("irq with TRAIN_SKIP masked", 32'(irq), 0);
+    apb(1'b1, A_IRQ_ENABLE, 32'h1000, 4'h1, data, err, waits);
+    rd_check(A_IRQ_ENABLE, 0);
+    check("irq without byte 1", 32'(irq), 0);
+    apb(1'b1, A_IRQ_ENABLE, 32'hFFFF_FFFF, 4'h2, data, err, waits);
+    rd_check(A_IRQ_ENABLE, 32'h1000);
+    check("irq with TRAIN_SKIP enabled", 32'(irq), 1);
+    apb(1'b1, A_IRQ_STATUS, 32'h1000, 4'h1, data, err, waits);
+    rd_check(A_IRQ_STATUS, 32'h1000);
+    skip_at_setup = 1'b1;
+    wr(A_IRQ_STATUS, 32'h1000);
+    rd_check(A_IRQ_STATUS, 32'h1000);
+    apb(1'b1, A_IRQ_STATUS, 32'h1000, 4'h2, data, err, waits);
+    rd_check(A_IRQ_STATUS, 0);
+    check("irq after TRAIN_SKIP clear", 32'(irq), 0);
+    wr(A_IRQ_ENABLE, 32'hFFFF_FFFF);
+    rd_check(A_IRQ_ENABLE, 32'h103F);
+    wr(A_IRQ_ENABLE, 0);
+
+    // State table reads at every ack delay
+    wr(A_TBL_SEL, TBL_TST);
+    rd_check(A_TBL_SEL, TBL_TST);
+    for (int delay = 0; delay < 8; delay++) begin
+      tbl_delay[TBL_TST] = delay;
+      addr = TBL_AW'($urandom);
+      addr[TBL_AW-1] = delay[0];
+      value = $urandom;
+      tbl_mem[TBL_TST][0][addr] = value;
+      wr(A_TBL_ADDR, 32'(addr));
+      count = tbl_seen[TBL_TST];
+      apb(1'b0, A_TBL_DATA, '0, '0, data, err, waits);
+      check($sformatf("state read delay %0d error", delay), 32'(err), 0);
+      check($sformatf("state read delay %0d waits", delay), waits, delay + 1);
+      check("state read data", data, value);
+      check("state request count", tbl_seen[TBL_TST], count + 1);
+      check("state request kind", {30'd0, tbl_last.wr, tbl_last.rd}, 32'h1);
+      check("state request id", 32'(tbl_last.id), TBL_TST);
+      check("state request addr", 32'(tbl_last.addr), 32'(addr));
+      rd_check(A_TBL_ADDR, 32'(addr + 1'b1));
+    end
+    tbl_delay[TBL_TST] = 3;
+
+    // Error answers from the store are passed on
+    wr(A_TBL_ADDR, 32'h1_2340);
+    tbl_mem[TBL_TST][0][17'h1_2340] = 32'h600D_0001;
+    tbl_mem[TBL_TST][0][17'h1_2341] = 32'h600D_0002;
+    count = tbl_seen[TBL_TST];
+    @(negedge clk);
+    sgr_tst_idle = 1'b0;
+    apb(1'b0, A_TBL_DATA, '0, '0, data, err, waits);
+    check("state read while training error", 32'(err), 1);
+    check("state read while training data", data, 0);
+    check("state read while training waits", waits, 4);
+    @(negedge clk);
+    sgr_tst_idle = 1'b1;
+    value = $urandom;
+    apb(1'b1, A_TBL_DATA, value, 4'hF, data, err, waits);
+    check("state write error", 32'(err), 1);
+    check("state write waits", waits, 4);
+    check("state write kind", {30'd0, tbl_last.wr, tbl_last.rd}, 32'h2);
+    check("state write data", tbl_last.data, value);
+    check("state accesses forwarded", tbl_seen[TBL_TST], count + 2);
+    check("entry kept after state write", tbl_mem[TBL_TST][0][17'h1_2341], 32'h600D_0002);
+    rd_check(A_TBL_ADDR, 32'h1_2342);
+    tbl_err_next[TBL_TST] = 1'b1;
+    apb(1'b0, A_TBL_DATA, '0, '0, data, err, waits);
+    check("state owner error", 32'(err), 1);
+    tbl_mute[TBL_TST] = 1'b1;
+    apb(1'b0, A_TBL_DATA, '0, '0, data, err, waits);
+    check("state time-out error", 32'(err), 1);
+    check("state time-out waits", waits, 8);
+    tbl_mute[TBL_TST] = 1'b0;
+    rd_check(A_TBL_ADDR, 32'h1_2344);
+    wr(A_TBL_ADDR, 32'h1_2340);
+    rd_check(A_TBL_DATA, 32'h600D_0001);
+
+    // A mode change in flight does not block the state table
+    ing_run = 1'b0;
+    set_mode(32'h0002_0508, 32'h0001_0002);
+    command(CMD_COMMIT, 4'd0);
+    rd_check(A_STATUS, ST_MODE_BUSY, ST_MODE_BUSY);
+    wr(A_TBL_ADDR, 32'h1_2341);
+    rd_check(A_TBL_DATA, 32'h600D_0002);
+    ing_run = 1'b1;
+    settle();
+    tbl_delay[TBL_TST] = 1;
+
+    // Address increments against the reference
+    test_addresses();
+  endtask
+
+  // MODE SHADOW WHILE PREPARED
+  task automatic test_shadow();
+    logic [31:0] mode_a0 = 32'h0003_0606;
+    logic [31:0] mode_a1 = 32'h0005_0002;
+    logic [31:0] mode_b0 = 32'h0008_0410;
+    logic [31:0] mode_b1 = 32'h0001_0008;
+    logic [31:0] data;
+    logic [31:0] value;
+    logic [31:0] expected0;
+    logic [31:0] expected1;
+    string op;
+    int code;
+    int fd;
+    int acks;
+    int steps = 0;
+    bit err;
+    int waits;
+
+    wr(A_CTRL, CTRL_ENABLE);
+    ing_hold_req = 1'b1;
+
+    // Host script from the reference
+    fd = $fopen({build, "/shadow.txt"}, "r");
+    if (fd == 0) begin
+      fail("shadow.txt missing");
+      return;
+    end
+    while ($fscanf(
+        fd, "%s", op
+    ) == 1) begin
+      case (op)
+        "w0", "w1": begin
+          logic [3:0] strb;
+          int expected_err;
+          void'($fscanf(fd, "%h %h %d", value, strb, expected_err));
+          apb(1'b1, (op == "w0") ? A_MODE0 : A_MODE1, value, strb, data, err, waits);
+          check($sformatf("step %0d %s error", steps, op), 32'(err), 32'(expected_err));
+        end
+        "r0", "r1": begin
+          void'($fscanf(fd, "%h", expected0));
+          rd_check((op == "r0") ? A_MODE0 : A_MODE1, expected0);
+        end
+        "cmd": begin
+          void'($fscanf(fd, "%h %d", value, code));
+          command(value, 4'(code));
+        end
+        "take": begin
+          ing_hold_req = 1'b0;
+          settle();
+          ing_hold_req = 1'b1;
+        end
+        "srst":  soft_reset();
+        "st": begin
+          void'($fscanf(fd, "%d %h %h", code, expected0, expected1));
+          rd_check(A_STATUS, (code != 0) ? ST_PREPARED : 0, ST_PREPARED);
+          rd_check(A_ACTIVE0, expected0, MODE0_FIELDS);
+          rd_check(A_ACTIVE1, expected1);
+        end
+        default: fail({"shadow.txt step ", op});
+      endcase
+      steps++;
+    end
+    $fclose(fd);
+    if (steps < 250) fail($sformatf("only %0d shadow steps", steps));
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // Writes are dropped with PSLVERR from PREPARE on
+    set_mode(mode_a0, mode_a1);
+    command(CMD_PREPARE, 4'd0);
+    for (int strobes = 0; strobes < 16; strobes++) begin
+      apb(1'b1, A_MODE0, mode_b0, 4'(strobes), data, err, waits);
+      check($sformatf("MODE0 strobes %h error", strobes), 32'(err), 1);
+      check("MODE0 refusal waits", waits, 0);
+      apb(1'b1, A_MODE1, mode_b1, 4'(strobes), data, err, waits);
+      check($sformatf("MODE1 strobes %h error", strobes), 32'(err), 1);
+    end
+    apb(1'b0, A_MODE0, '0, '0, data, err, waits);
+    check("MODE0 read while prepared error", 32'(err), 0);
+    check("MODE0 kept", data, mode_a0);
+    rd_check(A_MODE1, mode_a1);
+    rd_check(A_IRQ_STATUS, 0, 32'h1);
+    check_mode("prepared layout", ctrl_wst_layout, mode_a0, mode_a1, 1'b0);
+
+    // And while the commit waits for the ingress
+    command(CMD_COMMIT, 4'd0);
+    wr_err(A_MODE0, mode_b0, 4'hF);
+    wr_err(A_MODE1, mode_b1, 4'hF);
+    check_mode("committed entry", ctrl_mode[!ing_ctrl_gen], mode_a0, mode_a1, 1'b0);
+
+    // The ingress takes the mode: PREPARED falls, MODE_BUSY stays
+    acks = mode_acks;
+    ing_hold_req = 1'b0;
+    while (mode_acks == acks) @(posedge clk);
+    ing_hold_req = 1'b1;
+    wr(A_MODE0, mode_b0);
+    rd_check(A_STATUS, ST_MODE_BUSY, ST_MODE_BUSY | ST_PREPARED);
+    rd_check(A_MODE0, mode_b0);
+    settle();
+    rd_check(A_ACTIVE0, mode_a0, MODE0_FIELDS);
+    rd_check(A_ACTIVE1, mode_a1);
+
+    // A soft reset ends the prepared state
+    wr(A_MODE1, mode_b1);
+    command(CMD_PREPARE, 4'd0);
+    wr_err(A_MODE1, mode_a1, 4'hF);
+    soft_reset();
+    wr(A_MODE1, mode_a1);
+    rd_check(A_MODE1, mode_a1);
+
+    ing_hold_req = 1'b0;
+  endtask
+
   // EVERY TEST IN ONE RUN
   task automatic restart();
     ing_run = 1'b1;
@@ -1576,10 +2021,14 @@ module tb_ctrl;
     frame_len = 24;
     quiet_delay = 3;
     layout_delay = 6;
-    tbl_delay = '{1, 1, 1, 1};
-    tbl_mute = '{0, 0, 0, 0};
+    tbl_delay = '{1, 1, 1, 1, 1, 1};
+    tbl_mute = '{0, 0, 0, 0, 0, 0};
     ing_ctrl_sync_err = 1'b0;
     egr_ctrl_drop = '0;
+    trn_ctrl_skip = 1'b0;
+    trn_ctrl_busy = 1'b0;
+    sgr_tst_idle = 1'b1;
+    sgr_ctrl_row = '0;
     idle(4);
     reset_dut();
   endtask
@@ -1598,6 +2047,10 @@ module tb_ctrl;
     test_srst();
     restart();
     test_first_clock();
+    restart();
+    test_train();
+    restart();
+    test_shadow();
   endtask
 
   initial begin
@@ -1606,14 +2059,16 @@ module tb_ctrl;
     void'($value$plusargs("test=%s", test));
     reset_dut();
     case (test)
-      "regs":  test_regs();
+      "regs": test_regs();
       "table": test_table();
-      "mode":  test_mode();
+      "mode": test_mode();
       "legal": test_legal();
-      "irq":   test_irq_counters();
-      "srst":  test_srst();
+      "irq": test_irq_counters();
+      "srst": test_srst();
       "first": test_first_clock();
-      "all":   test_all();
+      "train": test_train();
+      "shadow": test_shadow();
+      "all": test_all();
       default: fail({"unknown test ", test});
     endcase
     idle(10);
