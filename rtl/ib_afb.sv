@@ -23,7 +23,7 @@ module ib_afb
     output ib_pair_t [LANES-1:0] afb_fft_data
 );
 
-  localparam int unsigned HIST_DEPTH = 512;  // words per bank, shared by the slots
+  localparam int unsigned HIST_DEPTH = 512;  // samples per bank, two to a RAM word
   localparam int unsigned QUEUE_DEPTH = 40;  // released blocks not yet issued
   localparam int unsigned BANKS = 2 * TAPS;
   localparam int unsigned BANK_W = $clog2(BANKS);
@@ -31,10 +31,10 @@ module ib_afb
   localparam int unsigned COEF_AW = PROTO_AW - BANK_W;
 
   // HISTORY WRITER
-  logic wr_lane_en_s2;
-  logic [BANK_W-1:0] wr_lane_bank_s2;
-  logic [HIST_AW-1:0] wr_lane_addr_s2;
-  ib_in_t [LANES-1:0] wr_lane_data_s2;
+  logic [LANES-1:0] wr_lane_en_s2;
+  logic [BANKS-1:0] wr_lane_bank_s2;
+  logic [HIST_AW-1:1] wr_lane_addr_s2;
+  ib_in_t [LANES-1:0][1:0] wr_lane_data_s2;
   logic wr_ctl_push_s2;
   ib_tag_t wr_ctl_tag_s2;
   logic [SLOT_W-1:0] wr_ctl_slot_s2;
@@ -43,7 +43,7 @@ module ib_afb
   logic wr_ctl_tbl_sel_s2;
   logic [BANK_W-1:0] wr_ctl_bank_s2;
   logic [BANK_W-1:0] wr_ctl_age_s2;
-  logic [HIST_AW-1:0] wr_ctl_base_s2;
+  logic [HIST_AW-1:1] wr_ctl_base_s2;
 
   ib_afb_wr #(
       .HIST_DEPTH(HIST_DEPTH)
@@ -71,10 +71,9 @@ module ib_afb
   );
 
   // BLOCK SCHEDULER
-  logic ctl_lane_rd_en_s2;
-  logic [BANKS-1:0][HIST_AW-1:0] ctl_lane_rd_addr_s2;
-  logic [BANKS-1:0] ctl_lane_gate_s3;
-  logic [LANES-1:0] ctl_lane_keep_s9;
+  logic [LANES-1:0] ctl_lane_rd_en_s2;
+  logic [BANKS-1:0][HIST_AW-1:1] ctl_lane_rd_addr_s2;
+  logic [LANES-1:0][BANKS-1:0][1:0] ctl_lane_take_s3;
   logic ctl_coef_rd_en_s2;
   logic ctl_coef_tbl_s2;
   logic [BANKS-1:0][COEF_AW-1:0] ctl_coef_rd_addr_s2;
@@ -99,8 +98,7 @@ module ib_afb
       .wr_ctl_base_s2(wr_ctl_base_s2),
       .ctl_lane_rd_en_s2(ctl_lane_rd_en_s2),
       .ctl_lane_rd_addr_s2(ctl_lane_rd_addr_s2),
-      .ctl_lane_gate_s3(ctl_lane_gate_s3),
-      .ctl_lane_keep_s9(ctl_lane_keep_s9),
+      .ctl_lane_take_s3(ctl_lane_take_s3),
       .ctl_coef_rd_en_s2(ctl_coef_rd_en_s2),
       .ctl_coef_tbl_s2(ctl_coef_tbl_s2),
       .ctl_coef_rd_addr_s2(ctl_coef_rd_addr_s2),
@@ -133,14 +131,15 @@ module ib_afb
         .HIST_DEPTH(HIST_DEPTH)
     ) u_lane (
         .clk(clk),
-        .wr_lane_en_s2(wr_lane_en_s2),
+        .rst_n(rst_n),
+        .ctrl_dp_clear(ctrl_dp_clear),
+        .wr_lane_en_s2(wr_lane_en_s2[lane]),
         .wr_lane_bank_s2(wr_lane_bank_s2),
         .wr_lane_addr_s2(wr_lane_addr_s2),
         .wr_lane_data_s2(wr_lane_data_s2[lane]),
-        .ctl_lane_rd_en_s2(ctl_lane_rd_en_s2),
+        .ctl_lane_rd_en_s2(ctl_lane_rd_en_s2[lane]),
         .ctl_lane_rd_addr_s2(ctl_lane_rd_addr_s2),
-        .ctl_lane_gate_s3(ctl_lane_gate_s3),
-        .ctl_lane_keep_s9(ctl_lane_keep_s9[lane]),
+        .ctl_lane_take_s3(ctl_lane_take_s3[lane]),
         .coef_lane_coef_s4(coef_lane_coef_s4),
         .lane_fft_pair_s10(afb_fft_data[lane])
     );

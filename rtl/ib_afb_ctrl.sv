@@ -22,13 +22,12 @@ module ib_afb_ctrl
     input logic                  wr_ctl_tbl_sel_s2,
     input logic    [ BANK_W-1:0] wr_ctl_bank_s2,
     input logic    [ BANK_W-1:0] wr_ctl_age_s2,
-    input logic    [HIST_AW-1:0] wr_ctl_base_s2,
+    input logic    [HIST_AW-1:1] wr_ctl_base_s2,
 
     // HISTORY READ
-    output logic                          ctl_lane_rd_en_s2,
-    output logic [BANKS-1:0][HIST_AW-1:0] ctl_lane_rd_addr_s2,
-    output logic [BANKS-1:0]              ctl_lane_gate_s3,
-    output logic [LANES-1:0]              ctl_lane_keep_s9,
+    output logic [LANES-1:0]                   ctl_lane_rd_en_s2,
+    output logic [BANKS-1:0][HIST_AW-1:1]      ctl_lane_rd_addr_s2,
+    output logic [LANES-1:0][  BANKS-1:0][1:0] ctl_lane_take_s3,
 
     // COEFFICIENT READ
     output logic                          ctl_coef_rd_en_s2,
@@ -54,7 +53,7 @@ module ib_afb_ctrl
     logic               tbl_sel;
     logic [BANK_W-1:0]  bank;
     logic [BANK_W-1:0]  age;
-    logic [HIST_AW-1:0] base;
+    logic [HIST_AW-1:1] base;
   } desc_t;
 
   desc_t queue_in;
@@ -113,7 +112,7 @@ module ib_afb_ctrl
   block_t desc_s1;
   logic [PAIR_W-1:0] beat_s1;
   logic last_beat_s1;
-  logic [HIST_AW-1:0] rbase_q[BANKS];
+  logic [HIST_AW-1:1] rbase_q[BANKS];
 
   assign last_beat_s1 = beat_s1 == PAIR_W'((HALF_MAX - 1) >> (KLOG_W'(KLOG_MAX) - desc_s1.k_log2));
   assign queue_pop = queue_out_valid && (!active_s1 || last_beat_s1);
@@ -168,9 +167,9 @@ module ib_afb_ctrl
 
   // BANK ADDRESSES
   logic [BANK_W-1:0] pbank_s1;
-  logic [HIST_AW-1:0] row_offset_s1;
+  logic [HIST_AW-1:1] row_offset_s1;
   logic [1:0] rotate_s1;
-  logic [BANKS-1:0][HIST_AW-1:0] hist_addr;
+  logic [BANKS-1:0][HIST_AW-1:1] hist_addr;
   logic [BANKS-1:0] gate;
   logic [BANKS-1:0][BANK_W-1:0] coef_sel;
   logic [BANKS-1:0][COEF_AW-1:0] coef_addr;
@@ -186,8 +185,8 @@ module ib_afb_ctrl
   endfunction
 
   assign pbank_s1 = {1'b0, beat_s1[PAIR_W-1:3]};
-  assign row_offset_s1 = (HIST_AW'(desc_s1.slot) << (desc_s1.k_log2 - KLOG_W'(1))) |
-      HIST_AW'(beat_s1);
+  assign row_offset_s1 = ((HIST_AW - 1)'(desc_s1.slot) << (desc_s1.k_log2 - KLOG_W'(2))) |
+      (HIST_AW - 1)'(beat_s1[PAIR_W-1:1]);
   assign rotate_s1 = 2'(desc_s1.k_log2 - KLOG_W'(KLOG_MIN));
 
   // Bank b holds the frame d = (bank - b) mod 16 frames older, which is
@@ -219,16 +218,17 @@ module ib_afb_ctrl
 
   logic [BANKS-1:0] gate_s2;
   logic [BANKS-1:0][BANK_W-1:0] coef_sel_s2;
+  logic [LANES-1:0][1:0] take_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctl_lane_rd_en_s2 <= 1'b0;
+      ctl_lane_rd_en_s2 <= '0;
       ctl_coef_rd_en_s2 <= 1'b0;
     end else if (ctrl_dp_clear) begin
-      ctl_lane_rd_en_s2 <= 1'b0;
+      ctl_lane_rd_en_s2 <= '0;
       ctl_coef_rd_en_s2 <= 1'b0;
     end else begin
-      ctl_lane_rd_en_s2 <= active_s1;
+      ctl_lane_rd_en_s2 <= active_s1 ? desc_s1.lane_en : '0;
       ctl_coef_rd_en_s2 <= active_s1;
     end
   end
@@ -243,10 +243,23 @@ module ib_afb_ctrl
     end
   end
 
+  // SAMPLE SELECT
+  // Each lane gets its own select flops, so one drives the 32 bits of one bank
+  // in one lane. An idle lane takes neither sample and reads zero.
   always_ff @(posedge clk) begin
-    ctl_lane_gate_s3 <= gate_s2;
-    ctl_coef_sel_s3  <= coef_sel_s2;
-    ctl_coef_tbl_s3  <= ctl_coef_tbl_s2;
+    for (int lane = 0; lane < LANES; lane++) begin
+      take_s2[lane] <= (active_s1 && desc_s1.lane_en[lane]) ? {beat_s1[0], !beat_s1[0]} : 2'b00;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        ctl_lane_take_s3[lane][bank] <= gate_s2[bank] ? 2'b00 : take_s2[lane];
+      end
+    end
+    ctl_coef_sel_s3 <= coef_sel_s2;
+    ctl_coef_tbl_s3 <= ctl_coef_tbl_s2;
   end
 
   // SIDEBAND PIPELINE
@@ -272,9 +285,8 @@ module ib_afb_ctrl
     end
   end
 
-  assign ctl_lane_keep_s9 = blk_pipe[OUT_STAGE-1].lane_en;
   assign afb_fft_valid = valid_pipe[OUT_STAGE];
   assign afb_fft_first = valid_pipe[OUT_STAGE] && first_pipe[OUT_STAGE];
-  assign afb_fft_blk = blk_pipe[OUT_STAGE];
+  assign afb_fft_blk   = blk_pipe[OUT_STAGE];
 
 endmodule

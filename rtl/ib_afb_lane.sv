@@ -4,22 +4,22 @@ module ib_afb_lane
 #(
     parameter int unsigned HIST_DEPTH = 512,
     localparam int unsigned BANKS = 2 * TAPS,
-    localparam int unsigned BANK_W = $clog2(BANKS),
     localparam int unsigned HIST_AW = $clog2(HIST_DEPTH)
 ) (
     input logic clk,
+    input logic rst_n,
+    input logic ctrl_dp_clear,
 
     // HISTORY WRITE
     input logic                 wr_lane_en_s2,
-    input logic   [ BANK_W-1:0] wr_lane_bank_s2,
-    input logic   [HIST_AW-1:0] wr_lane_addr_s2,
-    input ib_in_t               wr_lane_data_s2,
+    input logic   [  BANKS-1:0] wr_lane_bank_s2,
+    input logic   [HIST_AW-1:1] wr_lane_addr_s2,
+    input ib_in_t [        1:0] wr_lane_data_s2,
 
     // HISTORY READ
     input logic                          ctl_lane_rd_en_s2,
-    input logic [BANKS-1:0][HIST_AW-1:0] ctl_lane_rd_addr_s2,
-    input logic [BANKS-1:0]              ctl_lane_gate_s3,
-    input logic                          ctl_lane_keep_s9,
+    input logic [BANKS-1:0][HIST_AW-1:1] ctl_lane_rd_addr_s2,
+    input logic [BANKS-1:0][        1:0] ctl_lane_take_s3,
 
     // COEFFICIENTS
     input logic signed [BANKS-1:0][COEF_W-1:0] coef_lane_coef_s4,
@@ -33,31 +33,62 @@ module ib_afb_lane
   localparam int unsigned HALVES = 2;
   localparam int unsigned GROUPS = TAPS / 2;
 
+  // WRITE PORT COPY
+  // Every lane registers its own write port, so one flop drives the 32 macros
+  // of one lane rather than all 128. The keep attribute stops synthesis from
+  // merging the four address copies back into one register.
+  logic [BANKS-1:0] wr_en_s3;
+  logic [HIST_AW-1:1] wr_addr_s3;
+  ib_in_t [1:0] wr_data_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_en_s3 <= '0;
+    end else if (ctrl_dp_clear) begin
+      wr_en_s3 <= '0;
+    end else begin
+      wr_en_s3 <= wr_lane_en_s2 ? wr_lane_bank_s2 : '0;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk) begin
+    wr_addr_s3 <= wr_lane_addr_s2;
+    wr_data_s3 <= wr_lane_data_s2;
+  end
+
   // HISTORY BANKS
-  ib_in_t [BANKS-1:0] hist_s3;
+  // A word holds two consecutive samples of one slot, the even one in half 0.
+  ib_in_t [BANKS-1:0][1:0] hist_s3;
 
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
     ib_ram_1r1w #(
-        .DEPTH(HIST_DEPTH),
-        .WIDTH($bits(ib_in_t))
+        .DEPTH(HIST_DEPTH / 2),
+        .WIDTH(2 * $bits(ib_in_t))
     ) u_ram (
         .clk(clk),
-        .wr_en(wr_lane_en_s2 && (wr_lane_bank_s2 == BANK_W'(bank))),
-        .wr_addr(wr_lane_addr_s2),
-        .wr_data(wr_lane_data_s2),
+        .wr_en(wr_en_s3[bank]),
+        .wr_addr(wr_addr_s3),
+        .wr_data(wr_data_s3),
         .rd_en(ctl_lane_rd_en_s2),
         .rd_addr(ctl_lane_rd_addr_s2[bank]),
         .rd_data(hist_s3[bank])
     );
   end
 
-  // ZERO GATE
-  // Banks whose frame predates the mode read zero, whatever the RAM holds.
+  // SAMPLE SELECT
+  // Each bank passes the sample of the beat from its word. Banks whose frame
+  // predates the mode, and every bank of an idle lane, pass zero whatever the
+  // RAM holds.
   ib_in_t [BANKS-1:0] hist_s4;
 
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < BANKS; bank++) begin
-      hist_s4[bank] <= ctl_lane_gate_s3[bank] ? '0 : hist_s3[bank];
+      case (ctl_lane_take_s3[bank])
+        2'b01:   hist_s4[bank] <= hist_s3[bank][0];
+        2'b10:   hist_s4[bank] <= hist_s3[bank][1];
+        default: hist_s4[bank] <= '0;
+      endcase
     end
   end
 
@@ -134,10 +165,11 @@ module ib_afb_lane
     end
   endfunction
 
+  // An idle lane reads zero history, so it puts out zero here as well.
   always_ff @(posedge clk) begin
     for (int half = 0; half < HALVES; half++) begin
-      lane_fft_pair_s10[half].re <= ctl_lane_keep_s9 ? saturate(rnd_re_s9[half]) : '0;
-      lane_fft_pair_s10[half].im <= ctl_lane_keep_s9 ? saturate(rnd_im_s9[half]) : '0;
+      lane_fft_pair_s10[half].re <= saturate(rnd_re_s9[half]);
+      lane_fft_pair_s10[half].im <= saturate(rnd_im_s9[half]);
     end
   end
 

@@ -18,10 +18,10 @@ module ib_afb_wr
     input ib_in_t  [LANES-1:0] ing_afb_data,
 
     // HISTORY WRITE
-    output logic                 wr_lane_en_s2,
-    output logic   [ BANK_W-1:0] wr_lane_bank_s2,
-    output logic   [HIST_AW-1:0] wr_lane_addr_s2,
-    output ib_in_t [  LANES-1:0] wr_lane_data_s2,
+    output logic   [  LANES-1:0]      wr_lane_en_s2,
+    output logic   [  BANKS-1:0]      wr_lane_bank_s2,
+    output logic   [HIST_AW-1:1]      wr_lane_addr_s2,
+    output ib_in_t [  LANES-1:0][1:0] wr_lane_data_s2,
 
     // BLOCK RELEASE
     output logic                  wr_ctl_push_s2,
@@ -32,7 +32,7 @@ module ib_afb_wr
     output logic                  wr_ctl_tbl_sel_s2,
     output logic    [ BANK_W-1:0] wr_ctl_bank_s2,
     output logic    [ BANK_W-1:0] wr_ctl_age_s2,
-    output logic    [HIST_AW-1:0] wr_ctl_base_s2
+    output logic    [HIST_AW-1:1] wr_ctl_base_s2
 );
 
   // INPUT REGISTERS
@@ -63,12 +63,12 @@ module ib_afb_wr
   logic even_q;
   logic [BANK_W-1:0] age_q;
   logic [BANK_W-1:0] bank_q;
-  logic [HIST_AW-1:0] base_q;
+  logic [HIST_AW-1:1] base_q;
   logic [PAIR_W-1:0] snap_q;
   logic [KLOG_W-1:0] k_log2_q;
   logic tbl_sel_q;
   ib_tag_t tag_q;
-  logic [HIST_AW-1:0] wptr_q[BANKS];
+  logic [HIST_AW-1:1] wptr_q[BANKS];
 
   // NEW FRAME
   // Even frames of a mode land on even banks and odd frames on odd banks, so
@@ -82,7 +82,7 @@ module ib_afb_wr
   logic [KLOG_W-1:0] k_log2_next;
   logic tbl_sel_next;
   logic [NCNT_W-1:0] slots_next;
-  logic [HIST_AW-1:0] frame_words;
+  logic [HIST_AW-1:1] frame_words;
   logic [BANK_W-1:0] age_next;
 
   assign frame_start = valid_s1 && col_s1.tag.sof;
@@ -93,7 +93,7 @@ module ib_afb_wr
   assign k_log2_next = ctrl_mode[col_s1.tag.gen].k_log2;
   assign tbl_sel_next = ctrl_mode[col_s1.tag.gen].tbl_sel;
   assign slots_next = slots_of(ctrl_mode[col_s1.tag.gen].n_elem);
-  assign frame_words = HIST_AW'(slots_next) << (k_log2_next - KLOG_W'(1));
+  assign frame_words = (HIST_AW - 1)'(slots_next) << (k_log2_next - KLOG_W'(2));
   assign age_next = new_mode ? '0 : ((age_q == '1) ? age_q : age_q + BANK_W'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -131,7 +131,7 @@ module ib_afb_wr
   end
 
   // BANK APPEND POINTERS
-  // Every bank is a ring to which each of its frames appends S rows of K/2
+  // Every bank is a ring to which each of its frames appends S rows of K/4
   // words. A new mode appends behind the old one, so the last old frames stay
   // readable while their blocks drain.
   always_ff @(posedge clk or negedge rst_n) begin
@@ -170,39 +170,62 @@ module ib_afb_wr
   end
 
   // WRITE ADDRESS
-  // Row of slot c starts c rows of K/2 words above the frame base.
-  logic [HIST_AW-1:0] base_cur;
-  logic [HIST_AW-1:0] row_offset;
+  // Row of slot c starts c rows of K/4 words above the frame base.
+  logic [HIST_AW-1:1] base_cur;
+  logic [HIST_AW-1:1] row_offset;
   logic accept;
+  logic pair_done;
   ib_tag_t tag_cur;
 
   assign base_cur = frame_start ? wptr_q[bank_next] : base_q;
-  assign row_offset = (HIST_AW'(col_s1.slot) << (k_log2_cur - KLOG_W'(1))) | HIST_AW'(snap_cur);
+  assign row_offset = ((HIST_AW - 1)'(col_s1.slot) << (k_log2_cur - KLOG_W'(2))) |
+      (HIST_AW - 1)'(snap_cur[PAIR_W-1:1]);
   assign accept = valid_s1 && (started_q || col_s1.tag.sof);
+  assign pair_done = accept && snap_cur[0];
 
   always_comb begin
     tag_cur = frame_start ? col_s1.tag : tag_q;
     tag_cur.sof = col_s1.slot == '0;
   end
 
+  // SAMPLE PAIRS
+  // A history word holds snapshots 2i and 2i + 1 of one slot. The even sample
+  // waits here for its partner and the pair is written at once, because the
+  // macro write mask is tied high.
+  ib_in_t [SLOTS-1:0][LANES-1:0] held_q;
+
+  always_ff @(posedge clk) begin
+    if (accept && !snap_cur[0]) begin
+      held_q[col_s1.slot] <= data_s1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wr_lane_en_s2  <= 1'b0;
+      wr_lane_en_s2  <= '0;
       wr_ctl_push_s2 <= 1'b0;
     end else if (ctrl_dp_clear) begin
-      wr_lane_en_s2  <= 1'b0;
+      wr_lane_en_s2  <= '0;
       wr_ctl_push_s2 <= 1'b0;
     end else begin
-      wr_lane_en_s2  <= accept;
+      wr_lane_en_s2  <= pair_done ? col_s1.lane_en : '0;
       wr_ctl_push_s2 <= accept && (snap_cur == snap_last) && (col_s1.lane_en != '0);
+    end
+  end
+
+  // A pair never completes on a frame start, so the write takes the current bank.
+  always_ff @(posedge clk) begin
+    if (pair_done) begin
+      wr_lane_bank_s2 <= BANKS'(1) << bank_q;
+      wr_lane_addr_s2 <= base_cur + row_offset;
+      for (int lane = 0; lane < LANES; lane++) begin
+        wr_lane_data_s2[lane] <= {data_s1[lane], held_q[col_s1.slot][lane]};
+      end
     end
   end
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      wr_lane_bank_s2   <= frame_start ? bank_next : bank_q;
-      wr_lane_addr_s2   <= base_cur + row_offset;
-      wr_lane_data_s2   <= data_s1;
       wr_ctl_tag_s2     <= tag_cur;
       wr_ctl_slot_s2    <= col_s1.slot;
       wr_ctl_lane_en_s2 <= col_s1.lane_en;

@@ -24,7 +24,12 @@ module ib_afb_chk
     input logic host_collision,
     input logic frame_start,
     input logic frame_rot,
-    input logic frame_even
+    input logic frame_even,
+    input logic column_accept,
+    input logic column_odd,
+    input logic [SLOT_W-1:0] column_slot,
+    input logic [LANES-1:0] hist_wr_en,
+    input logic [2*TAPS-1:0] hist_wr_bank
 );
 
   localparam int unsigned MIN_LATENCY = 13;
@@ -152,6 +157,26 @@ module ib_afb_chk
   a_frame_parity :
   assert property (frame_start |-> frame_rot == frame_even);
 
+  // HISTORY PAIRS
+  // A history word is written on the odd snapshot of a slot, so the even one
+  // must be waiting for it.
+  logic [SLOTS-1:0] even_held_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      even_held_q <= '0;
+    end else if (ctrl_dp_clear) begin
+      even_held_q <= '0;
+    end else if (column_accept) begin
+      even_held_q[column_slot] <= !column_odd;
+    end
+  end
+
+  a_pair_partner :
+  assert property (column_accept && column_odd |-> even_held_q[column_slot]);
+  a_pair_one_bank :
+  assert property (hist_wr_en != '0 |-> $onehot(hist_wr_bank));
+
   // INPUT CONTRACT
   logic [SLOT_W-1:0] in_slot_next_q;
 
@@ -222,5 +247,10 @@ bind ib_afb ib_afb_chk u_ib_afb_chk (
     .host_collision(u_coef.host_valid_h1 && u_coef.host_rd_h1 && u_coef.dp_rd[u_coef.host_tbl_h1]),
     .frame_start(u_wr.frame_start),
     .frame_rot(u_wr.col_s1.tag.rot),
-    .frame_even(u_wr.even_next)
+    .frame_even(u_wr.even_next),
+    .column_accept(u_wr.accept),
+    .column_odd(u_wr.snap_cur[0]),
+    .column_slot(u_wr.col_s1.slot),
+    .hist_wr_en(u_wr.wr_lane_en_s2),
+    .hist_wr_bank(u_wr.wr_lane_bank_s2)
 );

@@ -19,7 +19,7 @@ module tb_ram_macro;
       .clk(clk),
       .mismatches(mismatches[1])
   );
-  ib_ram_1r1w_check #(512, 32) u_afb_history (
+  ib_ram_1r1w_check #(256, 64) u_afb_history (
       .clk(clk),
       .mismatches(mismatches[2])
   );
