@@ -38,6 +38,9 @@ mutants: $(PYTHON)
 study: $(PYTHON)
 	$(PYTHON) dv/model/study.py --cache $(BUILD)/study
 
+study-sgr: $(PYTHON)
+	$(PYTHON) dv/model/study_sgr.py
+
 model-test: $(PYTHON)
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 

@@ -1,4 +1,5 @@
 import numpy as np
+import scipy.linalg
 
 
 def analysis(x, h, frames):
@@ -55,3 +56,19 @@ def mvdr(covariance, steering):
     solved = np.linalg.solve(covariance, steering[..., None])[..., 0]
     gain = np.einsum("kn,kn->k", np.conj(steering), solved)
     return solved / np.conj(gain)[:, None]
+
+
+def weighted_factor(rows, lam):
+    """rows (T, N) complex, oldest first. Returns d (N,) and unit upper u (N, N) with U^H D U = conj(Phi)."""
+    rows = np.asarray(rows, dtype=complex)
+    count, elements = rows.shape
+    weights = np.sqrt(float(lam) ** np.arange(count - 1, -1, -1))
+    r = scipy.linalg.qr(weights[:, None] * rows, mode="r")[0]
+    d = np.zeros(elements)
+    u = np.eye(elements, dtype=complex)
+    for j in range(min(count, elements)):
+        pivot = r[j, j]
+        if pivot != 0:
+            d[j] = abs(pivot) ** 2
+            u[j, j + 1:] = r[j, j + 1:] / pivot
+    return d, u

@@ -1,0 +1,276 @@
+from dataclasses import dataclass
+from fractions import Fraction
+
+import numpy as np
+
+# PACKAGE CONSTANTS
+DP_FRAC = 18  # calibrated samples, LSB 2^-18
+SGR_X_W = 24
+SGR_U_W = 24
+SGR_U_FRAC = 20
+SGR_D_W = 40
+SGR_HEAD = SGR_D_W - 2
+SGR_UP_GAP = 8
+PF_M_W = 24
+PF_E_W = 10
+PF_W_INF = 40
+NRG_W = 44
+EXP_W = 6
+EXP_MIN = -32
+EXP_MAX = 31
+SHIFT_W = 7
+LAMBDA_W = 16
+ELEM_MAX = 16
+K_MAX = 128
+
+ZERO = (0, 0)
+
+
+@dataclass(frozen=True)
+class Widths:
+    """Array and store widths. A narrowed word keeps its range, so its LSB moves up."""
+
+    x: int = SGR_X_W        # stream parts, range +-32
+    u: int = SGR_U_W        # u parts, range +-8
+    u_frac: int = SGR_U_FRAC
+    d: int = SGR_D_W        # d and trace
+    head: int = SGR_HEAD    # renormalization target bit length
+    man: int = PF_M_W       # PE float mantissa
+
+    @property
+    def x_frac(self):
+        return DP_FRAC + self.x - SGR_X_W
+
+
+SPEC = Widths()
+
+
+# INTEGER HELPERS
+def rnd(value, shift):
+    if shift <= 0:
+        return value << -shift
+    return (value + (1 << (shift - 1))) >> shift
+
+
+def sat(value, width):
+    top = 1 << (width - 1)
+    return -top if value < -top else top - 1 if value >= top else value
+
+
+def cmul(a, b):
+    return (a[0] * b[0] - a[1] * b[1], a[0] * b[1] + a[1] * b[0])
+
+
+def row_energy(x):
+    return sum(re * re + im * im for re, im in x)
+
+
+def to_signed(word, width):
+    word &= (1 << width) - 1
+    return word - (1 << width) if word >> (width - 1) else word
+
+
+def word32(value):
+    return value & 0xFFFFFFFF
+
+
+# PE FLOAT
+def pf_of(a, man=PF_M_W):
+    if a == 0:
+        return ZERO
+    shift = a.bit_length() - man
+    return (a >> shift if shift >= 0 else a << -shift, shift)
+
+
+def pf_mul(a, b, man=PF_M_W):
+    if a[0] == 0 or b[0] == 0:
+        return ZERO
+    product = a[0] * b[0]
+    if product >> (2 * man - 1):
+        return (product >> man, a[1] + b[1] + man)
+    return (product >> (man - 1), a[1] + b[1] + man - 1)
+
+
+def pf_add(a, b, man=PF_M_W):
+    if a[0] == 0:
+        return b
+    if b[0] == 0:
+        return a
+    if a[1] < b[1]:
+        a, b = b, a
+    distance = a[1] - b[1]
+    total = a[0] + (b[0] >> distance if distance < man else 0)
+    if total >> man:
+        return (total >> 1, a[1] + 1)
+    return (total, a[1])
+
+
+def pf_rcp(a, man=PF_M_W):
+    if a[0] == 0:
+        raise ZeroDivisionError("PE float reciprocal of zero")
+    quotient = (1 << (2 * man - 1)) // a[0]
+    if quotient == 1 << man:
+        return (1 << (man - 1), 2 - 2 * man - a[1])
+    return (quotient, 1 - 2 * man - a[1])
+
+
+def pf_sh(a, s):
+    if a[0] == 0:
+        return ZERO
+    return (a[0], a[1] + s)
+
+
+def pf_int(a):
+    if a[1] >= 0:
+        return a[0] << a[1]
+    return rnd(a[0], -a[1])
+
+
+def pf_value(a):
+    return Fraction(a[0]) * Fraction(2) ** a[1]
+
+
+# FRAME SELECTION
+def select_frames(n_frames, r, train):
+    if not train:
+        return []
+    return [f for f in range(n_frames) if f % r == 0]
+
+
+# STATE OF ONE MODE
+class TrainState:
+    def __init__(self, n, k, widths=SPEC):
+        if not 2 <= n <= ELEM_MAX or k > K_MAX:
+            raise ValueError(f"no training state for N = {n}, K = {k}")
+        self.n = n
+        self.k = k
+        self.widths = widths
+        self.sweep()
+
+    def sweep(self):
+        n, k = self.n, self.k
+        self.d = [[0] * n for _ in range(k)]
+        self.q = [[ZERO] * n for _ in range(k)]
+        self.u = [[[ZERO] * n for _ in range(n)] for _ in range(k)]
+        self.e = [0] * k
+        self.t = [0] * k
+
+    # ADMISSION
+    def admit(self, k, energy, lam):
+        wd = self.widths
+        d_max = (1 << wd.d) - 1
+        exp, trace = self.e[k], self.t[k]
+        top = max(trace.bit_length(), max(0, energy.bit_length() - exp) if energy else 0)
+        if top > wd.head:
+            shift = min(top - wd.head, EXP_MAX - exp)
+        elif (trace or energy) and top < wd.head - SGR_UP_GAP:
+            shift = -min(wd.head - top, exp - EXP_MIN)
+        else:
+            shift = 0
+        exp += shift
+        trace = min(rnd(trace, shift), d_max)
+        scaled = rnd(energy, exp)
+        self.t[k] = min(rnd(lam * trace, LAMBDA_W) + scaled, d_max)
+        self.e[k] = exp
+        return shift, exp
+
+    # ROW UPDATE
+    def train_row(self, k, x, lam):
+        n = self.n
+        wd = self.widths
+        man = wd.man
+        d_max = (1 << wd.d) - 1
+        u_top = 1 << wd.u
+        offset = 2 * (wd.x_frac - DP_FRAC)  # stream energy to 2^-36 units
+
+        shift, exp = self.admit(k, row_energy(x), lam)
+        linv = pf_sh(pf_rcp(pf_of(lam, man), man), LAMBDA_W)
+        stream = [(sat(rnd(re, DP_FRAC - wd.x_frac), wd.x), sat(rnd(im, DP_FRAC - wd.x_frac), wd.x))
+                  for re, im in x]
+        weight = (1 << (man - 1), 1 - man)
+        d_row, q_row, u_bin = self.d[k], self.q[k], self.u[k]
+
+        for j in range(n):
+            # shift and row weight
+            d = d_row[j]
+            ds = min(rnd(d, shift), d_max)
+            q = pf_sh(pf_rcp(pf_of(d, man), man), shift) if d else ZERO
+            head = stream[j]
+            power = head[0] * head[0] + head[1] * head[1]
+            gam = pf_rcp(weight, man) if weight is not None else ZERO
+
+            # diagonal
+            gain = 0
+            if gam[0] and power:
+                gain = pf_int(pf_sh(pf_mul(gam, pf_of(power, man), man), -exp - offset))
+            d_new = min(rnd(lam * ds, LAMBDA_W) + gain, d_max)
+            kap = ZERO
+            if gam[0] and d_new:
+                kap = pf_sh(pf_mul(gam, pf_rcp(pf_of(d_new, man), man), man), -exp)
+
+            # next row weight
+            if weight is not None and power:
+                if ds == 0:
+                    weight = None
+                else:
+                    term = pf_mul(pf_mul(pf_of(power, man), q, man), linv, man)
+                    weight = pf_add(weight, pf_sh(term, -exp - offset), man)
+                    if weight[1] + man - 1 >= PF_W_INF:
+                        weight = None
+
+            # stream and u
+            bits = max(abs(head[0]), abs(head[1])).bit_length()
+            kx = (rnd(head[0] * kap[0], bits), rnd(-head[1] * kap[0], bits))
+            scale = kap[1] + bits + wd.u_frac - offset
+            u_row = u_bin[j]
+            for i in range(j + 1, n):
+                u = u_row[i]
+                product = cmul(head, u)
+                xi = stream[i]
+                xn = (sat(xi[0] - rnd(product[0], wd.u_frac), wd.x),
+                      sat(xi[1] - rnd(product[1], wd.u_frac), wd.x))
+                stream[i] = xn
+                if kx[0] or kx[1]:
+                    step = cmul(kx, xn)
+                    du_re = max(-u_top, min(u_top, rnd(step[0], -scale)))
+                    du_im = max(-u_top, min(u_top, rnd(step[1], -scale)))
+                    u_row[i] = (sat(u[0] + du_re, wd.u), sat(u[1] + du_im, wd.u))
+
+            d_row[j] = d_new
+            q_row[j] = pf_rcp(pf_of(d_new, man), man) if d_new else ZERO
+        return shift, exp
+
+    # READOUT
+    def factor(self, k):
+        """d, u[j][i] for i > j (zero on and below the diagonal, unit diagonal implied), e, T."""
+        return list(self.d[k]), [list(row) for row in self.u[k]], self.e[k], self.t[k]
+
+    def words(self, k, j, i):
+        n = self.n
+        if k >= self.k or i >= n or j >= n:
+            return [0, 0, 0, 0]
+        if i > j:
+            re, im = self.u[k][j][i]
+            return [word32(re), word32(im), 0, 0]
+        if i == j:
+            d = self.d[k][j]
+            man, exp = self.q[k][j]
+            if to_signed(exp, PF_E_W) != exp:
+                raise OverflowError(f"q exponent {exp} of bin {k} row {j} leaves PF_E_W")
+            return [d & 0xFFFFFFFF, d >> 32, man, word32(exp)]
+        if j == 1 and i == 0:
+            trace = self.t[k]
+            return [word32(self.e[k]), trace & 0xFFFFFFFF, trace >> 32, 0]
+        return [0, 0, 0, 0]
+
+    def covariance(self, k):
+        """U^H D U 2^e as complex floats in LSBs of 2^-36, the conjugate of Phi."""
+        n = self.n
+        unit = np.eye(n, dtype=complex)
+        scale = float(1 << self.widths.u_frac)
+        for j in range(n):
+            for i in range(j + 1, n):
+                re, im = self.u[k][j][i]
+                unit[j, i] = complex(re, im) / scale
+        diag = np.array(self.d[k], dtype=float)
+        return (unit.conj().T * diag) @ unit * 2.0 ** self.e[k]
