@@ -56,10 +56,12 @@ def write_table(rows):
             handle.write("\t".join(str(row[c]) for c in COLUMNS) + "\n")
 
 
-def candidates(kind):
+def candidates(kind, only=None):
     out = []
     for name in sorted(os.listdir(os.path.join(ROOT, "rtl"))):
         if not name.endswith(".sv") or SKIP.search(name):
+            continue
+        if only and not re.match(only, name):
             continue
         with open(os.path.join(ROOT, "rtl", name)) as handle:
             for number, text in enumerate(handle, 1):
@@ -81,11 +83,11 @@ def mutate(text):
     return None
 
 
-def draw(count, tests):
+def draw(count, tests, only=None):
     rows = read_table()
     taken = {(r["file"], r["line"]) for r in rows}
     for kind in ("control", "data"):
-        pool = "\n".join(c for c in candidates(kind) if tuple(c.split(":")) not in taken)
+        pool = "\n".join(c for c in candidates(kind, only) if tuple(c.split(":")) not in taken)
         with tempfile.NamedTemporaryFile() as source:
             source.write(random.Random(f"ibarra-{kind}-{len(rows)}").randbytes(1 << 16))
             source.flush()
@@ -135,13 +137,14 @@ def main():
     drawing = sub.add_parser("draw")
     drawing.add_argument("--per-kind", type=int, default=15)
     drawing.add_argument("--test", action="append", default=[], help="unit=test")
+    drawing.add_argument("--only", help="draw only from rtl files whose names match this pattern")
     running = sub.add_parser("run")
     running.add_argument("--python", default=sys.executable)
     running.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     running.add_argument("-j", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
     if args.command == "draw":
-        draw(args.per_kind, dict(item.split("=", 1) for item in args.test))
+        draw(args.per_kind, dict(item.split("=", 1) for item in args.test), args.only)
         return 0
     rows = [r for r in read_table() if not r["status"].startswith(("pending", "waived"))]
     from concurrent.futures import ThreadPoolExecutor
