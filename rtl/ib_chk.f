@@ -9,4 +9,9 @@ rtl/chk/ib_fft_chk.sv
 rtl/chk/ib_bwe_chk.sv
 rtl/chk/ib_wst_chk.sv
 rtl/chk/ib_ctrl_chk.sv
+rtl/chk/ib_trn_chk.sv
+rtl/chk/ib_tst_chk.sv
+rtl/chk/ib_sgr_queue_chk.sv
+rtl/chk/ib_sgr_pe_chk.sv
+rtl/chk/ib_sgr_chk.sv
 rtl/chk/ib_top_chk.sv

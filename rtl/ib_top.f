@@ -1,5 +1,6 @@
 rtl/ib_pkg.sv
 rtl/ib_bwe_pkg.sv
+rtl/ib_sgr_pkg.sv
 rtl/ib_ram_1r1w.sv
 rtl/ib_ram_1rw.sv
 rtl/ib_rst_sync.sv
@@ -28,4 +29,19 @@ rtl/ib_sfb_outq.sv
 rtl/ib_sfb.sv
 rtl/ib_egress_lane.sv
 rtl/ib_egress.sv
+rtl/ib_trn_nrg.sv
+rtl/ib_trn.sv
+rtl/ib_sgr_rcp.sv
+rtl/ib_sgr_pfmul.sv
+rtl/ib_sgr_queue.sv
+rtl/ib_sgr_pe_scalar.sv
+rtl/ib_sgr_pe_update.sv
+rtl/ib_sgr_pe.sv
+rtl/ib_sgr_chain.sv
+rtl/ib_sgr_adm.sv
+rtl/ib_sgr.sv
+rtl/ib_tst_lod.sv
+rtl/ib_tst_adm.sv
+rtl/ib_tst_tbl.sv
+rtl/ib_tst.sv
 rtl/ib_top.sv

@@ -1,4 +1,4 @@
-// Ibarra-MVDR top level: ingress to egress with host-loaded weights.
+// Ibarra-MVDR top level: ingress to egress, training core and control.
 module ib_top
   import ib_pkg::*;
 (
@@ -132,6 +132,35 @@ module ib_top
   logic ctn_bwe_valid;
   ib_ctb_t ctn_bwe_beat;
   ib_pair_t [LANES-1:0] ctn_bwe_data;
+
+  // TRAINING NETS
+  ib_trn_offer_t [CHAINS-1:0] trn_sgr_offer;
+  logic [CHAINS-1:0] sgr_trn_take;
+  logic [CHAINS-1:0][CBIN_W-1:0] sgr_trn_take_bin;
+  logic [CHAINS-1:0] sgr_trn_rd_en;
+  logic [CHAINS-1:0][CBIN_W-1:0] sgr_trn_rd_bin;
+  logic [CHAINS-1:0][ELEM_W-1:0] sgr_trn_rd_elem;
+  ib_trn_elem_t [CHAINS-1:0] trn_sgr_rd_data;
+  logic [CHAINS-1:0] sgr_tst_adm_valid;
+  ib_adm_req_t [CHAINS-1:0] sgr_tst_adm_req;
+  ib_adm_t [CHAINS-1:0] tst_sgr_adm;
+  logic [PES-1:0] sgr_tst_d_rd_en;
+  logic [PES-1:0][TST_DAW-1:0] sgr_tst_d_rd_addr;
+  ib_dq_t [PES-1:0] tst_sgr_d_rd_data;
+  logic [PES-1:0] sgr_tst_d_wr_en;
+  logic [PES-1:0][TST_DAW-1:0] sgr_tst_d_wr_addr;
+  ib_dq_t [PES-1:0] sgr_tst_d_wr_data;
+  logic [PES-1:0] sgr_tst_u_rd_en;
+  logic [PES-1:0][TST_UAW-1:0] sgr_tst_u_rd_addr;
+  logic [PES-1:0][CBIN_W-1:0] sgr_tst_u_rd_bin;
+  ib_u_t [PES-1:0] tst_sgr_u_rd_data;
+  logic [PES-1:0] sgr_tst_u_wr_en;
+  logic [PES-1:0][TST_UAW-1:0] sgr_tst_u_wr_addr;
+  ib_u_t [PES-1:0] sgr_tst_u_wr_data;
+  logic [CHAINS-1:0] sgr_tst_retire;
+  logic [CHAINS-1:0][CBIN_W-1:0] sgr_tst_retire_bin;
+  logic sgr_tst_sweep;
+  logic sgr_tst_gen;
 
   logic bwe_wst_rd_en;
   logic [WORD_AW-1:0] bwe_wst_rd_addr;
@@ -302,6 +331,97 @@ module ib_top
       .ctn_bwe_data(ctn_bwe_data)
   );
 
+  // TRAINING DECIMATOR
+  ib_trn u_trn (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_mode(ctrl_mode),
+      .ctrl_trn_enable(ctrl_trn_enable),
+      .cal_ctn_valid(cal_ctn_valid),
+      .cal_ctn_first(cal_ctn_first),
+      .cal_ctn_blk(cal_ctn_blk),
+      .cal_ctn_data(cal_ctn_data),
+      .trn_sgr_offer(trn_sgr_offer),
+      .sgr_trn_take(sgr_trn_take),
+      .sgr_trn_take_bin(sgr_trn_take_bin),
+      .sgr_trn_rd_en(sgr_trn_rd_en),
+      .sgr_trn_rd_bin(sgr_trn_rd_bin),
+      .sgr_trn_rd_elem(sgr_trn_rd_elem),
+      .trn_sgr_rd_data(trn_sgr_rd_data),
+      .trn_ctrl_skip(trn_ctrl_skip),
+      .trn_ctrl_busy(trn_ctrl_busy)
+  );
+
+  // SGR TRAINING ARRAY
+  ib_sgr u_sgr (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_mode(ctrl_mode),
+      .ctrl_sgr_lambda(ctrl_sgr_lambda),
+      .trn_sgr_offer(trn_sgr_offer),
+      .sgr_trn_take(sgr_trn_take),
+      .sgr_trn_take_bin(sgr_trn_take_bin),
+      .sgr_trn_rd_en(sgr_trn_rd_en),
+      .sgr_trn_rd_bin(sgr_trn_rd_bin),
+      .sgr_trn_rd_elem(sgr_trn_rd_elem),
+      .trn_sgr_rd_data(trn_sgr_rd_data),
+      .sgr_tst_adm_valid(sgr_tst_adm_valid),
+      .sgr_tst_adm_req(sgr_tst_adm_req),
+      .tst_sgr_adm(tst_sgr_adm),
+      .sgr_tst_d_rd_en(sgr_tst_d_rd_en),
+      .sgr_tst_d_rd_addr(sgr_tst_d_rd_addr),
+      .tst_sgr_d_rd_data(tst_sgr_d_rd_data),
+      .sgr_tst_d_wr_en(sgr_tst_d_wr_en),
+      .sgr_tst_d_wr_addr(sgr_tst_d_wr_addr),
+      .sgr_tst_d_wr_data(sgr_tst_d_wr_data),
+      .sgr_tst_u_rd_en(sgr_tst_u_rd_en),
+      .sgr_tst_u_rd_addr(sgr_tst_u_rd_addr),
+      .sgr_tst_u_rd_bin(sgr_tst_u_rd_bin),
+      .tst_sgr_u_rd_data(tst_sgr_u_rd_data),
+      .sgr_tst_u_wr_en(sgr_tst_u_wr_en),
+      .sgr_tst_u_wr_addr(sgr_tst_u_wr_addr),
+      .sgr_tst_u_wr_data(sgr_tst_u_wr_data),
+      .sgr_tst_retire(sgr_tst_retire),
+      .sgr_tst_retire_bin(sgr_tst_retire_bin),
+      .sgr_tst_sweep(sgr_tst_sweep),
+      .sgr_tst_gen(sgr_tst_gen),
+      .sgr_tst_idle(sgr_tst_idle),
+      .sgr_ctrl_row(sgr_ctrl_row)
+  );
+
+  // TRIANGULAR STATE STORE
+  ib_tst u_tst (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_mode(ctrl_mode),
+      .ctrl_tbl_req(ctrl_tbl_req),
+      .tst_ctrl_tbl_rsp(tst_ctrl_tbl_rsp),
+      .sgr_tst_adm_valid(sgr_tst_adm_valid),
+      .sgr_tst_adm_req(sgr_tst_adm_req),
+      .tst_sgr_adm(tst_sgr_adm),
+      .sgr_tst_d_rd_en(sgr_tst_d_rd_en),
+      .sgr_tst_d_rd_addr(sgr_tst_d_rd_addr),
+      .tst_sgr_d_rd_data(tst_sgr_d_rd_data),
+      .sgr_tst_d_wr_en(sgr_tst_d_wr_en),
+      .sgr_tst_d_wr_addr(sgr_tst_d_wr_addr),
+      .sgr_tst_d_wr_data(sgr_tst_d_wr_data),
+      .sgr_tst_u_rd_en(sgr_tst_u_rd_en),
+      .sgr_tst_u_rd_addr(sgr_tst_u_rd_addr),
+      .sgr_tst_u_rd_bin(sgr_tst_u_rd_bin),
+      .tst_sgr_u_rd_data(tst_sgr_u_rd_data),
+      .sgr_tst_u_wr_en(sgr_tst_u_wr_en),
+      .sgr_tst_u_wr_addr(sgr_tst_u_wr_addr),
+      .sgr_tst_u_wr_data(sgr_tst_u_wr_data),
+      .sgr_tst_retire(sgr_tst_retire),
+      .sgr_tst_retire_bin(sgr_tst_retire_bin),
+      .sgr_tst_sweep(sgr_tst_sweep),
+      .sgr_tst_gen(sgr_tst_gen),
+      .sgr_tst_idle(sgr_tst_idle)
+  );
+
   // WEIGHT STORE
   ib_wst u_wst (
       .clk(clk),
@@ -397,13 +517,6 @@ module ib_top
       .egr_ctrl_gen(egr_ctrl_gen),
       .egr_ctrl_drop(egr_ctrl_drop)
   );
-
-  // TRAINING PLACEHOLDER
-  assign trn_ctrl_skip = 1'b0;
-  assign trn_ctrl_busy = 1'b0;
-  assign sgr_ctrl_row = '0;
-  assign sgr_tst_idle = 1'b1;
-  assign tst_ctrl_tbl_rsp = '0;
 
   // AXI4 WRITE MASTER
   // Idle until the spectrum scan and dumps are built. The response channel

@@ -1,0 +1,291 @@
+// Row admission of one chain: bin choice, busy flags, row table and row reads.
+module ib_sgr_adm
+  import ib_pkg::*;
+  import ib_sgr_pkg::*;
+#(
+    parameter int unsigned PE_COUNT = CHAIN_PES
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+
+    // MODE AND ROW PARAMETERS
+    input logic       [  NCNT_W-1:0] n_elem,
+    input logic       [  KLOG_W-1:0] k_log2,
+    input logic                      admit_enable,
+    input logic       [LAMBDA_W-1:0] lambda,
+    input ib_sgr_pf_t                linv,
+
+    // TRAINING BUFFER
+    input  logic         [CBIN_MAX-1:0] avail,
+    output logic                        take,
+    output logic         [  CBIN_W-1:0] take_bin,
+    output logic                        rd_en,
+    output logic         [  CBIN_W-1:0] rd_bin,
+    output logic         [  ELEM_W-1:0] rd_elem,
+    input  ib_trn_elem_t                rd_data,
+
+    // ADMISSION TO THE STATE STORE
+    output logic        adm_valid,
+    output ib_adm_req_t adm_req,
+    input  ib_adm_t     adm,
+
+    // FORWARD QUEUE OF PE 0
+    input  logic      [QCNT_W-1:0] first_room,
+    output logic                   first_reserve_valid,
+    output logic      [QCNT_W-1:0] first_reserve_count,
+    output logic                   first_announce_valid,
+    output logic      [ ROW_W-1:0] first_announce_tag,
+    output logic                   first_push_valid,
+    output ib_sgr_x_t              first_push_data,
+
+    // ROW TABLE
+    output logic        [    ROWS-1:0][ CBIN_W-1:0] row_bins,
+    output logic        [    ROWS-1:0][UADDR_W-1:0] row_ubases,
+    output ib_sgr_row_t [    ROWS-1:0]              rows,
+    output ib_sgr_w_t   [    ROWS-1:0]              weights,
+    input  logic        [PE_COUNT-1:0]              w_wr_valid,
+    input  logic        [PE_COUNT-1:0][  ROW_W-1:0] w_wr_tag,
+    input  ib_sgr_w_t   [PE_COUNT-1:0]              w_wr_value,
+
+    // RETIRE
+    input  logic              retire_valid,
+    input  logic [ ROW_W-1:0] retire_tag,
+    output logic              retire,
+    output logic [CBIN_W-1:0] retire_bin,
+    output logic              idle
+);
+
+  localparam int unsigned PACE_W = NCNT_W + 1;
+
+  // The first forward visit is announced so that PE 0, deciding READ_LEAD
+  // clocks ahead, pops the head the clock it arrives.
+  if (READ_LEAD > TRN_RD_LAT + 2) begin : g_lead_check
+    $error("row reads return too late for the first visit's schedule");
+  end
+  if (SHIFT_AT < TST_ADM_LAT + 1) begin : g_shift_check
+    $error("admission answer arrives after the first visit reads its shift");
+  end
+
+  function automatic logic [CBIN_W-1:0] lowest_bin(input logic [CBIN_MAX-1:0] bits);
+    lowest_bin = '0;
+    for (int index = CBIN_MAX - 1; index >= 0; index--) begin
+      if (bits[index]) lowest_bin = CBIN_W'(index);
+    end
+  endfunction
+
+  function automatic logic [ROW_W-1:0] lowest_row(input logic [ROWS-1:0] bits);
+    lowest_row = '0;
+    for (int index = ROWS - 1; index >= 0; index--) begin
+      if (bits[index]) lowest_row = ROW_W'(index);
+    end
+  endfunction
+
+  // BIN CHOICE
+  // Round robin over the bins on offer that are idle: the first eligible bin
+  // at or after the pointer, found one clock before the take and checked
+  // again then.
+  logic [CBIN_MAX-1:0] busy_q;
+  logic [CBIN_MAX-1:0] range_mask;
+  logic [CBIN_MAX-1:0] eligible;
+  logic [CBIN_MAX-1:0] upper;
+  logic [CBIN_W-1:0] pointer_q;
+  logic [CBIN_W-1:0] candidate_q;
+  logic candidate_valid_q;
+
+  always_comb begin
+    for (int bin = 0; bin < CBIN_MAX; bin++) begin
+      range_mask[bin] = (bin >> (k_log2 - KLOG_W'(1))) == 0;
+    end
+  end
+
+  assign eligible = avail & ~busy_q & range_mask;
+  assign upper = eligible & ({CBIN_MAX{1'b1}} << pointer_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_valid_q <= 1'b0;
+    end else if (clear) begin
+      candidate_valid_q <= 1'b0;
+    end else begin
+      candidate_valid_q <= eligible != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    candidate_q <= lowest_bin((upper != '0) ? upper : eligible);
+  end
+
+  // TAKE
+  logic [ROWS-1:0] used_q;
+  logic [PACE_W-1:0] pace_q;
+  logic [ROW_W-1:0] free_tag;
+  logic admit;
+  logic [UADDR_W-1:0] ubase;
+
+  assign free_tag = lowest_row(~used_q);
+  assign admit = candidate_valid_q && avail[candidate_q] && !busy_q[candidate_q]
+      && pace_q == '0 && admit_enable && ~used_q != '0
+      && NCNT_W'(first_room) >= n_elem;
+  assign ubase = UADDR_W'(candidate_q) * UADDR_W'(n_elem - NCNT_W'(1));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_q <= '0;
+      used_q <= '0;
+      pace_q <= '0;
+      pointer_q <= '0;
+      take <= 1'b0;
+    end else if (clear) begin
+      busy_q <= '0;
+      used_q <= '0;
+      pace_q <= '0;
+      pointer_q <= '0;
+      take <= 1'b0;
+    end else begin
+      take <= admit;
+      if (admit) begin
+        busy_q[candidate_q] <= 1'b1;
+        used_q[free_tag] <= 1'b1;
+        pace_q <= PACE_W'(n_elem) + PACE_W'(ROW_GAP - 1);
+        pointer_q <= candidate_q + CBIN_W'(1);
+      end else if (pace_q != '0) begin
+        pace_q <= pace_q - PACE_W'(1);
+      end
+      if (retire) begin
+        busy_q[retire_bin] <= 1'b0;
+        used_q[retire_tag] <= 1'b0;
+      end
+    end
+  end
+
+  logic [ROW_W-1:0] take_tag_q;
+
+  always_ff @(posedge clk) begin
+    if (admit) begin
+      take_bin   <= candidate_q;
+      take_tag_q <= free_tag;
+    end
+  end
+
+  assign first_reserve_valid  = admit;
+  assign first_reserve_count  = QCNT_W'(n_elem);
+  assign first_announce_valid = admit;
+  assign first_announce_tag   = free_tag;
+
+  // ROW READS
+  logic [NCNT_W-1:0] rd_left_q;
+  logic [ ROW_W-1:0] rd_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_en <= 1'b0;
+      rd_left_q <= '0;
+    end else if (clear) begin
+      rd_en <= 1'b0;
+      rd_left_q <= '0;
+    end else if (take) begin
+      rd_en <= 1'b1;
+      rd_left_q <= n_elem - NCNT_W'(1);
+    end else if (rd_left_q != '0) begin
+      rd_left_q <= rd_left_q - NCNT_W'(1);
+    end else begin
+      rd_en <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      rd_bin   <= take_bin;
+      rd_elem  <= '0;
+      rd_tag_q <= take_tag_q;
+    end else if (rd_en) begin
+      rd_elem <= rd_elem + ELEM_W'(1);
+    end
+  end
+
+  // ROW DATA TO PE 0 AND ADMISSION REQUEST
+  logic [TRN_RD_LAT-1:0] return_q;
+  logic [TRN_RD_LAT-1:0] return_first_q;
+  logic [ROW_W-1:0] return_tag_q[TRN_RD_LAT];
+  logic [TST_ADM_LAT-1:0] answer_q;
+  logic [ROW_W-1:0] answer_tag_q[TST_ADM_LAT];
+  logic [ROW_W-1:0] adm_tag_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      return_q  <= '0;
+      answer_q  <= '0;
+      adm_valid <= 1'b0;
+    end else if (clear) begin
+      return_q  <= '0;
+      answer_q  <= '0;
+      adm_valid <= 1'b0;
+    end else begin
+      return_q  <= {return_q[TRN_RD_LAT-2:0], rd_en};
+      adm_valid <= return_q[TRN_RD_LAT-1] && return_first_q[TRN_RD_LAT-1];
+      answer_q  <= {answer_q[TST_ADM_LAT-2:0], adm_valid};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    return_first_q[0] <= rd_elem == '0;
+    return_tag_q[0]   <= rd_tag_q;
+    for (int stage = 1; stage < TRN_RD_LAT; stage++) begin
+      return_first_q[stage] <= return_first_q[stage-1];
+      return_tag_q[stage]   <= return_tag_q[stage-1];
+    end
+    if (return_q[TRN_RD_LAT-1] && return_first_q[TRN_RD_LAT-1]) begin
+      adm_req.lambda <= rows[return_tag_q[TRN_RD_LAT-1]].lambda;
+      adm_req.energy <= rd_data.energy;
+      adm_req.bin <= row_bins[return_tag_q[TRN_RD_LAT-1]];
+      adm_tag_q <= return_tag_q[TRN_RD_LAT-1];
+    end
+    answer_tag_q[0] <= adm_tag_q;
+    for (int stage = 1; stage < TST_ADM_LAT; stage++) begin
+      answer_tag_q[stage] <= answer_tag_q[stage-1];
+    end
+  end
+
+  assign first_push_valid   = return_q[TRN_RD_LAT-1];
+  assign first_push_data.re = SGR_X_W'(rd_data.x.re);
+  assign first_push_data.im = SGR_X_W'(rd_data.x.im);
+
+  // ROW TABLE
+  logic [ROWS-1:0][CBIN_W-1:0] bins_q;
+  logic [ROWS-1:0][UADDR_W-1:0] ubases_q;
+  ib_sgr_row_t [ROWS-1:0] rows_q;
+  ib_sgr_w_t [ROWS-1:0] weights_q;
+
+  always_ff @(posedge clk) begin
+    for (int row = 0; row < ROWS; row++) begin
+      if (admit && free_tag == ROW_W'(row)) begin
+        bins_q[row] <= candidate_q;
+        ubases_q[row] <= ubase;
+        rows_q[row].lambda <= lambda;
+        rows_q[row].linv <= linv;
+        weights_q[row] <= '{absorbed: 1'b0, value: PF_ONE};
+      end
+      if (answer_q[TST_ADM_LAT-1] && answer_tag_q[TST_ADM_LAT-1] == ROW_W'(row)) begin
+        rows_q[row].shift <= adm.shift;
+        rows_q[row].exp   <= adm.exp;
+      end
+      for (int pe = 0; pe < PE_COUNT; pe++) begin
+        if (w_wr_valid[pe] && w_wr_tag[pe] == ROW_W'(row)) begin
+          weights_q[row] <= w_wr_value[pe];
+        end
+      end
+    end
+  end
+
+  assign row_bins = bins_q;
+  assign row_ubases = ubases_q;
+  assign rows = rows_q;
+  assign weights = weights_q;
+
+  // RETIRE
+  assign retire = retire_valid;
+  assign retire_bin = bins_q[retire_tag];
+  assign idle = used_q == '0;
+
+endmodule

@@ -1,0 +1,131 @@
+// Training array constants, internal types and PE float helpers.
+package ib_sgr_pkg;
+
+  import ib_pkg::*;
+
+  // ROWS IN FLIGHT
+  localparam int unsigned ROWS = 8;  // per chain, about twice the worst latency over the row pacing
+  localparam int unsigned ROW_W = $clog2(ROWS);
+  localparam int unsigned ROW_GAP = 6;  // clocks per chain row beyond N, the admission pacing
+
+  // PIPELINE OFFSETS
+  // Clocks are counted from the pop of a visit's head (S). The scheduler
+  // decides READ_LEAD clocks earlier so that the first u word is registered
+  // by S, and the head of the next visit can be popped HOP clocks after S.
+  localparam int unsigned READ_LEAD = TST_RD_LAT + 2;
+  localparam int unsigned HOP = 3;
+  localparam int unsigned RCP_LAT = 7;
+  localparam int unsigned SHIFT_AT = 4;  // shift and exponent read from the row table
+  localparam int unsigned W_AT = 6;  // row weight read, at most HOP + W_WRITE_AT - 5 for a new row weight
+  localparam int unsigned W_WRITE_AT = 8;  // next row weight written back
+  localparam int unsigned D_WRITE_AT = 24;  // d and q write at the port
+  localparam int unsigned KX_AT = 26;  // first kx product stage
+  localparam int unsigned DU_AT = KX_AT + 3;  // first du product stage, element 1
+  localparam int unsigned RETIRE_AT = 30;  // final visit of a row, after every write of the row
+  localparam int unsigned DELAY = DU_AT - 3;  // element write to its delayed read
+
+  // SIZES
+  localparam int unsigned QCNT_W = $clog2(ELEM_MAX + 1);
+  localparam int unsigned UADDR_W = TST_UAW;
+  localparam int unsigned PFX_W = 12;  // internal PE float exponent, wide enough for every sum
+  localparam int unsigned LZ_W = 6;
+  localparam int unsigned PROD_W = 2 * PF_M_W;  // 48-bit mantissa product
+  localparam int unsigned POWER_W = 2 * SGR_X_W;  // |x|^2 below 2^47
+  localparam int unsigned CVAL_W = SGR_D_W;
+  localparam int unsigned KX_W = PF_M_W + 2;  // kx parts reach +-2^24
+  localparam int signed W_INF_EXP = PF_W_INF - PF_M_W + 1;  // a weight exponent at or above this is absorbed
+  localparam int signed ONE_EXP = 1 - PF_M_W;  // exponent of 1.0
+
+  typedef struct packed {
+    logic signed [SGR_X_W-1:0] im;
+    logic signed [SGR_X_W-1:0] re;
+  } ib_sgr_x_t;
+
+  typedef struct packed {
+    logic signed [PFX_W-1:0] exp;
+    logic [PF_M_W-1:0]       man;  // zero, or normalized with the top bit set
+  } ib_sgr_pf_t;
+
+  // Row weight 1/g, or absorbed
+  typedef struct packed {
+    logic       absorbed;
+    ib_sgr_pf_t value;
+  } ib_sgr_w_t;
+
+  // Per-row fields every PE reads by row tag
+  typedef struct packed {
+    logic [LAMBDA_W-1:0]       lambda;
+    ib_sgr_pf_t                linv;    // 2^16 / L
+    logic signed [SHIFT_W-1:0] shift;
+    logic signed [EXP_W-1:0]   exp;
+  } ib_sgr_row_t;
+
+  // Visit announce from a producer to the queue it fills
+  typedef struct packed {
+    logic [ROW_W-1:0]   tag;
+    logic [CBIN_W-1:0]  bin;
+    logic [UADDR_W-1:0] ubase;  // b (N - 1)
+  } ib_sgr_visit_t;
+
+  // Destination of a visit's output stream
+  typedef enum logic [1:0] {
+    DEST_NONE = 2'd0,
+    DEST_NEXT = 2'd1,  // forward queue of PE i + 1
+    DEST_PREV = 2'd2,  // backward queue of PE i - 1
+    DEST_SELF = 2'd3   // own backward queue, the turn at even N
+  } ib_sgr_dest_e;
+
+  // What PE i does in the current mode
+  typedef struct packed {
+    logic               active_f;  // forward visit j = i
+    logic               active_b;  // backward visit j = N - 1 - i, when it differs
+    logic [NCNT_W-1:0]  len_f;     // N - i
+    logic [NCNT_W-1:0]  len_b;     // i + 1
+    ib_sgr_dest_e       dest_f;
+    logic               final_b;   // the backward visit is the row's last
+    logic [UADDR_W-1:0] offset_b;  // first u word of the backward group, N - 1 - i
+  } ib_sgr_pe_cfg_t;
+
+  localparam ib_sgr_pf_t PF_ZERO = '0;
+  localparam ib_sgr_pf_t PF_ONE = '{exp: PFX_W'(ONE_EXP), man: PF_M_W'(1) << (PF_M_W - 1)};
+
+  // HELPERS
+  // Leading zeros of a 48-bit word, 48 for zero.
+  function automatic logic [LZ_W-1:0] lead_zeros48(input logic [PROD_W-1:0] value);
+    lead_zeros48 = LZ_W'(PROD_W);
+    for (int bit_index = 0; bit_index < PROD_W; bit_index++) begin
+      if (value[bit_index]) lead_zeros48 = LZ_W'(PROD_W - 1 - bit_index);
+    end
+  endfunction
+
+  // pf() of an unsigned integer below 2^48: top 24 bits, truncated.
+  function automatic ib_sgr_pf_t pf_of48(input logic [PROD_W-1:0] value);
+    logic [LZ_W-1:0] zeros;
+    zeros = lead_zeros48(value);
+    pf_of48.man = PF_M_W'((value << zeros) >> (PROD_W - PF_M_W));
+    pf_of48.exp = (value == '0) ? '0 :
+        PFX_W'($signed({1'b0, LZ_W'(PF_M_W)}) - $signed({1'b0, zeros}));
+  endfunction
+
+  // Mantissa product normalization of mul(): the exponent sum excludes the
+  // 23 or 24 added here.
+  function automatic ib_sgr_pf_t pf_norm_product(input logic [PROD_W-1:0] product,
+                                                 input logic signed [PFX_W-1:0] exp_sum);
+    if (product[PROD_W-1]) begin
+      pf_norm_product.man = product[PROD_W-1-:PF_M_W];
+      pf_norm_product.exp = exp_sum + PFX_W'(PF_M_W);
+    end else begin
+      pf_norm_product.man = product[PROD_W-2-:PF_M_W];
+      pf_norm_product.exp = exp_sum + PFX_W'(PF_M_W - 1);
+    end
+  endfunction
+
+  // Bit length of a magnitude up to 2^23.
+  function automatic logic [4:0] bit_length24(input logic [SGR_X_W-1:0] value);
+    bit_length24 = '0;
+    for (int bit_index = 0; bit_index < SGR_X_W; bit_index++) begin
+      if (value[bit_index]) bit_length24 = 5'(bit_index + 1);
+    end
+  endfunction
+
+endpackage
