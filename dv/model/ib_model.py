@@ -3,6 +3,7 @@ from dataclasses import dataclass, field, replace
 import numpy as np
 
 import fixed
+import sgr
 
 LANES = 4
 BEAM_MAX = 8
@@ -35,6 +36,9 @@ SYNC_ERR_CNT = 0x060
 IN_FRAME_CNT = 0x064
 OUT_FRAME_CNT = 0x068
 DROP_CNT = 0x070
+LAMBDA = 0x084
+TRAIN_SKIP_CNT = 0x0AC
+TRAIN_ROW_CNT = 0x0B0
 
 # IRQ BITS
 IRQ_CFG_REJECT = 1 << 0
@@ -43,14 +47,26 @@ IRQ_EGRESS_DROP = 1 << 2
 IRQ_MODE_DONE = 1 << 3
 IRQ_COMMIT_DONE = 1 << 4
 IRQ_SRST_DONE = 1 << 5
+IRQ_TRAIN_SKIP = 1 << 12
+IRQ_BITS = 0x103F  # bits that exist in IRQ_STATUS and IRQ_ENABLE
+
+# CONTROL AND STATUS BITS
+CTRL_ENABLE = 1 << 0
+CTRL_TRAIN_EN = 1 << 2
+STATUS_TRAIN_BUSY = 1 << 5
 
 # TABLES
 TBL_AFB = 0
 TBL_SFB = 1
 TBL_CAL = 2
 TBL_WEIGHT = 3
+TBL_STATE = 5
+TBL_ADDR_BITS = 0x1FFFF
+ENTRY_BITS = 0x3FFF  # element, bin and beam fields of the other tables
+LAMBDA_RESET = 0xFF00
 
 COUNT_MAX = (1 << 32) - 1
+SKIP_FIRST = 2  # skips start at the third selected frame of a mode start or soft reset
 
 
 @dataclass(frozen=True)
@@ -125,6 +141,9 @@ class Segment:
     inputs: list = field(default_factory=list)
     weights: list = field(default_factory=list)
     ended: bool = False
+    selected: list = field(default_factory=list)  # (frame, LAMBDA) of every selected frame
+    skips: int = 0
+    trainer: tuple = None  # (trained frames, TrainState) from the last call
 
     @property
     def frames(self):
@@ -134,6 +153,11 @@ class Segment:
         if self.ended:
             return self.frames * self.mode.hop
         return max(0, self.frames - (SYN_FRAMES - 1)) * self.mode.hop
+
+    def trained(self):
+        """(frame, LAMBDA) of the selected frames that were not skipped."""
+        return [item for index, item in enumerate(self.selected)
+                if not SKIP_FIRST <= index < SKIP_FIRST + self.skips]
 
 
 class TableError(Exception):
@@ -161,6 +185,10 @@ class IbModel:
         self.in_frame_cnt = 0
         self.out_frame_base = 0
         self.drop_cnt = [0] * LANES
+        self.lam = LAMBDA_RESET
+        self.skip_base = 0
+        self.row_base = 0
+        self.array_busy = False  # set by the host program around a read it times into training
 
         # mode control
         self.gen = 0
@@ -204,15 +232,26 @@ class IbModel:
         if addr == CTRL:
             if data & 2:
                 self.soft_reset()
-            self.ctrl = data & 1
-            if self.ctrl:
+            self.ctrl = data & (CTRL_ENABLE | CTRL_TRAIN_EN)
+            if self.ctrl & CTRL_ENABLE:
                 self.locked = True
             return False
+        if addr in (MODE0, MODE1) and self.prepared is not None:
+            return True
         if addr == MODE0:
             self.mode0 = data & 0x010F071F
             return False
         if addr == MODE1:
             self.mode1 = data & 0x1FFF1FFF
+            return False
+        if addr == LAMBDA:
+            self.lam = data & 0xFFFF
+            return False
+        if addr == TRAIN_SKIP_CNT:
+            self.skip_base = self.skips_total()
+            return False
+        if addr == TRAIN_ROW_CNT:
+            self.row_base = self.rows_total()
             return False
         if addr == MODE_CMD:
             self.mode_command(data)
@@ -230,7 +269,7 @@ class IbModel:
             self.tbl_sel = data & 0x7
             return False
         if addr == TBL_ADDR:
-            self.tbl_addr = data & 0x3FFF
+            self.tbl_addr = data & TBL_ADDR_BITS
             return False
         if addr == TBL_DATA:
             return self.table_write(data)
@@ -238,7 +277,7 @@ class IbModel:
             self.irq_status &= ~data
             return False
         if addr == IRQ_ENABLE:
-            self.irq_enable = data & 0x3F
+            self.irq_enable = data & IRQ_BITS
             return False
         if addr == SYNC_ERR_CNT:
             self.sync_err_cnt = 0
@@ -268,6 +307,8 @@ class IbModel:
         if addr == STATUS:
             value = (int(self.in_flight) | (int(self.prepared is not None) << 1)
                      | (int(self.locked) << 3) | (1 << 4) | (self.gen << 8))
+            if self.array_busy:
+                value |= STATUS_TRAIN_BUSY
             return value, False
         if addr == MODE0:
             return self.mode0, False
@@ -315,6 +356,12 @@ class IbModel:
         if DROP_CNT <= addr < DROP_CNT + 4 * LANES:
             lane = (addr - DROP_CNT) // 4
             return self.drop_cnt[lane], False
+        if addr == LAMBDA:
+            return self.lam, False
+        if addr == TRAIN_SKIP_CNT:
+            return min(COUNT_MAX, self.skips_total() - self.skip_base), False
+        if addr == TRAIN_ROW_CNT:
+            return min(COUNT_MAX, self.rows_total() - self.row_base), False
         return 0, True
 
     # MODE COMMANDS
@@ -371,7 +418,10 @@ class IbModel:
 
     # TABLE PORT
     def advance(self):
-        self.tbl_addr = (self.tbl_addr + 1) & 0x3FFF
+        if self.tbl_sel == TBL_STATE:
+            self.tbl_addr = (self.tbl_addr + 1) & TBL_ADDR_BITS
+        else:
+            self.tbl_addr = (self.tbl_addr & ~ENTRY_BITS) | ((self.tbl_addr + 1) & ENTRY_BITS)
 
     def table_write(self, data):
         addr = self.tbl_addr
@@ -418,6 +468,10 @@ class IbModel:
             return join(value), False
         if self.tbl_sel == TBL_WEIGHT:
             return 0, False
+        if self.tbl_sel == TBL_STATE:
+            if self.array_busy:
+                return 0, True
+            return self.state_word(addr), False
         return 0, True
 
     # TABLE SNAPSHOTS FOR A MODE
@@ -461,6 +515,66 @@ class IbModel:
         segment = self.segments[-1]
         x = np.concatenate(segment.inputs, axis=0)
         return fixed.front(x, segment.frames, segment.h, segment.cal, self.fmt)
+
+    # TRAINING
+    def set_skips(self, count, segment=None):
+        """Skipped frames of a segment, the selected frames from its third on."""
+        segment = self.segments[-1] if segment is None else segment
+        if count > max(0, len(segment.selected) - SKIP_FIRST):
+            raise ValueError(f"{count} skips, but only {len(segment.selected)} frames were selected")
+        segment.skips = count
+        if count:
+            self.irq_status |= IRQ_TRAIN_SKIP
+
+    def skips_total(self):
+        return sum(segment.skips for segment in self.segments)
+
+    def rows_total(self):
+        return sum(segment.mode.k * len(segment.trained()) for segment in self.segments)
+
+    def rows_range(self):
+        """Fewest and most retired rows. Rows still buffered when the next mode's first frame
+        is selected are dropped, so the last two trained frames of such a mode may count less."""
+        high = self.rows_total()
+        low = high
+        training = [segment for segment in self.segments if segment.trained()]
+        for segment in training[:-1]:
+            low -= segment.mode.k * min(2, len(segment.trained()))
+        return low, high
+
+    def store_segment(self):
+        """The segment whose state the store holds: the newest that trained a row."""
+        for segment in reversed(self.segments):
+            if segment.trained():
+                return segment
+        return None
+
+    def train_state(self):
+        segment = self.store_segment()
+        if segment is None:
+            return None
+        frames = segment.trained()
+        done, state = segment.trainer or ([], None)
+        if state is None or frames[:len(done)] != done:
+            done, state = [], sgr.TrainState(segment.mode.n, segment.mode.k)
+        todo = frames[len(done):]
+        if todo:
+            x = np.concatenate(segment.inputs, axis=0)
+            spectrum = fixed.front(x, todo[-1][0] + 1, segment.h, segment.cal, self.fmt)
+            for frame, lam in todo:
+                block = spectrum[frame].tolist()  # (N, K, 2)
+                for bin_index in range(segment.mode.k):
+                    row = [tuple(block[element][bin_index]) for element in range(segment.mode.n)]
+                    state.train_row(bin_index, row, lam)
+        segment.trainer = (frames, state)
+        return state
+
+    def state_word(self, addr):
+        word, column, row, bin_index = addr & 3, (addr >> 2) & 0xF, (addr >> 6) & 0xF, addr >> 10
+        state = self.train_state()
+        if state is None:
+            return 0
+        return state.words(bin_index, row, column)[word]
 
     # FRAMES
     def flip_ready(self):
@@ -521,6 +635,9 @@ class IbModel:
             weights.append(self.beam_weights(beam, mode) if self.beam_valid[beam] else None)
         segment.inputs.append(np.asarray(samples, dtype=np.int64))
         segment.weights.append(weights)
+        index = segment.frames - 1
+        if mode.train and self.ctrl & CTRL_TRAIN_EN and index % mode.r == 0:
+            segment.selected.append((index, self.lam))
         self.in_frame_cnt = min(COUNT_MAX, self.in_frame_cnt + 1)
         if self.in_flight and segment.frames >= SYN_FRAMES:
             self.in_flight = False

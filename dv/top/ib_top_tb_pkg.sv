@@ -29,14 +29,24 @@ package ib_top_tb_pkg;
   localparam logic [15:0] REG_IN_FRAME_CNT = 16'h064;
   localparam logic [15:0] REG_OUT_FRAME_CNT = 16'h068;
   localparam logic [15:0] REG_DROP_CNT = 16'h070;
+  localparam logic [15:0] REG_LAMBDA = 16'h084;
+  localparam logic [15:0] REG_TRAIN_SKIP_CNT = 16'h0AC;
+  localparam logic [15:0] REG_TRAIN_ROW_CNT = 16'h0B0;
+
+  localparam int TBL_STATE_SEL = 5;
+  localparam int STATE_ADDR_W = 17;
+  localparam int U_FRAC = 20;  // u LSB 2^-20
 
   localparam int CTRL_ENABLE = 0;
   localparam int CTRL_SOFT_RESET = 1;
+  localparam int CTRL_TRAIN_EN = 2;
   localparam int STATUS_SRST_BUSY = 2;
   localparam int STATUS_LOCKED = 3;
+  localparam int STATUS_TRAIN_BUSY = 5;
   localparam int IRQ_CFG_REJECT = 0;
   localparam int IRQ_EGRESS_DROP = 2;
   localparam int IRQ_SRST_DONE = 5;
+  localparam int IRQ_TRAIN_SKIP = 12;
 
   // ERROR LOG
   class tb_log;
@@ -61,7 +71,15 @@ package ib_top_tb_pkg;
     OP_W,
     OP_WE,
     OP_R,
+    OP_RE,
+    OP_RR,
+    OP_RV,
     OP_POLL,
+    OP_POLLGE,
+    OP_SKIPS,
+    OP_ROWRATE,
+    OP_TIME,
+    OP_FCHECK,
     OP_AT,
     OP_IDLE,
     OP_END
@@ -72,7 +90,9 @@ package ib_top_tb_pkg;
     logic [15:0] addr;
     logic [31:0] data;
     logic [31:0] mask;
+    logic [31:0] high;   // upper limit of a range
     int          count;
+    int          first;  // first expected value of a skip variant read
   } host_op_t;
 
   // APB HOST
@@ -155,6 +175,21 @@ package ib_top_tb_pkg;
         tb_log::error(
             $sformatf(
             "read %03h %s: %08h, expected %08h under mask %08h", addr, what, seen, data, mask));
+    endtask
+
+    task automatic poll_at_least(logic [15:0] addr, logic [31:0] value, int max_cycles);
+      logic [31:0] seen;
+      for (int start = 0; start < max_cycles; start += 2) begin
+        read(addr, seen);
+        if (seen >= value) return;
+      end
+      tb_log::error($sformatf(
+                    "poll %03h for at least %0d gave up after %0d cycles, last %0d",
+                    addr,
+                    value,
+                    max_cycles,
+                    seen
+                    ));
     endtask
 
     task automatic poll(logic [15:0] addr, logic [31:0] data, logic [31:0] mask, int max_cycles,

@@ -95,6 +95,7 @@ module tb_top;
   int stall_window;
   bit stall_given;
   bit recon;
+  bit train_busy;
   longint watchdog_cycles;
 
   apb_host host;
@@ -103,7 +104,15 @@ module tb_top;
   lane_scoreboard board[LANES];
 
   host_op_t ops[$];
+  logic [31:0] variant_data[$];  // expected values of RV operations, one per skip count
   int next_op;
+  int variant = -1;  // skip count read by SKIPS, less its lower limit
+  logic [31:0] ctrl_shadow;  // CTRL as the host program last wrote it
+  longint marks[int];
+  bit found_any;
+  logic [2:0] tbl_sel_shadow;
+  logic [STATE_ADDR_W-1:0] tbl_addr_shadow;
+  logic [31:0] state_seen[int];  // state table words read so far, by TBL_ADDR
   longint meta[string];
   bit sink_random;
   bit skip_frame_counts;
@@ -158,10 +167,26 @@ module tb_top;
     return 1'b1;
   endfunction
 
+  function automatic void split_words(string line, ref string words[$]);
+    string word = "";
+    words.delete();
+    for (int index = 0; index < line.len(); index++) begin
+      if (line[index] inside {" ", "\t", "\n", "\r"}) begin
+        if (word.len() > 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(line[index])};
+      end
+    end
+    if (word.len() > 0) words.push_back(word);
+  endfunction
+
   function automatic bit load_host(string path);
     int fd;
     string line;
     string word;
+    string words[$];
+    logic [31:0] value;
     host_op_t op;
     fd = $fopen(path, "r");
     if (fd == 0) return 1'b0;
@@ -169,7 +194,7 @@ module tb_top;
         line, fd
     )) begin
       if ($sscanf(line, "%s", word) != 1) continue;
-      op = '{kind: OP_IDLE, addr: '0, data: '0, mask: '1, count: 0};
+      op = '{kind: OP_IDLE, addr: '0, data: '0, mask: '1, high: '0, count: 0, first: 0};
       case (word)
         "W": begin
           op.kind = OP_W;
@@ -183,10 +208,47 @@ module tb_top;
           op.kind = OP_R;
           void'($sscanf(line, "%s %h %h %h", word, op.addr, op.data, op.mask));
         end
+        "RE": begin
+          op.kind = OP_RE;
+          void'($sscanf(line, "%s %h", word, op.addr));
+        end
+        "RR": begin
+          op.kind = OP_RR;
+          void'($sscanf(line, "%s %h %h %h", word, op.addr, op.data, op.high));
+        end
+        "RV": begin
+          op.kind = OP_RV;
+          split_words(line, words);
+          void'($sscanf(words[1], "%h", op.addr));
+          void'($sscanf(words[2], "%h", op.mask));
+          op.first = variant_data.size();
+          op.count = words.size() - 3;
+          for (int index = 3; index < words.size(); index++) begin
+            void'($sscanf(words[index], "%h", value));
+            variant_data.push_back(value);
+          end
+        end
         "POLL": begin
           op.kind = OP_POLL;
           void'($sscanf(line, "%s %h %h %h %d", word, op.addr, op.data, op.mask, op.count));
         end
+        "POLLGE": begin
+          op.kind = OP_POLLGE;
+          void'($sscanf(line, "%s %h %h %d", word, op.addr, op.data, op.count));
+        end
+        "SKIPS": begin
+          op.kind = OP_SKIPS;
+          void'($sscanf(line, "%s %d %d", word, op.data, op.high));
+        end
+        "ROWRATE": begin
+          op.kind = OP_ROWRATE;
+          void'($sscanf(line, "%s %d %d %d %d", word, op.data, op.high, op.count, op.first));
+        end
+        "TIME": begin
+          op.kind = OP_TIME;
+          void'($sscanf(line, "%s %d", word, op.count));
+        end
+        "FCHECK": op.kind = OP_FCHECK;
         "AT": begin
           op.kind = OP_AT;
           void'($sscanf(line, "%s %d", word, op.count));
@@ -236,18 +298,228 @@ module tb_top;
     bit found;
     while (next_op < ops.size() && ops[next_op].kind != OP_AT && ops[next_op].kind != OP_END) begin
       host_op_t op = ops[next_op];
+      string where = $sformatf("(host.txt line %0d)", next_op + 1);
       case (op.kind)
-        OP_W: host.write(op.addr, op.data);
-        OP_WE: host.write(op.addr, op.data, 1'b1);
-        OP_R:
-        if (!skip_frame_counts || (op.addr != REG_IN_FRAME_CNT && op.addr != REG_OUT_FRAME_CNT))
-          host.check(op.addr, op.data, op.mask, $sformatf("(host.txt line %0d)", next_op + 1));
+        OP_W: begin
+          host.write(op.addr, op.data);
+          mirror_write(op.addr, op.data);
+        end
+        OP_WE: begin
+          host.write(op.addr, op.data, 1'b1);
+          mirror_write(op.addr, op.data);
+        end
+        OP_R: if (!skipped_count(op.addr)) check_read(op.addr, op.data, op.mask, where);
+        OP_RE: check_error_read(op.addr, where);
+        OP_RR: if (!skipped_count(op.addr)) check_range(op.addr, op.data, op.high, where);
+        OP_RV: if (!skipped_count(op.addr)) check_variant(op, where);
+        OP_FCHECK: float_check();
         OP_POLL: host.poll(op.addr, op.data, op.mask, op.count, found);
+        OP_POLLGE: host.poll_at_least(op.addr, op.data, op.count);
+        OP_SKIPS: read_skips(op.data, op.high);
+        OP_ROWRATE: row_rate(op.data, op.high, op.count, op.first);
+        OP_TIME: marks[op.count] = cycles;
         OP_IDLE: repeat (op.count) @(posedge clk);
         default: ;
       endcase
       next_op++;
     end
+  endtask
+
+  // The frame and row counters keep counting through a soft reset.
+  function automatic bit skipped_count(logic [15:0] addr);
+    return skip_frame_counts &&
+        (addr == REG_IN_FRAME_CNT || addr == REG_OUT_FRAME_CNT || addr == REG_TRAIN_ROW_CNT);
+  endfunction
+
+  // The testbench follows TBL_SEL and TBL_ADDR so that state words can be
+  // collected for the float64 check.
+  function automatic void mirror_write(logic [15:0] addr, logic [31:0] data);
+    if (addr == REG_CTRL) ctrl_shadow = data & ~(32'h1 << CTRL_SOFT_RESET);
+    if (addr == REG_TBL_SEL) tbl_sel_shadow = data[2:0];
+    if (addr == REG_TBL_ADDR) tbl_addr_shadow = data[STATE_ADDR_W-1:0];
+    if (addr == REG_TBL_DATA) tbl_addr_shadow++;
+  endfunction
+
+  function automatic void mirror_read(logic [15:0] addr, logic [31:0] rdata);
+    if (addr != REG_TBL_DATA) return;
+    if (tbl_sel_shadow == 3'(TBL_STATE_SEL)) state_seen[int'(tbl_addr_shadow)] = rdata;
+    tbl_addr_shadow++;
+  endfunction
+
+  task automatic check_read(logic [15:0] addr, logic [31:0] data, logic [31:0] mask, string where);
+    logic [31:0] rdata;
+    host.read(addr, rdata);
+    mirror_read(addr, rdata);
+    if ((rdata & mask) != (data & mask))
+      tb_log::error(
+          $sformatf(
+          "read %03h %s: %08h, expected %08h under mask %08h", addr, where, rdata, data, mask));
+  endtask
+
+  task automatic check_error_read(logic [15:0] addr, string where);
+    logic [31:0] rdata;
+    host.read(addr, rdata, 1'b1);
+    if (addr == REG_TBL_DATA) tbl_addr_shadow++;
+    if (rdata != '0)
+      tb_log::error($sformatf("read %03h %s answered PSLVERR with data %08h", addr, where, rdata));
+  endtask
+
+  task automatic check_range(logic [15:0] addr, logic [31:0] low, logic [31:0] high, string where);
+    logic [31:0] rdata;
+    host.read(addr, rdata);
+    if (rdata < low || rdata > high)
+      tb_log::error($sformatf(
+                    "read %03h %s: %0d, expected %0d to %0d", addr, where, rdata, low, high));
+  endtask
+
+  // TRAIN_SKIP_CNT picks which of the model's skip variants the later reads expect.
+  task automatic read_skips(logic [31:0] low, logic [31:0] high);
+    logic [31:0] rdata;
+    host.read(REG_TRAIN_SKIP_CNT, rdata);
+    tb_log::note($sformatf("TRAIN_SKIP_CNT %0d, the scenario allows %0d to %0d", rdata, low, high));
+    if (rdata < low || rdata > high) begin
+      tb_log::error($sformatf("TRAIN_SKIP_CNT %0d outside %0d to %0d", rdata, low, high));
+      variant = -1;
+    end else begin
+      variant = int'(rdata - low);
+    end
+  endtask
+
+  task automatic check_variant(host_op_t op, string where);
+    logic [31:0] rdata;
+    logic [31:0] expected;
+    host.read(op.addr, rdata);
+    mirror_read(op.addr, rdata);
+    if (variant < 0 || variant >= op.count) begin
+      tb_log::error($sformatf(
+                    "read %03h %s: no expected value for skip variant %0d", op.addr, where, variant
+                    ));
+      return;
+    end
+    expected = variant_data[op.first+variant];
+    if ((rdata & op.mask) != (expected & op.mask))
+      tb_log::error($sformatf(
+                    "read %03h %s: %08h, expected %08h under mask %08h",
+                    op.addr,
+                    where,
+                    rdata,
+                    expected,
+                    op.mask
+                    ));
+  endtask
+
+  // Polls TRAIN_ROW_CNT while the array drains the paused frame's rows. The
+  // rate runs from the first row of that frame to its last, and reads every two
+  // clocks, so four clocks are allowed for sampling.
+  task automatic row_rate(int target, int rows, int max_cycles, int t_row);
+    logic [31:0] count;
+    longint start = cycles;
+    longint first_time = -1;
+    int first_count;
+    real per_row;
+    do begin
+      host.read(REG_TRAIN_ROW_CNT, count);
+      if (first_time < 0 && count > target - rows) begin
+        first_time  = cycles;
+        first_count = count;
+      end
+      if (cycles - start > max_cycles) begin
+        tb_log::error($sformatf("TRAIN_ROW_CNT stuck at %0d below %0d", count, target));
+        return;
+      end
+    end while (count < target);
+    if (count != target)
+      tb_log::error($sformatf("TRAIN_ROW_CNT %0d passed the model's %0d", count, target));
+    if (target - first_count < rows / 2) begin
+      tb_log::error($sformatf("only %0d of %0d rows seen while draining", target - first_count, rows
+                    ));
+      return;
+    end
+    per_row = real'(cycles - first_time) / real'(target - first_count);
+    $display(
+        "TRAIN RATE N %0d K %0d: %0d rows drained at %0.2f clocks per row (T_row %0d); %0d rows in %0d clocks since ENABLE, %0.2f clocks per row",
+        segments[$].n, segments[$].k, target - first_count, per_row, t_row, target,
+        cycles - marks[0], real'(cycles - marks[0]) / real'(target));
+    if (real'(cycles - first_time - 4) > real'(t_row * (target - first_count)))
+      tb_log::error($sformatf(
+                    "array drains at %0.2f clocks per row, slower than T_row %0d", per_row, t_row));
+  endtask
+
+  // FLOAT64 CHECK
+  function automatic logic [31:0] state_word(int bin, int row, int column, int word);
+    int addr = (bin << 10) | (row << 6) | (column << 2) | word;
+    if (!state_seen.exists(addr)) begin
+      tb_log::error($sformatf("float check needs state word %05h, which was never read", addr));
+      return '0;
+    end
+    return state_seen[addr];
+  endfunction
+
+  // Rebuilds U^H D U 2^e of each checked bin from the words read back and
+  // compares it with the float64 factor of float.txt in Frobenius norm.
+  task automatic float_check();
+    int fd;
+    int bin;
+    int n;
+    int code;
+    real bound;
+    real want_re[ELEM_MAX][ELEM_MAX];
+    real want_im[ELEM_MAX][ELEM_MAX];
+    real u_re[ELEM_MAX][ELEM_MAX];
+    real u_im[ELEM_MAX][ELEM_MAX];
+    real d[ELEM_MAX];
+    real scale;
+    real sum_re;
+    real sum_im;
+    real error;
+    int checked = 0;
+    fd = $fopen({build_dir, "/float.txt"}, "r");
+    if (fd == 0) begin
+      tb_log::error("float.txt missing");
+      return;
+    end
+    while ($fscanf(
+        fd, "FLOAT %d %d %f\n", bin, n, bound
+    ) == 3) begin
+      for (int row = 0; row < n; row++)
+      for (int column = 0; column < n; column++)
+      code = $fscanf(fd, "%f %f\n", want_re[row][column], want_im[row][column]);
+      scale = 2.0 ** $signed(state_word(bin, 1, 0, 0));
+      for (int row = 0; row < n; row++) begin
+        logic [31:0] low = state_word(bin, row, row, 0);
+        logic [31:0] high = state_word(bin, row, row, 1);
+        d[row] = (real'(high[7:0]) * 2.0 ** 32 + real'(low)) * scale;
+        for (int column = 0; column < n; column++) begin
+          u_re[row][column] = column == row ? 1.0 : 0.0;
+          u_im[row][column] = 0.0;
+          if (column > row) begin
+            u_re[row][column] = real'($signed(state_word(bin, row, column, 0))) / 2.0 ** U_FRAC;
+            u_im[row][column] = real'($signed(state_word(bin, row, column, 1))) / 2.0 ** U_FRAC;
+          end
+        end
+      end
+      error = 0.0;
+      for (int a = 0; a < n; a++)
+      for (int b = 0; b < n; b++) begin
+        sum_re = 0.0;
+        sum_im = 0.0;
+        for (int j = 0; j < n; j++) begin
+          sum_re += d[j] * (u_re[j][a] * u_re[j][b] + u_im[j][a] * u_im[j][b]);
+          sum_im += d[j] * (u_re[j][a] * u_im[j][b] - u_im[j][a] * u_re[j][b]);
+        end
+        error += (sum_re - want_re[a][b]) ** 2 + (sum_im - want_im[a][b]) ** 2;
+      end
+      error = error ** 0.5;
+      $display(
+          "FLOAT CHECK bin %0d: distance %0.4g LSB from the float64 factor, bound %0.4g (%0.3f)",
+          bin, error, bound, error / bound);
+      if (error > bound)
+        tb_log::error($sformatf(
+                      "bin %0d: factor %0.4g LSB from float64, bound %0.4g", bin, error, bound));
+      checked++;
+    end
+    $fclose(fd);
+    if (checked == 0) tb_log::error("float.txt holds no bin to check");
   endtask
 
   function automatic int next_pause();
@@ -337,12 +609,29 @@ module tb_top;
     repeat (3) @(posedge clk);
   endtask
 
+  // A row retiring shows that the array is in the middle of a frame's rows.
+  // The wait is short because the source keeps streaming meanwhile and must
+  // still be in mid-traffic afterwards.
+  task automatic wait_row_retired();
+    logic [31:0] start_count;
+    logic [31:0] count;
+    int waited = 0;
+    host.read(REG_TRAIN_ROW_CNT, start_count);
+    do begin
+      host.read(REG_TRAIN_ROW_CNT, count);
+      waited += 2;
+    end while (count == start_count && waited < 1000);
+    if (count == start_count) tb_log::error("no training row retired before the reset");
+    else tb_log::note($sformatf("training row %0d retired", count));
+  endtask
+
   // Waits until the stream is in mid-traffic and no lane offers the first beat
   // of a frame. Such a beat must stay offered through a reset and would lock
   // the restarted stream on the wrong frame.
   task automatic approach_mid_traffic();
     int goal = board[0].expected.size() / 3;
     while (board[0].index < goal || board[0].index == 0) @(posedge clk);
+    if (train_busy) wait_row_retired();
     for (int lane = 0; lane < LANES; lane++) source[lane].hold_sync = 1'b1;
     while (sync_offered()) @(posedge clk);
     repeat ($urandom_range(7)) @(posedge clk);
@@ -389,7 +678,7 @@ module tb_top;
     repeat ($urandom_range(1, 4)) @(posedge clk);
     tb_log::note(
         via_enable ? "ENABLE cleared in mid-traffic" : "soft reset written in mid-traffic");
-    host.write(REG_CTRL, via_enable ? 32'h0 : 32'h3);
+    host.write(REG_CTRL, via_enable ? ctrl_shadow & ~32'h1 : ctrl_shadow | 32'h3);
     write_time = $time;
     quiet_from = write_time + 2 * PERIOD;
     restart_stream();
@@ -427,7 +716,7 @@ module tb_top;
       busy_clocks += 2;
     end while (rdata[via_enable?STATUS_SRST_BUSY : CTRL_SOFT_RESET] && busy_clocks < 4000);
     if (busy_clocks >= 4000) tb_log::error("datapath clear never finished");
-    if (via_enable) host.write(REG_CTRL, 32'h1);
+    if (via_enable) host.write(REG_CTRL, ctrl_shadow | 32'h1);
     host.check(REG_STATUS, 32'h0, 32'h1 << STATUS_SRST_BUSY, "SRST_BUSY after the clear");
     if (quiet_breach != 0)
       tb_log::error(
@@ -850,6 +1139,74 @@ module tb_top;
     host.check(REG_MODE_STATUS, 32'h0, 32'hF, "REASON after a legal PREPARE");
   endtask
 
+  // TRAINING REGISTERS WITHOUT VECTORS
+  task automatic run_train_regs();
+    logic [31:0] rdata;
+    watchdog_cycles = 20000;
+    power_on_reset();
+
+    // Reset values
+    host.check(REG_CTRL, 32'h0, 32'h7, "CTRL");
+    host.check(REG_STATUS, 32'h10, 32'h3F, "STATUS");
+    host.check(REG_LAMBDA, 32'hFF00, 32'hFFFF, "LAMBDA");
+    host.check(REG_TRAIN_SKIP_CNT, 32'h0, '1, "TRAIN_SKIP_CNT");
+    host.check(REG_TRAIN_ROW_CNT, 32'h0, '1, "TRAIN_ROW_CNT");
+    host.check(REG_IRQ_STATUS, 32'h0, 32'h103F, "IRQ_STATUS");
+    host.check(REG_IRQ_ENABLE, 32'h0, 32'h103F, "IRQ_ENABLE");
+
+    // Read-write fields and strobes
+    host.write(REG_LAMBDA, 32'h1234_5678, 1'b0, 4'b0001);
+    host.check(REG_LAMBDA, 32'hFF78, 32'hFFFF, "LAMBDA after a byte 0 write");
+    host.write(REG_LAMBDA, 32'h1234_5678, 1'b0, 4'b1110);
+    host.check(REG_LAMBDA, 32'h5678, 32'hFFFF, "LAMBDA after a write of bytes 3 to 1");
+    host.write(REG_CTRL, 32'h1 << CTRL_TRAIN_EN);
+    host.check(REG_CTRL, 32'h1 << CTRL_TRAIN_EN, 32'h7, "CTRL.TRAIN_EN");
+    host.check(REG_STATUS, 32'h0, 32'h1 << STATUS_TRAIN_BUSY, "TRAIN_BUSY with no input");
+    host.write(REG_CTRL, 32'h0);
+    host.write(REG_IRQ_ENABLE, 32'h1 << IRQ_TRAIN_SKIP);
+    host.check(REG_IRQ_ENABLE, 32'h1 << IRQ_TRAIN_SKIP, 32'h103F, "IRQ_ENABLE.TRAIN_SKIP");
+    if (bus.irq) tb_log::error("irq high with only TRAIN_SKIP enabled");
+    host.write(REG_IRQ_ENABLE, 32'h0);
+    host.write(REG_TRAIN_SKIP_CNT, 32'h0, 1'b0, 4'b0000);
+    host.write(REG_TRAIN_ROW_CNT, 32'hFFFF_FFFF);
+    host.check(REG_TRAIN_SKIP_CNT, 32'h0, '1, "TRAIN_SKIP_CNT after a write");
+    host.check(REG_TRAIN_ROW_CNT, 32'h0, '1, "TRAIN_ROW_CNT after a write");
+
+    // State table: swept after reset, read only, 17-bit address
+    host.write(REG_TBL_SEL, 32'd5);
+    host.check(REG_TBL_SEL, 32'd5, 32'h7, "TBL_SEL");
+    host.write(REG_TBL_ADDR, 32'h1_FFFF);
+    host.check(REG_TBL_ADDR, 32'h1_FFFF, 32'h1_FFFF, "TBL_ADDR");
+    host.check(REG_TBL_DATA, 32'h0, '1, "state word past the last bin");
+    host.check(REG_TBL_ADDR, 32'h0, 32'h1_FFFF, "TBL_ADDR after a state read at the top");
+    for (int word = 0; word < 8; word++)
+      host.check(REG_TBL_DATA, 32'h0, '1, $sformatf("swept state word %0d", word));
+    host.write(REG_TBL_DATA, 32'h1234_5678, 1'b1);
+    host.check(REG_TBL_ADDR, 32'd9, 32'h1_FFFF, "TBL_ADDR after a refused state write");
+    host.write(REG_TBL_ADDR, 32'h0_03FF);
+    host.check(REG_TBL_DATA, 32'h0, '1, "state word of bin 0, row 15, column 15");
+    host.check(REG_TBL_ADDR, 32'h0_0400, 32'h1_FFFF, "TBL_ADDR carry into the bin");
+
+    // Other tables count in bits 13:0 and keep bits 16:14
+    host.write(REG_TBL_SEL, 32'd3);
+    host.write(REG_TBL_ADDR, 32'h1_FFFF);
+    host.read(REG_TBL_DATA, rdata);
+    host.check(REG_TBL_ADDR, 32'h1_C000, 32'h1_FFFF, "TBL_ADDR after a weight read at the top");
+
+    // The shadow mode is locked while a change is prepared
+    host.write(REG_MODE_CMD, 32'h1);
+    host.check(REG_STATUS, 32'h2, 32'h2, "PREPARED");
+    host.write(REG_MODE0, 32'h0001_0408, 1'b1);
+    host.write(REG_MODE1, 32'h0001_0002, 1'b1);
+    host.check(REG_MODE0, 32'h0001_0404, 32'h010F_071F, "MODE0 after a refused write");
+    host.check(REG_MODE1, 32'h0001_0001, 32'h1FFF_1FFF, "MODE1 after a refused write");
+    host.write(REG_CTRL, 32'h1 << CTRL_SOFT_RESET);
+    host.poll(REG_CTRL, 32'h0, 32'h1 << CTRL_SOFT_RESET, 2000, found_any);
+    host.check(REG_STATUS, 32'h0, 32'h2, "PREPARED after a soft reset");
+    host.write(REG_MODE0, 32'h0001_0408);
+    host.check(REG_MODE0, 32'h0001_0408, 32'h010F_071F, "MODE0 once nothing is prepared");
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("build=%s", build_dir)) build_dir = ".";
@@ -858,6 +1215,7 @@ module tb_top;
     stall_given = $value$plusargs("stall=%d", stall_pct);
     if (!stall_given) stall_pct = 0;
     recon = $test$plusargs("recon");
+    train_busy = $test$plusargs("train_busy");
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 0;
     if (!$value$plusargs("stall_window=%d", stall_window)) stall_window = 4000;
     void'($urandom(seed));
@@ -896,6 +1254,7 @@ module tb_top;
     $display("test %s seed %0d stall %0d%% gap %0d%% build %s", test_name, seed, stall_pct,
              gap_pct, build_dir);
     if (test_name == "smoke") run_smoke();
+    else if (test_name == "train_regs") run_train_regs();
     else run_vectors();
 
     if (tb_log::errors == 0) $display("TEST PASSED");

@@ -6,7 +6,7 @@ module ib_top_chk
   import ib_pkg::*;
 #(
     parameter int unsigned APB_WAIT_MAX = 8,
-    parameter int unsigned FRAMES_IN_FLIGHT = 4
+    parameter int unsigned FRAMES_IN_FLIGHT = 64  // corner-turn queue after a mode change, with margin
 ) (
     input logic clk,
     input logic rst_n,

@@ -5,12 +5,15 @@ The model is bit-exact with the main path of `doc/architecture.rst` at transacti
 | File | Contents |
 | --- | --- |
 | `fixed.py` | Integer arithmetic, FFT, analysis, calibration, beam weighting, synthesis, with block widths as parameters |
-| `ib_model.py` | Registers, tables, mode and weight control, sync error counting, frames per mode |
-| `reference.py` | The same chain in float64, and MVDR weights |
+| `ib_model.py` | Registers, tables, mode and weight control, sync error counting, frames per mode, frame selection and the stored training state |
+| `reference.py` | The same chain in float64, MVDR weights, and the lambda-weighted factor of the training rows |
 | `proto.py` | Prototype design, writes `dv/tests/cases/proto_k<K>.txt` |
-| `vectors.py` | Scenario to `host.txt`, `rx<l>.txt`, `tx<e>.txt` and `meta.txt` |
+| `vectors.py` | Scenario to `host.txt`, `rx<l>.txt`, `tx<e>.txt`, `meta.txt` and, for a float64 check, `float.txt` |
 | `study.py` | Wordlength study of `doc/wordlength.rst` |
+| `sgr.py` | Training array and state store: PE float, SGR update, renormalization, state-table words, with the array widths as parameters |
+| `study_sgr.py` | Wordlength study of the training array (`make study-sgr`) |
 | `test_model.py` | Self-tests (`python -m pytest -q dv/model`) |
+| `test_sgr.py` | Self-tests of the training model and its accuracy bounds |
 
 ## Scenarios
 
@@ -20,10 +23,14 @@ A scenario is a JSON file in `dv/tests/cases`. Every mode starts with its tables
 | --- | --- |
 | `seed` | Seed of every random draw |
 | `sink` | `full` keeps tready high; `random` allows backpressure (only where P >= 4) |
-| `segments` | Modes in order: `n`, `k`, `m`, `p`, optional `r` and `train`, `frames` (at least 16 unless last), `weights`, `cal`, `commit` (beams committed at the mode start, all by default), `swap` (default true), `signal` |
+| `segments` | Modes in order: `n`, `k`, `m`, `p`, optional `r` and `train`, `frames` (at least 16 unless last), `weights`, `cal`, `cal_set`, `commit` (beams committed at the mode start, all by default), `swap` (default true), `signal`, `skips`, `prepare_at`, `shadow_locked` |
 | `weights` | `unity` (beam b takes element b mod N), `random`, `steer`, `loud` (near full scale), or a list with one kind per beam |
 | `cal` | `unity` or `random` (gain within 10 %, phase within 30 degrees) |
-| `signal` | `kind` (`noise`, `mix`, `ramp`), `rms` per part, `tones` with `freq` in cycles per sample, `amp` and `angle` |
+| `cal_set` | Coefficients forced after `cal`: `value` as `[re, im]` for the listed `bins` and `elements` (all by default), for example `[0, 0]` to mute an element or zero a bin |
+| `signal` | `kind` (`noise`, `mix`, `ramp`), `rms` per part, `common` (rms of one source seen alike by every element), `tones` with `freq` in cycles per sample, `amp`, `angle` and `start` (first frame of the segment with the tone) |
+| `skips` | Training frames of the segment that the block skips, from its third selected frame on (default 0) |
+| `prepare_at` | Paused frame of the previous segment at which this mode is loaded and prepared, so that its first frame only waits for COMMIT |
+| `shadow_locked` | After PREPARE, write MODE0 and MODE1, expect PSLVERR and read the prepared values back |
 | `commits` | Host weight commits: `frame`, `beams`, `weights` |
 | `lead` | Junk beats per lane ahead of the first frame sync |
 | `sync_faults` | Flipped tuser bits: `frame`, `snapshot`, `column`, `lanes` |
@@ -33,7 +40,48 @@ A scenario is a JSON file in `dv/tests/cases`. Every mode starts with its tables
 | `bad_writes` | Weight writes after the first WCOMMIT (`beam`, `bin`, `element`) |
 | `shadow_busy` | Paused frames at which prototype and calibration writes must fail |
 | `readback` | Read the shadow tables back at the end |
+| `lambda` | LAMBDA written before ENABLE (0xFF00 when absent) |
+| `train_en` | CTRL.TRAIN_EN at ENABLE (set by default when a segment trains) |
+| `train_en_at`, `lambda_at` | `frame` and `value`: TRAIN_EN or LAMBDA changed at a paused frame once training has settled |
+| `state_readback` | State of `bins` read at the end. `full` reads all 16 x 16 entries of a bin, otherwise rows and columns below N; `probe` adds entries outside N and K and a refused write |
+| `state_reads` | The same at a paused `frame`, after training has settled |
+| `busy_reads` | At a paused `frame` whose previous frame is selected: wait for half of its rows, check TRAIN_BUSY and a state read that answers PSLVERR |
+| `row_rate` | At a paused `frame` whose previous frame is selected: time the rows of that frame from TRAIN_ROW_CNT |
+| `train_skips` | `min` and `max`: the skip count of the last segment is read from TRAIN_SKIP_CNT at the end |
+| `float_check` | `bins` (also in `state_readback`) whose factor is compared with the float64 weighted factor |
 
 Every lane file has an `F <frame>` line for every frame, also where the lane carries no element in that frame's mode. `meta.txt` also gives `rx<l>_count`, `sink`, `segments` and one `segment<i> <first frame> <N> <K> <M> <P>` line per mode.
 
 The illegal scenario soft-resets the block after every PREPARE that is taken, so each check starts from a state with nothing prepared.
+
+## Training
+
+A frame is selected when its index f since the mode start has `f mod R = 0`, its mode has TRAIN set and CTRL.TRAIN_EN is set when the model takes the frame. Each selected frame that is not skipped trains every bin once with the calibrated samples X' and the LAMBDA in force, through `sgr.TrainState`. The store shows the newest mode that has trained a row, so a mode change sweeps the state once the new mode's first frame trains. Rows of the old mode that were still buffered at that point may be dropped, so TRAIN_ROW_CNT after such a change is checked as a range.
+
+Skips depend on timing. The model follows the rule of the specification: skipped frames are consecutive selected frames, starting with the third selected frame after a mode start or a soft reset. A scenario either states the count per segment (`skips`) or gives a range (`train_skips`). With a range, the host program reads TRAIN_SKIP_CNT first and every later read that depends on the count carries one expected value per count in the range. Only the count comes from the block, never the state. The scenarios of `top_train_mode_change`, `top_train_skip` and `top_train_soft_reset` take the count from the block.
+
+`top_train_skip` needs at least one skip. Its second mode (N = 2, K = 16, P = 1, R = 10) selects a frame every 80 clocks, so the third selected frame arrives 160 clocks after the first. By then both buffers are still full, because the array must first retire the rows of the first mode (N = 16) that it holds and then take the 16 rows of the first frame. A block that retires those rows within about 80 clocks would not skip, and the test would report it.
+
+Training must be quiet before the host reads state or changes LAMBDA or TRAIN_EN. At the end of a scenario the host clears TRAIN_EN and polls STATUS.TRAIN_BUSY until it reads 0. At a paused frame it first waits 2,000 clocks, so that every frame before the pause has left calibration and been selected or not under the old settings, and then polls TRAIN_BUSY.
+
+The top-level soft reset test (`+test=soft_reset`) restarts the stream at frame 0 after the reset, and the store is swept by the reset. The state at the end is therefore the state of one run over all frames, with the skip count taken from the block. TRAIN_ROW_CNT is not checked there, because rows in flight at the reset may or may not count.
+
+## Host program
+
+`host.txt` holds one operation a line. Addresses and data are hexadecimal, and counts and clocks decimal.
+
+| Operation | Meaning |
+| --- | --- |
+| `W a d`, `WE a d` | Write, expecting OKAY or PSLVERR |
+| `R a d m` | Read and compare under mask m |
+| `RE a` | Read expecting PSLVERR and zero data |
+| `RR a lo hi` | Read expecting a value from lo to hi |
+| `RV a m d0 d1 ...` | Read and compare with the value for the skip count that `SKIPS` found |
+| `SKIPS lo hi` | Read TRAIN_SKIP_CNT, which must lie from lo to hi |
+| `POLL a d m c`, `POLLGE a d c` | Read until equal under mask, or until at least d, for at most c clocks |
+| `ROWRATE t r c T` | Poll TRAIN_ROW_CNT up to t while the r rows of the paused frame retire, print the clocks per row (a line starting `TRAIN RATE`) and fail above T |
+| `TIME s` | Note the clock count under slot s (slot 0 at ENABLE starts the long-run figure of `ROWRATE`) |
+| `FCHECK` | Rebuild U^H D U 2^e of the bins in `float.txt` from the state words read and compare with the float64 factor |
+| `IDLE c`, `AT f`, `END` | Wait c clocks, pause the source before frame f, end of the traffic |
+
+The float64 check of `top_train_n2_k128` uses the bound of `doc/architecture.rst` (section Training, Accuracy): the lambda-weighted sum of the per-row bounds that `test_sgr.row_bound` computes, accumulated over the rows of each checked bin. Its signal has a strong source common to both elements, so that the first row of no bin drives u out of range, which the bound does not cover.
