@@ -146,7 +146,7 @@ def main():
     if args.command == "draw":
         draw(args.per_kind, dict(item.split("=", 1) for item in args.test), args.only)
         return 0
-    rows = [r for r in read_table() if not r["status"].startswith(("pending", "waived"))]
+    rows = [r for r in read_table() if not r["status"].startswith(("pending", "waived", "equivalent"))]
     from concurrent.futures import ThreadPoolExecutor
     with ThreadPoolExecutor(max_workers=args.j) as pool:
         verdicts = list(pool.map(lambda r: run_one(r, args.python, args.build), rows))

@@ -70,8 +70,8 @@ module ib_afb_coef
       host_wr_h1   <= ctrl_tbl_req.wr;
       host_rd_h1   <= ctrl_tbl_req.rd && !ctrl_tbl_req.wr;
       host_tbl_h1  <= ctrl_tbl_req.bank;
-      host_bank_h1 <= {index[6], index[5] ^ index[9], index[4] ^ index[8], index[3] ^ index[7]};
-      host_addr_h1 <= {index[9:7], index[2:0]};
+      host_bank_h1 <= index[PHIGH_LSB-1:PLOW_W] ^ BANK_W'(index[PROTO_AW-1:PHIGH_LSB]);
+      host_addr_h1 <= {index[PROTO_AW-1:PHIGH_LSB], index[PLOW_W-1:0]};
       host_data_h1 <= ctrl_tbl_req.data[COEF_W-1:0];
     end
   end

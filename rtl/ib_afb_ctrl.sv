@@ -184,7 +184,7 @@ module ib_afb_ctrl
     rotr = (value >> amount) | (value << (BANK_W'(BANK_W) - BANK_W'(amount)));
   endfunction
 
-  assign pbank_s1 = {1'b0, beat_s1[PAIR_W-1:3]};
+  assign pbank_s1 = BANK_W'(beat_s1[PAIR_W-1:PLOW_W]);
   assign row_offset_s1 = ((HIST_AW - 1)'(desc_s1.slot) << (desc_s1.k_log2 - KLOG_W'(2))) |
       (HIST_AW - 1)'(beat_s1[PAIR_W-1:1]);
   assign rotate_s1 = 2'(desc_s1.k_log2 - KLOG_W'(KLOG_MIN));
@@ -209,10 +209,10 @@ module ib_afb_ctrl
   always_comb begin
     for (int bank = 0; bank < BANKS; bank++) begin
       logic [BANK_W-1:0] branch;
-      logic [2:0] upper;
+      logic [PHIGH_W-1:0] upper;
       branch = rotr(BANK_W'(bank) ^ pbank_s1, rotate_s1);
-      upper = 3'(branch >> (KLOG_W'(KLOG_MAX + 1) - desc_s1.k_log2));
-      coef_addr[bank] = {upper, beat_s1[2:0]};
+      upper = PHIGH_W'(branch >> (KLOG_W'(PHIGH_LSB + 1) - desc_s1.k_log2));
+      coef_addr[bank] = {upper, beat_s1[PLOW_W-1:0]};
     end
   end
 

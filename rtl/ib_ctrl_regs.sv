@@ -237,9 +237,9 @@ module ib_ctrl_regs
       ADDR_CTRL: read_data[2:0] = {train_enable_q, core_status[2], enable_q};
       ADDR_STATUS: read_data[8:0] = core_status;
       ADDR_MODE0: begin
-        read_data[4:0]   = shadow_q.n_elem;
+        read_data[4:0]   = 5'(shadow_q.n_elem);
         read_data[10:8]  = shadow_q.k_log2;
-        read_data[19:16] = shadow_q.m_beams;
+        read_data[19:16] = 4'(shadow_q.m_beams);
         read_data[24]    = shadow_q.train_en;
       end
       ADDR_MODE1: begin
@@ -248,9 +248,9 @@ module ib_ctrl_regs
       end
       ADDR_MODE_STATUS: read_data[3:0] = core_reason;
       ADDR_ACTIVE0: begin
-        read_data[4:0]   = core_active_mode.n_elem;
+        read_data[4:0]   = 5'(core_active_mode.n_elem);
         read_data[10:8]  = core_active_mode.k_log2;
-        read_data[19:16] = core_active_mode.m_beams;
+        read_data[19:16] = 4'(core_active_mode.m_beams);
         read_data[24]    = core_active_mode.train_en;
         read_data[31]    = core_active_mode.tbl_sel;
       end
@@ -258,10 +258,10 @@ module ib_ctrl_regs
         read_data[12:0]  = core_active_mode.p_period;
         read_data[28:16] = core_active_mode.r_decim;
       end
-      ADDR_WSTATUS: read_data[23:0] = {wst_ctrl_gen, wst_ctrl_valid, wst_ctrl_ready};
-      ADDR_FREEZE: read_data[7:0] = freeze_q;
-      ADDR_OVERRIDE: read_data[7:0] = override_q;
-      ADDR_EFFECTIVE: read_data[15:0] = {core_eff_override, core_eff_freeze};
+      ADDR_WSTATUS: read_data[23:0] = {8'(wst_ctrl_gen), 8'(wst_ctrl_valid), 8'(wst_ctrl_ready)};
+      ADDR_FREEZE: read_data[7:0] = 8'(freeze_q);
+      ADDR_OVERRIDE: read_data[7:0] = 8'(override_q);
+      ADDR_EFFECTIVE: read_data[15:0] = {8'(core_eff_override), 8'(core_eff_freeze)};
       ADDR_TBL_SEL: read_data[2:0] = tbl_sel_q;
       ADDR_TBL_ADDR: read_data[TBL_AW-1:0] = tbl_addr_q;
       ADDR_IRQ_STATUS: read_data[IRQ_W-1:0] = irq_status_q;
@@ -420,9 +420,9 @@ module ib_ctrl_regs
       end
 
       if (write_mode0) begin
-        if (apb_pstrb[0]) shadow_q.n_elem <= apb_pwdata[4:0];
+        if (apb_pstrb[0]) shadow_q.n_elem <= NCNT_W'(apb_pwdata[4:0]);
         if (apb_pstrb[1]) shadow_q.k_log2 <= apb_pwdata[10:8];
-        if (apb_pstrb[2]) shadow_q.m_beams <= apb_pwdata[19:16];
+        if (apb_pstrb[2]) shadow_q.m_beams <= MCNT_W'(apb_pwdata[19:16]);
         if (apb_pstrb[3]) shadow_q.train_en <= apb_pwdata[24];
       end
 
@@ -434,11 +434,11 @@ module ib_ctrl_regs
       end
 
       if (write_freeze && apb_pstrb[0]) begin
-        freeze_q <= apb_pwdata[7:0];
+        freeze_q <= BEAM_MAX'(apb_pwdata[7:0]);
       end
 
       if (write_override && apb_pstrb[0]) begin
-        override_q <= apb_pwdata[7:0];
+        override_q <= BEAM_MAX'(apb_pwdata[7:0]);
       end
 
       if (write_tbl_sel && apb_pstrb[0]) begin

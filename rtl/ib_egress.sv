@@ -47,8 +47,13 @@ module ib_egress
 
     assign active = MCNT_W'(lane) < m_beams;
     assign entry_in.sof = sfb_egr_beat.sof;
-    assign entry_in.upper = MCNT_W'(lane + LANES) < m_beams;
-    assign entry_in.beam_upper = entry_in.upper ? sfb_egr_data[lane+LANES] : '0;
+    if (lane + LANES < BEAM_MAX) begin : g_upper
+      assign entry_in.upper = MCNT_W'(lane + LANES) < m_beams;
+      assign entry_in.beam_upper = entry_in.upper ? sfb_egr_data[lane+LANES] : '0;
+    end else begin : g_no_upper
+      assign entry_in.upper = 1'b0;
+      assign entry_in.beam_upper = '0;
+    end
     assign entry_in.beam_lower = sfb_egr_data[lane];
 
     ib_egress_lane #(

@@ -175,7 +175,7 @@ module ib_fft_stage
   assign tw_index = active ? PAIR_W'(32'(com_beat) << STAGE) : '0;
 
   ib_fft_twiddle u_twiddle (
-      .index(tw_index),
+      .index((TW_LOG2 - 1)'(tw_index) << (TW_LOG2 - KLOG_MAX)),
       .tw_re(tw_re),
       .tw_im(tw_im)
   );

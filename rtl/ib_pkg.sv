@@ -3,36 +3,60 @@ package ib_pkg;
 
   // ARRAY AND MODE LIMITS
   localparam int unsigned LANES = 4;
-  localparam int unsigned SLOTS = 4;  // columns per snapshot at N = 16
+  localparam int unsigned TAPS = 8;  // prototype taps per branch
+  localparam int unsigned KLOG_MIN = 4;
+  localparam int unsigned PERIOD_MAX = 4096;
+  localparam int unsigned MACS = 32;  // beam-weighting products per clock
+`ifdef IB_REDUCED
+  // The reduced build is for layout trials. Its weight and state caps hold every
+  // mode within its own limits, so rules 8 and 9 never bind there.
+  localparam int unsigned ELEM_MAX = 8;
+  localparam int unsigned BEAM_MAX = 4;
+  localparam int unsigned KLOG_MAX = 5;
+  localparam int unsigned K_MAX = 32;
+  localparam int unsigned WEIGHTS_PER_BANK = K_MAX * ELEM_MAX * BEAM_MAX;
+  localparam int unsigned STATE_ENTRIES_MAX = K_MAX * ELEM_MAX * (ELEM_MAX + 1) / 2;
+`else
   localparam int unsigned ELEM_MAX = 16;
   localparam int unsigned BEAM_MAX = 8;
-  localparam int unsigned KLOG_MIN = 4;
   localparam int unsigned KLOG_MAX = 7;
   localparam int unsigned K_MAX = 128;
-  localparam int unsigned HALF_MAX = K_MAX / 2;  // pairs per block at K = 128
-  localparam int unsigned TAPS = 8;  // prototype taps per branch
-  localparam int unsigned PROTO_MAX = TAPS * K_MAX;  // 1,024 coefficients
-  localparam int unsigned SYN_FRAMES = 2 * TAPS;  // frames overlapping one output sample
-  localparam int unsigned PERIOD_MAX = 4096;
   localparam int unsigned WEIGHTS_PER_BANK = 4096;
   localparam int unsigned STATE_ENTRIES_MAX = 8704;
-  localparam int unsigned MACS = 32;  // beam-weighting products per clock
-  localparam int unsigned WORDS_PER_BANK = WEIGHTS_PER_BANK / MACS;  // 128
+`endif
+  localparam int unsigned SLOTS = ELEM_MAX / LANES;  // columns per snapshot at N = ELEM_MAX
+  localparam int unsigned HALF_MAX = K_MAX / 2;  // pairs per block at K = K_MAX
+  localparam int unsigned PROTO_MAX = TAPS * K_MAX;
+  localparam int unsigned SYN_FRAMES = 2 * TAPS;  // frames overlapping one output sample
+  localparam int unsigned WORDS_PER_BANK = WEIGHTS_PER_BANK / MACS;
+
+  // The twiddle ROM is generated for 2^TW_LOG2 points, and a smaller K_MAX steps
+  // through it.
+  localparam int unsigned TW_LOG2 = 7;
 
   // INDEX WIDTHS
   localparam int unsigned LANE_W = $clog2(LANES);
   localparam int unsigned SLOT_W = $clog2(SLOTS);
-  localparam int unsigned ELEM_W = $clog2(ELEM_MAX);  // element index 0..15
-  localparam int unsigned NCNT_W = ELEM_W + 1;  // element count 2..16
-  localparam int unsigned BEAM_W = $clog2(BEAM_MAX);  // beam index 0..7
-  localparam int unsigned MCNT_W = BEAM_W + 1;  // beam count 1..8
-  localparam int unsigned KLOG_W = 3;
-  localparam int unsigned BIN_W = $clog2(K_MAX);  // bin index 0..127
-  localparam int unsigned PAIR_W = $clog2(HALF_MAX);  // pair index 0..63
+  localparam int unsigned ELEM_W = $clog2(ELEM_MAX);
+  localparam int unsigned NCNT_W = ELEM_W + 1;  // element count 2..ELEM_MAX
+  localparam int unsigned BEAM_W = $clog2(BEAM_MAX);
+  localparam int unsigned MCNT_W = BEAM_W + 1;  // beam count 1..BEAM_MAX
+  localparam int unsigned KLOG_W = $clog2(KLOG_MAX + 1);
+  localparam int unsigned BIN_W = $clog2(K_MAX);
+  localparam int unsigned PAIR_W = $clog2(HALF_MAX);
   localparam int unsigned PROTO_AW = $clog2(PROTO_MAX);
   localparam int unsigned PERIOD_W = $clog2(PERIOD_MAX) + 1;  // 1..4096
   localparam int unsigned WORD_AW = $clog2(WORDS_PER_BANK);
   localparam int unsigned WIDX_W = $clog2(WEIGHTS_PER_BANK);
+
+  // PROTOTYPE BANK FIELDS
+  // Coefficient j sits in bank j[MID] ^ j[HIGH] at word {j[HIGH], j[LOW]}. The
+  // fields are anchored at K = 2^KLOG_MIN, so the 16 branches of a beat hit 16
+  // distinct banks at every K.
+  localparam int unsigned PBANK_W = $clog2(2 * TAPS);
+  localparam int unsigned PLOW_W = KLOG_MIN - 1;
+  localparam int unsigned PHIGH_LSB = PLOW_W + PBANK_W;
+  localparam int unsigned PHIGH_W = PROTO_AW - PHIGH_LSB;
 
   // DATAPATH FORMATS
   localparam int unsigned IN_W = 16;  // ingress I/Q, Q1.15
@@ -90,13 +114,21 @@ package ib_pkg;
   typedef ib_dp_t [1:0] ib_pair_t;  // [0] index p, [1] index p + K/2
 
   // TRAINING ARRAY AND STATE STORE
+  function automatic int unsigned trn_elem_limit();
+    trn_elem_limit = 2;
+    for (int unsigned n = 2; n <= ELEM_MAX; n++) begin
+      if (K_MAX * n * (n + 1) / 2 <= STATE_ENTRIES_MAX) trn_elem_limit = n;
+    end
+  endfunction
+
   localparam int unsigned CHAINS = 2;  // chain c trains the bins of parity c
-  localparam int unsigned CHAIN_PES = 8;
+  localparam int unsigned CHAIN_PES = ELEM_MAX / 2;  // PE i holds rows i and N-1-i
   localparam int unsigned PES = CHAINS * CHAIN_PES;
   localparam int unsigned CBIN_MAX = K_MAX / CHAINS;  // bins of one chain
   localparam int unsigned CBIN_W = $clog2(CBIN_MAX);
   localparam int unsigned PE_W = $clog2(CHAIN_PES);
-  localparam int unsigned TRN_ROWS_MAX = 1408;  // K N with training, N = 11 and K = 128
+  localparam int unsigned TRN_ELEM_MAX = trn_elem_limit();  // largest N that trains at K_MAX
+  localparam int unsigned TRN_ROWS_MAX = K_MAX * TRN_ELEM_MAX;
   localparam int unsigned TRN_RD_LAT = 2;  // training buffer read to data
   localparam int unsigned TST_RD_LAT = 2;  // state bank read to data
   localparam int unsigned TST_ADM_LAT = 3;  // admission request to shift and exponent
@@ -117,7 +149,7 @@ package ib_pkg;
   localparam int unsigned SHIFT_W = 7;  // renormalization shift, signed
   localparam int unsigned LAMBDA_W = 16;
   localparam int unsigned TST_DEPTH_D = 2 * CBIN_MAX;  // d entries of one PE
-  localparam int unsigned TST_DEPTH_U = 640;  // u entries of one PE, (N - 1) K / 2 at N = 11
+  localparam int unsigned TST_DEPTH_U = CBIN_MAX * (TRN_ELEM_MAX - 1);  // u entries of one PE
   localparam int unsigned TST_DAW = $clog2(TST_DEPTH_D);
   localparam int unsigned TST_UAW = $clog2(TST_DEPTH_U);
 
@@ -165,11 +197,11 @@ package ib_pkg;
   // MODE
   typedef struct packed {
     logic                train_en;
-    logic [PERIOD_W-1:0] r_decim;   // 1..4096
-    logic [PERIOD_W-1:0] p_period;  // 1..4096
-    logic [MCNT_W-1:0]   m_beams;   // 1..8
-    logic [KLOG_W-1:0]   k_log2;    // 4..7
-    logic [NCNT_W-1:0]   n_elem;    // 2..16
+    logic [PERIOD_W-1:0] r_decim;   // 1..PERIOD_MAX
+    logic [PERIOD_W-1:0] p_period;  // 1..PERIOD_MAX
+    logic [MCNT_W-1:0]   m_beams;   // 1..BEAM_MAX
+    logic [KLOG_W-1:0]   k_log2;    // KLOG_MIN..KLOG_MAX
+    logic [NCNT_W-1:0]   n_elem;    // 2..ELEM_MAX
     logic                tbl_sel;   // table bank read by frames of this mode
   } ib_mode_t;
 

@@ -367,7 +367,7 @@ module ib_trn
     ib_trn_elem_t                         rd_out_q;
 
     assign rd_pair_half = sgr_trn_rd_bin[chain] & ~({CBIN_W{1'b1}} << rd_half_log);
-    assign rd_high = sgr_trn_rd_bin[chain][rd_half_log];
+    assign rd_high = sgr_trn_rd_bin[chain][$clog2(CBIN_W)'(rd_half_log)];
     assign rd_word = (BUF_AW'(sgr_trn_rd_elem[chain][ELEM_W-1:LANE_W]) << rd_half_log)
         | BUF_AW'(rd_pair_half);
 

@@ -18,3 +18,7 @@ lint_off -rule SYNCASYNCNET -file "*rtl/chk/*"
 
 // The FIFO checker is bound to the whole handshake, and no property reads in_valid.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/ib_fifo_chk.sv"
+
+// The state store checker decodes only the table request's select and
+// strobes; address and data belong to the store's own table tests.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/ib_tst_chk.sv" -match "*'tbl_req'*"

@@ -6,10 +6,53 @@ import fixed
 import sgr
 
 LANES = 4
+SYN_FRAMES = 16
+
+# BUILD LIMITS
 BEAM_MAX = 8
 ELEM_MAX = 16
-PROTO_MAX = 1024
-SYN_FRAMES = 16
+KLOG_MAX = 7
+K_MAX = 1 << KLOG_MAX
+PROTO_MAX = 8 * K_MAX
+WEIGHTS_PER_BANK = 4096
+STATE_ENTRIES_MAX = 8704
+ELEM_BITS = 4
+BIN_BITS = 7
+BEAM_BITS = 3
+
+
+def use_reduced_build():
+    """Limits of a build with IB_REDUCED defined, which moves the table address fields too."""
+    global BEAM_MAX, ELEM_MAX, KLOG_MAX, K_MAX, PROTO_MAX, WEIGHTS_PER_BANK, STATE_ENTRIES_MAX
+    global ELEM_BITS, BIN_BITS, BEAM_BITS, ENTRY_BITS
+    BEAM_MAX, ELEM_MAX, KLOG_MAX = 4, 8, 5
+    K_MAX = 1 << KLOG_MAX
+    PROTO_MAX = 8 * K_MAX
+    WEIGHTS_PER_BANK = K_MAX * ELEM_MAX * BEAM_MAX
+    STATE_ENTRIES_MAX = K_MAX * ELEM_MAX * (ELEM_MAX + 1) // 2
+    ELEM_BITS, BIN_BITS, BEAM_BITS = 3, 5, 2
+    ENTRY_BITS = (1 << (ELEM_BITS + BIN_BITS + BEAM_BITS)) - 1
+
+
+def entry_addr(beam, bin_index, element):
+    return (beam << (ELEM_BITS + BIN_BITS)) | (bin_index << ELEM_BITS) | element
+
+
+def entry_fields(addr):
+    element = addr & ((1 << ELEM_BITS) - 1)
+    bin_index = (addr >> ELEM_BITS) & ((1 << BIN_BITS) - 1)
+    beam = (addr >> (ELEM_BITS + BIN_BITS)) & ((1 << BEAM_BITS) - 1)
+    return element, bin_index, beam
+
+
+def state_addr(bin_index, row, column, word=0):
+    return (bin_index << (2 + 2 * ELEM_BITS)) | (row << (2 + ELEM_BITS)) | (column << 2) | word
+
+
+def state_fields(addr):
+    mask = (1 << ELEM_BITS) - 1
+    return addr & 3, (addr >> 2) & mask, (addr >> (2 + ELEM_BITS)) & mask, addr >> (2 + 2 * ELEM_BITS)
+
 
 # REGISTER OFFSETS
 ID = 0x000
@@ -107,15 +150,15 @@ def legality(mode, in_flight=False):
     """Lowest failing rule code, 0 when legal."""
     n, k, m, p, r = mode.n, 1 << mode.klog, mode.m, mode.p, mode.r
     rules = [
-        2 <= n <= 16,
-        4 <= mode.klog <= 7,
-        1 <= m <= 8,
+        2 <= n <= ELEM_MAX,
+        4 <= mode.klog <= KLOG_MAX,
+        1 <= m <= BEAM_MAX,
         1 <= p <= 4096,
         1 <= r <= 4096,
         p >= (n + 3) // 4,
         2 * n * m <= 32 * p,
-        k * n * m <= 4096,
-        mode.train == 0 or k * n * (n + 1) // 2 <= 8704,
+        k * n * m <= WEIGHTS_PER_BANK,
+        mode.train == 0 or k * n * (n + 1) // 2 <= STATE_ENTRIES_MAX,
         mode.train == 0 or r * p >= 2 * ((n + 8 + 1) // 2),
         not in_flight,
     ]
@@ -200,7 +243,7 @@ class IbModel:
 
         # tables, None where never written
         self.proto = [[[None] * PROTO_MAX for _ in range(2)] for _ in range(2)]
-        self.cal = [[[None] * ELEM_MAX for _ in range(128)] for _ in range(2)]
+        self.cal = [[[None] * ELEM_MAX for _ in range(K_MAX)] for _ in range(2)]
         self.wbank = [[{} for _ in range(BEAM_MAX)] for _ in range(2)]
 
         # beams
@@ -429,17 +472,18 @@ class IbModel:
         if self.tbl_sel in (TBL_AFB, TBL_SFB):
             if self.in_flight:
                 return True
-            index = addr & 0x3FF
+            index = addr & (PROTO_MAX - 1)
             value = data & 0xFFFF
             self.proto[self.tbl_sel][self.shadow_bank()][index] = value - ((value & 0x8000) << 1)
             return False
         if self.tbl_sel == TBL_CAL:
             if self.in_flight:
                 return True
-            self.cal[self.shadow_bank()][(addr >> 4) & 0x7F][addr & 0xF] = split(data)
+            element, bin_index, _ = entry_fields(addr)
+            self.cal[self.shadow_bank()][bin_index][element] = split(data)
             return False
         if self.tbl_sel == TBL_WEIGHT:
-            element, bin_index, beam = addr & 0xF, (addr >> 4) & 0x7F, (addr >> 11) & 0x7
+            element, bin_index, beam = entry_fields(addr)
             mode = self.layout_mode()
             if not (self.override >> beam & 1) or self.beam_ready[beam]:
                 return True
@@ -455,14 +499,15 @@ class IbModel:
         if self.tbl_sel in (TBL_AFB, TBL_SFB):
             if self.in_flight:
                 return 0, True
-            value = self.proto[self.tbl_sel][self.shadow_bank()][addr & 0x3FF]
+            value = self.proto[self.tbl_sel][self.shadow_bank()][addr & (PROTO_MAX - 1)]
             if value is None:
                 raise TableError("read of an unwritten prototype entry")
             return value & 0xFFFF, False
         if self.tbl_sel == TBL_CAL:
             if self.in_flight:
                 return 0, True
-            value = self.cal[self.shadow_bank()][(addr >> 4) & 0x7F][addr & 0xF]
+            element, bin_index, _ = entry_fields(addr)
+            value = self.cal[self.shadow_bank()][bin_index][element]
             if value is None:
                 raise TableError("read of an unwritten calibration entry")
             return join(value), False
@@ -570,7 +615,7 @@ class IbModel:
         return state
 
     def state_word(self, addr):
-        word, column, row, bin_index = addr & 3, (addr >> 2) & 0xF, (addr >> 6) & 0xF, addr >> 10
+        word, column, row, bin_index = state_fields(addr)
         state = self.train_state()
         if state is None:
             return 0

@@ -185,7 +185,7 @@ def load_tables(host, mode, h, g, cal):
             host.w(im.TBL_DATA, int(value) & 0xFFFF)
     host.w(im.TBL_SEL, im.TBL_CAL)
     for bin_index in range(mode.k):
-        host.w(im.TBL_ADDR, bin_index << 4)
+        host.w(im.TBL_ADDR, im.entry_addr(0, bin_index, 0))
         for element in range(mode.n):
             host.w(im.TBL_DATA, pack(cal[bin_index, element]))
 
@@ -194,7 +194,7 @@ def load_weights(host, mode, weights):
     host.w(im.TBL_SEL, im.TBL_WEIGHT)
     for beam, table in sorted(weights.items()):
         for bin_index in range(mode.k):
-            host.w(im.TBL_ADDR, (beam << 11) | (bin_index << 4))
+            host.w(im.TBL_ADDR, im.entry_addr(beam, bin_index, 0))
             for element in range(mode.n):
                 host.w(im.TBL_DATA, pack(table[bin_index, element]))
 
@@ -307,7 +307,7 @@ class Scenario:
         host = self.host
         for item in self.spec.get("bad_writes", []):
             host.w(im.TBL_SEL, im.TBL_WEIGHT)
-            host.w(im.TBL_ADDR, (item["beam"] << 11) | (item["bin"] << 4) | item["element"])
+            host.w(im.TBL_ADDR, im.entry_addr(item["beam"], item["bin"], item["element"]))
             host.w(im.TBL_DATA, 0x00001000)
 
     def shadow_busy(self, frame):
@@ -328,7 +328,7 @@ class Scenario:
             for _ in range(4):
                 host.r(im.TBL_DATA, 0xFFFF)
         host.w(im.TBL_SEL, im.TBL_CAL)
-        host.w(im.TBL_ADDR, (mode.k - 1) << 4)
+        host.w(im.TBL_ADDR, im.entry_addr(0, mode.k - 1, 0))
         for _ in range(mode.n):
             host.r(im.TBL_DATA)
         host.w(im.TBL_SEL, im.TBL_WEIGHT)
@@ -376,18 +376,18 @@ class Scenario:
         mode = self.store_mode(host.model)
         if mode is None:
             raise ValueError("state read before any row was trained")
-        columns = 16 if item.get("full") else mode.n
+        columns = im.ELEM_MAX if item.get("full") else mode.n
         host.w(im.TBL_SEL, im.TBL_STATE)
         for bin_index in item["bins"]:
-            for row in range(16 if item.get("full") else mode.n):
-                host.w(im.TBL_ADDR, (bin_index << 10) | (row << 6))
+            for row in range(im.ELEM_MAX if item.get("full") else mode.n):
+                host.w(im.TBL_ADDR, im.state_addr(bin_index, row, 0))
                 for _ in range(4 * columns):
                     host.r(im.TBL_DATA)
         if item.get("probe"):
             probes = [(0, 0, mode.n), (0, mode.n, 0), (0, mode.n, mode.n), (mode.k, 0, 0), (mode.k, 1, 0)]
             for bin_index, row, column in probes:
-                if bin_index < 128 and row < 16 and column < 16:
-                    host.w(im.TBL_ADDR, (bin_index << 10) | (row << 6) | (column << 2))
+                if bin_index < im.K_MAX and row < im.ELEM_MAX and column < im.ELEM_MAX:
+                    host.w(im.TBL_ADDR, im.state_addr(bin_index, row, column))
                     for _ in range(4):
                         host.r(im.TBL_DATA)
             host.w(im.TBL_DATA, 0)
@@ -665,6 +665,8 @@ def main():
     args = parser.parse_args()
     with open(args.scenario) as handle:
         spec = json.load(handle)
+    if spec.get("build") == "reduced":
+        im.use_reduced_build()
     scenario = Scenario(spec)
     scenario.run()
     scenario.write(args.out)
