@@ -101,36 +101,55 @@ module ib_bwe
   // A word never needs more than 60 samples, so a pair that a word waits for
   // always fits. A pair may overwrite the samples of the word issued in the
   // same clock, because that word reads the ring before the write lands.
-  ib_dp_t ring_q[RING];
+  // Position t sits in bank t mod MACS, so the MACS samples from the lowest
+  // one a word needs come from different banks.
+  ib_dp_t [RING_ROWS-1:0][MACS-1:0] ring_q;
   logic [PTR_W-1:0] ring_wr_q;
   logic [PTR_W-1:0] ring_rd;  // lowest sample the current word needs
   logic ring_room;
   logic [NCNT_W-1:0] in_n_elem;
   logic [LANES-1:0] in_lanes;
-  logic [RING_AW-1:0] in_lo_base;
-  logic [RING_AW-1:0] in_hi_base;
+  logic [RING_AW-1:0] in_lo_pos;  // position of lane 0 in the first bin of the pair
+  logic [RING_AW-1:0] in_hi_pos;
+  ib_dp_t [LANES-1:0] lo_rot;
+  ib_dp_t [LANES-1:0] hi_rot;
   ib_bwe_frame_t frm_push;
+
+  // Row of bank b among the MACS positions from base on
+  function automatic logic [RING_AW-SLOT_AW-1:0] ring_row(input logic [RING_AW-1:0] base,
+                                                          input logic [SLOT_AW-1:0] bank);
+    return base[RING_AW-1:SLOT_AW] + (RING_AW - SLOT_AW)'(bank < base[SLOT_AW-1:0]);
+  endfunction
 
   assign in_n_elem = ctrl_mode[in_head.beat.tag.gen].n_elem;
   assign ring_room = PTR_W'(ring_wr_q - ring_rd) + PTR_W'({in_n_elem, 1'b0}) <= PTR_W'(RING);
   assign in_pop = in_head_valid_q && ring_room;
   assign in_lanes = lanes_of(in_n_elem, in_head.beat.slot);
-  assign in_lo_base = ring_wr_q[RING_AW-1:0] + RING_AW'({in_head.beat.slot, 2'b00});
-  assign in_hi_base = in_lo_base + RING_AW'(in_n_elem);
+  assign in_lo_pos = ring_wr_q[RING_AW-1:0] + RING_AW'({in_head.beat.slot, LANE_W'(0)});
+  assign in_hi_pos = in_lo_pos + RING_AW'(in_n_elem);
   assign frm_push.tag = in_head.beat.tag;
   assign frm_push.base = ring_wr_q;
 
+  // The four lanes of a bin land in four neighbouring banks, so bank b takes
+  // lane (b - position) mod 4 of one of the two bins.
+  always_comb begin
+    for (int r = 0; r < LANES; r++) begin
+      lo_rot[r] = in_head.data[LANE_W'(r)-in_lo_pos[LANE_W-1:0]][0];
+      hi_rot[r] = in_head.data[LANE_W'(r)-in_hi_pos[LANE_W-1:0]][1];
+    end
+  end
+
   always_ff @(posedge clk) begin
-    for (int t = 0; t < RING; t++) begin
-      logic [RING_AW-1:0] lo_off;
-      logic [RING_AW-1:0] hi_off;
-      lo_off = RING_AW'(t) - in_lo_base;
-      hi_off = RING_AW'(t) - in_hi_base;
-      if (in_pop) begin
-        if (lo_off < RING_AW'(LANES) && in_lanes[lo_off[LANE_W-1:0]]) begin
-          ring_q[t] <= in_head.data[lo_off[LANE_W-1:0]][0];
-        end else if (hi_off < RING_AW'(LANES) && in_lanes[hi_off[LANE_W-1:0]]) begin
-          ring_q[t] <= in_head.data[hi_off[LANE_W-1:0]][1];
+    if (in_pop) begin
+      for (int b = 0; b < MACS; b++) begin
+        logic [SLOT_AW-1:0] lo_off;
+        logic [SLOT_AW-1:0] hi_off;
+        lo_off = SLOT_AW'(b) - in_lo_pos[SLOT_AW-1:0];
+        hi_off = SLOT_AW'(b) - in_hi_pos[SLOT_AW-1:0];
+        if (lo_off < SLOT_AW'(LANES) && in_lanes[lo_off[LANE_W-1:0]]) begin
+          ring_q[ring_row(in_lo_pos, SLOT_AW'(b))][b] <= lo_rot[b%LANES];
+        end else if (hi_off < SLOT_AW'(LANES) && in_lanes[hi_off[LANE_W-1:0]]) begin
+          ring_q[ring_row(in_hi_pos, SLOT_AW'(b))][b] <= hi_rot[b%LANES];
         end
       end
     end
@@ -195,6 +214,8 @@ module ib_bwe
   logic [PTR_W-1:0] iss_need;
   logic [PTR_W-1:0] iss_have;
   logic iss_go;
+  logic [PACE_W-1:0] pace_q;  // pairs issued ahead of one a clock
+  logic [PACE_W-1:0] iss_pairs;  // pairs the current word finishes
   logic iss_start;
   logic [MACS-1:0] iss_slot_ok;
 
@@ -213,7 +234,7 @@ module ib_bwe
       PTR_W'({iss_n_elem, 1'b0}));
   assign iss_need = iss_last ? iss_end_q - ring_rd : iss_pair_end - iss_low;
   assign iss_have = ring_wr_q - ring_rd;
-  assign iss_go = iss_active_q && iss_have >= iss_need;
+  assign iss_go = iss_active_q && iss_have >= iss_need && pace_q <= PACE_W'(PACE_AHEAD);
   assign iss_start = frm_valid && (!iss_active_q || (iss_go && iss_last));
   assign frm_pop = iss_start;
 
@@ -274,18 +295,42 @@ module ib_bwe
     end
   end
 
+  // OUTPUT PACE
+  // The output sends one pair a clock. A word of a mode with fewer than MACS
+  // products a pair finishes several pairs at once, so issue waits while more
+  // than PACE_AHEAD pairs are ahead of that rate. Without it a backlog of such
+  // words, built up behind a heavier mode, overruns the output ring.
+  always_comb begin
+    iss_pairs = '0;
+    for (int j = 0; j < MACS; j++) begin
+      if (iss_slot_ok[j] && slot_q[j].odd && NCNT_W'(slot_q[j].n) == iss_n_elem - 1'b1
+          && MCNT_W'(slot_q[j].b) == iss_m_beams - 1'b1) begin
+        iss_pairs = iss_pairs + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pace_q <= '0;
+    end else if (ctrl_dp_clear) begin
+      pace_q <= '0;
+    end else begin
+      pace_q <= pace_q - PACE_W'(pace_q != '0) + (iss_go ? iss_pairs : '0);
+    end
+  end
+
   // WEIGHT READ
   // The bank selects are formed in the clock of the read from the flags the
   // store shows then, because a frame edge in the clock before may change them.
   logic rd_valid_s1_q;
   logic [WORD_AW-1:0] rd_word_s1_q;
-  logic [RING_AW-1:0] rd_addr_s1_q[MACS];
-  logic [BEAM_W-1:0] rd_beam_s1_q[MACS];
+  logic [RING_AW-1:0] rd_base_s1_q;  // ring position of window entry 0
+  logic [MACS-1:0][SLOT_AW-1:0] rd_off_s1_q;  // window entry of each slot
+  logic [MACS-1:0][BEAM_W-1:0] rd_beam_s1_q;
   logic [MACS-1:0] rd_ok_s1_q;
   logic [MACS-1:0] rd_head_s1_q;
-  logic [MACS-1:0] rd_end_s1_q;
-  logic [NCNT_W-1:0] rd_n_elem_s1_q;
-  logic [ELEM_W-1:0] rd_first_end_s1_q;
+  ib_bwe_shape_t rd_shape_s1_q;
   logic frame_q;
   logic frame_commit_q;
   logic frame_change_q;
@@ -312,14 +357,18 @@ module ib_bwe
   always_ff @(posedge clk) begin
     if (iss_go) begin
       rd_word_s1_q <= iss_word_q;
-      rd_n_elem_s1_q <= iss_n_elem;
-      rd_first_end_s1_q <= ELEM_W'(iss_n_elem - 1'b1) - slot_q[0].n;
+      rd_base_s1_q <= ring_rd[RING_AW-1:0];
+      rd_shape_s1_q.n_elem <= iss_n_elem;
+      rd_shape_s1_q.count <= iss_last ? (SLOT_AW + 1)'(iss_left_q) : (SLOT_AW + 1)'(MACS);
+      for (int half = 0; half < 2; half++) begin
+        rd_shape_s1_q.first_end[half] <= HALF_AW'(iss_n_elem - 1'b1) - slot_q[half*HALF].n;
+        rd_shape_s1_q.open[half] <= slot_q[half*HALF].n != '0;
+      end
       for (int j = 0; j < MACS; j++) begin
-        rd_addr_s1_q[j] <= RING_AW'(iss_base_q + slot_q[j].start + PTR_W'(slot_q[j].n));
+        rd_off_s1_q[j]  <= SLOT_AW'(slot_q[j].start + PTR_W'(slot_q[j].n) - iss_low);
         rd_beam_s1_q[j] <= slot_q[j].b;
         rd_ok_s1_q[j]   <= iss_slot_ok[j];
         rd_head_s1_q[j] <= slot_q[j].n == '0;
-        rd_end_s1_q[j]  <= iss_slot_ok[j] && NCNT_W'(slot_q[j].n) == iss_n_elem - 1'b1;
       end
     end
   end
@@ -337,20 +386,30 @@ module ib_bwe
   end
 
   // SAMPLE SELECT
+  // The window holds the MACS samples from the lowest one the word needs, and
+  // a slot can only reach the first reach(j) + 1 of them.
   logic valid_s2_q;
   logic valid_s3_q;
-  ib_dp_t x_s2_q[MACS];
-  ib_dp_t x_s3_q[MACS];
+  ib_dp_t [MACS-1:0] bank_rd;
+  ib_dp_t [MACS-1:0] window;
+  ib_dp_t [MACS-1:0] window_s2_q;
+  ib_dp_t [MACS-1:0] x_s3_q;
+  logic [MACS-1:0][SLOT_AW-1:0] off_s2_q;
   logic [MACS-1:0] zero_s2_q;
   logic [MACS-1:0] zero_s3_q;
   logic [MACS-1:0] head_s2_q;
   logic [MACS-1:0] head_s3_q;
-  logic [MACS-1:0] end_s2_q;
-  logic [MACS-1:0] end_s3_q;
-  logic [NCNT_W-1:0] n_elem_s2_q;
-  logic [NCNT_W-1:0] n_elem_s3_q;
-  logic [ELEM_W-1:0] first_end_s2_q;
-  logic [ELEM_W-1:0] first_end_s3_q;
+  ib_bwe_shape_t shape_s2_q;
+  ib_bwe_shape_t shape_s3_q;
+
+  always_comb begin
+    for (int b = 0; b < MACS; b++) begin
+      bank_rd[b] = ring_q[ring_row(rd_base_s1_q, SLOT_AW'(b))][b];
+    end
+    for (int k = 0; k < MACS; k++) begin
+      window[k] = bank_rd[SLOT_AW'(rd_base_s1_q[SLOT_AW-1:0]+SLOT_AW'(k))];
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -367,22 +426,25 @@ module ib_bwe
 
   always_ff @(posedge clk) begin
     if (rd_valid_s1_q) begin
+      window_s2_q <= window;
+      off_s2_q <= rd_off_s1_q;
       for (int j = 0; j < MACS; j++) begin
-        x_s2_q[j] <= ring_q[rd_addr_s1_q[j]];
         zero_s2_q[j] <= !rd_ok_s1_q[j] || !wst_bwe_valid[rd_beam_s1_q[j]];
       end
-      head_s2_q <= rd_head_s1_q;
-      end_s2_q <= rd_end_s1_q;
-      n_elem_s2_q <= rd_n_elem_s1_q;
-      first_end_s2_q <= rd_first_end_s1_q;
+      head_s2_q  <= rd_head_s1_q;
+      shape_s2_q <= rd_shape_s1_q;
     end
     if (valid_s2_q) begin
-      x_s3_q <= x_s2_q;
-      zero_s3_q <= zero_s2_q;
-      head_s3_q <= head_s2_q;
-      end_s3_q <= end_s2_q;
-      n_elem_s3_q <= n_elem_s2_q;
-      first_end_s3_q <= first_end_s2_q;
+      for (int j = 0; j < MACS; j++) begin
+        ib_dp_t [MACS-1:0] reachable;
+        for (int k = 0; k < MACS; k++) begin
+          reachable[k] = k <= int'(reach(j)) ? window_s2_q[k] : '0;
+        end
+        x_s3_q[j] <= reachable[off_s2_q[j]];
+      end
+      zero_s3_q  <= zero_s2_q;
+      head_s3_q  <= head_s2_q;
+      shape_s3_q <= shape_s2_q;
     end
   end
 
@@ -400,9 +462,7 @@ module ib_bwe
       .in_weight(wst_bwe_rd_data),
       .in_zero(zero_s3_q),
       .in_head(head_s3_q),
-      .in_end(end_s3_q),
-      .in_n_elem(n_elem_s3_q),
-      .in_first_end(first_end_s3_q),
+      .in_shape(shape_s3_q),
       .out_valid(sum_valid),
       .out_mask(sum_mask),
       .out_data(sum_data)

@@ -22,6 +22,9 @@ module ib_bwe_out
     output ib_pair_t [BEAM_MAX-1:0] bwe_sfb_data
 );
 
+  localparam int unsigned ZBANK_AW = $clog2(ZOUT);
+  localparam int unsigned ZLANE_AW = $clog2(ZHALF);
+
   // FRAME QUEUE
   // A frame needs at least one clock per pair at the output, so fewer than
   // FRAMES frames are ever between issue and output. The checker watches
@@ -60,25 +63,57 @@ module ib_bwe_out
   /* verilator lint_on PINCONNECTEMPTY */
 
   // OUTPUT RING
-  // Outputs arrive in walk order (q M + b), so a pair is 2M neighbours.
-  ib_dp_t zring_q[ZRING];
+  // Outputs arrive in walk order (q M + b), so a pair is 2M neighbours. Entry
+  // t sits in bank t mod ZOUT, so a word's outputs and a pair's reads each
+  // touch a bank at most once. The upper group of a word follows the lower.
+  ib_dp_t [ZROWS-1:0][ZOUT-1:0] zring_q;
   logic [ZPTR_W-1:0] zr_wr_q;
   logic [ZPTR_W-1:0] zr_rd_q;
-  logic [ZPTR_W-1:0] in_count;
+  logic [ZBANK_AW:0] low_count;
+  logic [ZBANK_AW:0] in_count;
+  logic [ZLANE_AW-1:0] high_shift;
+  ib_dp_t [ZOUT-1:0] low_rot;
+  ib_dp_t [ZOUT-1:0] high_rot;
 
   always_comb begin
-    in_count = '0;
+    low_count = '0;
+    in_count  = '0;
     for (int k = 0; k < ZOUT; k++) begin
-      in_count = in_count + ZPTR_W'(in_mask[k]);
+      if (k < ZHALF) begin
+        low_count = low_count + (ZBANK_AW + 1)'(in_mask[k]);
+      end
+      in_count = in_count + (ZBANK_AW + 1)'(in_mask[k]);
+    end
+  end
+
+  assign high_shift = zr_wr_q[ZLANE_AW-1:0] + low_count[ZLANE_AW-1:0];
+
+  // Row of bank b among the ZOUT positions from base on
+  function automatic logic [ZRING_AW-ZBANK_AW-1:0] zring_row(input logic [ZRING_AW-1:0] base,
+                                                             input logic [ZBANK_AW-1:0] bank);
+    return base[ZRING_AW-1:ZBANK_AW] + (ZRING_AW - ZBANK_AW)'(bank < base[ZBANK_AW-1:0]);
+  endfunction
+
+  always_comb begin
+    for (int b = 0; b < ZOUT; b++) begin
+      logic [ZLANE_AW-1:0] low_lane;
+      logic [ZLANE_AW-1:0] high_lane;
+      low_lane = ZLANE_AW'(b) - zr_wr_q[ZLANE_AW-1:0];
+      high_lane = ZLANE_AW'(b) - high_shift;
+      low_rot[b] = in_data[low_lane];
+      high_rot[b] = in_data[ZHALF+int'(high_lane)];
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int t = 0; t < ZRING; t++) begin
-      logic [ZRING_AW-1:0] offset;
-      offset = ZRING_AW'(t) - zr_wr_q[ZRING_AW-1:0];
-      if (in_valid && offset < ZRING_AW'(ZOUT) && in_mask[offset[$clog2(ZOUT)-1:0]]) begin
-        zring_q[t] <= in_data[offset[$clog2(ZOUT)-1:0]];
+    if (in_valid) begin
+      for (int b = 0; b < ZOUT; b++) begin
+        logic [ZBANK_AW-1:0] offset;
+        offset = ZBANK_AW'(b) - zr_wr_q[ZBANK_AW-1:0];
+        if ({1'b0, offset} < in_count) begin
+          zring_q[zring_row(zr_wr_q[ZRING_AW-1:0], ZBANK_AW'(b))][b] <= {1'b0, offset} < low_count ?
+              low_rot[b] : high_rot[b];
+        end
       end
     end
   end
@@ -88,7 +123,8 @@ module ib_bwe_out
   logic [PAIR_W-1:0] out_last_pair;
   logic [PAIR_W-1:0] out_pair_q;
   logic out_go;
-  ib_dp_t window[2*BEAM_MAX];
+  ib_dp_t [ZOUT-1:0] bank_rd;
+  ib_dp_t [ZOUT-1:0] window;
   ib_pair_t [BEAM_MAX-1:0] out_data;
 
   assign out_m = ctrl_mode[out_tag.gen].m_beams;
@@ -97,14 +133,17 @@ module ib_bwe_out
   assign out_frame_pop = out_go && out_pair_q == out_last_pair;
 
   always_comb begin
-    for (int i = 0; i < 2 * BEAM_MAX; i++) begin
-      window[i] = zring_q[ZRING_AW'(zr_rd_q[ZRING_AW-1:0]+ZRING_AW'(i))];
+    for (int b = 0; b < ZOUT; b++) begin
+      bank_rd[b] = zring_q[zring_row(zr_rd_q[ZRING_AW-1:0], ZBANK_AW'(b))][b];
+    end
+    for (int i = 0; i < ZOUT; i++) begin
+      window[i] = bank_rd[ZBANK_AW'(zr_rd_q[ZBANK_AW-1:0]+ZBANK_AW'(i))];
     end
     for (int b = 0; b < BEAM_MAX; b++) begin
       out_data[b] = '0;
       if (MCNT_W'(b) < out_m) begin
         out_data[b][0] = window[b];
-        out_data[b][1] = window[MCNT_W'(b)+out_m];
+        out_data[b][1] = window[ZBANK_AW'(b)+ZBANK_AW'(out_m)];
       end
     end
   end
@@ -122,7 +161,7 @@ module ib_bwe_out
       bwe_sfb_valid <= 1'b0;
     end else begin
       if (in_valid) begin
-        zr_wr_q <= zr_wr_q + in_count;
+        zr_wr_q <= zr_wr_q + ZPTR_W'(in_count);
       end
       if (out_go) begin
         zr_rd_q <= zr_rd_q + ZPTR_W'({out_m, 1'b0});

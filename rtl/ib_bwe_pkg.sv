@@ -5,19 +5,29 @@ package ib_bwe_pkg;
   // BUFFER SIZES
   localparam int unsigned IN_DEPTH = 64;  // corner-turn beats waiting for the sample ring
   localparam int unsigned IN_AW = $clog2(IN_DEPTH);
-  localparam int unsigned RING = 64;  // samples in flat (bin, element) order
+  localparam int unsigned RING = 2 * MACS;  // samples in flat (bin, element) order
   localparam int unsigned RING_AW = $clog2(RING);
   localparam int unsigned PTR_W = RING_AW + 1;
-  localparam int unsigned ZOUT = 16;  // beam outputs one word can finish
+  localparam int unsigned RING_ROWS = RING / MACS;  // one bank per product slot
+  localparam int unsigned ZOUT = MACS / 2;  // beam outputs one word can finish
+  localparam int unsigned ZHALF = ZOUT / 2;  // beam outputs one half-word can finish
   localparam int unsigned ZRING = 64;
   localparam int unsigned ZRING_AW = $clog2(ZRING);
   localparam int unsigned ZPTR_W = ZRING_AW + 1;
+  localparam int unsigned ZROWS = ZRING / ZOUT;
   localparam int unsigned FRAMES = 8;  // frame records between issue and output
+  localparam int unsigned PACE_AHEAD = 1;  // pairs a word may start ahead of one a clock
+  // A pair has 4 products or more, so a word finishes at most MACS / 4 pairs.
+  localparam int unsigned PACE_W = $clog2(MACS / 4 + PACE_AHEAD + 1);
 
   // WIDTHS
   localparam int unsigned SLOT_AW = $clog2(MACS);
-  localparam int unsigned PROD_W = WGT_W + DP_W + 1;  // one complex product
-  localparam int unsigned ACC_W = PROD_W + ELEM_W + 1;  // sum of up to 16 products
+  localparam int unsigned HALF = MACS / 2;  // a segment never spans more than a half-word
+  localparam int unsigned HALF_AW = SLOT_AW - 1;
+  localparam int unsigned LEVELS = HALF_AW;  // scan levels inside a half-word
+  localparam int unsigned MUL_W = WGT_W + DP_W;  // one real product
+  localparam int unsigned PROD_W = MUL_W + 1;  // one part of a complex product
+  localparam int unsigned ACC_W = PROD_W + ELEM_W;  // sum of up to ELEM_MAX products
   localparam int unsigned TOTAL_W = WIDX_W + 1;  // products per frame, up to 4,096
 
   // STEP AND FRAME GEOMETRY OF ONE MODE
@@ -55,24 +65,19 @@ package ib_bwe_pkg;
     logic [PTR_W-1:0] base;  // ring position of sample 0
   } ib_bwe_frame_t;
 
-  // ACCUMULATOR
+  // WORD SHAPE FOR THE REDUCTION
   typedef struct packed {
-    logic signed [ACC_W-1:0] im;
-    logic signed [ACC_W-1:0] re;
-  } ib_bwe_acc_t;
+    logic [NCNT_W-1:0]       n_elem;
+    logic [SLOT_AW:0]        count;      // slots inside the frame
+    logic [1:0][HALF_AW-1:0] first_end;  // first segment end in each half
+    logic [1:0]              open;       // the first segment of a half began before it
+  } ib_bwe_shape_t;
 
-  // SMALL QUOTIENT
-  // Counts multiples of den up to num. Used only on mode fields, so every term
-  // is a comparison against a small product.
-  function automatic logic [5:0] quot(input logic [7:0] num, input logic [7:0] den);
-    logic [5:0] count;
-    count = '0;
-    for (int t = 1; t <= 32; t++) begin
-      if (16'(den) * 16'(t) <= 16'(num)) begin
-        count = count + 6'd1;
-      end
-    end
-    return count;
+  // WINDOW REACH OF A SLOT
+  // Offsets from the lowest sample a word needs: slot j reads at most j
+  // places in, except that the first bin may start up to N - 1 places in.
+  function automatic int unsigned reach(input int unsigned slot);
+    return slot > ELEM_MAX - 1 ? slot : ELEM_MAX - 1;
   endfunction
 
 endpackage

@@ -7,28 +7,30 @@ module ib_bwe_sum
     input logic rst_n,
     input logic clear,
 
-    input logic                 in_valid,
-    input ib_dp_t               in_x        [MACS],
-    input ib_wgt_t [  MACS-1:0] in_weight,
-    input logic    [  MACS-1:0] in_zero,
-    input logic    [  MACS-1:0] in_head,
-    input logic    [  MACS-1:0] in_end,
-    input logic    [NCNT_W-1:0] in_n_elem,
-    input logic    [ELEM_W-1:0] in_first_end,
+    input logic                     in_valid,
+    input ib_dp_t        [MACS-1:0] in_x,
+    input ib_wgt_t       [MACS-1:0] in_weight,
+    input logic          [MACS-1:0] in_zero,
+    input logic          [MACS-1:0] in_head,
+    input ib_bwe_shape_t            in_shape,
 
     output logic              out_valid,
-    output logic   [ZOUT-1:0] out_mask,
+    output logic   [ZOUT-1:0] out_mask,   // two groups of ZHALF, each filled from its first lane
     output ib_dp_t [ZOUT-1:0] out_data
 );
 
-  localparam int unsigned LEVELS = SLOT_AW;
   localparam int unsigned RND_W = ACC_W - BWE_SHIFT;
+  localparam int unsigned LOW_W = ACC_W / 2;
+  localparam int unsigned HIGH_W = ACC_W - LOW_W;
+  localparam int unsigned SCAN = 2;  // stage of the scan input
+  localparam int unsigned PICK = SCAN + LEVELS;  // stage of the finished half-word scans
+  localparam int unsigned STAGES = PICK + 4;
+
+  if (ELEM_MAX > HALF) begin : g_half_check
+    $error("a segment must fit in half a word");
+  end
 
   // STAGE VALIDS
-  // Operands, products, word sums, five scan levels, compacted outputs,
-  // carried sum and the rounded output.
-  localparam int unsigned TOP = 2 + LEVELS;  // stage of the finished scan
-  localparam int unsigned STAGES = TOP + 4;
   logic [STAGES-1:0] valid_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -41,183 +43,229 @@ module ib_bwe_sum
     end
   end
 
-  // OPERANDS
-  ib_wgt_t weight_s4_q[MACS];
-  ib_dp_t x_s4_q[MACS];
+  // WORD SHAPE ALONG THE PIPE
+  ib_bwe_shape_t [PICK:0] shape_q;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      for (int j = 0; j < MACS; j++) begin
-        weight_s4_q[j] <= in_zero[j] ? '0 : in_weight[j];
-        x_s4_q[j] <= in_x[j];
+      shape_q[0] <= in_shape;
+    end
+    for (int s = 1; s <= PICK; s++) begin
+      if (valid_q[s-1]) begin
+        shape_q[s] <= shape_q[s-1];
       end
     end
   end
 
-  // SEGMENT FLAGS ALONG THE PIPE
-  logic [MACS-1:0] head_q[2];
-  logic [MACS-1:0] end_q[TOP + 1];
-  logic [NCNT_W-1:0] n_elem_q[TOP + 1];
-  logic [ELEM_W-1:0] first_end_q[TOP + 1];
+  // OPERANDS
+  // conj(w) x takes three products: k1 = xr (wr - wi), k2 = wr (xi - xr) and
+  // k3 = wi (xr + xi), so that re = k1 + k3 and im = k1 + k2.
+  logic signed [MACS-1:0][WGT_W-1:0] wr_q;
+  logic signed [MACS-1:0][WGT_W-1:0] wi_q;
+  logic signed [MACS-1:0][  WGT_W:0] wd_q;
+  logic signed [MACS-1:0][ DP_W-1:0] xr_q;
+  logic signed [MACS-1:0][   DP_W:0] xs_q;
+  logic signed [MACS-1:0][   DP_W:0] xd_q;
+  logic        [MACS-1:0]            head_q;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      head_q[0] <= in_head;
-      end_q[0] <= in_end;
-      n_elem_q[0] <= in_n_elem;
-      first_end_q[0] <= in_first_end;
-    end
-    for (int s = 1; s <= TOP; s++) begin
-      if (valid_q[s-1]) begin
-        end_q[s] <= end_q[s-1];
-        n_elem_q[s] <= n_elem_q[s-1];
-        first_end_q[s] <= first_end_q[s-1];
+      for (int j = 0; j < MACS; j++) begin
+        ib_wgt_t weight;
+        weight = in_zero[j] ? '0 : in_weight[j];
+        wr_q[j] <= weight.re;
+        wi_q[j] <= weight.im;
+        wd_q[j] <= $signed(weight.re) - $signed(weight.im);
+        xr_q[j] <= in_x[j].re;
+        xs_q[j] <= $signed(in_x[j].re) + $signed(in_x[j].im);
+        xd_q[j] <= $signed(in_x[j].im) - $signed(in_x[j].re);
       end
-    end
-    if (valid_q[0]) begin
-      head_q[1] <= head_q[0];
+      head_q <= in_head;
     end
   end
 
   // PRODUCTS
-  // conj(w) x = (wr xr + wi xi) + j (wr xi - wi xr)
-  logic signed [WGT_W+DP_W-1:0] rr_s5_q[MACS];
-  logic signed [WGT_W+DP_W-1:0] ii_s5_q[MACS];
-  logic signed [WGT_W+DP_W-1:0] ri_s5_q[MACS];
-  logic signed [WGT_W+DP_W-1:0] ir_s5_q[MACS];
+  // Every product fits MUL_W bits, because wr - wi stays below 2^WGT_W and the
+  // sums of the sample parts below 2^DP_W.
+  logic signed [MACS-1:0][MUL_W-1:0] k1_q;
+  logic signed [MACS-1:0][MUL_W-1:0] k2_q;
+  logic signed [MACS-1:0][MUL_W-1:0] k3_q;
+  logic        [MACS-1:0]            open_in_q;  // slot is not a segment head
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
       for (int j = 0; j < MACS; j++) begin
-        rr_s5_q[j] <= weight_s4_q[j].re * x_s4_q[j].re;
-        ii_s5_q[j] <= weight_s4_q[j].im * x_s4_q[j].im;
-        ri_s5_q[j] <= weight_s4_q[j].re * x_s4_q[j].im;
-        ir_s5_q[j] <= weight_s4_q[j].im * x_s4_q[j].re;
+        k1_q[j] <= $signed(xr_q[j]) * $signed(wd_q[j]);
+        k2_q[j] <= $signed(wr_q[j]) * $signed(xd_q[j]);
+        k3_q[j] <= $signed(wi_q[j]) * $signed(xs_q[j]);
       end
-    end
-  end
-
-  // SCAN INPUT
-  function automatic logic signed [ACC_W-1:0] widen(input logic signed [WGT_W+DP_W-1:0] value);
-    return {{(ACC_W - WGT_W - DP_W) {value[WGT_W+DP_W-1]}}, value};
-  endfunction
-
-  // Real and imaginary parts are kept in separate arrays from here on.
-  logic signed [ACC_W-1:0] scan_re_q[LEVELS + 1][MACS];
-  logic signed [ACC_W-1:0] scan_im_q[LEVELS + 1][MACS];
-  logic [MACS-1:0] open_q[LEVELS + 1];  // no segment head at or before the slot
-
-  always_ff @(posedge clk) begin
-    if (valid_q[1]) begin
-      for (int j = 0; j < MACS; j++) begin
-        scan_re_q[0][j] <= widen(rr_s5_q[j]) + widen(ii_s5_q[j]);
-        scan_im_q[0][j] <= widen(ri_s5_q[j]) - widen(ir_s5_q[j]);
-      end
-      open_q[0] <= ~head_q[1];
+      open_in_q <= ~head_q;
     end
   end
 
   // SEGMENTED SCAN
-  // Sklansky prefix: at level d the upper half of every 2^(d+1) block adds
-  // the last sum of the lower half unless a head lies between them.
-  for (genvar level = 0; level < LEVELS; level++) begin : g_level
-    always_ff @(posedge clk) begin
-      if (valid_q[2+level]) begin
-        for (int j = 0; j < MACS; j++) begin
-          if (((j >> level) & 1) == 1) begin
-            logic [SLOT_AW-1:0] k;
-            k = SLOT_AW'(((j >> level) << level) - 1);
-            if (open_q[level][j]) begin
-              scan_re_q[level+1][j] <= scan_re_q[level][j] + scan_re_q[level][k];
-              scan_im_q[level+1][j] <= scan_im_q[level][j] + scan_im_q[level][k];
-            end else begin
-              scan_re_q[level+1][j] <= scan_re_q[level][j];
-              scan_im_q[level+1][j] <= scan_im_q[level][j];
+  // Sklansky prefix inside each half-word: at level d the upper half of every
+  // 2^(d+1) block adds the last sum of the lower half unless a head lies
+  // between them. Each level widens by one bit.
+  for (genvar level = 0; level <= LEVELS; level++) begin : g_scan
+    localparam int unsigned W = PROD_W + level;
+    logic [MACS-1:0][W-1:0] re_q;
+    logic [MACS-1:0][W-1:0] im_q;
+
+    if (level == 0) begin : g_input
+      always_ff @(posedge clk) begin
+        if (valid_q[1]) begin
+          for (int j = 0; j < MACS; j++) begin
+            re_q[j] <= $signed(k1_q[j]) + $signed(k3_q[j]);
+            im_q[j] <= $signed(k1_q[j]) + $signed(k2_q[j]);
+          end
+        end
+      end
+    end else begin : g_add
+      always_ff @(posedge clk) begin
+        if (valid_q[SCAN+level-1]) begin
+          for (int j = 0; j < MACS; j++) begin
+            re_q[j] <= W'($signed(g_scan[level-1].re_q[j]));
+            im_q[j] <= W'($signed(g_scan[level-1].im_q[j]));
+            if (((j >> (level - 1)) & 1) == 1) begin
+              logic [SLOT_AW-1:0] k;
+              k = SLOT_AW'(((j >> (level - 1)) << (level - 1)) - 1);
+              if (g_scan[level-1].g_flags.open_q[j]) begin
+                re_q[j] <= $signed(g_scan[level-1].re_q[j]) + $signed(g_scan[level-1].re_q[k]);
+                im_q[j] <= $signed(g_scan[level-1].im_q[j]) + $signed(g_scan[level-1].im_q[k]);
+              end
             end
-            open_q[level+1][j] <= open_q[level][j] && open_q[level][k];
-          end else begin
-            scan_re_q[level+1][j] <= scan_re_q[level][j];
-            scan_im_q[level+1][j] <= scan_im_q[level][j];
-            open_q[level+1][j] <= open_q[level][j];
+          end
+        end
+      end
+    end
+
+    // The last level needs no flags.
+    if (level < LEVELS) begin : g_flags
+      logic [MACS-1:0] open_q;  // no segment head at or before the slot in its block
+
+      if (level == 0) begin : g_first
+        always_ff @(posedge clk) begin
+          if (valid_q[1]) begin
+            open_q <= open_in_q;
+          end
+        end
+      end else begin : g_next
+        always_ff @(posedge clk) begin
+          if (valid_q[SCAN+level-1]) begin
+            for (int j = 0; j < MACS; j++) begin
+              logic [SLOT_AW-1:0] k;
+              k = SLOT_AW'(((j >> (level - 1)) << (level - 1)) - 1);
+              open_q[j] <= g_scan[level-1].g_flags.open_q[j];
+              if (((j >> (level - 1)) & 1) == 1) begin
+                open_q[j] <= g_scan[level-1].g_flags.open_q[j] && g_scan[level-1].g_flags.open_q[k];
+              end
+            end
           end
         end
       end
     end
   end
 
-  // COMPACTION AND CARRY
-  // Segment ends sit every N slots from the first one, so a shift and a
-  // stride pick them. Only the first output can continue a segment from
-  // the word before.
-  logic signed [ACC_W-1:0] carry_re_q;
-  logic signed [ACC_W-1:0] carry_im_q;
-  logic signed [ACC_W-1:0] carry_in_re_q;
-  logic signed [ACC_W-1:0] carry_in_im_q;
-  logic signed [ACC_W-1:0] pick_re_q[ZOUT];
-  logic signed [ACC_W-1:0] pick_im_q[ZOUT];
+  // COMPACTION
+  // Segment ends sit every N slots from the first end of each half, so a
+  // shift and a stride pick them. A half always holds a head and an end, so
+  // only the first output of a half can continue a segment from before it,
+  // from the word before or from the lower half. That add is split into two
+  // halves over this stage and the next to keep the carry chain short.
+  logic [MACS-1:0][ACC_W-1:0] top_re;
+  logic [MACS-1:0][ACC_W-1:0] top_im;
+  logic [1:0][HALF-1:0][ACC_W-1:0] shifted_re;
+  logic [1:0][HALF-1:0][ACC_W-1:0] shifted_im;
+  logic [1:0][ACC_W-1:0] addend_re;  // open tail that the first output of a half continues
+  logic [1:0][ACC_W-1:0] addend_im;
+  ib_bwe_shape_t pick_shape;
+  logic [ZOUT-1:0][ACC_W-1:0] pick_re_q;
+  logic [ZOUT-1:0][ACC_W-1:0] pick_im_q;
   logic [ZOUT-1:0] pick_mask_q;
-  logic pick_open_q;
-  logic signed [ACC_W-1:0] shifted_re[MACS];
-  logic signed [ACC_W-1:0] shifted_im[MACS];
-  logic [MACS-1:0] shifted_end;
-  logic shifted_open;
+  logic [1:0][LOW_W-1:0] low_re_q;  // low part of the first output of a half
+  logic [1:0][LOW_W-1:0] low_im_q;
+  logic [1:0] low_re_carry_q;
+  logic [1:0] low_im_carry_q;
+  logic [1:0][HIGH_W-1:0] addend_re_q;  // high part of the addend
+  logic [1:0][HIGH_W-1:0] addend_im_q;
+  logic [ACC_W-1:0] tail_re_q;  // open tail of the word
+  logic [ACC_W-1:0] tail_im_q;
 
   always_comb begin
-    for (int i = 0; i < MACS; i++) begin
-      logic [SLOT_AW:0] src;
-      src = (SLOT_AW + 1)'(i) + (SLOT_AW + 1)'(first_end_q[TOP]);
-      if (src < (SLOT_AW + 1)'(MACS)) begin
-        shifted_re[i]  = scan_re_q[LEVELS][src[SLOT_AW-1:0]];
-        shifted_im[i]  = scan_im_q[LEVELS][src[SLOT_AW-1:0]];
-        shifted_end[i] = end_q[TOP][src[SLOT_AW-1:0]];
-      end else begin
-        shifted_re[i]  = '0;
-        shifted_im[i]  = '0;
-        shifted_end[i] = 1'b0;
+    for (int j = 0; j < MACS; j++) begin
+      top_re[j] = ACC_W'($signed(g_scan[LEVELS].re_q[j]));
+      top_im[j] = ACC_W'($signed(g_scan[LEVELS].im_q[j]));
+    end
+  end
+  assign pick_shape   = shape_q[PICK];
+  assign addend_re[0] = pick_shape.open[0] ? tail_re_q : '0;
+  assign addend_im[0] = pick_shape.open[0] ? tail_im_q : '0;
+  assign addend_re[1] = pick_shape.open[1] ? top_re[HALF-1] : '0;
+  assign addend_im[1] = pick_shape.open[1] ? top_im[HALF-1] : '0;
+
+  always_comb begin
+    for (int half = 0; half < 2; half++) begin
+      for (int i = 0; i < HALF; i++) begin
+        logic [HALF_AW:0] src;
+        src = (HALF_AW + 1)'(i) + (HALF_AW + 1)'(pick_shape.first_end[half]);
+        shifted_re[half][i] = '0;
+        shifted_im[half][i] = '0;
+        if (src < (HALF_AW + 1)'(HALF)) begin
+          shifted_re[half][i] = top_re[half*HALF+int'(src)];
+          shifted_im[half][i] = top_im[half*HALF+int'(src)];
+        end
       end
     end
-    shifted_open = open_q[LEVELS][SLOT_AW'(first_end_q[TOP])];
   end
 
   always_ff @(posedge clk) begin
-    if (valid_q[TOP]) begin
-      if (open_q[LEVELS][MACS-1]) begin
-        carry_re_q <= scan_re_q[LEVELS][MACS-1] + carry_re_q;
-        carry_im_q <= scan_im_q[LEVELS][MACS-1] + carry_im_q;
-      end else begin
-        carry_re_q <= scan_re_q[LEVELS][MACS-1];
-        carry_im_q <= scan_im_q[LEVELS][MACS-1];
-      end
-      carry_in_re_q <= carry_re_q;
-      carry_in_im_q <= carry_im_q;
-      pick_open_q   <= shifted_open;
-      for (int k = 0; k < ZOUT; k++) begin
-        pick_re_q[k]   <= '0;
-        pick_im_q[k]   <= '0;
-        pick_mask_q[k] <= 1'b0;
-        for (int stride = 2; stride <= ELEM_MAX; stride++) begin
-          if (n_elem_q[TOP] == NCNT_W'(stride) && k * stride < MACS) begin
-            pick_re_q[k]   <= shifted_re[k*stride];
-            pick_im_q[k]   <= shifted_im[k*stride];
-            pick_mask_q[k] <= shifted_end[k*stride];
+    if (valid_q[PICK]) begin
+      for (int half = 0; half < 2; half++) begin
+        for (int k = 0; k < ZHALF; k++) begin
+          pick_re_q[half*ZHALF+k]   <= '0;
+          pick_im_q[half*ZHALF+k]   <= '0;
+          pick_mask_q[half*ZHALF+k] <= 1'b0;
+          for (int stride = 2; stride <= ELEM_MAX; stride++) begin
+            if (pick_shape.n_elem == NCNT_W'(stride) && k * stride < HALF) begin
+              pick_re_q[half*ZHALF+k] <= shifted_re[half][k*stride];
+              pick_im_q[half*ZHALF+k] <= shifted_im[half][k*stride];
+              pick_mask_q[half*ZHALF+k] <= int'(pick_shape.first_end[half]) + k * stride < HALF
+                  && half * HALF + k * stride + int'(pick_shape.first_end[half])
+                  < int'(pick_shape.count);
+            end
           end
         end
+        {low_re_carry_q[half], low_re_q[half]} <= (LOW_W + 1)'(shifted_re[half][0][LOW_W-1:0])
+            + (LOW_W + 1)'(addend_re[half][LOW_W-1:0]);
+        {low_im_carry_q[half], low_im_q[half]} <= (LOW_W + 1)'(shifted_im[half][0][LOW_W-1:0])
+            + (LOW_W + 1)'(addend_im[half][LOW_W-1:0]);
+        addend_re_q[half] <= addend_re[half][ACC_W-1:LOW_W];
+        addend_im_q[half] <= addend_im[half][ACC_W-1:LOW_W];
       end
+      tail_re_q <= top_re[MACS-1];
+      tail_im_q <= top_im[MACS-1];
     end
   end
 
-  // CARRIED SUM
-  logic signed [ACC_W-1:0] sum_re_q[ZOUT];
-  logic signed [ACC_W-1:0] sum_im_q[ZOUT];
+  // CARRIED SUMS
+  logic [ZOUT-1:0][ACC_W-1:0] sum_re_q;
+  logic [ZOUT-1:0][ACC_W-1:0] sum_im_q;
   logic [ZOUT-1:0] sum_mask_q;
 
   always_ff @(posedge clk) begin
-    if (valid_q[TOP+1]) begin
+    if (valid_q[PICK+1]) begin
       sum_re_q <= pick_re_q;
       sum_im_q <= pick_im_q;
-      if (pick_open_q) begin
-        sum_re_q[0] <= pick_re_q[0] + carry_in_re_q;
-        sum_im_q[0] <= pick_im_q[0] + carry_in_im_q;
+      for (int half = 0; half < 2; half++) begin
+        sum_re_q[half*ZHALF] <= {
+          pick_re_q[half*ZHALF][ACC_W-1:LOW_W] + addend_re_q[half] + HIGH_W'(low_re_carry_q[half]),
+          low_re_q[half]
+        };
+        sum_im_q[half*ZHALF] <= {
+          pick_im_q[half*ZHALF][ACC_W-1:LOW_W] + addend_im_q[half] + HIGH_W'(low_im_carry_q[half]),
+          low_im_q[half]
+        };
       end
       sum_mask_q <= pick_mask_q;
     end
@@ -234,7 +282,7 @@ module ib_bwe_sum
   endfunction
 
   always_ff @(posedge clk) begin
-    if (valid_q[TOP+2]) begin
+    if (valid_q[PICK+2]) begin
       for (int k = 0; k < ZOUT; k++) begin
         out_data[k].re <= round_sat(sum_re_q[k]);
         out_data[k].im <= round_sat(sum_im_q[k]);
@@ -243,6 +291,6 @@ module ib_bwe_sum
     end
   end
 
-  assign out_valid = valid_q[TOP+3];
+  assign out_valid = valid_q[PICK+3];
 
 endmodule

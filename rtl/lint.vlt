@@ -22,3 +22,10 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/ib_fifo_chk.sv"
 // The state store checker decodes only the table request's select and
 // strobes; address and data belong to the store's own table tests.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/ib_tst_chk.sv" -match "*'tbl_req'*"
+
+// The array checker keeps its latency and interval statistics in one block
+// that reads and updates them in place; it is never synthesized.
+lint_off -rule BLKSEQ -file "*rtl/chk/ib_sgr_chk.sv"
+
+// The PE checker is bound to the PE's whole interface and reads only part of it.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/chk/ib_sgr_pe_chk.sv"

@@ -3,23 +3,27 @@ module ib_bwe_chk
   import ib_pkg::*;
   import ib_bwe_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 ctrl_dp_clear,
-    input logic                 ctn_bwe_valid,
-    input logic    [   IN_AW:0] in_count,
-    input logic    [ PTR_W-1:0] ring_fill,
-    input logic                 frame_push,
-    input logic                 frame_room,
-    input logic                 out_frame_push,
-    input logic                 out_frame_room,
-    input logic                 zring_write,
-    input logic    [ZPTR_W-1:0] zring_fill,
-    input logic    [ZPTR_W-1:0] zring_count,
-    input logic                 iss_go,
-    input logic    [ PTR_W-1:0] iss_need,
-    input logic                 bwe_sfb_valid,
-    input ib_bpr_t              bwe_sfb_beat
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic                              ctrl_dp_clear,
+    input logic                              ctn_bwe_valid,
+    input logic    [   IN_AW:0]              in_count,
+    input logic    [ PTR_W-1:0]              ring_fill,
+    input logic                              frame_push,
+    input logic                              frame_room,
+    input logic                              out_frame_push,
+    input logic                              out_frame_room,
+    input logic                              zring_write,
+    input logic    [ZPTR_W-1:0]              zring_fill,
+    input logic    [ZPTR_W-1:0]              zring_count,
+    input logic                              iss_go,
+    input logic    [PACE_W-1:0]              pace,
+    input logic    [ PTR_W-1:0]              iss_need,
+    input logic                              rd_valid,
+    input logic    [  MACS-1:0]              rd_ok,
+    input logic    [  MACS-1:0][SLOT_AW-1:0] rd_off,
+    input logic                              bwe_sfb_valid,
+    input ib_bpr_t                           bwe_sfb_beat
 );
 
   default clocking cb @(posedge clk);
@@ -39,8 +43,22 @@ module ib_bwe_chk
   assert property (zring_write |-> zring_fill + zring_count <= ZPTR_W'(ZRING));
 
   // WORD WINDOW
+  logic [MACS-1:0] off_far;
+
+  always_comb begin
+    for (int j = 0; j < MACS; j++) begin
+      off_far[j] = rd_ok[j] && int'(rd_off[j]) > int'(reach(j));
+    end
+  end
+
   a_need_range :
   assert property (iss_go |-> iss_need != '0 && iss_need <= PTR_W'(RING));
+  a_slot_reach :
+  assert property (rd_valid |-> off_far == '0);
+
+  // OUTPUT PACE
+  a_pace_range :
+  assert property (pace <= PACE_W'(PACE_AHEAD + MACS / 4));
 
   // OUTPUT BEATS
   a_sof_pair0 :
@@ -64,9 +82,13 @@ bind ib_bwe ib_bwe_chk u_ib_bwe_chk (
     .out_frame_room(u_out.u_frame_fifo.in_ready),
     .zring_write(u_out.in_valid),
     .zring_fill(u_out.zr_wr_q - u_out.zr_rd_q),
-    .zring_count(u_out.in_count),
+    .zring_count(ZPTR_W'(u_out.in_count)),
     .iss_go(iss_go),
+    .pace(pace_q),
     .iss_need(iss_need),
+    .rd_valid(rd_valid_s1_q),
+    .rd_ok(rd_ok_s1_q),
+    .rd_off(rd_off_s1_q),
     .bwe_sfb_valid(bwe_sfb_valid),
     .bwe_sfb_beat(bwe_sfb_beat)
 );

@@ -33,6 +33,12 @@ CASES = {
         (16, 4, 4, 4, 4), (2, 6, 8, 1, 4), (5, 5, 5, None, 3), (3, 4, 4, None, 3),
         (8, 4, 8, None, 3),
     ],
+    # a backlog of a heavy mode, then light modes whose words each finish
+    # several pairs, so the output ring fills faster than it drains
+    "burst": [
+        (4, 7, 8, 2, 2), (2, 4, 2, 1, 6), (4, 7, 8, 2, 2), (2, 5, 4, 1, 4), (8, 6, 8, 4, 2),
+        (3, 4, 2, 1, 6),
+    ],
     # wide arrays
     "wide": [
         (8, 6, 1, None, 2), (16, 4, 5, None, 2), (8, 5, 4, None, 2), (16, 5, 8, None, 2),

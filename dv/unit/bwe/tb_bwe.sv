@@ -271,11 +271,20 @@ module tb_bwe;
   string build;
   int stim_fd;
   int peak_fill = 0;
+  int peak_zring = 0;
   int max_fill;
 
   always @(posedge clk) begin
     if (rst_n && int'(u_dut.in_count) > peak_fill) begin
       peak_fill = int'(u_dut.in_count);
+    end
+    if (rst_n) begin
+      int zring_fill;
+      zring_fill = (int'(u_dut.u_out.zr_wr_q) - int'(u_dut.u_out.zr_rd_q)) &
+          ((1 << $bits(u_dut.u_out.zr_wr_q)) - 1);
+      if (zring_fill > peak_zring) begin
+        peak_zring = zring_fill;
+      end
     end
   end
 
@@ -454,8 +463,8 @@ module tb_bwe;
       @(posedge clk);
     end
     repeat (50) @(posedge clk);
-    $display("frames %0d, outputs %0d of %0d, peak input fill %0d", frames_seen, exp_index,
-             exp_total, peak_fill);
+    $display("frames %0d, outputs %0d of %0d, peak input fill %0d, peak output ring fill %0d",
+             frames_seen, exp_index, exp_total, peak_fill, peak_zring);
     if ($value$plusargs("max_fill=%d", max_fill) && peak_fill > max_fill) begin
       $display("input queue reached %0d beats, more than %0d at this load", peak_fill, max_fill);
       errors++;
