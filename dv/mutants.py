@@ -101,7 +101,8 @@ def draw(count, tests, only=None):
             if new is None:
                 continue
             unit = re.match(r"rtl/ib_([a-z]+)", path).group(1)
-            rows.append({"id": f"M{len(rows) + 1:02d}", "file": path, "line": number,
+            next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
+            rows.append({"id": f"M{next_id:02d}", "file": path, "line": number,
                          "kind": kind, "old": old.strip(), "new": new.strip(),
                          "test": tests.get(unit, "none"), "status": "drawn"})
     write_table(rows)
