@@ -108,6 +108,8 @@ module ib_bwe
   logic [PTR_W-1:0] ring_rd;  // lowest sample the current word needs
   logic ring_room;
   logic [NCNT_W-1:0] in_n_elem;
+  logic [NCNT_W-1:0] in_col_end;  // elements up to and including this column
+  logic [NCNT_W-1:0] in_col_next;
   logic [LANES-1:0] in_lanes;
   logic [RING_AW-1:0] in_lo_pos;  // position of lane 0 in the first bin of the pair
   logic [RING_AW-1:0] in_hi_pos;
@@ -122,7 +124,14 @@ module ib_bwe
   endfunction
 
   assign in_n_elem = ctrl_mode[in_head.beat.tag.gen].n_elem;
-  assign ring_room = PTR_W'(ring_wr_q - ring_rd) + PTR_W'({in_n_elem, 1'b0}) <= PTR_W'(RING);
+
+  // A beat only needs room up to its own column of the second bin. Asking for
+  // the whole pair on every beat stalls the queue for a clock whenever a word
+  // waits at the end of a pair, and at P = S that clock is never won back.
+  assign in_col_next = NCNT_W'({in_head.beat.slot, LANE_W'(0)}) + NCNT_W'(LANES);
+  assign in_col_end = in_col_next < in_n_elem ? in_col_next : in_n_elem;
+  assign ring_room = PTR_W'(ring_wr_q - ring_rd) + PTR_W'(in_n_elem) + PTR_W'(in_col_end)
+      <= PTR_W'(RING);
   assign in_pop = in_head_valid_q && ring_room;
   assign in_lanes = lanes_of(in_n_elem, in_head.beat.slot);
   assign in_lo_pos = ring_wr_q[RING_AW-1:0] + RING_AW'({in_head.beat.slot, LANE_W'(0)});
