@@ -24,7 +24,11 @@ module ib_sfb
   localparam int unsigned TAP_W = $clog2(SYN_FRAMES);
   localparam int unsigned ROWS = PROTO_MAX / SYN_FRAMES;  // rows of one table bank RAM
   localparam int unsigned ROW_W = $clog2(ROWS);
-  localparam int unsigned OUTQ_DEPTH = 1024;  // 840 queued at K = 128 to 16, plus margin
+  localparam int unsigned HALF_MIN = 1 << (KLOG_MIN - 1);
+  // A K = 128 tail takes 15 x 64 clocks to flush, and a K = 16 run at P = 1
+  // puts out a sample every clock from 15 x 8 clocks on, so 840 samples queue.
+  localparam int unsigned OUTQ_NEED = BANKS * (HALF_MAX - HALF_MIN);
+  localparam int unsigned OUTQ_DEPTH = OUTQ_NEED + 16;  // plus the head skid and pipeline
   localparam int unsigned FLUSH_SKID = 5;
   localparam int unsigned FLUSH_W = PROTO_AW;  // samples left in a flush, up to 15 x 64
 
@@ -38,6 +42,8 @@ module ib_sfb
     ib_out_t [BEAM_MAX-1:0] data;
   } sample_t;
 
+  typedef ib_out_t [BEAM_MAX-1:0] beams_t;
+
   typedef struct packed {
     logic              gen;
     logic              tbl_sel;
@@ -50,6 +56,7 @@ module ib_sfb
   } ctl_t;
 
   localparam int unsigned OUTQ_CW = $clog2(OUTQ_DEPTH + 3 + 1) + 1;
+  localparam int unsigned STAGES = 8;
 
   function automatic logic [BEAM_MAX-1:0] beam_mask(input logic [MCNT_W-1:0] m_beams);
     for (int beam = 0; beam < BEAM_MAX; beam++) begin
@@ -57,8 +64,8 @@ module ib_sfb
     end
   endfunction
 
-  function automatic logic [BANK_W-1:0] proto_bank(input logic [PROTO_AW-1:3] index);
-    proto_bank = index[6:3] ^ {1'b0, index[9:7]};
+  function automatic logic [BANK_W-1:0] proto_bank(input logic [PROTO_AW-1:PLOW_W] index);
+    proto_bank = index[PHIGH_LSB-1:PLOW_W] ^ BANK_W'(index[PROTO_AW-1:PHIGH_LSB]);
   endfunction
 
   // INPUT RING
@@ -171,11 +178,11 @@ module ib_sfb
   side_t [BEAM_MAX-1:0] eng_fft_side;
   logic skid_ready;
   /* verilator lint_on UNUSEDSIGNAL */
-  ib_out_t [BEAM_MAX-1:0] eng_y_s7;
+  ib_out_t [BEAM_MAX-1:0] eng_y_s8;
   ib_out_t [BEAM_MAX-1:0] eng_y_flush_f3;
   logic [SYN_FRAMES-1:0][COEF_W-1:0] coef_s3;
-  logic [7:1] valid_s;
-  ctl_t ctl_s[1:7];
+  logic [STAGES:1] valid_s;
+  ctl_t ctl_s[1:STAGES];
   logic flush_rd;
   logic flush_gen_q;
   logic [BANK_W-1:0] flush_bank_q;
@@ -253,7 +260,7 @@ module ib_sfb
     end else if (ctrl_dp_clear) begin
       valid_s <= '0;
     end else begin
-      valid_s <= {valid_s[6:1], fft_valid_s0};
+      valid_s <= {valid_s[STAGES-1:1], fft_valid_s0};
     end
   end
 
@@ -261,7 +268,7 @@ module ib_sfb
     if (fft_valid_s0) begin
       ctl_s[1] <= ctl_s0;
     end
-    for (int stage = 1; stage < 7; stage++) begin
+    for (int stage = 1; stage < STAGES; stage++) begin
       if (valid_s[stage]) begin
         ctl_s[stage+1] <= ctl_s[stage];
       end
@@ -269,8 +276,9 @@ module ib_sfb
   end
 
   // PROTOTYPE TABLE
-  // Index i sits in bank i[6:3] ^ i[9:7], row {i[9:7], i[2:0]}, so the 16
-  // coefficients g[kD + p] of one beat fall in 16 different banks for every K.
+  // Index i sits in bank i[6:3] ^ i[9:7], row {i[9:7], i[2:0]} at K_MAX = 128
+  // (the PLOW, PBANK and PHIGH fields of ib_pkg), so the 16 coefficients
+  // g[kD + p] of one beat fall in 16 different banks for every K.
   logic host_valid_q;
   logic host_wr_q;
   logic host_bank_q;
@@ -287,15 +295,15 @@ module ib_sfb
   logic [SYN_FRAMES-1:0][BANK_W-1:0] tap_bank_s2;
   logic tbl_sel_s2;
 
-  assign host_row = {host_index_q[9:7], host_index_q[2:0]};
+  assign host_row = {host_index_q[PROTO_AW-1:PHIGH_LSB], host_index_q[PLOW_W-1:0]};
 
   always_comb begin
     for (int tap = 0; tap < SYN_FRAMES; tap++) begin
       logic [PROTO_AW-1:0] index;
       index = (PROTO_AW'(SYN_FRAMES - 1 - tap) << (ctl_s[1].k_log2 - KLOG_W'(1)))
             | PROTO_AW'(ctl_s[1].pair);
-      tap_bank_s1[tap] = proto_bank(index[9:3]);
-      tap_row_s1[tap] = {index[9:7], index[2:0]};
+      tap_bank_s1[tap] = proto_bank(index[PROTO_AW-1:PLOW_W]);
+      tap_row_s1[tap] = {index[PROTO_AW-1:PHIGH_LSB], index[PLOW_W-1:0]};
     end
     for (int bank = 0; bank < SYN_FRAMES; bank++) begin
       bank_row_s1[bank] = '0;
@@ -313,7 +321,7 @@ module ib_sfb
       logic engine_rd;
 
       assign host_hit = host_valid_q && host_bank_q == tbl[0] && proto_bank(
-          host_index_q[9:3]
+          host_index_q[PROTO_AW-1:PLOW_W]
       ) == BANK_W'(bank);
       assign engine_rd = valid_s[1] && ctl_s[1].tbl_sel == tbl[0];
 
@@ -386,7 +394,7 @@ module ib_sfb
     end
     if (host_valid_q) begin
       host_rd_bank_q <= host_bank_q;
-      host_rd_slot_q <= proto_bank(host_index_q[9:3]);
+      host_rd_slot_q <= proto_bank(host_index_q[PROTO_AW-1:PLOW_W]);
     end
   end
 
@@ -411,14 +419,14 @@ module ib_sfb
         .fft_out_valid(eng_fft_valid[beam]),
         .fft_out_first(eng_fft_first[beam]),
         .fft_out_side(eng_fft_side[beam]),
-        .stage_valid(valid_s[6:1]),
+        .stage_valid(valid_s[STAGES-1:1]),
         .swap_s0(side_s0.rot),
         .coef_s3(coef_s3),
-        .gen_s3(ctl_s[3].gen),
-        .addr_s3(ctl_s[3].pair),
-        .gen_s6(ctl_s[6].gen),
-        .addr_s6(ctl_s[6].pair),
-        .y_s7(eng_y_s7[beam]),
+        .gen_s4(ctl_s[4].gen),
+        .addr_s4(ctl_s[4].pair),
+        .gen_s7(ctl_s[7].gen),
+        .addr_s7(ctl_s[7].pair),
+        .y_s8(eng_y_s8[beam]),
         .flush_rd_en(flush_rd),
         .flush_gen(flush_gen_q),
         .flush_bank(flush_bank_q),
@@ -430,29 +438,27 @@ module ib_sfb
   end
 
   // NORMAL OUTPUT
+  // Queued samples are whole output blocks, so sof and gen of the head are
+  // rebuilt at the output and the RAM holds only the samples.
   logic outq_push;
-  sample_t outq_in;
+  beams_t outq_in;
   logic outq_valid;
   logic outq_pop;
-  sample_t outq_head;
+  beams_t outq_head;
   logic [OUTQ_CW-1:0] outq_count;
-
-  assign outq_push = valid_s[7] && ctl_s[7].out_en;
-
   logic [BEAM_MAX-1:0] outq_beams;
 
-  assign outq_beams = beam_mask(ctrl_mode[ctl_s[7].gen].m_beams);
+  assign outq_push  = valid_s[STAGES] && ctl_s[STAGES].out_en;
+  assign outq_beams = beam_mask(ctrl_mode[ctl_s[STAGES].gen].m_beams);
 
   always_comb begin
-    outq_in.beat.sof = ctl_s[7].pair == '0;
-    outq_in.beat.gen = ctl_s[7].gen;
     for (int beam = 0; beam < BEAM_MAX; beam++) begin
-      outq_in.data[beam] = outq_beams[beam] ? eng_y_s7[beam] : '0;
+      outq_in[beam] = outq_beams[beam] ? eng_y_s8[beam] : '0;
     end
   end
 
   ib_sfb_outq #(
-      .WIDTH($bits(sample_t)),
+      .WIDTH($bits(beams_t)),
       .DEPTH(OUTQ_DEPTH)
   ) u_outq (
       .clk(clk),
@@ -488,11 +494,11 @@ module ib_sfb
 
   assign flush_k_log2 = ctrl_mode[flush_gen_q].k_log2;
   assign flush_last_addr = PAIR_W'((PAIR_W + 1)'(1) << (flush_k_log2 - KLOG_W'(1))) - PAIR_W'(1);
-  assign flush_arm = valid_s[7] && ctl_s[7].end_run;
-  assign arm_bank = (ctl_s[7].old_frames == TAP_W'(SYN_FRAMES - 1)) ? BANK_W'(BANKS - 1)
-                                                                     : ctl_s[7].old_frames - TAP_W'(1);
+  assign flush_arm = valid_s[STAGES] && ctl_s[STAGES].end_run;
+  assign arm_bank = (ctl_s[STAGES].old_frames == TAP_W'(SYN_FRAMES - 1))
+                  ? BANK_W'(BANKS - 1) : ctl_s[STAGES].old_frames - TAP_W'(1);
   assign arm_total = (FLUSH_W'(arm_bank) + FLUSH_W'(1))
-                   << (ctrl_mode[ctl_s[7].old_gen].k_log2 - KLOG_W'(1));
+                   << (ctrl_mode[ctl_s[STAGES].old_gen].k_log2 - KLOG_W'(1));
   assign flush_inflight = 3'(flush_valid_f[1]) + 3'(flush_valid_f[2]) + 3'(flush_valid_f[3]);
   assign flush_rd = flush_rd_left_q != '0 && 3'(skid_count) + flush_inflight < 3'(FLUSH_SKID);
 
@@ -519,7 +525,7 @@ module ib_sfb
       flush_valid_f <= {flush_valid_f[2:1], flush_rd};
       if (flush_arm) begin
         flush_armed_q <= 1'b1;
-        flush_gen_q <= ctl_s[7].old_gen;
+        flush_gen_q <= ctl_s[STAGES].old_gen;
         flush_bank_q <= arm_bank;
         flush_addr_q <= '0;
         flush_rd_left_q <= arm_total;
@@ -588,6 +594,38 @@ module ib_sfb
       .count(skid_count)
   );
 
+  // QUEUE HEAD TAG
+  // Samples queued before a flush is armed belong to the ended run and later
+  // ones to the new run, so the head generation follows the flush state.
+  logic queue_gen_q;
+  logic [PAIR_W-1:0] queue_pair_q;
+  logic queue_head_gen;
+  logic [PAIR_W-1:0] queue_last_pair;
+  ib_osm_t queue_head_beat;
+
+  assign queue_head_gen = flush_armed_q ? flush_gen_q : queue_gen_q;
+  assign queue_last_pair = PAIR_W'((PAIR_W + 1)'(1) << (ctrl_mode[queue_head_gen].k_log2 - KLOG_W'(1)))
+                         - PAIR_W'(1);
+  assign queue_head_beat.sof = queue_pair_q == '0;
+  assign queue_head_beat.gen = queue_head_gen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_gen_q  <= 1'b0;
+      queue_pair_q <= '0;
+    end else if (ctrl_dp_clear) begin
+      queue_gen_q  <= 1'b0;
+      queue_pair_q <= '0;
+    end else begin
+      if (valid_s[STAGES]) begin
+        queue_gen_q <= ctl_s[STAGES].gen;
+      end
+      if (outq_pop) begin
+        queue_pair_q <= (queue_pair_q == queue_last_pair) ? '0 : queue_pair_q + PAIR_W'(1);
+      end
+    end
+  end
+
   // OUTPUT SELECT
   assign outq_pop = outq_valid && (!flush_armed_q || old_left_q != '0);
   assign skid_pop = skid_valid && flush_armed_q && old_left_q == '0;
@@ -604,8 +642,8 @@ module ib_sfb
 
   always_ff @(posedge clk) begin
     if (outq_pop || skid_pop) begin
-      sfb_egr_beat <= skid_pop ? skid_head.beat : outq_head.beat;
-      sfb_egr_data <= skid_pop ? skid_head.data : outq_head.data;
+      sfb_egr_beat <= skid_pop ? skid_head.beat : queue_head_beat;
+      sfb_egr_data <= skid_pop ? skid_head.data : outq_head;
     end
   end
 

@@ -1,7 +1,7 @@
 // Output sample queue of the synthesis bank: RAM body with a flop skid at the head.
 module ib_sfb_outq #(
-    parameter int unsigned WIDTH = 258,
-    parameter int unsigned DEPTH = 1024,
+    parameter int unsigned WIDTH = 256,
+    parameter int unsigned DEPTH = 856,
     localparam int unsigned SKID = 3,
     localparam int unsigned AW = $clog2(DEPTH),
     localparam int unsigned CW = $clog2(DEPTH + SKID + 1) + 1
@@ -48,6 +48,10 @@ module ib_sfb_outq #(
   // One fetch may be in flight, so the skid keeps a free entry for it.
   assign fetch = ram_count_q != '0 && CW'(skid_count) + CW'(fetch_q) < CW'(SKID);
 
+  function automatic logic [AW-1:0] next_ptr(input logic [AW-1:0] ptr);
+    next_ptr = (ptr == AW'(DEPTH - 1)) ? '0 : ptr + AW'(1);
+  endfunction
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr_q <= '0;
@@ -61,10 +65,10 @@ module ib_sfb_outq #(
       fetch_q <= 1'b0;
     end else begin
       if (in_valid) begin
-        wr_ptr_q <= wr_ptr_q + AW'(1);
+        wr_ptr_q <= next_ptr(wr_ptr_q);
       end
       if (fetch) begin
-        rd_ptr_q <= rd_ptr_q + AW'(1);
+        rd_ptr_q <= next_ptr(rd_ptr_q);
       end
       if (in_valid != fetch) begin
         ram_count_q <= in_valid ? ram_count_q + CW'(1) : ram_count_q - CW'(1);

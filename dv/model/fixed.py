@@ -21,6 +21,7 @@ class Formats:
     wgt: int = 16
     bwe: int = 20    # beam output Z
     ifft: int = 20   # inverse FFT stages and output z
+    psum: int = 19   # synthesis partial sums, saturated after every frame
 
     @property
     def coef_frac(self):
@@ -184,11 +185,13 @@ def synthesis(z, g, samples, fmt=SPEC):
     acc = np.zeros((history + frames * hop + hop, beams, 2), dtype=np.int64)
     taps = g.astype(np.int64)
     index = np.arange(8 * bins)
+    psum_frac = Formats.frac(fmt.psum)
+    shift = fmt.coef_frac + Formats.frac(fmt.ifft) - psum_frac
     for frame in range(frames):
-        part = taps[:, None, None] * z[frame][:, index % bins, :].transpose(1, 0, 2)
-        acc[frame * hop:frame * hop + 8 * bins] += part
-    shift = fmt.coef_frac + Formats.frac(fmt.ifft) - OUT_FRAC
-    y = sat(rnd(acc[history:history + samples], shift), OUT_W)
+        part = rnd(taps[:, None, None] * z[frame][:, index % bins, :].transpose(1, 0, 2), shift)
+        window = slice(frame * hop, frame * hop + 8 * bins)
+        acc[window] = sat(acc[window] + part, fmt.psum)
+    y = sat(rnd(acc[history:history + samples], psum_frac - OUT_FRAC), OUT_W)
     return y
 
 

@@ -24,6 +24,7 @@ SWEEPS = {
     "wgt": range(16, 9, -1),
     "bwe": range(20, 13, -1),
     "ifft": range(20, 13, -1),
+    "psum": range(19, 12, -1),
 }
 
 

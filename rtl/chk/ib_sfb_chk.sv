@@ -3,8 +3,8 @@ module ib_sfb_chk
   import ib_pkg::*;
 #(
     parameter int unsigned RING_AW = 7,
-    parameter int unsigned OUTQ_DEPTH = 1024,
-    parameter int unsigned OUTQ_CW = 12
+    parameter int unsigned OUTQ_DEPTH = 856,
+    parameter int unsigned OUTQ_CW = 11
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,16 +24,18 @@ module ib_sfb_chk
     input logic [BEAM_MAX-1:0] eng_fft_first,
     input logic [BEAM_MAX-1:0][1:0] eng_fft_side,
     input logic outq_push,
+    input ib_osm_t outq_push_tag,
     input logic [OUTQ_CW-1:0] outq_count,
     input logic outq_pop,
+    input ib_osm_t queue_head_beat,
     input logic skid_pop,
     input logic skid_ready,
     input logic flush_arm,
     input logic flush_armed_q,
     input logic flush_gen_q,
     input logic flush_valid_f3,
-    input logic valid_s3,
-    input logic gen_s3,
+    input logic valid_s4,
+    input logic gen_s4,
     input logic valid_s1,
     input logic tbl_sel_s1,
     input logic host_valid_q,
@@ -87,13 +89,53 @@ module ib_sfb_chk
   a_one_flush :
   assert property (flush_arm |-> !flush_armed_q);
   a_flush_own_banks :
-  assert property (flush_armed_q && valid_s3 |-> gen_s3 != flush_gen_q);
+  assert property (flush_armed_q && valid_s4 |-> gen_s4 != flush_gen_q);
   a_one_source :
   assert property (!(outq_pop && skid_pop));
   for (genvar beam = 0; beam < BEAM_MAX; beam++) begin : g_mask
     a_beam_zero :
     assert property (sfb_egr_valid && !out_beams[beam] |-> sfb_egr_data[beam] == '0);
   end
+
+  // QUEUE TAG SHADOW
+  // The queue RAM holds no tags, so the checker keeps the tag of every queued
+  // sample and compares it with the one rebuilt at the head.
+  localparam int unsigned SHADOW = OUTQ_DEPTH + 4;
+  localparam int unsigned SHADOW_AW = $clog2(SHADOW);
+
+  ib_osm_t tag_shadow[SHADOW];
+  logic [SHADOW_AW-1:0] shadow_wr_q;
+  logic [SHADOW_AW-1:0] shadow_rd_q;
+
+  function automatic logic [SHADOW_AW-1:0] shadow_next(input logic [SHADOW_AW-1:0] ptr);
+    shadow_next = (ptr == SHADOW_AW'(SHADOW - 1)) ? '0 : ptr + SHADOW_AW'(1);
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_wr_q <= '0;
+      shadow_rd_q <= '0;
+    end else if (ctrl_dp_clear) begin
+      shadow_wr_q <= '0;
+      shadow_rd_q <= '0;
+    end else begin
+      if (outq_push) begin
+        shadow_wr_q <= shadow_next(shadow_wr_q);
+      end
+      if (outq_pop) begin
+        shadow_rd_q <= shadow_next(shadow_rd_q);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (outq_push) begin
+      tag_shadow[shadow_wr_q] <= outq_push_tag;
+    end
+  end
+
+  a_queue_tag :
+  assert property (outq_pop |-> queue_head_beat == tag_shadow[shadow_rd_q]);
 
   // TABLE PORT
   a_tbl_ack :
@@ -128,16 +170,18 @@ bind ib_sfb ib_sfb_chk #(
     .eng_fft_first(eng_fft_first),
     .eng_fft_side(eng_fft_side),
     .outq_push(outq_push),
+    .outq_push_tag({ctl_s[STAGES].pair == '0, ctl_s[STAGES].gen}),
     .outq_count(outq_count),
     .outq_pop(outq_pop),
+    .queue_head_beat(queue_head_beat),
     .skid_pop(skid_pop),
     .skid_ready(skid_ready),
     .flush_arm(flush_arm),
     .flush_armed_q(flush_armed_q),
     .flush_gen_q(flush_gen_q),
     .flush_valid_f3(flush_valid_f[3]),
-    .valid_s3(valid_s[3]),
-    .gen_s3(ctl_s[3].gen),
+    .valid_s4(valid_s[4]),
+    .gen_s4(ctl_s[4].gen),
     .valid_s1(valid_s[1]),
     .tbl_sel_s1(ctl_s[1].tbl_sel),
     .host_valid_q(host_valid_q),

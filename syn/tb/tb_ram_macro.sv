@@ -2,7 +2,7 @@
 module tb_ram_macro;
 
   localparam int unsigned CYCLES = 40000;
-  localparam int unsigned SHAPES = 10;
+  localparam int unsigned SHAPES = 14;
 
   logic clk;
   int unsigned mismatches[SHAPES];
@@ -23,11 +23,11 @@ module tb_ram_macro;
       .clk(clk),
       .mismatches(mismatches[2])
   );
-  ib_ram_1r1w_check #(1024, 258) u_sfb_outq (
+  ib_ram_1r1w_check #(856, 256) u_sfb_outq (
       .clk(clk),
       .mismatches(mismatches[3])
   );
-  ib_ram_1r1w_check #(64, 80) u_sfb_bank (
+  ib_ram_1r1w_check #(64, 570) u_sfb_bank (
       .clk(clk),
       .mismatches(mismatches[4])
   );
@@ -42,6 +42,23 @@ module tb_ram_macro;
   ib_ram_1rw_check #(256, 32) u_cal_coef (
       .clk(clk),
       .mismatches(mismatches[7])
+  );
+
+  ib_ram_1r1w_check #(192, 320) u_trn_samples (
+      .clk(clk),
+      .mismatches(mismatches[10])
+  );
+  ib_ram_1r1w_check #(64, 88) u_trn_energy (
+      .clk(clk),
+      .mismatches(mismatches[11])
+  );
+  ib_ram_1r1w_check #(128, 74) u_tst_d (
+      .clk(clk),
+      .mismatches(mismatches[12])
+  );
+  ib_ram_1r1w_check #(640, 48) u_tst_u (
+      .clk(clk),
+      .mismatches(mismatches[13])
   );
 
   // OTHER MACRO KINDS

@@ -8,6 +8,9 @@ TAPS = 8
 BEAMS = 8
 DP_W = 20
 OUT_W = 16
+PSUM_W = 19  # partial sums, range +-2
+PROD_SHIFT = 15 + (DP_W - 2) - (PSUM_W - 2)
+OUT_SHIFT = (PSUM_W - 2) - 15
 
 
 def rnd(value, shift):
@@ -130,10 +133,10 @@ def synthesis(zr_in, zi_in, g, size, frames):
             if m >= frames:
                 break
             u = (2 * TAPS - 1 - t) * hop + i
-            acc_r += g[u] * zr[m, u % size]
-            acc_i += g[u] * zi[m, u % size]
-        yr[j * hop:(j + 1) * hop] = sat(rnd(acc_r, 18), OUT_W)
-        yi[j * hop:(j + 1) * hop] = sat(rnd(acc_i, 18), OUT_W)
+            acc_r = sat(acc_r + rnd(g[u] * zr[m, u % size], PROD_SHIFT), PSUM_W)
+            acc_i = sat(acc_i + rnd(g[u] * zi[m, u % size], PROD_SHIFT), PSUM_W)
+        yr[j * hop:(j + 1) * hop] = sat(rnd(acc_r, OUT_SHIFT), OUT_W)
+        yi[j * hop:(j + 1) * hop] = sat(rnd(acc_i, OUT_SHIFT), OUT_W)
     return yr, yi
 
 
