@@ -46,11 +46,12 @@ model-test: $(PYTHON)
 
 # FORMAL
 # Bounded proofs state their depth in their names; an undecided run fails.
-PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36
+PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
+  sgr_hazard_bmc64 sgr_retire_bmc72 sgr_cover50 mutant_eq_bmc1
 
 formal: $(addprefix $(BUILD)/formal/,$(addsuffix /PASS,$(PROOFS)))
 
-$(BUILD)/formal/%/PASS: formal/%.sby formal/ib_conserve_fv.sv $(TOP_F)
+$(BUILD)/formal/%/PASS: formal/%.sby $(wildcard formal/*_fv.sv) $(TOP_F)
 	mkdir -p $(BUILD)/formal
 	cd formal && sby -f -d $(abspath $(BUILD))/formal/$* $*.sby
 

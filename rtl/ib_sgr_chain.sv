@@ -3,7 +3,8 @@ module ib_sgr_chain
   import ib_pkg::*;
   import ib_sgr_pkg::*;
 #(
-    parameter int unsigned PE_COUNT = CHAIN_PES
+    parameter int unsigned PE_COUNT = CHAIN_PES,
+    parameter int unsigned N_LIMIT = ELEM_MAX  // largest N the chain serves
 ) (
     input logic clk,
     input logic rst_n,
@@ -215,7 +216,7 @@ module ib_sgr_chain
   // and i + 1 backward.
   for (genvar pe = 0; pe < PE_COUNT; pe++) begin : g_pe
     ib_sgr_pe #(
-        .F_DEPTH(ELEM_MAX - pe),
+        .F_DEPTH(N_LIMIT - pe),
         .B_DEPTH(pe + 1)
     ) u_pe (
         .clk(clk),

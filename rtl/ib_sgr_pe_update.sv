@@ -44,9 +44,8 @@ module ib_sgr_pe_update
   } element_t;
 
   // DELAY LINE
-  // A ring written every clock at a free-running pointer and read DELAY
-  // clocks later, so an element comes back exactly when its visit's kx is
-  // ready.
+  // The ring pointer advances every clock and reads trail it by DELAY, so an
+  // element comes back exactly when its visit's kx is ready.
   logic [RING_AW-1:0] ring_ptr_q;
   element_t ring_rd_data;
 
