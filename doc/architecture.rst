@@ -75,14 +75,19 @@ imaginary parts separately.
      - 16 + 16
      - 2^-14
      - +-2
+   * - Synthesis partial sum s
+     - 19 + 19
+     - 2^-17
+     - +-2
    * - Egress sample y
      - 16 + 16
      - 2^-15
      - +-1
 
 The widths are named in ``ib_pkg`` (``DP_W``, ``TW_W``, ``CAL_W``, ``WGT_W``)
-together with the rounding shifts. The wordlength study sets them and records
-its margins in ``doc/wordlength.rst``.
+together with the rounding shifts, and the partial sum width is ``PSUM_W`` of
+``ib_sfb_engine``. The wordlength study sets them and records its margins in
+``doc/wordlength.rst``.
 
 Polyphase analysis
 ~~~~~~~~~~~~~~~~~~
@@ -159,12 +164,14 @@ Synthesis
 
 For each beam, frame m of the mode is inverse transformed, ``z_m = IFFT(Z_m)``,
 and its halves are swapped on even frames as in analysis, giving z'_m. The
-output sample n of the mode is::
+output sample n of the mode is summed in a partial sum s, which starts at 0
+and takes the frames m of F(n) in increasing order::
 
-   y[n] = sat(rnd(sum_{m in F(n)} g[n - n0(m)] * z'_m[(n - n0(m)) mod K], 18), 16)
+   s = sat(s + rnd(g[n - n0(m)] * z'_m[(n - n0(m)) mod K], 16), 19)
+   y[n] = sat(rnd(s, 2), 16)
 
-where F(n) holds the frames m of the mode with ``0 <= n - n0(m) < 8K``, which
-are ``n div D`` to ``n div D + 15``. Frames that never arrive because the mode
+F(n) holds the frames m of the mode with ``0 <= n - n0(m) < 8K``, which are
+``n div D`` to ``n div D + 15``. Frames that never arrive because the mode
 ended contribute nothing. With unity weights the bank gives y[n] = x[n] when
 ``sum_m g[i + mD] h[i + mD + lK]`` is 1 for l = 0 and 0 otherwise. Sample n
 leaves once frame n div D + 15 has been synthesized, so in time it follows its
@@ -189,65 +196,125 @@ These figures come from each unit's own test runs (``make test``).
      - Storage
      - Latency and bounds
    * - Analysis filter bank
-     - History per lane 16 x 512 x 32 bits; prototype 2 x 16 x 64 x 16 bits;
-       block queue of 40
+     - History per lane 16 x 256 x 64 bits (two samples a word); prototype
+       2 x 16 x 64 x 16 bits; block queue of 40
      - A block starts 13 to 258 clocks after the column holding its last
        sample; the table port acks 3 clocks after a request.
    * - Calibration
      - 2 banks x 8 RAMs of 256 x 32 bits, one per lane and pair half
      - 5 clocks; the table port acks 3 clocks after a request.
    * - Synthesis filter bank
-     - Per beam: input ring of 128 pairs, partial sums 2 x 15 x 64 x 80 bits;
-       output queue 1,024 x 258 bits; prototype 2 x 16 x 64 x 16 bits
-     - 125 clocks (K = 16) to 181 clocks (K = 128) from the last pair of frame
+     - Per beam, an input ring of 128 pairs and two partial sum sets of 64 x
+       570 bits. The output queue of 856 x 256 bits and the prototype of 2 x
+       16 x 64 x 16 bits are shared.
+     - 126 clocks (K = 16) to 182 clocks (K = 128) from the last pair of frame
        m + 15 to the first sample of block m, plus up to 840 after a mode change
        at P = 1.
    * - Beam weighting
-     - Queue of 64 corner-turn beats; sample and output rings of 64 in flops
-     - An output beat leaves about 20 clocks after the last beat of the last
-       pair its words need (19 to 26 measured). The worst backlog for a frame
-       sent at one beat a clock is 32 beats (N = 4, M = 8, K = 128).
+     - Queue of 64 corner-turn beats; sample ring of 64 in 32 banks and
+       output ring of 64 in 16 banks, in flops
+     - An output beat leaves about 19 clocks after the last beat of the last
+       pair its words need (18 to 25 measured). The worst backlog for a frame
+       sent at one beat a clock is 32 beats (N = 4, M = 8, K = 128). Issue
+       waits while the issued words are more than one pair ahead of the
+       output, which sends one pair a clock, so the output ring holds at
+       most 47 entries. A corner-turn beat is taken when the sample ring has
+       room up to its own column of the pair's second bin.
    * - Weight store
      - 2 banks of 4,096 weights read a 32-weight word a clock
      - Table access acks 4 clocks after it is first seen; a beam stays locked
        while ready and for ``WST_RD_LAT`` clocks after its flip.
    * - FFT
-     - Reorder buffer of 128 pairs; block queue of 24 (21 used at worst)
+     - Commutator delays of 2 x 63 samples in flops, with a valid and a first
+       flag per tap; size queues of 1 to 5 blocks per stage (15 in all);
+       reorder buffer of 128 pairs; block queue of 24 (21 used at worst)
      - First output beat 103 + K/2 clocks after the first input beat; a block
        behind a larger one waits at most 64 - K/2 clocks more.
    * - Corner turn
      - Ring of 512 beats in 8 RAMs of 512 x 40 bits; frame queue of 32
      - First output 5 + (S - 1) K/2 clocks after a frame's first beat, plus up
        to 192 clocks after a mode change at full load.
+   * - Training decimator
+     - Per chain a sample RAM of 192 x 320 bits (two buffers of 96 beats of
+       one bin pair) and an energy RAM of 64 x 88 bits; one energy
+       accumulator of 64 x 88 bits
+     - Rows are offered 7 clocks after the frame's last beat and read data
+       returns 2 clocks after the request. The skip pulse comes 2 clocks after
+       the frame's first beat. A buffer whose last take or read is in clock t
+       takes a frame that starts in clock t or later, and the next full buffer
+       is offered from clock t + 2.
+   * - Training array
+     - Per PE a forward queue of 16 - i and a backward queue of i + 1 stream
+       elements of 48 bits, a ring of 32 x 96 bits for the delayed u update
+       and two reciprocal units. Per chain a row table of 8 rows and 64 busy
+       flags. One more reciprocal unit forms 1/lambda.
+     - A chain takes a row every N + 6 clocks at full offer. A row retires 37
+       (N = 2) to 121 (N = 16) clocks after its take; see "Array and
+       interleave".
+   * - State store
+     - Per PE a d bank of 128 x 74 bits and a u bank of 640 x 48 bits; per
+       chain 64 exponents and traces in flops; 128 sweep flags
+     - Admission answers 3 clocks after the request and e and T are written
+       in that clock. Bank reads return in 2 clocks, and the table port acks 4
+       clocks after a request.
+
+The training buffers store a calibration beat as one word in the sample RAM
+of the pair's parity, because bins p and p + K/2 have the same parity. A frame
+needs ceil(N/4) K/4 words per chain, 96 at most when K N <= 1,408, and a frame
+that would need more is never selected. The energy of a bin is summed over the
+lanes of each beat and then over the slots in the accumulator.
+
+The state store keeps one entry per RAM word, because the register-file
+macros are written without a mask. A table read that meets an array read of
+the same bank answers with err, like a read while the array is busy. After a
+soft reset the store drops state writes and retires until it sees
+``sgr_tst_idle``, so a row cut by the reset cannot clear a sweep flag.
 
 The FFT keeps the delay of every size the same by passing a skipped stage
 through its own butterfly with a twiddle of one. The forward direction doubles
 both inputs there so the halving cancels. The complex multiply is split over
-two clocks. A soft reset drops every block in flight, and beats without first
-outside a block are ignored. For blocks that do not saturate, with a the peak
-input over 2^19, the forward output is within 3 + 8a LSB of (1/K) DFT and a
-forward and inverse pair returns the input within 0.75K + 4 + 24a LSB. The
-round-trip error is the bias of round half up, about half an LSB in every
-forward bin, which lands near r = 0.
+two clocks. The block size is queued once per stage, and the beat index is
+counted again from the first beat wherever it is needed, so only the two flags
+travel beside the samples. A soft reset drops every block in flight, and beats
+without first outside a block are ignored. For blocks that do not saturate,
+with a the peak input over 2^19, the forward output is within 3 + 8a LSB of
+(1/K) DFT and a forward and inverse pair returns the input within 0.75K + 4 +
+24a LSB. The round-trip error is the bias of round half up, about half an LSB
+in every forward bin, which lands near r = 0.
 
 The synthesis bank is transposed: after frame m, bank a (0 to 14) holds the
-partial sum of output block m - a as 40-bit I and Q. A run ends when a frame of
+partial sum of output block m - a as 19-bit I and Q, and the 15 banks of a
+generation share one RAM word per pair address. A run ends when a frame of
 the other generation leaves the bank's own inverse FFT, and its last 15 blocks
 are read out from bank 14 down to 0 while the new run fills the other of two
-partial-sum sets. New-run samples wait in a 1,024-entry output queue. At P = 1
+partial-sum sets. New-run samples wait in an 856-entry output queue. At P = 1
 a change from K = 128 to 16 queues 840 samples, which stays as 840 clocks of
 extra latency until a change to a larger K or idle input drains it; it never
 grows past 840. Synthesis prototype index i sits in bank i[6:3] ^ i[9:7] at row
 {i[9:7], i[2:0]}.
 
+The second partial-sum set is needed in full. After a change between two
+K = 128 modes at P = 1 the old tail takes 960 clocks to leave, while the new
+run fills all 15 banks of its own set by its frame 14, 896 clocks after the
+change. The flush empties bank 14 first and bank 0 last but the new run fills
+bank 0 first, and both read a word in every clock, so the two cannot share a
+set. The output queue holds whole blocks, so sof and gen are
+rebuilt at its head and its RAM holds only the eight samples.
+
 The analysis filter bank writes frame f of a mode to history bank f mod 16, so
 a window's 16 frames sit in 16 banks. Each bank is a ring to which every frame
-appends S rows of K/2 words, and a new mode appends behind the old one, so the
+appends S rows of K/2 samples, and a new mode appends behind the old one, so the
 last old frames stay readable while their blocks drain. The planned 16 x 68
-words per slot fails even in steady state at N = 16, K = 128, P = 4, and 448
-words per bank were needed over every full-rate pair of modes, so the banks
+samples per slot fails even in steady state at N = 16, K = 128, P = 4, and 448
+samples per bank were needed over every full-rate pair of modes, so the banks
 hold 512. The worst wait follows N = 16, K = 128, P = 4 changing to a mode at
 full load, because the old frame's 256 clocks of work never drain.
+
+A history word holds snapshots 2i and 2i + 1 of one slot, so a bank is 256
+words of 64 bits and fills two register-file macros. The even sample waits in a
+register until its partner arrives, and the pair is written in one access.
+Every beat still reads one word from each of the 16 banks and takes the half
+given by the parity of p.
 
 Prototype coefficient j is stored in RAM {j6, j5^j9, j4^j8, j3^j7} at word
 {j9:7, j2:0} of its bank, so the 16 reads of a beat hit 16 RAMs at every K.
@@ -414,10 +481,24 @@ and x a signed exponent of ``PF_E_W`` bits. All operations truncate.
   gives zero.
 - ``rcp(A)`` for A.m != 0: ``Q = floor(2^47 / A.m)``; ``(2^23, -46 - A.x)``
   when ``Q = 2^24``, else ``(Q, -47 - A.x)``. The RTL forms Q from a table seed
-  and Newton steps and corrects the last bit, so the result is exact.
+  and Newton steps and corrects the last bit, so the result is exact (see
+  below).
 - ``sh(A, s) = (A.m, A.x + s)``.
 - ``int(A)`` rounds to an integer: ``A.m << A.x`` when A.x >= 0, else
   ``rnd(A.m, -A.x)``.
+
+Every PE has its own reciprocal unit, ``ib_sgr_rcp``, which takes one
+operand a clock and answers seven clocks later. With ``f = m 2^-24``:
+
+- A 64-entry table, indexed by the six mantissa bits below the leading one,
+  gives a 10-bit seed y0 of 1/f and its square.
+- The first Newton step, ``y1 = 2 y0 - f y0^2``, uses the top 15 bits of m.
+- The second step, ``y2 = y1 + y1 (1 - f y1)``, uses all of m.
+- ``floor(2^23 y2)`` is then at most one short of Q, and one remainder test
+  adds the missing unit when ``(Q + 1) m <= 2^47``.
+
+Every step truncates, so y2 never exceeds 1/f. The test ``rcp_exhaustive``
+(``make test``) checks all 2^23 mantissas against the division.
 
 SGR update
 ~~~~~~~~~~
@@ -498,6 +579,122 @@ and a visit starts only when its destination queue can take its whole output.
 The backward chain ends at PE 0, which always drains, so the chain cannot
 deadlock.
 
+A PE decides on a visit four clocks before it pops the visit's head. At the
+decision it reserves room in the destination queue and reads d and q and the
+first u word, so every read is back by the time the head is popped, and it
+announces the visit to the destination two clocks later. The first x' of a
+visit enters the next queue two clocks after the head, and the next visit
+pops it in the clock after, so a row advances three clocks per visit. The
+forward queue of PE i holds 16 - i elements and the backward queue i + 1,
+which is one visit of the longest mode. Each queue also keeps the row tags of
+its announced visits.
+
+A chain keeps up to eight rows in flight in a row table, indexed by row tag,
+with the bin, L, linv, the shift and exponent from the store, and the current
+row weight w. Visit j writes w for visit j + 1 eight clocks after its head, and
+visit j + 1 reads it six clocks after its own head, so the w recurrence never
+holds up the stream. The gain is ready 29 clocks after the head, so each x'
+and the u it was formed with wait in a 32-entry ring. d and q are written 24
+clocks after the head and u word m of the visit 33 + m clocks after it. The
+row retires 30 clocks after the head of its last visit, which is after every
+write of the row.
+
+Admission waits at least N + 6 clocks after the previous take of the chain.
+Taking rows faster only queues them inside the chain and lengthens the retire
+latency, while at N + 6 every row follows the same schedule. The figures below come from the array
+testbench at full offer (``make test``, tests ``sgr_low_n``, ``sgr_mid_n``,
+``sgr_high_n`` and ``sgr_rate``). The testbench measures the rows per clock of
+the array over whole frames, and the bound checker prints the shortest take
+interval and the largest retire latency per N.
+
+.. list-table:: Row rate and retire latency
+   :header-rows: 1
+
+   * - N
+     - Take interval of a chain (clocks)
+     - Clocks per row of the array, over a frame
+     - T_row(N)
+     - Largest take to retire (clocks)
+   * - 2
+     - 8
+     - 3.94 (K = 32)
+     - 5
+     - 37
+   * - 3
+     - 9
+     - 4.43 (K = 32)
+     - 6
+     - 40
+   * - 4
+     - 10
+     - 4.96 (K = 64)
+     - 6
+     - 43
+   * - 5
+     - 11
+     - 5.46 (K = 64)
+     - 7
+     - 50
+   * - 6
+     - 12
+     - 5.81 (K = 16)
+     - 7
+     - 52
+   * - 7
+     - 13
+     - 6.47 (K = 128)
+     - 8
+     - 59
+   * - 8
+     - 14
+     - 6.89 (K = 32)
+     - 8
+     - 61
+   * - 9
+     - 15
+     - 7.47 (K = 128)
+     - 9
+     - 63
+   * - 10
+     - 16
+     - 7.94 (K = 64)
+     - 9
+     - 76
+   * - 11
+     - 17
+     - 8.43 (K = 64)
+     - 10
+     - 79
+   * - 12
+     - 18
+     - 8.93 (K = 64)
+     - 10
+     - 87
+   * - 13
+     - 19
+     - 9.19 (K = 16)
+     - 11
+     - 90
+   * - 14
+     - 20
+     - 9.84 (K = 32)
+     - 11
+     - 108
+   * - 15
+     - 21
+     - 10.42 (K = 64)
+     - 12
+     - 112
+   * - 16
+     - 22
+     - 10.91 (K = 16), 10.96 (K = 64)
+     - 12
+     - 121
+
+The retire latency stays below 150 clocks at N = 16, so at K = 16 the eight
+bins of a chain come round again (8 x 22 = 176 clocks) after their rows have
+retired, and no take waits on a busy flag.
+
 Admission is round-robin over the chain's local bins that have a row on offer.
 A bin has a busy flag, set at admission and cleared when the row's last state
 write lands, and only idle bins are admitted. A row's generation selects the
@@ -542,7 +739,10 @@ Training interfaces
      - ``avail`` shows the rows of the oldest full buffer. The array takes a
        bin with a one-clock ``take`` pulse (the bit clears the next clock),
        then reads its N elements, data returning ``TRN_RD_LAT`` clocks after
-       the request. The buffer frees once every row is taken and read.
+       the request. The buffer frees once every row is taken and read. The
+       take is registered, so it names a bin that was on offer in the clock
+       before; a bin dropped in that clock is still read and trained, and a
+       generation change sweeps its result.
    * - sgr to tst, admission, per chain
      - bin, energy; ``ib_adm_t``
      - The answer returns ``TST_ADM_LAT`` clocks after the request; the
@@ -554,6 +754,38 @@ Training interfaces
    * - sgr to tst, retire, per chain
      - bin
      - The row's last state write has landed; the bin's sweep flag clears.
+
+Accuracy
+~~~~~~~~
+
+Each row should take the factor ``F = U^H D U 2^e`` to ``lambda F +
+conj(x x^H)``. We bound the defect of one row, in Frobenius norm and in LSBs of
+2^-36, by the sum of four terms taken from the formats:
+
+- 1.5 LSB of d per visit for the shift, lam and int roundings (1 LSB when the
+  row does not shift down), times ``2^e (1 + sum_i |u_ji|^2)``.
+- Half an LSB of u per part, ``rho = 2^-(SGR_U_FRAC+1) sqrt(2)`` per entry, as
+  ``2^e d_j (2 |u_j| rho_j + rho_j^2)`` over row j.
+- Half an LSB per part of every x'_i at every visit, which changes the energy
+  left in the stream by at most ``2 sqrt(E) |delta| + |delta|^2``.
+- The PE float truncations, ``(8N + 8) 2^-(PF_M_W-1)`` relative to the row
+  energy and to each diagonal gain. On a down shift we add ``0.5 / ds`` for
+  every nonzero ds, because q comes from the unshifted d.
+
+After many rows the error is at most the lambda-weighted sum of these row
+bounds, and the trace register stays within a lambda-weighted 1.5 LSB per row
+of the exact weighted energy. ``make model-test`` checks all three on 400 to
+1,000 random rows at N = 2, 5, 11 and 16 and LAMBDA = 0xFF00 and 0xFFFF, with
+row powers spread over 60 dB. The largest row defect was 0.84 of its bound. The
+factor agreed with the float64 factor to 1.6e-5 of its norm and the trace to
+1.4e-6 of the weighted energy.
+
+A swept bin takes ``u_ji = x_i / x_j`` from its first rows, so u saturates at
++-8 when an element is more than eight times the pivot element. That error
+decays as lambda^t, and the tests start every bin with N identity rows to stay
+clear of it. At LAMBDA = 0x8000 the memory is about two rows, so a factor with
+N > 2 is close to singular and u leaves its range on random rows. The bound is
+checked only at N = 2 there, where the trace agreed to 1.1e-5.
 
 
 Adaptive core (not built)

@@ -50,20 +50,24 @@ where that test does not exist yet. Test names are those of ``make test``.
      - high
      - E_k kept in the scaled units of D and shifted with it; s_floor scaled
        by 2^-e_k.
-     - planned: renormalization test
+     - ``top_train_jammer`` (trace shifted with D); planned: loading test
    * - DR5
      - "d = 0 absorbs the row" also fires for x_j = 0, so a zero calibration
        coefficient on element 0 freezes training of the whole bin.
      - medium
      - Absorb only when d = 0 and x_j != 0; otherwise pass row and g on.
-     - planned: muted-element test
+     - ``top_train_muted``
    * - DR6
      - The middle PE's single input queue took two forward visits and its own
        turn output. At N = 12 with depth 17 it deadlocks.
      - high
      - Separate forward and backward queues per PE, backward first, credit for
        a whole visit.
-     - planned: formal progress and random interleave at every N
+     - ``sgr_low_n``, ``sgr_mid_n``, ``sgr_high_n`` (every N from 2 to 16),
+       ``sgr_rate``, ``top_train_jammer`` (N = 12), ``top_train_n2_k128``,
+       ``top_train_n5_k16``, ``top_train_n13_k32``, ``top_train_n16_k64``,
+       ``top_train_rate_k64``; bounded proofs ``sgr_hazard_bmc64`` and
+       ``sgr_retire_bmc72`` (``make formal``)
    * - DR7
      - The flat weight layout depends on N, K and M. An old-mode refresh and
        new-mode host writes hit the same words, and old pending weights could
@@ -78,7 +82,8 @@ where that test does not exist yet. Test names are those of ``make test``.
        shifted it up and e_k wrapped after about 128 rows.
      - high
      - Shift up only when the largest d is nonzero; e_k saturates.
-     - planned: all-zero bin run past the exponent range
+     - ``top_train_zero_bin`` (134 rows of an all-zero bin and of a one-LSB
+       bin)
    * - DR9
      - An update period shorter than a refresh queues refreshes, missing the
        20,000-cycle target.
@@ -105,7 +110,8 @@ where that test does not exist yet. Test names are those of ``make test``.
        other frame; the hazard window was misstated.
      - medium
      - Double-buffered training buffer; window restated as 24 x K/2 per chain.
-     - planned: array throughput at the checker's limit
+     - ``top_train_rate_k16``, ``top_train_rate_k64`` (R P = 2 T_row, no
+       skip)
    * - DR13
      - Lane n mod 4 with a per-lane FFT caps the input at N/ceil(N/4), 2.5 at
        N = 5.
@@ -151,7 +157,7 @@ where that test does not exist yet. Test names are those of ``make test``.
        1,216 samples of history against 1,088 per slot.
      - high
      - Analysis history sized for the backlog under every sequence of legal
-       modes at full rate (16 banks of 512 words per lane). The planned 1,088
+       modes at full rate (16 banks of 512 samples per lane). The planned 1,088
        words per slot also failed in steady state at N = 16, K = 128, P = 4.
      - ``afb_change``
    * - R4
@@ -174,4 +180,5 @@ where that test does not exist yet. Test names are those of ``make test``.
      - medium
      - A scan that yielded gets its next bin after at most two training frames,
        with a refresh still first; this is part of the job-progress bound.
-     - planned: scheduler progress proof
+     - ``top_train_rate_k64`` (the training load alone); planned: scheduler
+       progress proof

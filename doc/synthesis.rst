@@ -19,7 +19,7 @@ Each netlist is timed three times in one OpenROAD session:
   left is the logic, and we judge the RTL on this report. The cut nets are
   listed in the log.
 
-We synthesize unit by unit. The whole block is about 4.5 million cells and
+We synthesize unit by unit. The whole block is about 4.4 million cells and
 Yosys takes about 3 minutes per 90,000 cells on a build host, so one run of
 ``ib_top`` does not fit. The eight synthesis engines of ``ib_sfb`` alone are
 too large as well, so ``ib_sfb`` is run with ``ib_sfb_engine`` as a black box
@@ -163,11 +163,11 @@ counts include the macros.
      - Internal (ps)
      - Hold (ps)
    * - ``ib_ctrl``
-     - 3,854
+     - 4,663
      - none
-     - 576
-     - 576
-     - 1,161
+     - 450
+     - 450
+     - 1,167
      - 22
    * - ``ib_ingress``
      - 6,432
@@ -177,18 +177,18 @@ counts include the macros.
      - 1,354
      - 37
    * - ``ib_afb``
-     - 448,910
-     - 256 ``fakeregfile_128x64``
-     - -709
-     - 302
-     - -709
+     - 448,043
+     - 128 ``fakeregfile_128x64``
+     - 352
+     - 352
+     - 352
      - 42
    * - ``ib_fft`` (one of four)
-     - 73,317
+     - 72,771
      - 2 ``fakeregfile_128x64``
-     - 478
-     - 478
-     - 478
+     - 576
+     - 576
+     - 576
      - 48
    * - ``ib_cal``
      - 92,451
@@ -205,11 +205,11 @@ counts include the macros.
      - 1,313
      - 64
    * - ``ib_bwe`` (see below)
-     - 635,226
+     - 457,373
      - 6 ``fakeregfile_64x64``
      - -240
      - -240
-     - 21
+     - 85
      - -20
    * - ``ib_wst`` (see below)
      - 1,507,467
@@ -219,18 +219,18 @@ counts include the macros.
      - 1,216
      - 26
    * - ``ib_sfb`` without engines
-     - 202,557
-     - 40 ``fakeregfile_128x64``
-     - 688
-     - 688
-     - 1,188
+     - 201,879
+     - 28 ``fakeregfile_128x64``
+     - 734
+     - 734
+     - 1,256
      - 57
    * - ``ib_sfb_engine`` (one of eight)
-     - 165,368
-     - 4 ``fakeregfile_128x64``, 60 ``fakeregfile_64x64``
-     - -268
-     - -268
-     - 407
+     - 153,287
+     - 4 ``fakeregfile_128x64``, 18 ``fakeregfile_64x64``
+     - 489
+     - 489
+     - 489
      - -20
    * - ``ib_egress``
      - 5,565
@@ -239,11 +239,33 @@ counts include the macros.
      - 693
      - 1,511
      - -20
+   * - ``ib_trn``
+     - 53,358
+     - 20 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``
+     - 237
+     - 237
+     - 485
+     - -20
+   * - ``ib_tst`` (see below)
+     - 83,336
+     - 112 ``fakeregfile_128x64``
+     - 51
+     - 51
+     - 527
+     - -20
+   * - ``ib_sgr``
+     - not finished
+     - none
+     - not run
+     - not run
+     - not run
+     - not run
 
-With four FFTs and eight engines the block holds about 4.5 million cells and
-878 macros. The 240 partial sum banks of the engines (64 x 80, two macros
-each) account for more than half of the macros. The RAM macros of the whole
-block are:
+With four FFTs and eight engines the units add up to about 4.4 million cells
+and 540 macros. That sum leaves out ``ib_sgr``, whose synthesis did not finish,
+and takes ``ib_wst`` from its run before its banks moved to macros. The partial
+sums of the engines take 144 macros, two sets of nine per engine, and the
+state store takes 112. The RAM macros of the units run are:
 
 .. list-table::
    :header-rows: 1
@@ -252,20 +274,243 @@ block are:
      - Count
      - Used by
    * - ``fakeregfile_128x64``
-     - 368
-     - ``ib_afb`` (256), ``ib_sfb`` (40), ``ib_ctn`` (32), engines (32),
-       FFTs (8)
+     - 360
+     - ``ib_afb`` (128), ``ib_tst`` (112), ``ib_ctn`` (32), engines (32),
+       ``ib_sfb`` (28), ``ib_trn`` (20), FFTs (8)
    * - ``fakeregfile_64x64``
-     - 494
-     - engines (480), ``ib_egress`` (8), ``ib_bwe`` (6)
+     - 164
+     - engines (144), ``ib_egress`` (8), ``ib_bwe`` (6), ``ib_trn`` (6)
    * - ``fakeram7_256x32``
      - 16
      - ``ib_cal``
 
+FFT buffers
+~~~~~~~~~~~
+
+Each of the twelve FFTs holds the buffers below. The minimum is what the
+function needs at K = 128 with the size changing from block to block at full
+rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Built as
+     - Bits
+     - Minimum bits
+   * - Reorder buffer
+     - 2 ``fakeregfile_128x64``
+     - 128 x 80 = 10,240
+     - 64 x 80 = 5,120
+   * - Commutator delays
+     - Flops
+     - 126 x 40 = 5,040, and 126 x 2 flag bits
+     - 126 x 40 = 5,040 (K - 2 samples)
+   * - Block tag queue
+     - Flops
+     - 24 x (``SIDE_W`` + 3)
+     - 21 x (``SIDE_W`` + 3)
+   * - Stage size queues
+     - Flops
+     - 15 x 3 = 45
+     - 15 x 3 = 45
+
+The reorder buffer is the only one above 1.5 times its minimum. Pairs come out
+of the last stage in bit-reversed order and are written into a ring, so the
+eighth pair of a K = 128 block lands 56 places past the block base while the
+block before it is still being read. The ring therefore needs about 1.8 blocks,
+and its address wraps at a power of two. The in-place scheme that gets by with
+one block alternates the address order from block to block, which does not
+hold once the size changes between blocks. Any depth from 65 to 128 pairs is
+tiled from the same two macros.
+
+The commutator delays stay shift registers. Below 4,096 bits ``ib_ram_1r1w``
+builds a ring from flops with a write decoder and a read multiplexer, which is
+larger than the shift register it would replace, and the longest delay (32
+clocks of 80 data bits and two flags) holds 2,624 bits. Only the valid and
+first flags travel beside the samples, because each stage queues the block
+size once and counts the beat index from the first beat.
+
+Synthesis bank buffers
+~~~~~~~~~~~~~~~~~~~~~~
+
+The input ring and the partial sums belong to each of the eight engines, and
+the output queue and the prototype table are shared. The minimum is what the
+function needs at full rate across every legal mode change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Built as
+     - Bits
+     - Minimum bits
+   * - Input ring, per engine
+     - 2 ``fakeregfile_128x64``
+     - 128 x 80 = 10,240
+     - 128 x 80 = 10,240
+   * - Partial sums, per engine
+     - 18 ``fakeregfile_64x64``
+     - 2 x 64 x 570 = 72,960
+     - 960 x 38 = 36,480
+   * - Output queue
+     - 28 ``fakeregfile_128x64``
+     - 856 x 256 = 219,136
+     - 840 x 256 = 215,040
+   * - Prototype table
+     - Flops
+     - 2 x 1,024 x 16 = 32,768
+     - 2 x 1,024 x 16 = 32,768
+
+A frame enters the inverse FFT only once complete, so at P = 1 the ring holds
+the K = 128 frame being read and the one being written. The output queue holds
+the 840 samples that a K = 16 run at P = 1 puts out while the 960-sample tail
+of a K = 128 run is flushed, plus 16 entries for the head skid and the pipeline
+(a peak of 845 in ``sfb_full_rate``, ``make test``). The prototype keeps the two banks that
+``TABLE_SWAP`` selects between.
+
+The partial sums are the one buffer kept above 1.5 times its minimum. The
+flush frees one sum a clock while a new run at P = 1 writes one, so about one
+set of 15 x 64 sums is live at any time. The freed sums sit in the wrong banks,
+though. The flush frees bank 14 first and bank 0 last while the new run fills
+bank 0 first, and a new K = 16 run needs all 15 of its banks within 120 clocks
+while a K = 128 tail frees one bank every 64 clocks, so up to 29 banks are in
+use at once. Both also read in every clock. Reusing the freed sums would need
+each bank in a RAM of its own with its own address map, which costs more area
+than the nine macros of the second set. Each set packs the 15 banks of one
+pair address into one 570-bit word.
+
+Analysis filter bank buffers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The history and the held samples belong to each of the four lanes, and the
+prototype table and the block queue are shared. The minimum is what the
+function needs at K = 128 and N = 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Built as
+     - Bits
+     - Minimum bits
+   * - History, per lane
+     - 32 ``fakeregfile_128x64``
+     - 16 x 256 x 64 = 262,144
+     - 4 x 1,024 x 32 = 131,072
+   * - Held even samples, per lane
+     - Flops
+     - 4 x 32 = 128
+     - 4 x 32 = 128
+   * - Prototype table
+     - Flops
+     - 2 x 1,024 x 16 = 32,768
+     - 2 x 1,024 x 16 = 32,768
+   * - Block queue
+     - Flops
+     - 40 x 30 = 1,200
+     - 32 x 30 = 960
+
+The minimum history is the window of 8K samples of each of the four elements
+on a lane. The history is the one buffer kept above 1.5 times its minimum.
+After a change from N = 16, K = 128, P = 4 to a mode at full load the last
+old frames' 256 clocks of work never drain, so every bank keeps the old frames
+while the new mode appends behind them. The worst full-rate pair of modes
+needs 448 samples per bank, 1.75 times the window. That is 224 words of 64
+bits, which takes two 128-word macros, so the ring of 512 samples costs no
+more macros than the need. A history word holds two consecutive samples of one
+slot, which fills the 64-bit macros.
+
+The prototype keeps the two banks that ``TABLE_SWAP`` selects between, and its
+32 RAMs of 1,024 bits stay in flops. The block queue must hold the 256 clocks
+of K = 128 work that never drain as K = 16 blocks of 8 beats (31 measured by
+``afb_change``).
+
+Beam-weighting buffers
+~~~~~~~~~~~~~~~~~~~~~~
+
+The engine fell from 635,226 to 457,373 cells. We split both versions by
+module with one mapping outside the flow (Yosys with the default ABC script,
+which counts 11 to 14% fewer cells than ``make synth``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Before
+     - After
+   * - Complex products of the 32 slots
+     - 232,000
+     - 192,000
+   * - Segmented reduction and rounding
+     - 112,000
+     - 101,000
+   * - Sample ring, its read multiplexers and the issue logic
+     - 151,000 (120,000 in the 32 read multiplexers)
+     - 79,000
+   * - Output reorder
+     - 40,000
+     - 27,000
+   * - Mode tables
+     - 9,000
+     - 6,000
+
+The changes are:
+
+- Each slot forms conj(w) x from three products, xr (wr - wi), wr (xi - xr)
+  and wi (xr + xi), so the sums stay exact.
+- The sample ring is built as 32 banks of two rows. The samples of a word lie
+  within the 32 positions from its lowest one, so one rotation places them in
+  a window and slot j picks from the first max(j, 15) + 1 entries of it.
+- A segment of at most 16 products crosses at most one half-word boundary, so
+  the scan runs inside each half in four levels. Only the first output of a
+  half adds the open tail before it.
+- The output ring is built as 16 banks of four rows, written and read through
+  rotations.
+- The mode tables take j mod N, j div N and the beam and bin of each slot from
+  the one-hot decode of N and M.
+
+The minimum below is what the function needs at full rate across every legal
+mode change.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Built as
+     - Bits
+     - Minimum bits
+   * - Input queue
+     - 6 ``fakeregfile_64x64``
+     - 64 x 337 = 21,568
+     - 32 x 337 = 10,784
+   * - Sample ring
+     - Flops
+     - 64 x 40 = 2,560
+     - 60 x 40 = 2,400
+   * - Output ring
+     - Flops
+     - 64 x 40 = 2,560
+     - 47 x 40 = 1,880
+
+The input queue minimum is the backlog of one frame sent at one beat a clock
+(N = 4, M = 8, K = 128). A word needs up to 60 samples before the pair it waits
+for is complete (N = 15, M = 1). The output ring holds at most one pair waiting
+to leave, the 16 outputs of one word and a partial pair of 15, because issue
+waits while the issued words are more than one pair ahead of the output
+(``bwe_burst`` overran the ring of the old engine without this rule).
+
+The input queue is the one buffer kept above 1.5 times its minimum. After a
+mode change the corner turn can release queued frames back to back, and we
+have not bounded that backlog below 64 beats. A queue of 32 beats would take
+eight ``fakeregfile_32x46`` instead of six ``fakeregfile_64x64`` and save about
+700 um^2 of the 2,370 um^2 that the macros and their halos cover.
+
 Findings
 --------
 
-The designers own the fixes below. No unit RTL was changed for synthesis.
+The designers own the fixes below. No unit RTL was changed for synthesis
+unless the row says so.
 
 .. list-table::
    :header-rows: 1
@@ -277,48 +522,61 @@ The designers own the fixes below. No unit RTL was changed for synthesis.
    * - ``ib_afb``
      - ``u_wr.wr_lane_addr_s2`` to the write address of every history macro,
        and the lane write data to 64 macros each (135 nets)
-     - -709 ps
-     - One register drives 257 macro pins unbuffered. A placed buffer tree
-       fixes it, and the logic passes with 302 ps once these nets are cut. To
-       take it out of the floorplan's hands, register the write address and
-       data once per lane (four copies) so each copy drives 64 pins.
+     - -709 ps, now 352 ps
+     - One register drove 257 macro pins unbuffered. Fixed in the RTL: each
+       lane registers its own copy of the write address and data, and a
+       history word holds two samples, so a copy drives the 32 macros of one
+       lane and no net is cut. These 284 nets (160 fF each) still break the
+       slew and capacitance limits of the flop, which the placed repair fixes
+       with a buffer. Each runs from a flop straight to macro pins and is far
+       from critical.
    * - ``ib_sfb_engine``
      - ``coef_s3`` to ``prod_im_lo_s4``
-     - -268 ps
+     - Fixed, 511 ps
      - The 16 x 11 partial product takes 1,500 ps after the port, which the
-       833 ps input budget does not leave. ``coef_s3`` is a register in
-       ``ib_sfb``, so inside ``ib_sfb`` the path starts at a clock-to-output
-       time of about 100 ps plus the fan-out to eight engines, and an estimated
-       +350 ps remains. The engine's own registers pass with 407 ps. No RTL
-       change is needed, but the path must be checked once ``ib_sfb`` is run
-       whole after placement.
+       833 ps input budget does not leave. Inside ``ib_sfb`` the register
+       drove about 340 multiplier inputs spread over the eight engines, which
+       closes only if placement keeps that net short. Each engine now
+       registers its own copy (``coef_s4``) and multiplies from it, so the
+       register in ``ib_sfb`` drives eight flops. The synthesis latency grows
+       by one clock.
    * - ``ib_bwe``, ``ib_egress``, ``ib_sfb_engine``
-     - Input ports straight to macro write data
+     - Input ports straight to macro write data (``addr_s7`` in the engine)
      - -20 ps hold
      - The macro hold time is 50 ps and the input minimum is 30 ps. Hold
        repair after clock tree synthesis adds the delay. No RTL change.
    * - ``ib_bwe``
      - ``scan_re_q`` and ``scan_im_q`` in ``ib_bwe_sum``
-     - not run
-     - Each is an unpacked array of 6 x 32 words of 42 bits (8,064 bits), so
-       Yosys infers a memory and the flow refuses it. These are pipeline
-       registers, not RAM. Declare them as packed arrays so they become plain
-       registers.
+     - not run, now runs
+     - Each was an unpacked array of 6 x 32 words of 42 bits (8,064 bits), so
+       Yosys inferred a memory and the flow refused it. Fixed in the RTL: each
+       scan level is a packed array of its own width, and
+       ``make synth-ib_bwe`` runs with the default memory limit.
    * - ``ib_bwe``
      - ``wst_bwe_gen`` through the bank select to ``bwe_wst_rd_sel``
      - -240 ps
-     - A combinational feedthrough of 240 ps, and the unit budgets leave a
-       feedthrough no time. At the top level the path runs from ``gen_q`` in
-       ``ib_wst`` through this select and back into the RAM read enables of
-       ``ib_wst`` in one clock, which should close but ties the two units
-       together. Register the select in ``ib_bwe`` with the read address, or
-       send the beam index and let ``ib_wst`` look up its own generation.
+     - A combinational feedthrough, and the unit budgets leave a feedthrough
+       no time. At the top level the path runs from ``gen_q`` in ``ib_wst``
+       through this select and back into the RAM read enables of ``ib_wst`` in
+       one clock, which should close but ties the two units together. Not
+       fixed. A select registered with the read address comes from the flags
+       of the clock before the read, but the flags change at the frame pulse,
+       and at full load (N = 16, M = 4, P = 4) a frame's first read follows
+       its pulse by one clock with no clock to spare. The fix needs
+       ``ib_wst``: the engine sends the beam of each slot, registered with the
+       address, and the store looks up its own generation. Read data timing
+       and the frame rules stay as they are.
    * - ``ib_bwe``
      - ``u_sum.scan_im_q`` to ``u_sum.carry_im_q`` (and the real part)
-     - +21 ps
-     - The 42-bit running carry add closes only before wires are added and
-       will fail after placement. Split the add over two stages (two 21-bit
-       halves with the carry registered between them).
+     - +21 ps, now gone
+     - The 42-bit running carry add closed only before wires were added.
+       Removed in the RTL. A segment never spans a whole word, so a word's open
+       tail is only added to the first output of the next word and there is no
+       running sum. That add, and the one that joins the two halves of a word,
+       is split into a 20-bit and a 21-bit half over two stages. The worst
+       register path is now a 39-bit scan add at +85 ps, which ABC maps as a
+       ripple chain because it meets the 2,083 ps target. Every scan level of
+       the old engine had the same add.
    * - ``ib_wst``
      - Weight banks
      - size
@@ -332,11 +590,13 @@ The designers own the fixes below. No unit RTL was changed for synthesis.
 Not run
 -------
 
+- ``ib_sgr`` to the end. Its synthesis was still in technology mapping after
+  about 40 minutes, so the array has no cell count or slack yet.
+- ``ib_tst`` again after its table path was registered. Its row is from the
+  run before that change, whose worst path started at the ``sgr_tst_gen`` input.
 - ``ib_top`` as one netlist, for the size reason given above.
-- ``ib_bwe`` as written, because the flow refuses its scan arrays. Its
-  figures come from a run with ``SYNTH_MEMORY_MAX_BITS=16384``. ``make synth``
-  therefore fails on ``ib_bwe``, and also on the budget paths of ``ib_bwe``
-  and ``ib_sfb_engine`` described above.
+- A passing ``make synth``. It fails on the budget path of ``ib_bwe``
+  described above.
 - ``ib_sfb`` with its engines. The paths between ``ib_sfb`` and its engines
   are timed only through the port budgets of the engine run.
 - Placement, wires and the fast corner. Hold is checked at the slow corner

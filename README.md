@@ -9,10 +9,12 @@ clocked near 480 MHz on ASAP7.
 
 ```
  4 x AXIS in -> ingress -> analysis FB (polyphase + FFT, x4) -> calibration -> corner turn
-                                                                                  |
+                                                                    |             |
  4 x AXIS out <- egress <- synthesis FB (x8) <- beam weighting (32 MACs) <--------+
-                                                     ^
-                            APB4 -> control -> weight store
+                                                     ^              |
+                            APB4 -> control -> weight store    training decimator
+                                                                    |
+                                          SGR training array (2 x 8 PEs) <-> state store
 ```
 
 ## Features
@@ -29,17 +31,23 @@ clocked near 480 MHz on ASAP7.
   layout changes across modes.
 - Eight synthesis banks, four 64-bit output lanes carrying beams e and e + 4,
   drop counting on sink overrun.
+- Training core: a decimator that copies one analysis frame in R into a
+  double-buffered training buffer, a squared Givens rotation array of two
+  chains of eight complex PEs with forgetting factor, and a state store of D,
+  U, a block exponent and a trace per bin, renormalized in place. Every bin
+  of every mode trains while the beams flow, and software reads the state
+  through the table port.
 - APB4 registers with a configuration checker, indirect table port and
   interrupts. The register header is `sw/ib_mvdr_regs.h`.
 
-The adaptive core (SGR training array, state store, solver, steering generator,
-spectrum scan and AXI4 writer) is specified in `doc/architecture.rst` but not
-built; `doc/known_issues.rst` lists it.
+The solving half of the adaptive core (loading, steering generator, weight
+solver, job scheduler), the spectrum scan and the AXI4 writer are specified in
+`doc/architecture.rst` but not built; `doc/known_issues.rst` lists them.
 
 ## Use
 
 ```
-make lint test model-test elab mutants formal
+make lint test model-test elab mutants
 ```
 
 This is the command CI runs. `lint` runs Verilator -Wall and slang on
@@ -47,9 +55,12 @@ This is the command CI runs. `lint` runs Verilator -Wall and slang on
 `test` builds and runs every self-checking test listed in `dv/**/manifest.toml`,
 `model-test` runs the reference model's own checks against NumPy, `elab` has
 Yosys read the whole design and check it for latches, loops and bad drivers,
-`mutants` runs the deliberate faults of `dv/mutants.tsv` against their tests and
-`formal` runs the SymbiYosys conservation proofs. `make coverage`, `make study`
-and `make synth` run outside CI. The Python tools run from a venv that `make`
+and `mutants` runs the deliberate faults of `dv/mutants.tsv` against their
+tests. `make formal` (the SymbiYosys proofs), `make coverage`, `make study`,
+`make study-sgr` and `make synth` run outside CI; `formal` joins CI once every
+unit runs at the top level. A reduced-size build for layout is selected with
+`+define+IB_REDUCED` (8 elements, 32 bins, 4 beams); the product build is the
+full-size one. The Python tools run from a venv that `make`
 creates with NumPy, SciPy and pytest.
 
 ## Layout
@@ -70,16 +81,21 @@ creates with NumPy, SciPy and pytest.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
-| Reconstruction with unity weights, N = 4, K = 64 | error 60 dB below the signal | 78.2 dB SNR, peak error 8 LSB | `make test` (`top_recon`) |
+| Reconstruction with unity weights, N = 4, K = 64 | error 60 dB below the signal | 77.7 dB SNR, peak error 8 LSB | `make test` (`top_recon`) |
 | Dropped samples at full input rate | 0 | 0 in every top-level scenario that stays within the sink allowance, including N = 16 K = 64 M = 4 P = 4, N = 4 K = 128 M = 4 P = 1, N = 2 K = 16 M = 8 P = 1, N = 5 K = 32 M = 6 P = 2, N = 8 K = 64 M = 8 P = 4 and K changes under traffic | `make test` (`top_*`) |
-| Output SINR loss of the fixed-point chain against float64, two interferers at 50 dB INR | within 0.5 dB | 0.14 dB | `make study` |
-| Reconstruction of the bit-exact model at the specified widths, K = 16 to 128 | 60 dB | 78.8 dB to 72.7 dB | `make study` |
-| Mutants killed | 30, at most 2 waived | 28 killed, 2 waived as equivalent | `make mutants` |
+| Output SINR loss of the fixed-point chain against float64, two interferers at 50 dB INR | within 0.5 dB | 0.16 dB | `make study` |
+| Reconstruction of the bit-exact model at the specified widths, K = 16 to 128 | 60 dB | 77.8 dB to 72.4 dB | `make study` |
+| Training row interval, N = 16 | one row per 12 clocks | 10.9 clocks per row at K = 16 and 11.0 at K = 64 in the array testbench; 8.7 and 10.6 clocks per row while draining at the top level, with no skipped frame at R P = 2 T_row (K = 128 is refused at N = 16 by rule 9) | `make test` (`sgr_rate`, `top_train_rate_k16`, `top_train_rate_k64`) |
+| Trained state against the bit-exact model, N = 16 K = 64, N = 2 K = 128, N = 5 K = 16 and corner cases | bit-exact | bit-exact | `make test` (`top_train_*`, `sgr_*`) |
+| SINR loss of weights solved in float64 from the trained fixed-point factor, two interferers at 50 dB INR | within 0.5 dB | 0.04 dB | `make study-sgr` |
+| Mutants killed | 30, at most 2 waived | 40 of 43 killed, 1 waived and 2 proved equivalent (rows of rewritten lines left the table and were redrawn) | `make mutants`, `make formal` |
 | Stream conservation, calibration through corner turn | proved | bounded proofs pass at depth 48 (order) and 36 (data) | `make formal` |
+| No row hazard in the bin interleave; every admitted row retires within 48 clocks (N <= 4, two PEs a chain) | proved | bounded proofs pass at depth 64 (hazard) and 72 (retire bound) | `make formal` |
 | Line and branch coverage of the RTL over all tests | 90% each | 99.6% lines, 89.0% branches (missed) | `make coverage` |
 
-The weight refresh time, SINR with adapted weights and the Capon scan targets
-need the adaptive core and have not been measured. Synthesis and timing are
+The weight refresh time, SINR with adapted weights, residual interference and
+the Capon scan targets need the solver and the scan and have not been measured.
+The coverage figure predates the training core and was not measured again. Synthesis and timing are
 reported in `doc/synthesis.rst`.
 
 ## Tools
