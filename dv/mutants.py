@@ -108,6 +108,14 @@ def draw(count, tests, only=None):
     write_table(rows)
 
 
+def locate(lines, number, old):
+    """The drawn line, or the same text nearest to it when edits above have moved it."""
+    places = [index for index, text in enumerate(lines) if text.strip() == old]
+    if not places:
+        return None
+    return min(places, key=lambda index: abs(index - number))
+
+
 def run_one(row, python, build):
     copy = os.path.join(build, row["id"], "tree")
     shutil.rmtree(copy, ignore_errors=True)
@@ -115,8 +123,8 @@ def run_one(row, python, build):
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
+    number = locate(lines, int(row["line"]) - 1, row["old"])
+    if number is None:
         return "line gone"
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"

@@ -18,7 +18,7 @@ COVERAGE = False
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-initial", "unique", "--x-assign", "unique", "-O2",
-    "-CFLAGS", "-O1",
+    "-CFLAGS", "-O1", "--build-jobs", str(os.cpu_count() or 2),
 ]
 
 
@@ -118,6 +118,15 @@ def main():
     if args.root:
         ROOT = os.path.abspath(args.root)
     tests = [t for t in load_tests() if not args.names or t["name"] in args.names]
+    # One test of every model first, so no worker waits on another's build.
+    seen = {}
+    ranked = []
+    for index, entry in enumerate(tests):
+        model = (entry["top"], str(entry.get("filelists")), str(entry.get("files")),
+                 str(entry.get("vflags")))
+        seen[model] = seen.get(model, -1) + 1
+        ranked.append((seen[model], index, entry))
+    tests = [entry for _, _, entry in sorted(ranked, key=lambda item: item[:2])]
     if not tests:
         print("no test selected")
         print("0 passed, 1 failed")
