@@ -19,11 +19,18 @@ Each netlist is timed three times in one OpenROAD session:
   left is the logic, and we judge the RTL on this report. The cut nets are
   listed in the log.
 
-We synthesize unit by unit. The whole block is about 4.4 million cells and
+The log then lists the worst path from every input and to every output of the
+last report. The port budgets of a unit add up to one period, so the slack of
+a path between two units is the sum of its output slack in the driving unit
+and its input slack in the receiving one.
+
+We synthesize unit by unit. The whole block is about 5.6 million cells and
 Yosys takes about 3 minutes per 90,000 cells on a build host, so one run of
 ``ib_top`` does not fit. The eight synthesis engines of ``ib_sfb`` alone are
 too large as well, so ``ib_sfb`` is run with ``ib_sfb_engine`` as a black box
-and one engine is run on its own.
+and one engine is run on its own. ``ib_sgr`` is run the same way with its 16
+PEs. Keeping the hierarchy instead does not help, because the slang frontend
+gives every PE a module of its own and each would still be mapped.
 
 Running
 -------
@@ -34,7 +41,8 @@ slack of a unit is negative. ``make synth-<unit>`` (for example
 ``make synth-ib_fft``) runs one unit. Results go to ``build/syn/<unit>``: the netlist is
 ``results/asap7/<unit>/base/1_2_yosys.v``, the Yosys report is
 ``reports/asap7/<unit>/base/synth_stat.txt`` and the timing report is
-``sta.log``.
+``sta.log``. The folder is emptied first, because the flow tracks only the
+files it is given and would keep a netlist whose submodules have changed.
 
 .. list-table::
    :header-rows: 1
@@ -198,26 +206,26 @@ counts include the macros.
      - 373
      - 52
    * - ``ib_ctn``
-     - 8,702
-     - 32 ``fakeregfile_128x64``
+     - 8,700
+     - 20 ``fakeregfile_128x64``
      - 734
      - 734
-     - 1,313
+     - 1,468
      - 64
-   * - ``ib_bwe`` (see below)
-     - 457,373
+   * - ``ib_bwe``
+     - 457,600
      - 6 ``fakeregfile_64x64``
-     - -240
-     - -240
-     - 85
+     - 90
+     - 90
+     - 132
      - -20
-   * - ``ib_wst`` (see below)
-     - 1,507,467
-     - none
-     - 490
-     - 490
-     - 1,216
-     - 26
+   * - ``ib_wst``
+     - 21,019
+     - 64 ``fakeregfile_128x64``
+     - 517
+     - 517
+     - 1,326
+     - -20
    * - ``ib_sfb`` without engines
      - 201,879
      - 28 ``fakeregfile_128x64``
@@ -233,39 +241,47 @@ counts include the macros.
      - 489
      - -20
    * - ``ib_egress``
-     - 5,565
-     - 8 ``fakeregfile_64x64``
+     - 8,750
+     - 4 ``fakeregfile_64x64``
      - 693
      - 693
-     - 1,511
+     - 1,477
      - -20
-   * - ``ib_trn``
-     - 53,358
+   * - ``ib_trn`` (see below)
+     - 53,426
      - 20 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``
-     - 237
-     - 237
-     - 485
+     - -262
+     - -262
+     - 403
      - -20
-   * - ``ib_tst`` (see below)
-     - 83,336
+   * - ``ib_tst``
+     - 93,228
      - 112 ``fakeregfile_128x64``
-     - 51
-     - 51
-     - 527
+     - 50
+     - 50
+     - 574
      - -20
-   * - ``ib_sgr``
-     - not finished
+   * - ``ib_sgr`` without PEs (see below)
+     - 38,048
      - none
-     - not run
-     - not run
-     - not run
-     - not run
+     - -704
+     - -704
+     - 410
+     - 11
+   * - ``ib_sgr_pe`` (one of sixteen, see below)
+     - 166,986
+     - 2 ``fakeregfile_128x64``
+     - -1,179
+     - -1,179
+     - 121
+     - 27
 
-With four FFTs and eight engines the units add up to about 4.4 million cells
-and 540 macros. That sum leaves out ``ib_sgr``, whose synthesis did not finish,
-and takes ``ib_wst`` from its run before its banks moved to macros. The partial
-sums of the engines take 144 macros, two sets of nine per engine, and the
-state store takes 112. The RAM macros of the units run are:
+With four FFTs and eight engines the units outside the training array add
+up to about 2.9 million cells and 588 macros. The array adds 2.7 million cells
+and 32 macros, nearly all of it in its 16 PEs, so the block comes to about 5.6
+million cells and 620 macros. The partial sums of the engines take 144 macros,
+two sets of nine per engine, and the state store takes 112. The RAM macros of
+the units outside the array are:
 
 .. list-table::
    :header-rows: 1
@@ -274,12 +290,12 @@ state store takes 112. The RAM macros of the units run are:
      - Count
      - Used by
    * - ``fakeregfile_128x64``
-     - 360
-     - ``ib_afb`` (128), ``ib_tst`` (112), ``ib_ctn`` (32), engines (32),
-       ``ib_sfb`` (28), ``ib_trn`` (20), FFTs (8)
+     - 412
+     - ``ib_afb`` (128), ``ib_tst`` (112), ``ib_wst`` (64), engines (32),
+       ``ib_sfb`` (28), ``ib_ctn`` (20), ``ib_trn`` (20), FFTs (8)
    * - ``fakeregfile_64x64``
-     - 164
-     - engines (144), ``ib_egress`` (8), ``ib_bwe`` (6), ``ib_trn`` (6)
+     - 160
+     - engines (144), ``ib_bwe`` (6), ``ib_trn`` (6), ``ib_egress`` (4)
    * - ``fakeram7_256x32``
      - 16
      - ``ib_cal``
@@ -506,6 +522,176 @@ have not bounded that backlog below 64 beats. A queue of 32 beats would take
 eight ``fakeregfile_32x46`` instead of six ``fakeregfile_64x64`` and save about
 700 um^2 of the 2,370 um^2 that the macros and their halos cover.
 
+Calibration and corner-turn buffers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The minimum is what the function needs at N = 16 and K = 128, which is legal
+with training off.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Built as
+     - Bits
+     - Minimum bits
+   * - Calibration coefficients
+     - 16 ``fakeram7_256x32``
+     - 16 x 256 x 32 = 131,072
+     - 2 x 16 x 128 x 32 = 131,072
+   * - Corner-turn ring
+     - 20 ``fakeregfile_128x64``
+     - 512 x 320 = 163,840
+     - 448 x 320 = 143,360
+   * - Corner-turn frame queue
+     - Flops
+     - 32 x 23 = 736
+     - 25 x 23 = 575
+
+Calibration keeps the two banks that ``TABLE_SWAP`` selects between, with one
+coefficient per element and bin. The corner turn frees a frame's space after
+its last read, and reading starts when the frame's last slot starts. At
+N = 16, K = 128 and P = 4 the ring therefore holds the 256 beats of the frame
+being read and the 192 beats of the next frame written before that read ends,
+(2S - 1) K/2 beats in all. The frame queue holds the 25 small frames that can
+wait behind a large one after a mode change.
+
+The ring was built as eight RAMs of 512 x 40 bits, one per lane and pair half,
+which left 24 bits of every macro word unused and took 32 macros. The eight
+always share their addresses, so the ring is now one RAM of 320-bit words in
+20 macros, 3,370 um^2 less without the halos. ``ctn_full_rate``, ``ctn_mode_change``, ``top_smoke`` and
+``top_n16_k64_m4_p4`` pass with it (``make test``), the three conservation
+proofs pass at their depths (``make formal``), and mutant M24 is still killed.
+
+Weight store buffers
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Built as
+     - Bits
+     - Minimum bits
+   * - Weight banks
+     - 64 ``fakeregfile_128x64``
+     - 2 x 32 x 128 x 32 = 262,144
+     - 2 x 4,096 x 32 = 262,144
+   * - Solver write queue
+     - Flops
+     - 4 x 45 = 180
+     - No bound without a ready
+
+The banks hold exactly the two banks of 4,096 weights. Each bank is 32 RAMs of
+128 x 32 bits, one per slot, so a host or solver write touches one weight
+without a write mask, and every macro uses 32 of its 64 bits. All slots of a
+bank read the same word, so a wrapper that drives the macro write mask could
+pack two slots into one macro and build the banks from 32 macros instead of
+64, about 14,900 um^2 less per block with the halos. That change
+needs a masked write port on ``ib_ram_1r1w`` and is listed in
+``doc/known_issues.rst``.
+
+A solver write waits in the queue while a host write lands in the same slot
+RAM. The solver can write in every clock, so each such host write during a
+refresh leaves one more entry behind, and no depth bounds the queue until the
+solver port has its ready (``wst_slv_wr_ready``).
+
+Egress buffers
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Built as
+     - Bits
+     - Minimum bits
+   * - Lane FIFO, per lane
+     - 1 ``fakeregfile_64x64`` and flops
+     - 64 x 66 = 4,224
+     - 64 x 66 = 4,224
+   * - Read skid, per lane
+     - Flops
+     - 3 x 66 = 198
+     - 2 x 66 = 132
+
+The FIFO depth of 64 beats is part of the specified stall allowance
+(``doc/interface.rst``). The skid covers the clock of RAM read latency, and its
+third entry lets the fetch decision use registered counts. An entry holds the
+I/Q samples of two beams and the ``sof`` and ``upper`` flags. The flags used to be
+the 65th and 66th bits of the RAM word and took a second macro per lane. They
+now sit in a RAM of 64 x 2 bits of their own, which stays in flops, so the
+four lanes take 4 macros instead of 8. That saves 936 um^2 of macros without
+their halos for 3,185 more cells of flops and read multiplexers, about
+450 um^2 at the unit's average cell area. ``egress_p1``, ``egress_p2`` and the
+top-level tests above pass with it, and mutant M05 is still killed.
+
+Training buffers
+~~~~~~~~~~~~~~~~
+
+The training buffers and the state store are sized for the modes that may
+train. Rule 9 limits K N (N + 1)/2 to 8,704, so the largest frame that trains
+has N K = 1,408 (N = 11, K = 128), and the most u entries, K N (N - 1)/2 =
+7,680, come at N = 16, K = 64.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Buffer
+     - Built as
+     - Bits
+     - Minimum bits
+   * - Training samples, per chain
+     - 10 ``fakeregfile_128x64``
+     - 192 x 320 = 61,440
+     - 2 x 704 x 40 = 56,320
+   * - Row energies, per chain
+     - 2 ``fakeregfile_64x64``
+     - 64 x 88 = 5,632
+     - 2 x 64 x 44 = 5,632
+   * - Energy accumulator
+     - 2 ``fakeregfile_64x64``
+     - 64 x 88 = 5,632
+     - 64 x 88 = 5,632
+   * - State d and q banks, 16
+     - 32 ``fakeregfile_128x64``
+     - 16 x 128 x 74 = 151,552
+     - 1,408 x 40 = 56,320
+   * - State u banks, 16
+     - 80 ``fakeregfile_128x64``
+     - 16 x 640 x 48 = 491,520
+     - 7,680 x 48 = 368,640
+   * - Exponents and traces
+     - Flops
+     - 128 x 46 = 5,888
+     - 128 x 46 = 5,888
+   * - Sweep flags
+     - Flops
+     - 128
+     - 128
+
+Each chain keeps two buffers of the bins of its parity. At N = 11 a frame
+takes three slots of four lanes, so a buffer holds 768 samples per chain for
+the 704 it needs. The accumulator keeps the partial energy of each of the 64
+pairs of a K = 128 frame from one slot to the next. The u banks hold 640
+entries per PE, because PE i keeps N - 1 entries per bin for rows i and
+N - 1 - i, and 64 bins at N = 11 need 640. Their words use 48 of the 64 macro
+bits.
+
+The d and q banks are the one buffer kept above 1.5 times its minimum, at 2.7
+times. Two reasons add up:
+
+- Each word keeps q = 1/d (34 bits) beside d, so a visit needs no reciprocal
+  of the stored d. Without q the d banks would take 16 macros instead of 32.
+- Every PE reads its own bank in the same clock, and PE i holds rows i and
+  N - 1 - i of every bin of its chain. A bank therefore needs 128 entries for
+  K = 128, although at N = 11 only PEs 0 to 5 of a chain hold rows, so the 16
+  banks hold 2,048 entries for the 1,408 needed.
+
+The d words carry 14 bits more than the wordlength study needs
+(``doc/wordlength.rst``). A d of 26 bits with its q fits one 64-bit word and
+would halve the d banks to 16 macros. ``doc/known_issues.rst`` lists it.
+
 Findings
 --------
 
@@ -540,8 +726,9 @@ unless the row says so.
        registers its own copy (``coef_s4``) and multiplies from it, so the
        register in ``ib_sfb`` drives eight flops. The synthesis latency grows
        by one clock.
-   * - ``ib_bwe``, ``ib_egress``, ``ib_sfb_engine``
-     - Input ports straight to macro write data (``addr_s7`` in the engine)
+   * - ``ib_bwe``, ``ib_wst``, ``ib_egress``, ``ib_sfb_engine``, ``ib_trn``,
+       ``ib_tst``
+     - Input ports straight to macro pins (``addr_s7`` in the engine)
      - -20 ps hold
      - The macro hold time is 50 ps and the input minimum is 30 ps. Hold
        repair after clock tree synthesis adds the delay. No RTL change.
@@ -554,18 +741,17 @@ unless the row says so.
        ``make synth-ib_bwe`` runs with the default memory limit.
    * - ``ib_bwe``
      - ``wst_bwe_gen`` through the bank select to ``bwe_wst_rd_sel``
-     - -240 ps
-     - A combinational feedthrough, and the unit budgets leave a feedthrough
-       no time. At the top level the path runs from ``gen_q`` in ``ib_wst``
-       through this select and back into the RAM read enables of ``ib_wst`` in
-       one clock, which should close but ties the two units together. Not
-       fixed. A select registered with the read address comes from the flags
-       of the clock before the read, but the flags change at the frame pulse,
-       and at full load (N = 16, M = 4, P = 4) a frame's first read follows
-       its pulse by one clock with no clock to spare. The fix needs
-       ``ib_wst``: the engine sends the beam of each slot, registered with the
-       address, and the store looks up its own generation. Read data timing
-       and the frame rules stay as they are.
+     - -240 ps, now gone
+     - A combinational feedthrough, which the unit budgets leave no time.
+       Fixed in the RTL: the engine registers the beam of each slot with the
+       address (``bwe_wst_rd_beam``), and ``ib_wst`` picks each slot's bank
+       from its own ``gen_q`` in the clock of the read, so read data timing
+       and the frame rules stay as they were. From the engine's beam register
+       to the read enables of the store the path has 1,719 ps of slack, 730 ps
+       at the engine's output plus 989 ps from the store's input, and
+       ``gen_q`` to the read enables inside ``ib_wst`` has 1,645 ps. The worst
+       net between the two units is now the read data, at 835 ps (734 ps plus
+       101 ps).
    * - ``ib_bwe``
      - ``u_sum.scan_im_q`` to ``u_sum.carry_im_q`` (and the real part)
      - +21 ps, now gone
@@ -574,29 +760,65 @@ unless the row says so.
        tail is only added to the first output of the next word and there is no
        running sum. That add, and the one that joins the two halves of a word,
        is split into a 20-bit and a 21-bit half over two stages. The worst
-       register path is now a 39-bit scan add at +85 ps, which ABC maps as a
+       register path is now a scan add at +132 ps, which ABC maps as a
        ripple chain because it meets the 2,083 ps target. Every scan level of
        the old engine had the same add.
    * - ``ib_wst``
      - Weight banks
-     - size
+     - size, fixed
      - The 64 bank RAMs are 128 x 32, exactly 4,096 bits, so the wrappers kept
        them in flops (265,676 flops and 1.5 million cells, a third of the
        block). The wrappers now tile arrays of 4,096 bits or more from
-       macros, so they become 64 ``fakeregfile_128x64``. The figures in the
-       table are from before that change; ``make synth-ram-check`` passes
-       with it, and ``ib_wst`` has not been synthesized again.
+       macros, so they are 64 ``fakeregfile_128x64`` and the store fell to
+       21,019 cells.
+   * - ``ib_trn``
+     - ``slv_trn_hold`` through the offer mask to ``trn_sgr_offer``
+     - -262 ps
+     - A combinational feedthrough from the solver's hold input to the offer
+       that the array reads, which the unit budgets leave no time. At the top
+       level it would run from a flop in the solver through ``ib_trn`` into the
+       take logic of ``ib_sgr`` in one clock. Not fixed. The solver can raise
+       the hold one clock earlier, and the decimator then masks the offer with
+       a registered copy. The rest of ``ib_trn`` has 310 ps.
+   * - ``ib_tst``
+     - ``sgr_tst_adm_req`` to ``energy_bits_s1_q`` in ``ib_tst_adm``
+     - +50 ps
+     - The bit length of the 44-bit row energy is found in the clock the
+       admission request arrives, which uses all but 50 ps of the 1,250 ps
+       input budget. It meets, and the path between the units also has the
+       output slack of the array's request register.
+   * - ``ib_sgr``
+     - ``slv_sgr_hold`` to ``sgr_slv_rd_en``, ``sgr_trn_take`` and
+       ``sgr_trn_rd_en``
+     - -704 ps
+     - A combinational feedthrough from the solver's hold input into the
+       takes and reads of the array, which the unit budgets leave no time.
+       Not fixed. A hold raised one clock earlier by the solver and
+       registered in the array removes it, as for ``ib_trn``. The rest of
+       the array without its PEs meets with 7 ps at the ``slv_sgr_avail``
+       inputs.
+   * - ``ib_sgr_pe``
+     - ``back_phase``, ``cfg`` and the room inputs through the visit choice to
+       ``out_reserve_dest``, ``out_push_data`` and the other outputs
+     - -1,179 ps
+     - Combinational paths from the chain and the neighbouring PEs through the
+       PE to its outputs, which the unit budgets leave no time. Inside the
+       array they run from registers of the chain or of a neighbour through
+       one or two PEs in one clock, and those paths are not timed in either
+       run. Not fixed. The run is of the PE with its solve inputs
+       (``back_phase``, ``ib_sgr_pe_y``), and its register paths meet with
+       121 ps.
 
 Not run
 -------
 
-- ``ib_sgr`` to the end. Its synthesis was still in technology mapping after
-  about 40 minutes, so the array has no cell count or slack yet.
-- ``ib_tst`` again after its table path was registered. Its row is from the
-  run before that change, whose worst path started at the ``sgr_tst_gen`` input.
+- ``ib_sgr`` as one netlist. The flat run did not finish in 50 minutes, and a
+  run that keeps the PE modules cannot name them, because every instance gets
+  a module of its own. The paths between the PEs and the rest of the array
+  are timed only through the port budgets of the PE run.
 - ``ib_top`` as one netlist, for the size reason given above.
-- A passing ``make synth``. It fails on the budget path of ``ib_bwe``
-  described above.
+- A passing ``make synth``. It fails on the feedthroughs of ``ib_trn``,
+  ``ib_sgr`` and ``ib_sgr_pe`` described above.
 - ``ib_sfb`` with its engines. The paths between ``ib_sfb`` and its engines
   are timed only through the port budgets of the engine run.
 - Placement, wires and the fast corner. Hold is checked at the slow corner

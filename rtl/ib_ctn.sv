@@ -21,7 +21,6 @@ module ib_ctn
   // The ring holds two frames of the largest size. A frame is released for
   // reading when its last slot starts, and its space returns to the writer
   // once its last beat has been read.
-  localparam int unsigned HALVES = 2;
   localparam int unsigned RING_DEPTH = 2 * SLOTS * HALF_MAX;  // 512 beats
   localparam int unsigned RING_AW = $clog2(RING_DEPTH);
   localparam int unsigned PTR_W = RING_AW + 1;  // with the wrap bit
@@ -202,26 +201,24 @@ module ib_ctn
     end
   end
 
-  // RING RAMS
-  // One RAM per lane and half, so a beat is one address on all eight.
-  logic [LANES-1:0][HALVES-1:0][$bits(ib_dp_t)-1:0] ring_rd_data;
+  // RING RAM
+  // Every lane and half of a beat shares one address, so the ring is one RAM
+  // of 320-bit words. Eight RAMs of 40 bits would leave 24 bits of every
+  // 64-bit macro word unused and take 32 macros instead of 20.
+  ib_pair_t [LANES-1:0] ring_rd_data;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    for (genvar half = 0; half < HALVES; half++) begin : g_half
-      ib_ram_1r1w #(
-          .DEPTH(RING_DEPTH),
-          .WIDTH($bits(ib_dp_t))
-      ) u_ram (
-          .clk(clk),
-          .wr_en(valid_s1_q),
-          .wr_addr(wr_ptr_q[RING_AW-1:0]),
-          .wr_data(data_s1_q[lane][half]),
-          .rd_en(rd_active_q),
-          .rd_addr(rd_addr_q),
-          .rd_data(ring_rd_data[lane][half])
-      );
-    end
-  end
+  ib_ram_1r1w #(
+      .DEPTH(RING_DEPTH),
+      .WIDTH($bits(ib_pair_t) * LANES)
+  ) u_ram (
+      .clk(clk),
+      .wr_en(valid_s1_q),
+      .wr_addr(wr_ptr_q[RING_AW-1:0]),
+      .wr_data(data_s1_q),
+      .rd_en(rd_active_q),
+      .rd_addr(rd_addr_q),
+      .rd_data(ring_rd_data)
+  );
 
   // READ PIPELINE
   logic    rd_valid_s1_q;

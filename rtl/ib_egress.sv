@@ -57,8 +57,9 @@ module ib_egress
     assign entry_in.beam_lower = sfb_egr_data[lane];
 
     ib_egress_lane #(
-        .WIDTH($bits(entry_t)),
-        .DEPTH(LANE_DEPTH)
+        .WIDTH ($bits(entry_t)),
+        .DEPTH (LANE_DEPTH),
+        .FLAG_W($bits(entry_t) - 2 * $bits(ib_out_t))
     ) u_lane (
         .clk(clk),
         .rst_n(rst_n),

@@ -2,6 +2,7 @@
 module ib_egress_lane #(
     parameter int unsigned WIDTH = 66,
     parameter int unsigned DEPTH = 64,
+    parameter int unsigned FLAG_W = 2,  // top bits of an entry, kept in flops
     localparam int unsigned SKID = 3,
     localparam int unsigned AW = $clog2(DEPTH),
     localparam int unsigned CW = $clog2(DEPTH + 1)
@@ -40,17 +41,32 @@ module ib_egress_lane #(
   assign push  = in_valid && count != CW'(DEPTH);
 
   // BODY
+  // The flags get a RAM of their own, which stays in flops, so the samples
+  // fill one 64-bit macro column instead of spilling two bits into a second.
   ib_ram_1r1w #(
       .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .WIDTH(WIDTH - FLAG_W)
   ) u_ram (
       .clk(clk),
       .wr_en(push),
       .wr_addr(wr_ptr_q),
-      .wr_data(in_data),
+      .wr_data(in_data[WIDTH-FLAG_W-1:0]),
       .rd_en(fetch),
       .rd_addr(rd_ptr_q),
-      .rd_data(ram_rd_data)
+      .rd_data(ram_rd_data[WIDTH-FLAG_W-1:0])
+  );
+
+  ib_ram_1r1w #(
+      .DEPTH(DEPTH),
+      .WIDTH(FLAG_W)
+  ) u_flag_ram (
+      .clk(clk),
+      .wr_en(push),
+      .wr_addr(wr_ptr_q),
+      .wr_data(in_data[WIDTH-1:WIDTH-FLAG_W]),
+      .rd_en(fetch),
+      .rd_addr(rd_ptr_q),
+      .rd_data(ram_rd_data[WIDTH-1:WIDTH-FLAG_W])
   );
 
   assign fetch = ram_count_q != '0 && 2'(skid_count) + 2'(fetch_q) < 2'(SKID);

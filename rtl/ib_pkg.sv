@@ -66,6 +66,7 @@ package ib_pkg;
   localparam int unsigned CAL_W = 16;  // calibration coefficients, Q2.14
   localparam int unsigned WGT_W = 16;  // beam weights, Q2.14
   localparam int unsigned OUT_W = 16;  // egress I/Q, Q1.15
+  localparam int unsigned PSUM_W = 19;  // synthesis partial sums, +-2 range
 
   // ROUNDING SHIFTS
   localparam int unsigned AFB_SHIFT = 12;  // 2^-30 products to 2^-18
@@ -193,6 +194,35 @@ package ib_pkg;
     logic signed [EXP_W-1:0]   exp;  // block exponent after the shift
   } ib_adm_t;
 
+
+  // STEERING, LOADING AND SCHEDULER
+  localparam int unsigned SCAN_DIRS = 256;
+  localparam int unsigned DELAY_ROWS = BEAM_MAX + SCAN_DIRS;  // beam sets, then scan directions
+  localparam int unsigned DROW_W = $clog2(DELAY_ROWS);
+  localparam int unsigned DELAY_W = 24;  // tau in input sample periods, signed, LSB 2^-16
+  localparam int unsigned DELAY_FRAC = 16;
+  localparam int unsigned FCFS_W = 32;  // f_c / Fs, signed, LSB 2^-24
+  localparam int unsigned FCFS_FRAC = 24;
+  localparam int unsigned STG_W = 18;  // steering parts, LSB 2^-16
+  localparam int unsigned STG_FRAC = 16;
+  localparam int unsigned STG_LAT = 8;  // steering request to value
+  localparam int unsigned EPS_W = 16;  // loading over the trace per element, LSB 2^-16
+  localparam int unsigned FLOOR_W = 16;  // loading floor, LSB 2^-36
+  localparam int unsigned UPD_W = 16;  // update period in frames
+
+  typedef struct packed {
+    logic signed [STG_W-1:0] im;
+    logic signed [STG_W-1:0] re;
+  } ib_stg_t;
+
+  // Steering request: one element of one delay row, for local bin b of both
+  // chains (bins 2b and 2b + 1)
+  typedef struct packed {
+    logic [KLOG_W-1:0] k_log2;  // bin count of the mode solved
+    logic [DROW_W-1:0] row;
+    logic [ELEM_W-1:0] elem;
+    logic [CBIN_W-1:0] bin;
+  } ib_stg_req_t;
 
   // MODE
   typedef struct packed {

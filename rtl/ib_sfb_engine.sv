@@ -49,8 +49,6 @@ module ib_sfb_engine
 );
 
   // PARTIAL SUM FORMAT
-  // The sums keep the +-2 range of the datapath words, so PSUM_W sets their LSB.
-  localparam int unsigned PSUM_W = 19;
   localparam int unsigned PROD_W = COEF_W + DP_W;
   localparam int unsigned OUT_SHIFT = PSUM_W - OUT_W - 1;  // partial sum LSB to output LSB
   localparam int unsigned PROD_SHIFT = SFB_SHIFT - OUT_SHIFT;  // product LSB to partial sum LSB

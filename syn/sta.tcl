@@ -67,3 +67,27 @@ if {[llength $wide_nets] > 0} {
   set_false_path -through $wide_nets
 }
 report_timing_summary "high-fanout nets cut"
+
+# PORT PATHS
+# Each unit's port budgets add up to one period, so the slack of a path
+# between two units is the sum of its two halves. List the worst path from
+# every input and to every output to allow that sum.
+puts "== ports"
+set clock_port [get_ports clk]
+foreach port [all_inputs] {
+  if {$port eq $clock_port} {
+    continue
+  }
+  set path [find_timing_paths -from $port -path_delay max]
+  if {$path ne ""} {
+    puts [format "in %s %.0f %s" [get_full_name $port] [get_property $path slack] \
+      [get_full_name [get_property $path endpoint]]]
+  }
+}
+foreach port [all_outputs] {
+  set path [find_timing_paths -to $port -path_delay max]
+  if {$path ne ""} {
+    puts [format "out %s %.0f %s" [get_full_name $port] [get_property $path slack] \
+      [get_full_name [get_property $path startpoint]]]
+  }
+}

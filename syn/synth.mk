@@ -5,9 +5,13 @@
 # run on its own.
 FLOW_HOME ?= /opt/orfs/flow
 SYN_UNITS ?= ib_ctrl ib_ingress ib_fft ib_cal ib_ctn ib_afb ib_bwe ib_wst ib_sfb \
-  ib_sfb_engine ib_egress ib_trn ib_tst ib_sgr
+  ib_sfb_engine ib_egress ib_trn ib_tst ib_sgr ib_sgr_pe
 SYN_BUILD ?= $(abspath $(BUILD))/syn
 SYN_BLACKBOXES_ib_sfb = ib_sfb_engine
+# The flat run of ib_sgr did not finish in 50 minutes, and the slang frontend
+# gives every PE a module of its own, so keeping the hierarchy maps each PE
+# again. The array is run with its PEs as black boxes, and one PE on its own.
+SYN_BLACKBOXES_ib_sgr = ib_sgr_pe
 syn_empty :=
 syn_space := $(syn_empty) $(syn_empty)
 
@@ -21,9 +25,11 @@ synth: synth-ram-check
 
 # OpenROAD needs a LEF view of every instance, so the black boxes are cut
 # from the copy of the netlist that is timed. Paths through them go untimed.
+# The flow tracks only the files it is given, not the modules found in rtl/,
+# so every run starts from an empty folder.
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
+	rm -rf $(SYN_BUILD)/$*
 	mkdir -p $(SYN_BUILD)/$*
-	rm -f $(SYN_BUILD)/$*/sta.log
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 	  IB_ROOT=$(CURDIR) IB_UNIT=$* IB_BLACKBOXES="$(SYN_BLACKBOXES_$*)" \
 	  WORK_HOME=$(SYN_BUILD)/$* $(SYN_BUILD)/$*/results/asap7/$*/base/1_2_yosys.v
