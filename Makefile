@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test elab model-test study mutants formal coverage clean
+.PHONY: all ci venv lint test elab model-test study study-sgr study-slv mutants formal coverage clean
 
 all: ci
 
@@ -41,13 +41,17 @@ study: $(PYTHON)
 study-sgr: $(PYTHON)
 	$(PYTHON) dv/model/study_sgr.py
 
+study-slv: $(PYTHON)
+	$(PYTHON) dv/model/study_slv.py
+
 model-test: $(PYTHON)
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model
 
 # FORMAL
 # Bounded proofs state their depth in their names; an undecided run fails.
 PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
-  sgr_hazard_bmc64 sgr_retire_bmc72 sgr_cover50 mutant_eq_bmc1
+  sgr_hazard_bmc64 sgr_retire_bmc72 sgr_cover50 mutant_eq_bmc1 \
+  commit_bank_bmc32 commit_write_bmc24 commit_lock_bmc32 commit_flip_bmc32 commit_cover24
 
 formal: $(addprefix $(BUILD)/formal/,$(addsuffix /PASS,$(PROOFS)))
 

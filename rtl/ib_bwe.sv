@@ -12,15 +12,14 @@ module ib_bwe
     input ib_ctb_t              ctn_bwe_beat,
     input ib_pair_t [LANES-1:0] ctn_bwe_data,
 
-    output logic                   bwe_wst_rd_en,
-    output logic    [ WORD_AW-1:0] bwe_wst_rd_addr,
-    output logic    [    MACS-1:0] bwe_wst_rd_sel,
-    input  ib_wgt_t [    MACS-1:0] wst_bwe_rd_data,
-    output logic                   bwe_wst_frame,
-    output logic                   bwe_wst_commit,
-    output logic                   bwe_wst_mode_change,
-    input  logic    [BEAM_MAX-1:0] wst_bwe_gen,
-    input  logic    [BEAM_MAX-1:0] wst_bwe_valid,
+    output logic                               bwe_wst_rd_en,
+    output logic    [ WORD_AW-1:0]             bwe_wst_rd_addr,
+    output logic    [    MACS-1:0][BEAM_W-1:0] bwe_wst_rd_beam,
+    input  ib_wgt_t [    MACS-1:0]             wst_bwe_rd_data,
+    output logic                               bwe_wst_frame,
+    output logic                               bwe_wst_commit,
+    output logic                               bwe_wst_mode_change,
+    input  logic    [BEAM_MAX-1:0]             wst_bwe_valid,
 
     output logic                    bwe_sfb_valid,
     output ib_bpr_t                 bwe_sfb_beat,
@@ -330,8 +329,8 @@ module ib_bwe
   end
 
   // WEIGHT READ
-  // The bank selects are formed in the clock of the read from the flags the
-  // store shows then, because a frame edge in the clock before may change them.
+  // The store picks each slot's bank from the beam's flags in the clock of the
+  // read, because a frame edge in the clock before may change them.
   logic rd_valid_s1_q;
   logic [WORD_AW-1:0] rd_word_s1_q;
   logic [RING_AW-1:0] rd_base_s1_q;  // ring position of window entry 0
@@ -388,11 +387,7 @@ module ib_bwe
   assign bwe_wst_commit = frame_commit_q;
   assign bwe_wst_mode_change = frame_change_q;
 
-  always_comb begin
-    for (int j = 0; j < MACS; j++) begin
-      bwe_wst_rd_sel[j] = wst_bwe_gen[rd_beam_s1_q[j]];
-    end
-  end
+  assign bwe_wst_rd_beam = rd_beam_s1_q;
 
   // SAMPLE SELECT
   // The window holds the MACS samples from the lowest one the word needs, and

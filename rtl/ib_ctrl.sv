@@ -1,4 +1,4 @@
-// Control block: register file, mode changes, weight commits, table port and soft reset.
+// Control block: registers, mode changes, weight commits, refreshes, table port and soft reset.
 module ib_ctrl
   import ib_pkg::*;
 #(
@@ -45,6 +45,7 @@ module ib_ctrl
     input  ib_tbl_rsp_t cal_ctrl_tbl_rsp,
     input  ib_tbl_rsp_t wst_ctrl_tbl_rsp,
     input  ib_tbl_rsp_t tst_ctrl_tbl_rsp,
+    input  ib_tbl_rsp_t stg_ctrl_tbl_rsp,
 
     // WEIGHT STORE
     output logic                    ctrl_wst_prepare,
@@ -58,6 +59,9 @@ module ib_ctrl
     input  logic     [BEAM_MAX-1:0] wst_ctrl_gen,
     input  logic                    wst_ctrl_layout_ready,
     input  logic                    wst_ctrl_commit_seen,
+    output logic                    ctrl_wst_abort,
+    input  logic     [BEAM_MAX-1:0] wst_ctrl_locked,
+    input  logic                    wst_ctrl_slv_busy,
 
     // EGRESS
     input logic             egr_ctrl_quiet,
@@ -72,6 +76,19 @@ module ib_ctrl
     input  logic                trn_ctrl_busy,
     input  logic                sgr_tst_idle,
     input  logic [  CHAINS-1:0] sgr_ctrl_row,
+
+    // REFRESH JOBS
+    output logic [   UPD_W-1:0] ctrl_trn_period,
+    input  logic                trn_ctrl_boundary,
+    output logic                ctrl_slv_start,
+    output logic [BEAM_MAX-1:0] ctrl_slv_beams,
+    output logic                ctrl_slv_abort,
+    output logic [   EPS_W-1:0] ctrl_slv_eps,
+    output logic [ FLOOR_W-1:0] ctrl_slv_floor,
+    input  logic                slv_ctrl_busy,
+    input  logic                slv_ctrl_done,
+    output logic [  FCFS_W-1:0] ctrl_stg_fc_fs,
+    input  logic                scn_ctrl_busy,
 
     output logic irq
 );
@@ -114,6 +131,10 @@ module ib_ctrl
   logic [2:0] regs_tbl_id;
   logic [TBL_AW-1:0] regs_tbl_addr;
   logic [TBL_DW-1:0] regs_tbl_wdata;
+  logic [UPD_W-1:0] regs_update_period;
+  logic [EPS_W-1:0] regs_eps;
+  logic [FLOOR_W-1:0] regs_floor;
+  logic [FCFS_W-1:0] regs_fc_fs;
 
   logic core_cmd_done;
   logic core_tbl_refuse;
@@ -126,6 +147,13 @@ module ib_ctrl
   logic core_cfg_reject;
   logic core_mode_done;
   logic core_srst_done;
+
+  logic job_commit_req;
+  logic job_mask_hold;
+  logic job_refresh_busy;
+  logic job_skip;
+  logic job_done;
+  logic [CNT_W-1:0] job_refresh_cycles;
 
   logic [3:0] check_reason_s2;
 
@@ -150,6 +178,10 @@ module ib_ctrl
       .regs_srst_start(regs_srst_start),
       .regs_train_enable(regs_train_enable),
       .regs_lambda(regs_lambda),
+      .regs_update_period(regs_update_period),
+      .regs_eps(regs_eps),
+      .regs_floor(regs_floor),
+      .regs_fc_fs(regs_fc_fs),
       .regs_cmd_start(regs_cmd_start),
       .regs_cmd(regs_cmd),
       .core_cmd_done(core_cmd_done),
@@ -167,6 +199,8 @@ module ib_ctrl
       .core_status(core_status),
       .core_reason(core_reason),
       .core_active_mode(core_active_mode),
+      .core_job_status({1'b0, scn_ctrl_busy, job_refresh_busy}),
+      .core_refresh_cycles(job_refresh_cycles),
       .core_eff_freeze(ctrl_wst_freeze),
       .core_eff_override(ctrl_wst_override),
       .wst_ctrl_ready(wst_ctrl_ready),
@@ -182,6 +216,8 @@ module ib_ctrl
       .egr_ctrl_drop(egr_ctrl_drop),
       .trn_ctrl_skip(trn_ctrl_skip),
       .sgr_ctrl_row(sgr_ctrl_row),
+      .job_skip(job_skip),
+      .job_done(job_done),
       .irq(irq)
   );
 
@@ -359,7 +395,7 @@ module ib_ctrl
       layout_wait_d = 1'b0;
     end
 
-    if (wcommit) begin
+    if (wcommit || job_commit_req) begin
       commit_pend_d = 1'b1;
     end
 
@@ -421,7 +457,8 @@ module ib_ctrl
   // its freeze could never be lifted.
   logic mask_hold;
 
-  assign mask_hold = (|(wst_ctrl_ready & ~eff_freeze_q)) || (stamp_cnt_q != '0) || commit_pend_q;
+  assign mask_hold = (|(wst_ctrl_ready & ~eff_freeze_q)) || (stamp_cnt_q != '0) || commit_pend_q ||
+      job_mask_hold;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -432,6 +469,63 @@ module ib_ctrl
       eff_override_q <= regs_override;
     end
   end
+
+  // REFRESH JOBS
+  // Every accepted mode command that prepares, and every soft reset, aborts
+  // the refresh whatever its state.
+  logic abort;
+  logic abort_q;
+  logic mode_idle;
+  logic delay_busy;
+  logic [MCNT_W-1:0] active_m_beams;
+
+  assign abort = wst_prepare_d || regs_srst_start;
+  assign mode_idle = (mode_state_q == MODE_IDLE) && !srst_busy_q;
+  assign active_m_beams = mode_q[active_gen_q].m_beams;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+    end else begin
+      abort_q <= abort;
+    end
+  end
+
+  ib_ctrl_job #(
+      .STAMP_W(STAMP_W),
+      .CNT_W  (CNT_W)
+  ) u_job (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_eps(regs_eps),
+      .regs_floor(regs_floor),
+      .regs_fc_fs(regs_fc_fs),
+      .core_eff_freeze(eff_freeze_q),
+      .core_eff_override(eff_override_q),
+      .core_m_beams(active_m_beams),
+      .core_mode_idle(mode_idle),
+      .core_abort(abort),
+      .core_delay_busy(delay_busy),
+      .core_commit_ack(commit_ack),
+      .core_stamp_cnt(stamp_cnt_q),
+      .wst_ctrl_commit_seen(wst_ctrl_commit_seen),
+      .wst_ctrl_locked(wst_ctrl_locked),
+      .wst_ctrl_slv_busy(wst_ctrl_slv_busy),
+      .trn_ctrl_boundary(trn_ctrl_boundary),
+      .ctrl_slv_start(ctrl_slv_start),
+      .ctrl_slv_beams(ctrl_slv_beams),
+      .ctrl_slv_eps(ctrl_slv_eps),
+      .ctrl_slv_floor(ctrl_slv_floor),
+      .ctrl_stg_fc_fs(ctrl_stg_fc_fs),
+      .slv_ctrl_busy(slv_ctrl_busy),
+      .slv_ctrl_done(slv_ctrl_done),
+      .job_commit_req(job_commit_req),
+      .job_mask_hold(job_mask_hold),
+      .job_refresh_busy(job_refresh_busy),
+      .job_skip(job_skip),
+      .job_done(job_done),
+      .job_refresh_cycles(job_refresh_cycles)
+  );
 
   // TABLE PORT
   ib_tbl_req_t tbl_req_q;
@@ -449,6 +543,7 @@ module ib_ctrl
     unique case (regs_tbl_id)
       3'(TBL_AFB_PROTO), 3'(TBL_SFB_PROTO), 3'(TBL_CAL): core_tbl_refuse = change_in_flight;
       3'(TBL_WEIGHT): core_tbl_refuse = layout_wait_q;
+      3'(TBL_DELAY): core_tbl_refuse = job_refresh_busy || scn_ctrl_busy;
       3'(TBL_STATE): core_tbl_refuse = 1'b0;
       default: core_tbl_refuse = 1'b1;
     endcase
@@ -460,12 +555,14 @@ module ib_ctrl
       TBL_SFB_PROTO: tbl_rsp = sfb_ctrl_tbl_rsp;
       TBL_CAL: tbl_rsp = cal_ctrl_tbl_rsp;
       TBL_WEIGHT: tbl_rsp = wst_ctrl_tbl_rsp;
+      TBL_DELAY: tbl_rsp = stg_ctrl_tbl_rsp;
       TBL_STATE: tbl_rsp = tst_ctrl_tbl_rsp;
       default: tbl_rsp = '0;
     endcase
   end
 
   assign tbl_timeout = tbl_wait_q == '1;
+  assign delay_busy = tbl_busy_q && (tbl_req_q.id == TBL_DELAY);
   assign core_tbl_done = tbl_busy_q && (tbl_rsp.ack || tbl_timeout);
   assign core_tbl_err = !tbl_rsp.ack || tbl_rsp.err;
   assign core_tbl_rdata = tbl_rsp.data;
@@ -547,5 +644,8 @@ module ib_ctrl
   assign ctrl_wst_override = eff_override_q;
   assign ctrl_trn_enable = regs_train_enable;
   assign ctrl_sgr_lambda = regs_lambda;
+  assign ctrl_trn_period = regs_update_period;
+  assign ctrl_slv_abort = abort_q;
+  assign ctrl_wst_abort = abort_q;
 
 endmodule

@@ -29,6 +29,12 @@ module ib_ctrl_regs
     output logic                regs_train_enable,
     output logic [LAMBDA_W-1:0] regs_lambda,
 
+    // REFRESH JOBS
+    output logic [  UPD_W-1:0] regs_update_period,
+    output logic [  EPS_W-1:0] regs_eps,
+    output logic [FLOOR_W-1:0] regs_floor,
+    output logic [ FCFS_W-1:0] regs_fc_fs,
+
     // MODE COMMAND
     output logic       regs_cmd_start,
     output logic [2:0] regs_cmd,
@@ -53,6 +59,8 @@ module ib_ctrl_regs
     input logic     [         8:0] core_status,
     input logic     [         3:0] core_reason,
     input ib_mode_t                core_active_mode,
+    input logic     [         2:0] core_job_status,
+    input logic     [   CNT_W-1:0] core_refresh_cycles,
     input logic     [BEAM_MAX-1:0] core_eff_freeze,
     input logic     [BEAM_MAX-1:0] core_eff_override,
     input logic     [BEAM_MAX-1:0] wst_ctrl_ready,
@@ -70,6 +78,8 @@ module ib_ctrl_regs
     input logic [ LANES-1:0] egr_ctrl_drop,
     input logic              trn_ctrl_skip,
     input logic [CHAINS-1:0] sgr_ctrl_row,
+    input logic              job_skip,
+    input logic              job_done,
 
     output logic irq
 );
@@ -100,13 +110,23 @@ module ib_ctrl_regs
   localparam logic [WORD_W-1:0] ADDR_IN_FRAME_CNT = 6'h19;
   localparam logic [WORD_W-1:0] ADDR_OUT_FRAME_CNT = 6'h1A;
   localparam logic [WORD_W-1:0] ADDR_DROP_CNT = 6'h1C;  // four words, one per lane
+  localparam logic [WORD_W-1:0] ADDR_UPDATE_PERIOD = 6'h20;
   localparam logic [WORD_W-1:0] ADDR_LAMBDA = 6'h21;
+  localparam logic [WORD_W-1:0] ADDR_EPS = 6'h22;
+  localparam logic [WORD_W-1:0] ADDR_S_FLOOR = 6'h23;
+  localparam logic [WORD_W-1:0] ADDR_FC_FS = 6'h24;
+  localparam logic [WORD_W-1:0] ADDR_JOB_STATUS = 6'h29;
+  localparam logic [WORD_W-1:0] ADDR_REFRESH_SKIP_CNT = 6'h2A;
   localparam logic [WORD_W-1:0] ADDR_TRAIN_SKIP_CNT = 6'h2B;
   localparam logic [WORD_W-1:0] ADDR_TRAIN_ROW_CNT = 6'h2C;
+  localparam logic [WORD_W-1:0] ADDR_REFRESH_CNT = 6'h2D;
+  localparam logic [WORD_W-1:0] ADDR_REFRESH_CYCLES = 6'h2E;
 
   localparam logic [31:0] ID_VALUE = 32'h4942_4D56;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [LAMBDA_W-1:0] LAMBDA_RESET = 16'hFF00;
+  localparam logic [EPS_W-1:0] EPS_RESET = EPS_W'(16'h0010);
+  localparam logic [FLOOR_W-1:0] FLOOR_RESET = FLOOR_W'(1);
 
   // IRQ BITS
   localparam int unsigned IRQ_W = 13;
@@ -116,8 +136,10 @@ module ib_ctrl_regs
   localparam int unsigned IRQ_MODE_DONE = 3;
   localparam int unsigned IRQ_COMMIT_DONE = 4;
   localparam int unsigned IRQ_SRST_DONE = 5;
+  localparam int unsigned IRQ_REFRESH_DONE = 8;
+  localparam int unsigned IRQ_REFRESH_SKIP = 9;
   localparam int unsigned IRQ_TRAIN_SKIP = 12;
-  localparam logic [IRQ_W-1:0] IRQ_BUILT = 13'h103F;  // bits 6 to 11 are not built
+  localparam logic [IRQ_W-1:0] IRQ_BUILT = 13'h133F;  // bits 6, 7, 10 and 11 are not built
 
   // TABLE ADDRESS FIELDS
   // The older tables count only ELEMENT, BIN and BEAM, so BEAM wraps to zero.
@@ -125,13 +147,15 @@ module ib_ctrl_regs
   localparam logic [TBL_AW-1:0] TBL_FIELD_MASK = TBL_AW'((1 << TBL_FIELD_W) - 1);
 
   // COUNTERS
-  localparam int unsigned CNT_NUM = 5 + LANES;
+  localparam int unsigned CNT_NUM = 7 + LANES;
   localparam int unsigned CNT_SYNC_ERR = 0;
   localparam int unsigned CNT_IN_FRAME = 1;
   localparam int unsigned CNT_OUT_FRAME = 2;
   localparam int unsigned CNT_DROP = 3;
   localparam int unsigned CNT_TRAIN_SKIP = CNT_DROP + LANES;
   localparam int unsigned CNT_TRAIN_ROW = CNT_TRAIN_SKIP + 1;
+  localparam int unsigned CNT_REFRESH_SKIP = CNT_TRAIN_ROW + 1;
+  localparam int unsigned CNT_REFRESH = CNT_REFRESH_SKIP + 1;
   localparam int unsigned STEP_W = $clog2(CHAINS + 1);  // both chains may retire a row at once
 
   typedef enum logic [1:0] {
@@ -152,6 +176,10 @@ module ib_ctrl_regs
   logic enable_q;
   logic train_enable_q;
   logic [LAMBDA_W-1:0] lambda_q;
+  logic [UPD_W-1:0] update_period_q;
+  logic [EPS_W-1:0] eps_q;
+  logic [FLOOR_W-1:0] floor_q;
+  logic [FCFS_W-1:0] fc_fs_q;
   ib_mode_t shadow_q;
   logic [BEAM_MAX-1:0] freeze_q;
   logic [BEAM_MAX-1:0] override_q;
@@ -189,7 +217,8 @@ module ib_ctrl_regs
       ADDR_OVERRIDE, ADDR_EFFECTIVE, ADDR_TBL_SEL, ADDR_TBL_ADDR, ADDR_TBL_DATA, ADDR_IRQ_STATUS,
       ADDR_IRQ_ENABLE, ADDR_SYNC_ERR_CNT, ADDR_IN_FRAME_CNT, ADDR_OUT_FRAME_CNT, ADDR_DROP_CNT,
       ADDR_DROP_CNT + 6'd1, ADDR_DROP_CNT + 6'd2, ADDR_DROP_CNT + 6'd3, ADDR_LAMBDA,
-      ADDR_TRAIN_SKIP_CNT, ADDR_TRAIN_ROW_CNT:
+      ADDR_TRAIN_SKIP_CNT, ADDR_TRAIN_ROW_CNT, ADDR_UPDATE_PERIOD, ADDR_EPS, ADDR_S_FLOOR,
+      ADDR_FC_FS, ADDR_JOB_STATUS, ADDR_REFRESH_SKIP_CNT, ADDR_REFRESH_CNT, ADDR_REFRESH_CYCLES:
       mapped = in_range;
       default: mapped = 1'b0;
     endcase
@@ -273,9 +302,17 @@ module ib_ctrl_regs
       ADDR_DROP_CNT + 6'd1: read_data = 32'(cnt_q[CNT_DROP+1]);
       ADDR_DROP_CNT + 6'd2: read_data = 32'(cnt_q[CNT_DROP+2]);
       ADDR_DROP_CNT + 6'd3: read_data = 32'(cnt_q[CNT_DROP+3]);
+      ADDR_UPDATE_PERIOD: read_data[UPD_W-1:0] = update_period_q;
       ADDR_LAMBDA: read_data[LAMBDA_W-1:0] = lambda_q;
+      ADDR_EPS: read_data[EPS_W-1:0] = eps_q;
+      ADDR_S_FLOOR: read_data[FLOOR_W-1:0] = floor_q;
+      ADDR_FC_FS: read_data[FCFS_W-1:0] = fc_fs_q;
+      ADDR_JOB_STATUS: read_data[2:0] = core_job_status;
+      ADDR_REFRESH_SKIP_CNT: read_data = 32'(cnt_q[CNT_REFRESH_SKIP]);
       ADDR_TRAIN_SKIP_CNT: read_data = 32'(cnt_q[CNT_TRAIN_SKIP]);
       ADDR_TRAIN_ROW_CNT: read_data = 32'(cnt_q[CNT_TRAIN_ROW]);
+      ADDR_REFRESH_CNT: read_data = 32'(cnt_q[CNT_REFRESH]);
+      ADDR_REFRESH_CYCLES: read_data = 32'(core_refresh_cycles);
       default: read_data = '0;
     endcase
   end
@@ -354,7 +391,11 @@ module ib_ctrl_regs
   logic write_irq_status;
   logic write_irq_enable;
   logic write_lambda;
-  logic [TBL_AW-1:0] write_mask;  // pstrb spread over the data bits
+  logic write_update_period;
+  logic write_eps;
+  logic write_floor;
+  logic write_fc_fs;
+  logic [31:0] write_mask;  // pstrb spread over the data bits
 
   assign write_ctrl = reg_write && (word == ADDR_CTRL);
   assign write_mode0 = reg_write && (word == ADDR_MODE0);
@@ -366,9 +407,13 @@ module ib_ctrl_regs
   assign write_irq_status = reg_write && (word == ADDR_IRQ_STATUS);
   assign write_irq_enable = reg_write && (word == ADDR_IRQ_ENABLE);
   assign write_lambda = reg_write && (word == ADDR_LAMBDA);
+  assign write_update_period = reg_write && (word == ADDR_UPDATE_PERIOD);
+  assign write_eps = reg_write && (word == ADDR_EPS);
+  assign write_floor = reg_write && (word == ADDR_S_FLOOR);
+  assign write_fc_fs = reg_write && (word == ADDR_FC_FS);
 
   always_comb begin
-    for (int bit_index = 0; bit_index < TBL_AW; bit_index++) begin
+    for (int bit_index = 0; bit_index < 32; bit_index++) begin
       write_mask[bit_index] = apb_pstrb[bit_index/8];
     end
   end
@@ -394,6 +439,10 @@ module ib_ctrl_regs
       enable_q <= 1'b0;
       train_enable_q <= 1'b0;
       lambda_q <= LAMBDA_RESET;
+      update_period_q <= '0;
+      eps_q <= EPS_RESET;
+      floor_q <= FLOOR_RESET;
+      fc_fs_q <= '0;
       shadow_q <= '{
           train_en: 1'b0,
           r_decim: PERIOD_W'(1),
@@ -417,6 +466,25 @@ module ib_ctrl_regs
       if (write_lambda) begin
         lambda_q <= (lambda_q & ~write_mask[LAMBDA_W-1:0]) |
             (apb_pwdata[LAMBDA_W-1:0] & write_mask[LAMBDA_W-1:0]);
+      end
+
+      if (write_update_period) begin
+        update_period_q <= (update_period_q & ~write_mask[UPD_W-1:0]) |
+            (apb_pwdata[UPD_W-1:0] & write_mask[UPD_W-1:0]);
+      end
+
+      if (write_eps) begin
+        eps_q <= (eps_q & ~write_mask[EPS_W-1:0]) | (apb_pwdata[EPS_W-1:0] & write_mask[EPS_W-1:0]);
+      end
+
+      if (write_floor) begin
+        floor_q <= (floor_q & ~write_mask[FLOOR_W-1:0]) |
+            (apb_pwdata[FLOOR_W-1:0] & write_mask[FLOOR_W-1:0]);
+      end
+
+      if (write_fc_fs) begin
+        fc_fs_q <= (fc_fs_q & ~write_mask[FCFS_W-1:0]) |
+            (apb_pwdata[FCFS_W-1:0] & write_mask[FCFS_W-1:0]);
       end
 
       if (write_mode0) begin
@@ -468,6 +536,10 @@ module ib_ctrl_regs
   assign regs_enable = enable_q;
   assign regs_train_enable = train_enable_q;
   assign regs_lambda = lambda_q;
+  assign regs_update_period = update_period_q;
+  assign regs_eps = eps_q;
+  assign regs_floor = floor_q;
+  assign regs_fc_fs = fc_fs_q;
 
   // INTERRUPTS
   logic [IRQ_W-1:0] irq_set;
@@ -481,6 +553,8 @@ module ib_ctrl_regs
     irq_set[IRQ_MODE_DONE] = core_mode_done;
     irq_set[IRQ_COMMIT_DONE] = wst_ctrl_commit_seen;
     irq_set[IRQ_SRST_DONE] = core_srst_done;
+    irq_set[IRQ_REFRESH_DONE] = job_done;
+    irq_set[IRQ_REFRESH_SKIP] = job_skip;
     irq_set[IRQ_TRAIN_SKIP] = trn_ctrl_skip;
     irq_clear = write_irq_status ? (apb_pwdata[IRQ_W-1:0] & write_mask[IRQ_W-1:0]) : '0;
   end
@@ -514,15 +588,19 @@ module ib_ctrl_regs
     for (int chain = 0; chain < CHAINS; chain++) begin
       cnt_step[CNT_TRAIN_ROW] += STEP_W'(sgr_ctrl_row[chain]);
     end
+    cnt_step[CNT_REFRESH_SKIP] = STEP_W'(job_skip);
+    cnt_step[CNT_REFRESH] = STEP_W'(job_done);
 
-    cnt_clear[CNT_SYNC_ERR]  = reg_write && (word == ADDR_SYNC_ERR_CNT);
-    cnt_clear[CNT_IN_FRAME]  = reg_write && (word == ADDR_IN_FRAME_CNT);
+    cnt_clear[CNT_SYNC_ERR] = reg_write && (word == ADDR_SYNC_ERR_CNT);
+    cnt_clear[CNT_IN_FRAME] = reg_write && (word == ADDR_IN_FRAME_CNT);
     cnt_clear[CNT_OUT_FRAME] = reg_write && (word == ADDR_OUT_FRAME_CNT);
     for (int lane = 0; lane < LANES; lane++) begin
       cnt_clear[CNT_DROP+lane] = reg_write && (word == ADDR_DROP_CNT + WORD_W'(lane));
     end
     cnt_clear[CNT_TRAIN_SKIP] = reg_write && (word == ADDR_TRAIN_SKIP_CNT);
-    cnt_clear[CNT_TRAIN_ROW]  = reg_write && (word == ADDR_TRAIN_ROW_CNT);
+    cnt_clear[CNT_TRAIN_ROW] = reg_write && (word == ADDR_TRAIN_ROW_CNT);
+    cnt_clear[CNT_REFRESH_SKIP] = reg_write && (word == ADDR_REFRESH_SKIP_CNT);
+    cnt_clear[CNT_REFRESH] = reg_write && (word == ADDR_REFRESH_CNT);
   end
 
   // Events in the clearing clock count from zero. The carry out of the sum

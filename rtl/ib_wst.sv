@@ -26,28 +26,34 @@ module ib_wst
     output logic     [BEAM_MAX-1:0] wst_ctrl_gen,
     output logic                    wst_ctrl_layout_ready,
     output logic                    wst_ctrl_commit_seen,
+    input  logic                    ctrl_wst_abort,
+    output logic     [BEAM_MAX-1:0] wst_ctrl_locked,
+    output logic                    wst_ctrl_slv_busy,
 
-    input logic                   slv_wst_wr_valid,
-    input logic    [  BEAM_W-1:0] slv_wst_wr_beam,
-    input logic    [   BIN_W-1:0] slv_wst_wr_bin,
-    input logic    [  ELEM_W-1:0] slv_wst_wr_elem,
-    input ib_wgt_t                slv_wst_wr_data,
-    input logic                   slv_wst_done,
-    input logic    [BEAM_MAX-1:0] slv_wst_done_mask,
+    input  logic                   slv_wst_wr_valid,
+    output logic                   wst_slv_wr_ready,
+    input  logic    [  BEAM_W-1:0] slv_wst_wr_beam,
+    input  logic    [   BIN_W-1:0] slv_wst_wr_bin,
+    input  logic    [  ELEM_W-1:0] slv_wst_wr_elem,
+    input  ib_wgt_t                slv_wst_wr_data,
+    input  logic                   slv_wst_done,
+    input  logic    [BEAM_MAX-1:0] slv_wst_done_mask,
 
-    input  logic                   bwe_wst_rd_en,
-    input  logic    [ WORD_AW-1:0] bwe_wst_rd_addr,
-    input  logic    [    MACS-1:0] bwe_wst_rd_sel,
-    output ib_wgt_t [    MACS-1:0] wst_bwe_rd_data,
-    input  logic                   bwe_wst_frame,
-    input  logic                   bwe_wst_commit,
-    input  logic                   bwe_wst_mode_change,
-    output logic    [BEAM_MAX-1:0] wst_bwe_gen,
-    output logic    [BEAM_MAX-1:0] wst_bwe_valid
+    input  logic                               bwe_wst_rd_en,
+    input  logic    [ WORD_AW-1:0]             bwe_wst_rd_addr,
+    input  logic    [    MACS-1:0][BEAM_W-1:0] bwe_wst_rd_beam,
+    output ib_wgt_t [    MACS-1:0]             wst_bwe_rd_data,
+    input  logic                               bwe_wst_frame,
+    input  logic                               bwe_wst_commit,
+    input  logic                               bwe_wst_mode_change,
+    output logic    [BEAM_MAX-1:0]             wst_bwe_gen,
+    output logic    [BEAM_MAX-1:0]             wst_bwe_valid
 );
 
   localparam int unsigned SLOT_AW = $clog2(MACS);
   localparam int unsigned QM_W = BIN_W + BEAM_W;  // q M + b, below 1,024
+  localparam int unsigned SLV_DEPTH = 4;  // solver writes from acceptance to the RAM
+  localparam int unsigned SLV_OCC_W = $clog2(SLV_DEPTH + 1);
 
   typedef enum logic [2:0] {
     PREP_IDLE,
@@ -61,6 +67,7 @@ module ib_wst
   logic [BEAM_MAX-1:0] gen_q;
   logic [BEAM_MAX-1:0] valid_q;
   logic [BEAM_MAX-1:0] ready_q;
+  logic [BEAM_MAX-1:0] owned_q;  // ready flags set by the solver
   logic [BEAM_MAX-1:0] flip_hist_q[WST_RD_LAT];
   logic [BEAM_MAX-1:0] locked;
   prep_e prep_q;
@@ -70,6 +77,8 @@ module ib_wst
   logic [BEAM_MAX-1:0] gen_d;
   logic [BEAM_MAX-1:0] valid_d;
   logic [BEAM_MAX-1:0] ready_d;
+  logic [BEAM_MAX-1:0] owned_d;
+  logic [BEAM_MAX-1:0] slv_ready;
   logic [BEAM_MAX-1:0] flip;
   prep_e prep_d;
   logic target_d;
@@ -104,16 +113,19 @@ module ib_wst
     flip = '0;
 
     // COMMIT REQUEST
+    // A solver done mask takes effect once every write before it has landed.
     if (ctrl_wst_commit && !gathering) begin
       ready_d = ready_d | (ctrl_wst_commit_mask & ctrl_wst_override);
     end
-    if (slv_idle) begin
-      ready_d = ready_d | (slv_done_q & ~ctrl_wst_override);
-    end
+    slv_ready = slv_idle ? slv_done_q & ~ctrl_wst_override : '0;
+    ready_d   = ready_d | slv_ready;
+    owned_d   = owned_q | slv_ready;
 
     // FRAME EDGE
     if (bwe_wst_frame) begin
-      if (bwe_wst_commit && !ctrl_wst_prepare) begin
+      // A commit that meets a prepared change waits for the new mode's first
+      // frame, because new-layout writes already go to the free bank.
+      if (bwe_wst_commit && !ctrl_wst_prepare && (prep_q == PREP_IDLE || bwe_wst_mode_change)) begin
         flip = ready_q & ~ctrl_wst_freeze;
       end
       case (prep_q)
@@ -135,6 +147,7 @@ module ib_wst
       gen_d   = gen_d ^ flip;
       valid_d = bwe_wst_mode_change ? flip : valid_q | flip;
       ready_d = ready_d & ~flip;
+      owned_d = owned_d & ~flip;
       if (bwe_wst_mode_change) begin
         prep_d = PREP_IDLE;
       end
@@ -145,6 +158,7 @@ module ib_wst
     // at once, because nothing they read is used.
     if (ctrl_wst_prepare) begin
       ready_d = '0;
+      owned_d = '0;
       if (in_bank0 && in_bank1) begin
         target_d = 1'b0;
         prep_d   = PREP_WAIT;
@@ -154,6 +168,14 @@ module ib_wst
         prep_d = PREP_READY;
       end
     end
+
+    // ABORT
+    // Solver beams that have not flipped lose their ready flag, and beams the
+    // host committed keep theirs.
+    if (ctrl_wst_abort) begin
+      ready_d = ready_d & ~owned_d;
+      owned_d = '0;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -161,6 +183,7 @@ module ib_wst
       gen_q <= '0;
       valid_q <= '0;
       ready_q <= '0;
+      owned_q <= '0;
       prep_q <= PREP_IDLE;
       target_q <= 1'b0;
       commit_seen_q <= 1'b0;
@@ -169,6 +192,7 @@ module ib_wst
       end
     end else if (ctrl_dp_clear) begin
       ready_q <= '0;
+      owned_q <= '0;
       prep_q <= PREP_IDLE;
       commit_seen_q <= 1'b0;
       for (int stage = 0; stage < WST_RD_LAT; stage++) begin
@@ -178,6 +202,7 @@ module ib_wst
       gen_q <= gen_d;
       valid_q <= valid_d;
       ready_q <= ready_d;
+      owned_q <= owned_d;
       prep_q <= prep_d;
       target_q <= target_d;
       commit_seen_q <= bwe_wst_frame && bwe_wst_commit;
@@ -193,6 +218,7 @@ module ib_wst
   assign wst_ctrl_gen = gen_q;
   assign wst_ctrl_layout_ready = prep_q == PREP_READY;
   assign wst_ctrl_commit_seen = commit_seen_q;
+  assign wst_ctrl_locked = locked;
   assign wst_bwe_gen = gen_q;
   assign wst_bwe_valid = valid_q;
 
@@ -317,16 +343,18 @@ module ib_wst
   end
 
   // SOLVER PORT
-  // Solver writes follow the host rules for beams that are not overridden
-  // and are dropped while a mode change is prepared. They wait in a short
-  // queue when the host writes the same RAM, and a done mask takes effect
-  // only once every write before it has landed.
+  // A write is taken when valid and ready, and ready is granted only while
+  // the queue has room for every write still in the pipeline. Writes are
+  // dropped during a mode change, after an abort until the soft reset clears,
+  // and for beams the host overrides or whose free bank is still locked.
   typedef struct packed {
-    logic              bank;
+    logic [BEAM_W-1:0] beam;
     logic [WIDX_W-1:0] index;
     ib_wgt_t           data;
   } slv_write_t;
 
+  logic slv_ready_q;
+  logic slv_block_q;  // aborted by a soft reset that has not cleared yet
   logic slv_s1_q;
   logic slv_s2_q;
   logic [BEAM_W-1:0] slv_beam_s1_q;
@@ -338,47 +366,74 @@ module ib_wst
   ib_wgt_t slv_data_s2_q;
   logic [QM_W-1:0] slv_qm_s2_q;
   logic slv_range_err_s2_q;
-  logic slv_keep;
+  logic slv_take;
+  logic slv_flush;
+  logic slv_open;
   logic slv_push;
   logic slv_head_valid;
   logic slv_head_go;
+  logic slv_head_we;
+  logic slv_head_bank;
   logic [SLOT_AW-1:0] slv_head_slot;
+  logic [SLV_OCC_W-1:0] slv_count;
+  logic [SLV_OCC_W:0] slv_occupancy_next;
   slv_write_t slv_entry;
   slv_write_t slv_head;
 
-  assign slv_keep = slv_s2_q && !slv_range_err_s2_q && !ctrl_wst_override[slv_beam_s2_q]
-      && !locked[slv_beam_s2_q] && prep_q == PREP_IDLE;
-  assign slv_push = slv_keep && !ctrl_wst_prepare;
-  assign slv_entry.bank = !gen_q[slv_beam_s2_q];
+  assign slv_take = slv_wst_wr_valid && slv_ready_q;
+  assign slv_flush = ctrl_dp_clear || ctrl_wst_prepare || ctrl_wst_abort;
+  assign slv_open = prep_q == PREP_IDLE && !slv_block_q;
+  assign slv_push = slv_s2_q && !slv_range_err_s2_q && slv_open;
+  assign slv_entry.beam = slv_beam_s2_q;
   assign slv_entry.index = WIDX_W'(slv_qm_s2_q * QM_W'(lay_n) + QM_W'(slv_elem_s2_q));
   assign slv_entry.data = slv_data_s2_q;
+
+  // The bank and the lock are looked up as the write leaves the queue.
+  assign slv_head_bank = !gen_q[slv_head.beam];
   assign slv_head_slot = slv_head.index[SLOT_AW-1:0];
   assign slv_head_go = slv_head_valid
-      && !(host_we && tbl_bank_s3_q == slv_head.bank && host_slot == slv_head_slot);
+      && !(host_we && tbl_bank_s3_q == slv_head_bank && host_slot == slv_head_slot);
+  assign slv_head_we = slv_head_go && !ctrl_wst_override[slv_head.beam] && !locked[slv_head.beam];
   assign slv_idle = !slv_s1_q && !slv_s2_q && !slv_head_valid;
+  assign slv_occupancy_next = (SLV_OCC_W + 1)'(slv_count) + (SLV_OCC_W + 1)'(slv_push)
+      - (SLV_OCC_W + 1)'(slv_head_go) + (SLV_OCC_W + 1)'(slv_take) + (SLV_OCC_W + 1)'(slv_s1_q);
+
+  // A mode change blocks through prep_q, so only a soft reset sets the block.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slv_block_q <= 1'b0;
+    end else if (ctrl_dp_clear) begin
+      slv_block_q <= 1'b0;
+    end else if (ctrl_wst_abort && !ctrl_wst_prepare) begin
+      slv_block_q <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slv_s1_q   <= 1'b0;
-      slv_s2_q   <= 1'b0;
+      slv_ready_q <= 1'b0;
+      slv_s1_q <= 1'b0;
+      slv_s2_q <= 1'b0;
       slv_done_q <= '0;
-    end else if (ctrl_dp_clear || ctrl_wst_prepare) begin
-      slv_s1_q   <= 1'b0;
-      slv_s2_q   <= 1'b0;
+    end else if (slv_flush) begin
+      slv_ready_q <= 1'b1;
+      slv_s1_q <= 1'b0;
+      slv_s2_q <= 1'b0;
       slv_done_q <= '0;
     end else begin
-      slv_s1_q <= slv_wst_wr_valid;
+      slv_ready_q <= slv_occupancy_next < (SLV_OCC_W + 1)'(SLV_DEPTH);
+      slv_s1_q <= slv_take;
       slv_s2_q <= slv_s1_q;
       if (slv_idle) begin
-        slv_done_q <= slv_wst_done && prep_q == PREP_IDLE ? slv_wst_done_mask : '0;
-      end else if (slv_wst_done && prep_q == PREP_IDLE) begin
+        slv_done_q <= slv_wst_done && slv_open ? slv_wst_done_mask : '0;
+      end else if (slv_wst_done && slv_open) begin
         slv_done_q <= slv_done_q | slv_wst_done_mask;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (slv_wst_wr_valid) begin
+    if (slv_take) begin
       slv_beam_s1_q <= slv_wst_wr_beam;
       slv_bin_s1_q  <= slv_wst_wr_bin;
       slv_elem_s1_q <= slv_wst_wr_elem;
@@ -396,24 +451,27 @@ module ib_wst
     end
   end
 
-  // The checker asserts that the queue never overflows.
+  // The checker asserts that the credit keeps the queue from overflowing.
   /* verilator lint_off PINCONNECTEMPTY */
   ib_fifo #(
       .WIDTH($bits(slv_write_t)),
-      .DEPTH(4)
+      .DEPTH(SLV_DEPTH)
   ) u_slv_fifo (
       .clk(clk),
       .rst_n(rst_n),
-      .clear(ctrl_dp_clear || ctrl_wst_prepare),
+      .clear(slv_flush),
       .in_valid(slv_push),
       .in_ready(),
       .in_data(slv_entry),
       .out_valid(slv_head_valid),
       .out_ready(slv_head_go),
       .out_data(slv_head),
-      .count()
+      .count(slv_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  assign wst_slv_wr_ready  = slv_ready_q;
+  assign wst_ctrl_slv_busy = !slv_idle || slv_done_q != '0;
 
   // READ PIPE
   // The merged word is copied into the target bank in the clock it leaves
@@ -421,6 +479,7 @@ module ib_wst
   logic rd_s1_q;
   logic gather_s1_q;
   logic [WORD_AW-1:0] rd_addr_s1_q;
+  logic [MACS-1:0] rd_sel;  // bank of each slot's beam in the clock of the read
   logic [MACS-1:0] rd_sel_s1_q;
   ib_wgt_t ram_rd_data[2][MACS];
   ib_wgt_t merged[MACS];
@@ -441,12 +500,13 @@ module ib_wst
   always_ff @(posedge clk) begin
     if (bwe_wst_rd_en) begin
       rd_addr_s1_q <= bwe_wst_rd_addr;
-      rd_sel_s1_q  <= bwe_wst_rd_sel;
+      rd_sel_s1_q  <= rd_sel;
     end
   end
 
   always_comb begin
     for (int j = 0; j < MACS; j++) begin
+      rd_sel[j] = gen_q[bwe_wst_rd_beam[j]];
       merged[j] = rd_sel_s1_q[j] ? ram_rd_data[1][j] : ram_rd_data[0][j];
     end
   end
@@ -470,7 +530,7 @@ module ib_wst
 
       assign gather_we = gather_s1_q && target_q == 1'(bank);
       assign host_slot_we = host_we && tbl_bank_s3_q == 1'(bank) && host_slot == SLOT_AW'(slot);
-      assign slv_slot_we = slv_head_go && slv_head.bank == 1'(bank)
+      assign slv_slot_we = slv_head_we && slv_head_bank == 1'(bank)
           && slv_head_slot == SLOT_AW'(slot);
 
       ib_ram_1r1w #(
@@ -482,7 +542,7 @@ module ib_wst
           .wr_addr(gather_we ? rd_addr_s1_q : host_slot_we ? host_word :
               slv_head.index[WIDX_W-1:SLOT_AW]),
           .wr_data(gather_we ? merged[slot] : host_slot_we ? tbl_data_s3_q : slv_head.data),
-          .rd_en(bwe_wst_rd_en && bwe_wst_rd_sel[slot] == 1'(bank)),
+          .rd_en(bwe_wst_rd_en && rd_sel[slot] == 1'(bank)),
           .rd_addr(bwe_wst_rd_addr),
           .rd_data(ram_rd_data[bank][slot])
       );

@@ -26,9 +26,17 @@
 #define IB_MVDR_IN_FRAME_CNT_OFFSET  0x064u
 #define IB_MVDR_OUT_FRAME_CNT_OFFSET 0x068u
 #define IB_MVDR_DROP_CNT_OFFSET(lane) (0x070u + 4u * (unsigned)(lane))
-#define IB_MVDR_LAMBDA_OFFSET         0x084u
-#define IB_MVDR_TRAIN_SKIP_CNT_OFFSET 0x0ACu
-#define IB_MVDR_TRAIN_ROW_CNT_OFFSET  0x0B0u
+#define IB_MVDR_UPDATE_PERIOD_OFFSET    0x080u
+#define IB_MVDR_LAMBDA_OFFSET           0x084u
+#define IB_MVDR_EPS_OFFSET              0x088u
+#define IB_MVDR_S_FLOOR_OFFSET          0x08Cu
+#define IB_MVDR_FC_FS_OFFSET            0x090u
+#define IB_MVDR_JOB_STATUS_OFFSET       0x0A4u
+#define IB_MVDR_REFRESH_SKIP_CNT_OFFSET 0x0A8u
+#define IB_MVDR_TRAIN_SKIP_CNT_OFFSET   0x0ACu
+#define IB_MVDR_TRAIN_ROW_CNT_OFFSET    0x0B0u
+#define IB_MVDR_REFRESH_CNT_OFFSET      0x0B4u
+#define IB_MVDR_REFRESH_CYCLES_OFFSET   0x0B8u
 
 /* FIXED VALUES */
 #define IB_MVDR_ID_VALUE      0x49424D56u
@@ -36,6 +44,8 @@
 #define IB_MVDR_LANES         4u
 #define IB_MVDR_BEAMS         8u
 #define IB_MVDR_LAMBDA_RESET  0x0000FF00u
+#define IB_MVDR_EPS_RESET     0x00000010u
+#define IB_MVDR_S_FLOOR_RESET 0x00000001u
 
 /* CTRL */
 #define IB_MVDR_CTRL_ENABLE_SHIFT     0u
@@ -136,7 +146,7 @@
 #define IB_MVDR_TBL_SFB_PROTO 1u
 #define IB_MVDR_TBL_CAL       2u
 #define IB_MVDR_TBL_WEIGHT    3u
-#define IB_MVDR_TBL_DELAY     4u /* not built, every access returns an error */
+#define IB_MVDR_TBL_DELAY     4u /* refused while a refresh or scan runs */
 #define IB_MVDR_TBL_STATE     5u /* read only, refused while the array holds a row */
 
 #define IB_MVDR_TBL_SEL_MASK          0x00000007u
@@ -190,12 +200,32 @@
 #define IB_MVDR_IRQ_EGRESS_DROP 0x00000004u
 #define IB_MVDR_IRQ_MODE_DONE   0x00000008u
 #define IB_MVDR_IRQ_COMMIT_DONE 0x00000010u
-#define IB_MVDR_IRQ_SRST_DONE   0x00000020u
-#define IB_MVDR_IRQ_TRAIN_SKIP  0x00001000u
-#define IB_MVDR_IRQ_ALL         0x0000103Fu
+#define IB_MVDR_IRQ_SRST_DONE    0x00000020u
+#define IB_MVDR_IRQ_REFRESH_DONE 0x00000100u
+#define IB_MVDR_IRQ_REFRESH_SKIP 0x00000200u
+#define IB_MVDR_IRQ_TRAIN_SKIP   0x00001000u
+#define IB_MVDR_IRQ_ALL          0x0000133Fu
 
 /* LAMBDA */
 #define IB_MVDR_LAMBDA_SHIFT 0u
 #define IB_MVDR_LAMBDA_MASK  0x0000FFFFu
+
+/* REFRESH PARAMETERS */
+#define IB_MVDR_UPDATE_PERIOD_MASK 0x0000FFFFu /* frames, 0 stops refreshes */
+#define IB_MVDR_EPS_MASK           0x0000FFFFu /* eps = EPS / 2^16 */
+#define IB_MVDR_S_FLOOR_MASK       0x0000FFFFu /* LSB 2^-36 */
+#define IB_MVDR_FC_FS_MASK         0xFFFFFFFFu /* signed, LSB 2^-24 */
+
+/* JOB_STATUS */
+#define IB_MVDR_JOB_STATUS_REFRESH_BUSY_MASK 0x00000001u
+#define IB_MVDR_JOB_STATUS_SCAN_BUSY_MASK    0x00000002u
+#define IB_MVDR_JOB_STATUS_AXI_ERROR_MASK    0x00000004u
+
+/* DELAY TABLE ENTRY */
+#define IB_MVDR_TBL_ADDR_ROW_DELAY_SHIFT 4u
+#define IB_MVDR_TBL_ADDR_ROW_DELAY_MASK  0x00001FF0u
+#define IB_MVDR_DELAY_BEAM_ROW(set)      ((unsigned)(set))
+#define IB_MVDR_DELAY_SCAN_ROW(dir)      (8u + (unsigned)(dir))
+#define IB_MVDR_TBL_DATA_TAU_MASK        0x00FFFFFFu /* signed, LSB 2^-16 sample */
 
 #endif /* IB_MVDR_REGS_H */

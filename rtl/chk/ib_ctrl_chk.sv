@@ -36,7 +36,22 @@ module ib_ctrl_chk
     input logic       active_gen_q,
     input logic [7:0] stamp_cnt_q,
     input logic       regs_enable,
-    input logic       srst_busy_q
+    input logic       srst_busy_q,
+
+    input logic                trn_ctrl_boundary,
+    input logic                ctrl_slv_start,
+    input logic [BEAM_MAX-1:0] ctrl_slv_beams,
+    input logic                ctrl_slv_abort,
+    input logic [   EPS_W-1:0] ctrl_slv_eps,
+    input logic [ FLOOR_W-1:0] ctrl_slv_floor,
+    input logic [  FCFS_W-1:0] ctrl_stg_fc_fs,
+    input logic                slv_ctrl_busy,
+    input logic                slv_ctrl_done,
+    input logic                scn_ctrl_busy,
+    input logic                job_running,
+    input logic                job_refresh_busy,
+    input logic                job_skip,
+    input logic                job_done
 );
 
   default clocking cb @(posedge clk);
@@ -77,7 +92,7 @@ module ib_ctrl_chk
   a_tbl_one_kind :
   assert property (!(ctrl_tbl_req.wr && ctrl_tbl_req.rd));
   a_tbl_id_built :
-  assert property (tbl_active |-> (ctrl_tbl_req.id <= TBL_WEIGHT) || (ctrl_tbl_req.id == TBL_STATE));
+  assert property (tbl_active |-> (ctrl_tbl_req.id <= TBL_DELAY) || (ctrl_tbl_req.id == TBL_STATE));
   a_tbl_stable :
   assert property (tbl_active && !core_tbl_done |=> $stable(ctrl_tbl_req));
   a_tbl_drop :
@@ -143,6 +158,43 @@ module ib_ctrl_chk
   a_hold_enable :
   assert property (!regs_enable |-> ctrl_dp_hold);
 
+  // REFRESH JOBS
+  logic tbl_delay;
+
+  assign tbl_delay = tbl_active && (ctrl_tbl_req.id == TBL_DELAY);
+
+  a_start_pulse :
+  assert property (ctrl_slv_start |=> !ctrl_slv_start);
+  a_start_solver_idle :
+  assert property (ctrl_slv_start |-> !slv_ctrl_busy && !ctrl_slv_abort);
+  a_start_set :
+  assert property (ctrl_slv_start |-> ctrl_slv_beams != '0 &&
+      (ctrl_slv_beams & (ctrl_wst_freeze | ctrl_wst_override)) == '0);
+  a_start_no_delay_access :
+  assert property (ctrl_slv_start |-> !tbl_delay);
+  a_delay_refused :
+  assert property (tbl_delay && !$past(tbl_active) |-> !$past(job_refresh_busy || scn_ctrl_busy));
+  a_abort_pulse :
+  assert property (ctrl_slv_abort |=> !ctrl_slv_abort);
+  a_skip_at_boundary :
+  assert property (job_skip |-> trn_ctrl_boundary);
+  a_done_in_refresh :
+  assert property (job_done |-> slv_ctrl_done && job_running);
+  a_refresh_inputs_held :
+  assert property ($past(
+      job_running
+  ) && job_running |-> $stable(
+      ctrl_slv_beams
+  ) && $stable(
+      ctrl_slv_eps
+  ) && $stable(
+      ctrl_slv_floor
+  ) && $stable(
+      ctrl_stg_fc_fs
+  ));
+  a_solve_masks_held :
+  assert property (job_running |-> (ctrl_slv_beams & (ctrl_wst_freeze | ctrl_wst_override)) == '0);
+
 endmodule
 
 bind ib_ctrl ib_ctrl_chk u_ib_ctrl_chk (
@@ -174,5 +226,19 @@ bind ib_ctrl ib_ctrl_chk u_ib_ctrl_chk (
     .active_gen_q(active_gen_q),
     .stamp_cnt_q(stamp_cnt_q),
     .regs_enable(regs_enable),
-    .srst_busy_q(srst_busy_q)
+    .srst_busy_q(srst_busy_q),
+    .trn_ctrl_boundary(trn_ctrl_boundary),
+    .ctrl_slv_start(ctrl_slv_start),
+    .ctrl_slv_beams(ctrl_slv_beams),
+    .ctrl_slv_abort(ctrl_slv_abort),
+    .ctrl_slv_eps(ctrl_slv_eps),
+    .ctrl_slv_floor(ctrl_slv_floor),
+    .ctrl_stg_fc_fs(ctrl_stg_fc_fs),
+    .slv_ctrl_busy(slv_ctrl_busy),
+    .slv_ctrl_done(slv_ctrl_done),
+    .scn_ctrl_busy(scn_ctrl_busy),
+    .job_running(u_job.running),
+    .job_refresh_busy(job_refresh_busy),
+    .job_skip(job_skip),
+    .job_done(job_done)
 );

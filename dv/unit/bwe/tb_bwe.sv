@@ -18,7 +18,7 @@ module tb_bwe;
   ib_pair_t [LANES-1:0] ctn_bwe_data;
   logic bwe_wst_rd_en;
   logic [WORD_AW-1:0] bwe_wst_rd_addr;
-  logic [MACS-1:0] bwe_wst_rd_sel;
+  logic [MACS-1:0][BEAM_W-1:0] bwe_wst_rd_beam;
   ib_wgt_t [MACS-1:0] wst_bwe_rd_data;
   logic bwe_wst_frame;
   logic bwe_wst_commit;
@@ -39,12 +39,11 @@ module tb_bwe;
       .ctn_bwe_data(ctn_bwe_data),
       .bwe_wst_rd_en(bwe_wst_rd_en),
       .bwe_wst_rd_addr(bwe_wst_rd_addr),
-      .bwe_wst_rd_sel(bwe_wst_rd_sel),
+      .bwe_wst_rd_beam(bwe_wst_rd_beam),
       .wst_bwe_rd_data(wst_bwe_rd_data),
       .bwe_wst_frame(bwe_wst_frame),
       .bwe_wst_commit(bwe_wst_commit),
       .bwe_wst_mode_change(bwe_wst_mode_change),
-      .wst_bwe_gen(wst_bwe_gen),
       .wst_bwe_valid(wst_bwe_valid),
       .bwe_sfb_valid(bwe_sfb_valid),
       .bwe_sfb_beat(bwe_sfb_beat),
@@ -87,8 +86,8 @@ module tb_bwe;
 
   always_ff @(posedge clk) begin
     for (int j = 0; j < MACS; j++) begin
-      rd_word_q[j] <= bwe_wst_rd_sel[j] ? bank1[int'(bwe_wst_rd_addr) * MACS + j]
-                                        : bank0[int'(bwe_wst_rd_addr) * MACS + j];
+      rd_word_q[j] <= wst_bwe_gen[bwe_wst_rd_beam[j]] ? bank1[int'(bwe_wst_rd_addr) * MACS + j]
+                                                       : bank0[int'(bwe_wst_rd_addr) * MACS + j];
     end
     wst_bwe_rd_data <= rd_word_q;
   end
@@ -121,7 +120,7 @@ module tb_bwe;
       .slv_wst_done_mask('0),
       .bwe_wst_rd_en(bwe_wst_rd_en),
       .bwe_wst_rd_addr(bwe_wst_rd_addr),
-      .bwe_wst_rd_sel(bwe_wst_rd_sel),
+      .bwe_wst_rd_beam(bwe_wst_rd_beam),
       .wst_bwe_rd_data(wst_bwe_rd_data),
       .bwe_wst_frame(bwe_wst_frame),
       .bwe_wst_commit(bwe_wst_commit),

@@ -24,15 +24,23 @@ REGISTERS = [
     ("TBL_SEL", 0x040, "RW", 0, 0x7),
     ("TBL_ADDR", 0x044, "RW", 0, 0x1FFFF),
     ("TBL_DATA", 0x048, "TBL", 0, 0),
-    ("IRQ_STATUS", 0x050, "W1C", 0, 0x103F),
-    ("IRQ_ENABLE", 0x054, "RW", 0, 0x103F),
+    ("IRQ_STATUS", 0x050, "W1C", 0, 0x133F),
+    ("IRQ_ENABLE", 0x054, "RW", 0, 0x133F),
     ("SYNC_ERR_CNT", 0x060, "RC", 0, 0),
     ("IN_FRAME_CNT", 0x064, "RC", 0, 0),
     ("OUT_FRAME_CNT", 0x068, "RC", 0, 0),
 ] + [(f"DROP_CNT{e}", 0x070 + 4 * e, "RC", 0, 0) for e in range(4)] + [
+    ("UPDATE_PERIOD", 0x080, "RW", 0, 0xFFFF),
     ("LAMBDA", 0x084, "RW", 0xFF00, 0xFFFF),
+    ("EPS", 0x088, "RW", 0x0010, 0xFFFF),
+    ("S_FLOOR", 0x08C, "RW", 0x0001, 0xFFFF),
+    ("FC_FS", 0x090, "RW", 0, 0xFFFFFFFF),
+    ("JOB_STATUS", 0x0A4, "RO", 0, 0),
+    ("REFRESH_SKIP_CNT", 0x0A8, "RC", 0, 0),
     ("TRAIN_SKIP_CNT", 0x0AC, "RC", 0, 0),
     ("TRAIN_ROW_CNT", 0x0B0, "RC", 0, 0),
+    ("REFRESH_CNT", 0x0B4, "RC", 0, 0),
+    ("REFRESH_CYCLES", 0x0B8, "RO", 0, 0),
 ]
 
 MODE0_FIELDS = 0x010F071F

@@ -26,9 +26,17 @@ module tb_ctrl;
   localparam logic [15:0] A_IN_FRAME_CNT = 16'h064;
   localparam logic [15:0] A_OUT_FRAME_CNT = 16'h068;
   localparam logic [15:0] A_DROP_CNT = 16'h070;
+  localparam logic [15:0] A_UPDATE_PERIOD = 16'h080;
   localparam logic [15:0] A_LAMBDA = 16'h084;
+  localparam logic [15:0] A_EPS = 16'h088;
+  localparam logic [15:0] A_S_FLOOR = 16'h08C;
+  localparam logic [15:0] A_FC_FS = 16'h090;
+  localparam logic [15:0] A_JOB_STATUS = 16'h0A4;
+  localparam logic [15:0] A_REFRESH_SKIP_CNT = 16'h0A8;
   localparam logic [15:0] A_TRAIN_SKIP_CNT = 16'h0AC;
   localparam logic [15:0] A_TRAIN_ROW_CNT = 16'h0B0;
+  localparam logic [15:0] A_REFRESH_CNT = 16'h0B4;
+  localparam logic [15:0] A_REFRESH_CYCLES = 16'h0B8;
 
   // FIELDS
   localparam logic [31:0] ST_MODE_BUSY = 32'h001;
@@ -48,6 +56,9 @@ module tb_ctrl;
   localparam int IRQ_COMMIT_DONE = 4;
   localparam int IRQ_SRST_DONE = 5;
   localparam int IRQ_TRAIN_SKIP = 12;
+  localparam logic [31:0] IRQ_REFRESH_DONE = 32'h100;
+  localparam logic [31:0] IRQ_REFRESH_SKIP = 32'h200;
+  localparam logic [31:0] JOB_REFRESH_BUSY = 32'h1;
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [31:0] CTRL_SOFT_RESET = 32'h2;
   localparam logic [31:0] CTRL_TRAIN_EN = 32'h4;
@@ -58,7 +69,8 @@ module tb_ctrl;
 
   localparam int EGR_LAT = 40;  // ingress frame start to egress sof
   localparam int WST_LAT = 20;  // ingress frame start to commit seen
-  localparam int TBL_UNITS = 6;  // one responder per table id, the delay table has none
+  localparam int TBL_UNITS = 6;  // one responder per table id
+  localparam int TBL_STG = 4;
   localparam int TBL_TST = 5;
   localparam int CNT_TRAIN_SKIP = 7;  // counter index in ib_ctrl_regs
   localparam int CNT_TRAIN_ROW = 8;
@@ -118,6 +130,20 @@ module tb_ctrl;
   logic sgr_tst_idle = 1'b1;
   logic [CHAINS-1:0] sgr_ctrl_row = '0;
   logic irq;
+  logic ctrl_wst_abort;
+  logic [BEAM_MAX-1:0] wst_ctrl_locked;
+  logic wst_ctrl_slv_busy;
+  logic [UPD_W-1:0] ctrl_trn_period;
+  logic trn_ctrl_boundary = 1'b0;
+  logic ctrl_slv_start;
+  logic [BEAM_MAX-1:0] ctrl_slv_beams;
+  logic ctrl_slv_abort;
+  logic [EPS_W-1:0] ctrl_slv_eps;
+  logic [FLOOR_W-1:0] ctrl_slv_floor;
+  logic slv_ctrl_busy;
+  logic slv_ctrl_done;
+  logic [FCFS_W-1:0] ctrl_stg_fc_fs;
+  logic scn_ctrl_busy = 1'b0;
 
   ib_ctrl dut (
       .clk(clk),
@@ -149,6 +175,7 @@ module tb_ctrl;
       .cal_ctrl_tbl_rsp(tbl_rsp[2]),
       .wst_ctrl_tbl_rsp(tbl_rsp[3]),
       .tst_ctrl_tbl_rsp(tbl_rsp[TBL_TST]),
+      .stg_ctrl_tbl_rsp(tbl_rsp[TBL_STG]),
       .ctrl_wst_prepare(ctrl_wst_prepare),
       .ctrl_wst_commit(ctrl_wst_commit),
       .ctrl_wst_commit_mask(ctrl_wst_commit_mask),
@@ -160,6 +187,9 @@ module tb_ctrl;
       .wst_ctrl_gen(wst_ctrl_gen),
       .wst_ctrl_layout_ready(wst_ctrl_layout_ready),
       .wst_ctrl_commit_seen(wst_ctrl_commit_seen),
+      .ctrl_wst_abort(ctrl_wst_abort),
+      .wst_ctrl_locked(wst_ctrl_locked),
+      .wst_ctrl_slv_busy(wst_ctrl_slv_busy),
       .egr_ctrl_quiet(egr_ctrl_quiet),
       .egr_ctrl_sof(egr_ctrl_sof),
       .egr_ctrl_gen(egr_ctrl_gen),
@@ -170,6 +200,17 @@ module tb_ctrl;
       .trn_ctrl_busy(trn_ctrl_busy),
       .sgr_tst_idle(sgr_tst_idle),
       .sgr_ctrl_row(sgr_ctrl_row),
+      .ctrl_trn_period(ctrl_trn_period),
+      .trn_ctrl_boundary(trn_ctrl_boundary),
+      .ctrl_slv_start(ctrl_slv_start),
+      .ctrl_slv_beams(ctrl_slv_beams),
+      .ctrl_slv_abort(ctrl_slv_abort),
+      .ctrl_slv_eps(ctrl_slv_eps),
+      .ctrl_slv_floor(ctrl_slv_floor),
+      .slv_ctrl_busy(slv_ctrl_busy),
+      .slv_ctrl_done(slv_ctrl_done),
+      .ctrl_stg_fc_fs(ctrl_stg_fc_fs),
+      .scn_ctrl_busy(scn_ctrl_busy),
       .irq(irq)
   );
 
@@ -316,9 +357,65 @@ module tb_ctrl;
     end
   end
 
+  // SOLVER STAND-IN
+  // A started refresh runs solve_len clocks and ends with done, and an
+  // aborted one stops abort_tail clocks later without done.
+  typedef enum {
+    SOLVER_IDLE,
+    SOLVER_RUN,
+    SOLVER_STOP
+  } solver_e;
+
+  int solve_len = 100;
+  int abort_tail = 3;
+  int land_delay = 5;  // clocks the store takes to land the last writes
+  solver_e solver_state = SOLVER_IDLE;
+  int solver_timer = 0;
+  logic [BEAM_MAX-1:0] solver_beams = '0;
+  logic solver_done_q = 1'b0;
+
+  assign slv_ctrl_busy = solver_state != SOLVER_IDLE;
+  assign slv_ctrl_done = solver_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      solver_state  <= SOLVER_IDLE;
+      solver_timer  <= 0;
+      solver_done_q <= 1'b0;
+    end else begin
+      solver_done_q <= 1'b0;
+      case (solver_state)
+        SOLVER_IDLE: begin
+          if (ctrl_slv_start) begin
+            solver_state <= SOLVER_RUN;
+            solver_timer <= solve_len;
+            solver_beams <= ctrl_slv_beams;
+          end
+        end
+        SOLVER_RUN: begin
+          if (ctrl_slv_abort) begin
+            solver_state <= SOLVER_STOP;
+            solver_timer <= abort_tail;
+          end else if (solver_timer <= 1) begin
+            solver_state  <= SOLVER_IDLE;
+            solver_done_q <= 1'b1;
+          end else begin
+            solver_timer <= solver_timer - 1;
+          end
+        end
+        default: begin
+          if (solver_timer <= 1) solver_state <= SOLVER_IDLE;
+          else solver_timer <= solver_timer - 1;
+        end
+      endcase
+    end
+  end
+
   // WEIGHT STORE STAND-IN
   // Layout ready is high only from a prepare, after layout_delay clocks,
-  // until the new mode reaches the store.
+  // until the new mode reaches the store. A solver done mask sets its beams
+  // ready land_delay clocks later, and an abort drops the solver's ready
+  // flags that have not flipped.
   int layout_delay = 6;
   int layout_timer = 0;
   logic [WST_LAT-1:0] wst_pipe = '0;
@@ -328,6 +425,13 @@ module tb_ctrl;
   logic [BEAM_MAX-1:0] wst_gen_q = '0;
   logic wst_layout_q = 1'b0;
   logic [BEAM_MAX-1:0] wst_flip;
+  logic [BEAM_MAX-1:0] wst_owned_q = '0;
+  logic [BEAM_MAX-1:0] wst_pending_q = '0;
+  logic [BEAM_MAX-1:0] wst_flip_hist[2] = '{default: '0};
+  int land_timer = 0;
+
+  assign wst_ctrl_slv_busy = wst_pending_q != '0;
+  assign wst_ctrl_locked = wst_ready_q | wst_flip_hist[0] | wst_flip_hist[1];
 
   assign wst_ctrl_ready = wst_ready_q;
   assign wst_ctrl_valid = wst_valid_q;
@@ -345,13 +449,35 @@ module tb_ctrl;
       wst_gen_q <= '0;
       wst_layout_q <= 1'b0;
       layout_timer <= 0;
+      wst_owned_q <= '0;
+      wst_pending_q <= '0;
+      wst_flip_hist <= '{default: '0};
     end else if (ctrl_dp_clear) begin
       wst_pipe <= '0;
       wst_mode_pipe <= '0;
       wst_ready_q <= '0;
       wst_layout_q <= 1'b0;
       layout_timer <= 0;
+      wst_owned_q <= '0;
+      wst_pending_q <= '0;
+      wst_flip_hist <= '{default: '0};
     end else begin
+      logic [BEAM_MAX-1:0] landed;
+      landed = (wst_pending_q != '0 && land_timer <= 1) ? wst_pending_q & ~ctrl_wst_override : '0;
+      if (slv_ctrl_done) begin
+        wst_pending_q <= solver_beams;
+        land_timer <= land_delay;
+      end else if (wst_pending_q != '0) begin
+        if (land_timer <= 1) wst_pending_q <= '0;
+        else land_timer <= land_timer - 1;
+      end
+      wst_flip_hist <= '{wst_flip, wst_flip_hist[0]};
+      if (ctrl_wst_abort) begin
+        wst_owned_q   <= '0;
+        wst_pending_q <= '0;
+      end else begin
+        wst_owned_q <= (wst_owned_q | landed) & ~wst_flip;
+      end
       wst_pipe <= {wst_pipe[WST_LAT-2:0], ing_ctrl_commit_ack};
       wst_mode_pipe <= {wst_mode_pipe[WST_LAT-2:0], ing_ctrl_mode_ack};
       wst_gen_q <= wst_gen_q ^ wst_flip;
@@ -361,7 +487,8 @@ module tb_ctrl;
         wst_layout_q <= 1'b0;
         layout_timer <= layout_delay;
       end else begin
-        wst_ready_q <= (wst_ready_q & ~wst_flip) | (ctrl_wst_commit ? ctrl_wst_commit_mask : '0);
+        wst_ready_q <= ((wst_ready_q & ~wst_flip) | (ctrl_wst_commit ? ctrl_wst_commit_mask : '0) |
+            landed) & ~(ctrl_wst_abort ? wst_owned_q | landed : '0);
         if (wst_mode_pipe[WST_LAT-1]) begin
           wst_layout_q <= 1'b0;
           layout_timer <= 0;
@@ -620,7 +747,7 @@ module tb_ctrl;
       reg_map.push_back(entry);
     end
     $fclose(fd);
-    if (reg_map.size() != 30) fail($sformatf("regs.txt has %0d entries", reg_map.size()));
+    if (reg_map.size() != 38) fail($sformatf("regs.txt has %0d entries", reg_map.size()));
   endtask
 
   task automatic test_regs();
@@ -832,7 +959,7 @@ module tb_ctrl;
 
     // Tables not built
     for (int id = 4; id < 8; id++) begin
-      if (id == TBL_TST) continue;
+      if (id == TBL_TST || id == TBL_STG) continue;
       wr(A_TBL_SEL, 32'(id));
       wr(A_TBL_ADDR, 32'h0040);
       count = tbl_total();
@@ -1816,7 +1943,7 @@ module tb_ctrl;
     rd_check(A_IRQ_ENABLE, 0);
     check("irq without byte 1", 32'(irq), 0);
     apb(1'b1, A_IRQ_ENABLE, 32'hFFFF_FFFF, 4'h2, data, err, waits);
-    rd_check(A_IRQ_ENABLE, 32'h1000);
+    rd_check(A_IRQ_ENABLE, 32'h1300);
     check("irq with TRAIN_SKIP enabled", 32'(irq), 1);
     apb(1'b1, A_IRQ_STATUS, 32'h1000, 4'h1, data, err, waits);
     rd_check(A_IRQ_STATUS, 32'h1000);
@@ -1827,7 +1954,7 @@ module tb_ctrl;
     rd_check(A_IRQ_STATUS, 0);
     check("irq after TRAIN_SKIP clear", 32'(irq), 0);
     wr(A_IRQ_ENABLE, 32'hFFFF_FFFF);
-    rd_check(A_IRQ_ENABLE, 32'h103F);
+    rd_check(A_IRQ_ENABLE, 32'h133F);
     wr(A_IRQ_ENABLE, 0);
 
     // State table reads at every ack delay
@@ -2014,6 +2141,292 @@ module tb_ctrl;
     ing_hold_req = 1'b0;
   endtask
 
+  // REFRESH JOBS
+  int starts = 0;
+  int aborts = 0;
+  int dones = 0;
+  int start_cycle = 0;
+  int done_cycle = 0;
+  int boundary_cycle = 0;
+  logic [BEAM_MAX-1:0] start_beams = '0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ctrl_slv_start) begin
+        starts <= starts + 1;
+        start_cycle <= cyc;
+        start_beams <= ctrl_slv_beams;
+      end
+      if (ctrl_slv_abort) aborts <= aborts + 1;
+      if (slv_ctrl_done) begin
+        dones <= dones + 1;
+        done_cycle <= cyc;
+      end
+      if (trn_ctrl_boundary) boundary_cycle <= cyc;
+    end
+  end
+
+  task automatic boundary();
+    @(negedge clk);
+    trn_ctrl_boundary = 1'b1;
+    @(negedge clk);
+    trn_ctrl_boundary = 1'b0;
+  endtask
+
+  task automatic wait_done(input int count);
+    int clocks = 0;
+    while (dones < count && clocks < 5000) begin
+      @(posedge clk);
+      clocks++;
+    end
+    if (dones < count) fail("solver done never came");
+    @(negedge clk);
+  endtask
+
+  // N = 4, K = 16, M = 4, beams 2 and 3 left to the solver
+  task automatic refresh_mode(input logic [31:0] mode0);
+    wr(A_CTRL, CTRL_ENABLE);
+    set_mode(mode0, RESET_MODE1);
+    command(CMD_COMMIT, 4'd0);
+    settle();
+    wr(A_FREEZE, 32'h00);
+    wr(A_OVERRIDE, 32'hF3);
+    poll(A_EFFECTIVE, 32'hF300, 32'hFFFF);
+  endtask
+
+  task automatic test_refresh();
+    logic [31:0] data;
+    logic [BEAM_MAX-1:0] gen_before;
+    bit err;
+    int waits;
+    int count;
+    int base_starts;
+    int base_aborts;
+    int base_dones;
+    int refresh_boundary;
+
+    // Registers and their outputs
+    idle(2);
+    check("period out of reset", 32'(ctrl_trn_period), 0);
+    check("eps out of reset", 32'(ctrl_slv_eps), 32'h10);
+    check("floor out of reset", 32'(ctrl_slv_floor), 1);
+    wr(A_UPDATE_PERIOD, 32'hABCD_0005);
+    rd_check(A_UPDATE_PERIOD, 32'h0005);
+    check("period port", 32'(ctrl_trn_period), 5);
+    wr(A_EPS, 32'h0123);
+    wr(A_S_FLOOR, 32'h0456);
+    wr(A_FC_FS, 32'h89AB_CDEF);
+    idle(2);
+    check("eps port", 32'(ctrl_slv_eps), 32'h0123);
+    check("floor port", 32'(ctrl_slv_floor), 32'h0456);
+    check("fc_fs port", 32'(ctrl_stg_fc_fs), 32'h89AB_CDEF);
+    rd_check(A_JOB_STATUS, 0);
+
+    // Delay table while idle
+    wr(A_TBL_SEL, TBL_STG);
+    wr(A_TBL_ADDR, 32'h0083);
+    count = tbl_seen[TBL_STG];
+    wr(A_TBL_DATA, 32'h00AB_CDEF);
+    check("delay write forwarded", tbl_seen[TBL_STG], count + 1);
+    check("delay write address", 32'(tbl_last.addr), 32'h0083);
+    check("delay write data", tbl_last.data, 32'h00AB_CDEF);
+    wr(A_TBL_ADDR, 32'h0083);
+    rd_check(A_TBL_DATA, 32'h00AB_CDEF);
+    rd_check(A_TBL_ADDR, 32'h0084);
+
+    // Start
+    refresh_mode(32'h0004_0404);
+    solve_len   = 300;
+    base_starts = starts;
+    base_dones  = dones;
+    boundary();
+    idle(4);
+    check("one start", starts, base_starts + 1);
+    check("solve set", 32'(start_beams), 32'h0C);
+    check("start two clocks after the boundary", start_cycle - boundary_cycle, 2);
+    refresh_boundary = boundary_cycle;
+    rd_check(A_JOB_STATUS, JOB_REFRESH_BUSY);
+
+    // Parameters and masks are held while it runs
+    wr(A_EPS, 32'h0777);
+    wr(A_FC_FS, 32'h0000_0001);
+    wr(A_FREEZE, 32'h04);
+    idle(2);
+    check("eps held", 32'(ctrl_slv_eps), 32'h0123);
+    check("fc_fs held", 32'(ctrl_stg_fc_fs), 32'h89AB_CDEF);
+    rd_check(A_EFFECTIVE, 32'hF300);
+
+    // Delay table refused while it runs
+    wr(A_TBL_ADDR, 32'h0105);
+    count = tbl_total();
+    apb(1'b1, A_TBL_DATA, 32'h0012_3456, 4'hF, data, err, waits);
+    check("delay write while busy error", 32'(err), 1);
+    check("delay write while busy waits", waits, 0);
+    apb(1'b0, A_TBL_DATA, '0, '0, data, err, waits);
+    check("delay read while busy error", 32'(err), 1);
+    check("delay read while busy data", data, 0);
+    check("delay access not forwarded", tbl_total(), count);
+    rd_check(A_TBL_ADDR, 32'h0107);
+
+    // A boundary while it runs is skipped
+    boundary();
+    idle(4);
+    check("no start on a running refresh", starts, base_starts + 1);
+    rd_check(A_REFRESH_SKIP_CNT, 1);
+    rd_check(A_IRQ_STATUS, IRQ_REFRESH_SKIP, IRQ_REFRESH_SKIP | IRQ_REFRESH_DONE);
+
+    // Done, with the commit held at the ingress
+    ing_hold_req = 1'b1;
+    wait_done(base_dones + 1);
+    idle(1);
+    check("no commit before the beams are ready", 32'(ctrl_ing_commit_req), 0);
+    rd_check(A_REFRESH_CNT, 1);
+    rd_check(A_REFRESH_CYCLES, 32'(done_cycle - refresh_boundary));
+    rd_check(A_IRQ_STATUS, IRQ_REFRESH_DONE, IRQ_REFRESH_DONE);
+    rd_check(A_JOB_STATUS, 0);
+    check("eps follows after done", 32'(ctrl_slv_eps), 32'h0777);
+    check("fc_fs follows after done", 32'(ctrl_stg_fc_fs), 1);
+    idle(land_delay + 2);
+    check("commit requested", 32'(ctrl_ing_commit_req), 1);
+    rd_check(A_WSTATUS, 32'h0000_000C);
+
+    // Not yet committed: a boundary is skipped and the freeze stays held
+    boundary();
+    idle(4);
+    check("no start on an uncommitted refresh", starts, base_starts + 1);
+    rd_check(A_REFRESH_SKIP_CNT, 2);
+    rd_check(A_EFFECTIVE, 32'hF300);
+
+    // The commit rides a frame, both beams flip, then the freeze applies
+    ing_hold_req = 1'b0;
+    poll(A_WSTATUS, 32'h000C_0C00, 32'h00FF_FFFF);
+    poll(A_EFFECTIVE, 32'hF304, 32'hFFFF);
+    boundary();
+    idle(4);
+    check("start after the commit", starts, base_starts + 2);
+    check("frozen beam left out", 32'(start_beams), 32'h08);
+    wait_done(base_dones + 2);
+    poll(A_WSTATUS, 32'h0004_0C00, 32'h00FF_FFFF);
+    rd_check(A_REFRESH_CNT, 2);
+    rd_check(A_REFRESH_SKIP_CNT, 2);
+
+    // Empty solve set: nothing starts and nothing is counted
+    wr(A_OVERRIDE, 32'hFB);
+    poll(A_EFFECTIVE, 32'hFB04, 32'hFFFF);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    boundary();
+    idle(4);
+    check("no start on an empty set", starts, base_starts + 2);
+    rd_check(A_REFRESH_SKIP_CNT, 2);
+    rd_check(A_IRQ_STATUS, 0);
+
+    // Counters clear on any write, REFRESH_CYCLES ignores writes
+    apb(1'b1, A_REFRESH_SKIP_CNT, 32'h5, 4'h0, data, err, waits);
+    check("skip counter clear error", 32'(err), 0);
+    rd_check(A_REFRESH_SKIP_CNT, 0);
+    wr(A_REFRESH_CNT, 32'hFFFF_FFFF);
+    rd_check(A_REFRESH_CNT, 0);
+    rd(A_REFRESH_CYCLES, data);
+    wr(A_REFRESH_CYCLES, ~data);
+    rd_check(A_REFRESH_CYCLES, data);
+
+    // Abort on PREPARE while the solver runs
+    wr(A_FREEZE, 32'h00);
+    wr(A_OVERRIDE, 32'hF3);
+    poll(A_EFFECTIVE, 32'hF300, 32'hFFFF);
+    solve_len   = 400;
+    base_starts = starts;
+    base_aborts = aborts;
+    base_dones  = dones;
+    boundary();
+    idle(4);
+    check("start before the prepare", starts, base_starts + 1);
+    wr(A_IRQ_ENABLE, IRQ_REFRESH_SKIP);
+    boundary();
+    idle(3);
+    check("irq on a skip", 32'(irq), 1);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    set_mode(32'h0004_0502, RESET_MODE1);
+    command(CMD_PREPARE, 4'd0);
+    check("abort on PREPARE", aborts, base_aborts + 1);
+    idle(abort_tail + 2);
+    rd_check(A_JOB_STATUS, 0);
+    boundary();
+    idle(4);
+    check("no start while prepared", starts, base_starts + 1);
+    rd_check(A_REFRESH_SKIP_CNT, 1);
+    wr(A_FREEZE, 32'h08);
+    poll(A_EFFECTIVE, 32'hF308, 32'hFFFF);
+    wr(A_FREEZE, 32'h00);
+    poll(A_EFFECTIVE, 32'hF300, 32'hFFFF);
+    idle(solve_len);
+    check("no done after the abort", dones, base_dones);
+    rd_check(A_REFRESH_CNT, 0);
+    command(CMD_COMMIT, 4'd0);
+    settle();
+    check("no abort on COMMIT after PREPARE", aborts, base_aborts + 1);
+    boundary();
+    idle(4);
+    check("start in the new mode", starts, base_starts + 2);
+    check("solve set in the new mode", 32'(start_beams), 32'h0C);
+    wait_done(base_dones + 1);
+    rd_check(A_REFRESH_CNT, 1);
+    idle(3 * frame_len + WST_LAT);
+
+    // Abort on a soft reset while the commit waits
+    wr(A_IRQ_ENABLE, IRQ_REFRESH_DONE);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    ing_hold_req = 1'b1;
+    solve_len = 50;
+    boundary();
+    idle(4);
+    check("start before the soft reset", starts, base_starts + 3);
+    @(negedge clk);
+    dut.u_job.cycles_q = 32'hFFFF_FFF0;
+    wait_done(base_dones + 2);
+    idle(land_delay + 2);
+    check("irq on done", 32'(irq), 1);
+    rd_check(A_REFRESH_CYCLES, 32'hFFFF_FFFF);
+    check("commit waits", 32'(ctrl_ing_commit_req), 1);
+    check("solver beams ready", 32'(wst_ctrl_ready & 8'h0C), 32'h0C);
+    gen_before  = wst_ctrl_gen;
+    base_aborts = aborts;
+    soft_reset();
+    check("abort on soft reset", aborts, base_aborts + 1);
+    check("solver beams dropped", 32'(wst_ctrl_ready & 8'h0C), 0);
+    ing_hold_req = 1'b0;
+    idle(3 * frame_len + WST_LAT);
+    check("no flip after the abort", 32'(wst_ctrl_gen), 32'(gen_before));
+    boundary();
+    idle(4);
+    check("start after the soft reset", starts, base_starts + 4);
+    wait_done(base_dones + 3);
+    poll(A_WSTATUS, {8'(gen_before ^ 8'h0C), 16'h0}, 32'h00FF_0000);
+
+    // A delay access in flight holds the start back
+    wr(A_IRQ_ENABLE, 0);
+    idle(3 * frame_len + WST_LAT);
+    wr(A_TBL_SEL, TBL_STG);
+    wr(A_TBL_ADDR, 32'h0203);
+    tbl_delay[TBL_STG] = 7;
+    fork
+      wr(A_TBL_DATA, 32'h0012_3456);
+      begin
+        wait (ctrl_tbl_req.wr);
+        @(negedge clk);
+        trn_ctrl_boundary = 1'b1;
+        @(negedge clk);
+        trn_ctrl_boundary = 1'b0;
+      end
+    join
+    idle(4);
+    check("start behind the delay access", starts, base_starts + 5);
+    if (start_cycle - boundary_cycle < 7) fail("start did not wait for the delay access");
+    check("delay write landed", tbl_last.data, 32'h0012_3456);
+    tbl_delay[TBL_STG] = 1;
+    wait_done(base_dones + 4);
+  endtask
+
   // EVERY TEST IN ONE RUN
   task automatic restart();
     ing_run = 1'b1;
@@ -2029,6 +2442,8 @@ module tb_ctrl;
     trn_ctrl_busy = 1'b0;
     sgr_tst_idle = 1'b1;
     sgr_ctrl_row = '0;
+    trn_ctrl_boundary = 1'b0;
+    solve_len = 100;
     idle(4);
     reset_dut();
   endtask
@@ -2051,6 +2466,8 @@ module tb_ctrl;
     test_train();
     restart();
     test_shadow();
+    restart();
+    test_refresh();
   endtask
 
   initial begin
@@ -2068,6 +2485,7 @@ module tb_ctrl;
       "first": test_first_clock();
       "train": test_train();
       "shadow": test_shadow();
+      "refresh": test_refresh();
       "all": test_all();
       default: fail({"unknown test ", test});
     endcase

@@ -28,7 +28,7 @@ module tb_wst;
   logic wst_ctrl_commit_seen;
   logic bwe_wst_rd_en = 1'b0;
   logic [WORD_AW-1:0] bwe_wst_rd_addr = '0;
-  logic [MACS-1:0] bwe_wst_rd_sel = '0;
+  logic [MACS-1:0][BEAM_W-1:0] bwe_wst_rd_beam = '0;
   ib_wgt_t [MACS-1:0] wst_bwe_rd_data;
   logic bwe_wst_frame = 1'b0;
   logic bwe_wst_commit = 1'b0;
@@ -42,6 +42,10 @@ module tb_wst;
   ib_wgt_t slv_wst_wr_data = '0;
   logic slv_wst_done = 1'b0;
   logic [BEAM_MAX-1:0] slv_wst_done_mask = '0;
+  logic wst_slv_wr_ready;
+  logic ctrl_wst_abort = 1'b0;
+  logic [BEAM_MAX-1:0] wst_ctrl_locked;
+  logic wst_ctrl_slv_busy;
 
   ib_wst u_dut (
       .clk(clk),
@@ -60,7 +64,11 @@ module tb_wst;
       .wst_ctrl_gen(wst_ctrl_gen),
       .wst_ctrl_layout_ready(wst_ctrl_layout_ready),
       .wst_ctrl_commit_seen(wst_ctrl_commit_seen),
+      .ctrl_wst_abort(ctrl_wst_abort),
+      .wst_ctrl_locked(wst_ctrl_locked),
+      .wst_ctrl_slv_busy(wst_ctrl_slv_busy),
       .slv_wst_wr_valid(slv_wst_wr_valid),
+      .wst_slv_wr_ready(wst_slv_wr_ready),
       .slv_wst_wr_beam(slv_wst_wr_beam),
       .slv_wst_wr_bin(slv_wst_wr_bin),
       .slv_wst_wr_elem(slv_wst_wr_elem),
@@ -69,7 +77,7 @@ module tb_wst;
       .slv_wst_done_mask(slv_wst_done_mask),
       .bwe_wst_rd_en(bwe_wst_rd_en),
       .bwe_wst_rd_addr(bwe_wst_rd_addr),
-      .bwe_wst_rd_sel(bwe_wst_rd_sel),
+      .bwe_wst_rd_beam(bwe_wst_rd_beam),
       .wst_bwe_rd_data(wst_bwe_rd_data),
       .bwe_wst_frame(bwe_wst_frame),
       .bwe_wst_commit(bwe_wst_commit),
@@ -89,7 +97,14 @@ module tb_wst;
   logic m_layout_ready = 1'b0;
   logic m_target = 1'b0;
   int m_gather = 0;  // 0 none, 1 waiting for a frame, 2 copying, 3 copied
-  logic [BEAM_MAX-1:0] m_slv_done = '0;
+  logic [BEAM_MAX-1:0] m_slv_pending = '0;  // done mask waiting for the solver writes to land
+  logic [BEAM_MAX-1:0] m_owned = '0;  // ready flags set by the solver
+  logic m_block = 1'b0;  // soft reset abort not yet cleared
+  logic [BEAM_MAX-1:0] m_flip_age[2] = '{default: '0};
+  int slv_flight_bank[$];  // accepted solver writes that may not have landed
+  int slv_flight_index[$];
+  int slv_taken = 0;
+  int slv_stalls = 0;
   int errors = 0;
   int cycles = 0;
   int commit_seen_count = 0;
@@ -162,22 +177,17 @@ module tb_wst;
           int index;
           int beam;
           index   = int'(bwe_wst_rd_addr) * MACS + j;
-          word[j] = mirror[bwe_wst_rd_sel[j]][index];
+          beam    = int'(bwe_wst_rd_beam[j]);
+          word[j] = mirror[m_gen[beam]][index];
           mask[j] = 1'b0;
           if (index < read_n * read_k * read_m) begin
-            beam = beam_of(index, read_n, read_m);
-            mask[j] = m_valid[beam];
-            if (m_valid[beam] && bwe_wst_rd_sel[j] != m_gen[beam]) begin
-              fail($sformatf(
-                   "read of beam %0d from bank %0d, generation %0d",
-                   beam,
-                   bwe_wst_rd_sel[j],
-                   m_gen[beam]
-                   ));
+            if (beam != beam_of(index, read_n, read_m)) begin
+              fail($sformatf("slot %0d of word %0d names beam %0d", j, bwe_wst_rd_addr, beam));
             end
+            mask[j] = m_valid[beam];
           end
           if (m_gather == 2) begin
-            mirror[m_target][index] = mirror[bwe_wst_rd_sel[j]][index];
+            mirror[m_target][index] = mirror[m_gen[beam]][index];
           end
         end
         exp_word.push_back(word);
@@ -203,9 +213,12 @@ module tb_wst;
         end else if (m_gather == 1) begin
           m_gather = 2;
         end
-        m_gen   = m_gen ^ flip;
+        m_gen = m_gen ^ flip;
         m_valid = bwe_wst_mode_change ? flip : m_valid | flip;
         m_ready = m_ready & ~flip;
+        m_owned = m_owned & ~flip;
+        m_flip_age[1] = m_flip_age[0];
+        m_flip_age[0] = flip;
         if (bwe_wst_mode_change) begin
           m_prepared = 1'b0;
           m_layout_ready = 1'b0;
@@ -213,29 +226,40 @@ module tb_wst;
         end
       end
 
-      // solver: writes at once, done one clock later (the store waits for
-      // its write queue, which the scenario leaves empty)
-      m_ready = m_ready | m_slv_done;
-      m_slv_done = '0;
-      if (slv_wst_wr_valid) begin
+      if (!bwe_wst_frame) begin
+        m_flip_age[1] = m_flip_age[0];
+        m_flip_age[0] = '0;
+      end
+
+      // solver: a taken write goes to the beam's free bank unless the beam is
+      // overridden, locked or blocked, and its done mask waits for the store
+      if (slv_wst_wr_valid && wst_slv_wr_ready) begin
         int beam;
         beam = int'(slv_wst_wr_beam);
-        if (!ctrl_wst_override[beam] && !m_ready[beam] && !m_prepared
+        slv_taken++;
+        if (!ctrl_wst_override[beam] && !m_ready[beam] && !m_prepared && !m_block
             && int'(slv_wst_wr_elem) < int'(ctrl_wst_layout.n_elem)
             && int'(slv_wst_wr_bin) < (1 << ctrl_wst_layout.k_log2)
             && beam < int'(ctrl_wst_layout.m_beams)) begin
-          mirror[!m_gen[beam]][flat_index(
+          int index;
+          index = flat_index(
             beam,
             int'(slv_wst_wr_bin),
             int'(slv_wst_wr_elem),
             int'(ctrl_wst_layout.n_elem),
-            1<<ctrl_wst_layout.k_log2,
+            1 << ctrl_wst_layout.k_log2,
             int'(ctrl_wst_layout.m_beams)
-          )] = slv_wst_wr_data;
+          );
+          mirror[!m_gen[beam]][index] = slv_wst_wr_data;
+          slv_flight_bank.push_back(int'(!m_gen[beam]));
+          slv_flight_index.push_back(index);
         end
       end
-      if (slv_wst_done && !m_prepared) begin
-        m_slv_done = slv_wst_done_mask & ~ctrl_wst_override;
+      if (slv_wst_wr_valid && !wst_slv_wr_ready) begin
+        slv_stalls++;
+      end
+      if (slv_wst_done && !m_prepared && !m_block) begin
+        m_slv_pending = m_slv_pending | slv_wst_done_mask;
       end
       if (ctrl_wst_commit && !(m_prepared && !m_layout_ready)) begin
         m_ready = m_ready | (ctrl_wst_commit_mask & ctrl_wst_override);
@@ -257,11 +281,31 @@ module tb_wst;
           m_layout_ready = 1'b1;
         end
       end
+      // writes still queued at a flush may or may not land
+      if (ctrl_wst_prepare || ctrl_wst_abort || ctrl_dp_clear) begin
+        foreach (slv_flight_index[i]) begin
+          mirror[slv_flight_bank[i]][slv_flight_index[i]] = 'x;
+        end
+        slv_flight_bank.delete();
+        slv_flight_index.delete();
+        m_slv_pending = '0;
+      end
+      if (ctrl_wst_prepare) begin
+        m_owned = '0;
+      end
+      if (ctrl_wst_abort) begin
+        m_ready = m_ready & ~m_owned;
+        m_owned = '0;
+        m_block = m_block || !ctrl_wst_prepare;
+      end
       if (ctrl_dp_clear) begin
         m_ready = '0;
+        m_owned = '0;
+        m_block = 1'b0;
         m_prepared = 1'b0;
         m_layout_ready = 1'b0;
         m_gather = 0;
+        m_flip_age = '{default: '0};
       end
       if (wst_ctrl_commit_seen) begin
         commit_seen_count++;
@@ -273,6 +317,21 @@ module tb_wst;
   // registers show the same edge.
   always @(negedge clk) begin
     if (rst_n) begin
+      // the done mask takes effect in the clock the store's solver busy falls
+      if (!wst_ctrl_slv_busy) begin
+        slv_flight_bank.delete();
+        slv_flight_index.delete();
+        if (m_slv_pending != '0) begin
+          m_ready = m_ready | (m_slv_pending & ~ctrl_wst_override);
+          m_owned = m_owned | (m_slv_pending & ~ctrl_wst_override);
+          m_slv_pending = '0;
+        end
+      end
+      if (wst_ctrl_locked != (m_ready | m_flip_age[0] | m_flip_age[1])) begin
+        fail($sformatf(
+             "locked %02h, expected %02h", wst_ctrl_locked, m_ready | m_flip_age[0] | m_flip_age[1]
+             ));
+      end
       if (wst_ctrl_ready != m_ready || wst_ctrl_valid != m_valid || wst_ctrl_gen != m_gen
           || wst_ctrl_layout_ready != m_layout_ready) begin
         fail($sformatf(
@@ -357,7 +416,7 @@ module tb_wst;
     @(negedge clk);
   endtask
 
-  task automatic fill_beam(int beam, int seed);
+  task automatic fill_beam(int beam, int seed, int max_gap = 0);
     int n_elem;
     int k_bins;
     n_elem = int'(ctrl_wst_layout.n_elem);
@@ -365,6 +424,7 @@ module tb_wst;
     for (int bin = 0; bin < k_bins; bin++) begin
       for (int elem = 0; elem < n_elem; elem++) begin
         host_write(beam, bin, elem, $urandom(seed * 65536 + bin * 16 + elem), 1'b0);
+        repeat ($urandom_range(0, max_gap)) @(negedge clk);
       end
     end
   endtask
@@ -410,16 +470,17 @@ module tb_wst;
     @(negedge clk);
     for (int frame = 0; frame < count; frame++) begin
       for (int word = 0; word < words; word++) begin
-        logic [MACS-1:0] sel;
+        logic [MACS-1:0][BEAM_W-1:0] beams;
         for (int j = 0; j < MACS; j++) begin
           int index;
-          index  = word * MACS + j;
-          sel[j] = index < read_n * read_k * read_m ? m_gen[beam_of(index, read_n, read_m)] : 1'b0;
+          index = word * MACS + j;
+          beams[j] = index < read_n * read_k * read_m ? BEAM_W'(beam_of(index, read_n, read_m)) :
+              '0;
         end
         // one assignment per signal and clock
         bwe_wst_rd_en <= 1'b1;
         bwe_wst_rd_addr <= WORD_AW'(word);
-        bwe_wst_rd_sel <= sel;
+        bwe_wst_rd_beam <= beams;
         bwe_wst_frame <= word == words - 1 && frame < count - 1;
         bwe_wst_commit <= 1'b0;
         bwe_wst_mode_change <= 1'b0;
@@ -580,18 +641,25 @@ module tb_wst;
   endtask
 
   // Solver writes to its own beams, next to host writes to an overridden one.
+  // A write is held until the store takes it.
+  task automatic solver_write(int beam, int bin, int elem, logic [31:0] data);
+    slv_wst_wr_valid = 1'b1;
+    slv_wst_wr_beam  = BEAM_W'(beam);
+    slv_wst_wr_bin   = BIN_W'(bin);
+    slv_wst_wr_elem  = ELEM_W'(elem);
+    slv_wst_wr_data  = data;
+    #0.1;
+    while (!wst_slv_wr_ready) @(negedge clk);
+    @(negedge clk);
+  endtask
+
   task automatic solver_fill(int beam, int seed);
     for (int bin = 0; bin < 16; bin++) begin
       for (int elem = 0; elem < 5; elem++) begin
-        slv_wst_wr_valid <= 1'b1;
-        slv_wst_wr_beam  <= BEAM_W'(beam);
-        slv_wst_wr_bin   <= BIN_W'(bin);
-        slv_wst_wr_elem  <= ELEM_W'(elem);
-        slv_wst_wr_data  <= $urandom(seed * 65536 + bin * 16 + elem);
-        @(negedge clk);
+        solver_write(beam, bin, elem, $urandom(seed * 65536 + bin * 16 + elem));
       end
     end
-    slv_wst_wr_valid <= 1'b0;
+    slv_wst_wr_valid = 1'b0;
     repeat (8) @(negedge clk);
   endtask
 
@@ -605,14 +673,9 @@ module tb_wst;
 
   task automatic solver_repeat(int beam, int bin, int elem, int count);
     for (int i = 0; i < count; i++) begin
-      slv_wst_wr_valid <= 1'b1;
-      slv_wst_wr_beam  <= BEAM_W'(beam);
-      slv_wst_wr_bin   <= BIN_W'(bin);
-      slv_wst_wr_elem  <= ELEM_W'(elem);
-      slv_wst_wr_data  <= 32'(i + 1);
-      @(negedge clk);
+      solver_write(beam, bin, elem, 32'(i + 1));
     end
-    slv_wst_wr_valid <= 1'b0;
+    slv_wst_wr_valid = 1'b0;
     repeat (8) @(negedge clk);
   endtask
 
@@ -651,6 +714,156 @@ module tb_wst;
     frames(2, 1'b1, 1'b0);
   endtask
 
+  // Solver writes at full rate with random gaps, next to host writes into the
+  // same bank, so the store must hold the solver back.
+  task automatic solver_stream(int beam, int n_elem, int k_bins, int seed, bit gaps = 1'b1);
+    for (int bin = 0; bin < k_bins; bin++) begin
+      for (int elem = 0; elem < n_elem; elem++) begin
+        if (gaps && $urandom_range(0, 7) == 0) begin
+          slv_wst_wr_valid = 1'b0;
+          @(negedge clk);
+        end
+        solver_write(beam, bin, elem, $urandom(seed * 65536 + bin * 16 + elem));
+      end
+    end
+    slv_wst_wr_valid = 1'b0;
+  endtask
+
+  task automatic abort();
+    ctrl_wst_abort <= 1'b1;
+    @(negedge clk);
+    ctrl_wst_abort <= 1'b0;
+    @(negedge clk);
+  endtask
+
+  task automatic run_solver_flow();
+    int stalls_before;
+    // with N = 3 the beams share slot RAMs
+    set_layout(3, 5, 4);
+    read_n = 3;
+    read_k = 32;
+    read_m = 4;
+    ctrl_wst_override <= 8'b0000_0011;
+    @(negedge clk);
+
+    // beams 0 and 1 from the host, 2 and 3 from the solver, all into bank 1
+    stalls_before = slv_stalls;
+    fork
+      begin
+        fill_beam(0, 20, 3);
+        fill_beam(1, 21, 3);
+      end
+      begin
+        for (int round = 0; round < 6; round++) begin
+          solver_stream(2, 3, 32, 22 + round, 1'b0);
+          solver_stream(3, 3, 32, 28 + round, 1'b0);
+        end
+      end
+      frames(60, 1'b0, 1'b1);
+    join
+    if (slv_stalls == stalls_before) begin
+      fail("the solver was never held back");
+    end
+    host_write(2, 0, 0, 32'h1, 1'b1);
+    host_write(3, 31, 3, 32'h1, 1'b1);
+
+    // done given behind writes still in flight
+    fill_beam(0, 24);
+    solver_stream(2, 3, 32, 40);
+    slv_wst_done_mask = 8'b0000_1100;
+    slv_wst_done = 1'b1;
+    @(negedge clk);
+    slv_wst_done = 1'b0;
+    if (!wst_ctrl_slv_busy) begin
+      fail("store not busy with a done mask pending");
+    end
+    repeat (8) @(negedge clk);
+    commit(8'b0000_0011);
+    host_write(2, 1, 1, 32'h1, 1'b1);
+    frames(3, 1'b1, 1'b0);
+    if (m_valid[3:0] != 4'b1111) begin
+      fail("every beam must be valid after the commit");
+    end
+    frames(2, 1'b0, 1'b0);
+  endtask
+
+  task automatic run_abort();
+    set_layout(4, 4, 4);
+    read_n = 4;
+    read_k = 16;
+    read_m = 4;
+    ctrl_wst_override <= 8'b0000_0011;
+    @(negedge clk);
+    frames(1, 1'b0, 1'b1);
+
+    // host beam 0 and solver beam 2 ready, solver weights for beam 3 landed
+    fill_beam(0, 30);
+    commit(8'b0000_0001);
+    solver_stream(2, 4, 16, 31);
+    solver_stream(3, 4, 16, 32);
+    repeat (8) @(negedge clk);
+    solver_done(8'b0000_0100);
+    if (m_ready != 8'b0000_0101) begin
+      fail("model expects beams 0 and 2 ready");
+    end
+
+    // a soft reset abort drops the solver's ready flag only
+    abort();
+    solver_stream(3, 4, 16, 33);
+    solver_done(8'b0000_1000);
+    repeat (8) @(negedge clk);
+    frames(2, 1'b1, 1'b0);
+    if (m_valid[3:0] != 4'b0001) begin
+      fail("only the host beam may flip after the abort");
+    end
+
+    // beam 3 still holds the weights from before the abort
+    soft_reset();
+    ctrl_wst_override <= 8'b0000_1011;
+    @(negedge clk);
+    commit(8'b0000_1000);
+    frames(3, 1'b1, 1'b0);
+    if (m_valid[3:0] != 4'b1001) begin
+      fail("beam 3 must flip for the host");
+    end
+
+    // the solver works again after the clear
+    solver_stream(2, 4, 16, 34);
+    repeat (8) @(negedge clk);
+    solver_done(8'b0000_0100);
+    frames(3, 1'b1, 1'b0);
+    if (m_valid[3:0] != 4'b1101) begin
+      fail("beam 2 must flip after the clear");
+    end
+
+    // an abort with a mode change drops every ready flag until the change
+    solver_stream(2, 4, 16, 35);
+    repeat (8) @(negedge clk);
+    solver_done(8'b0000_0100);
+    fill_beam(0, 36);
+    commit(8'b0000_0001);
+    ctrl_wst_prepare <= 1'b1;
+    ctrl_wst_abort   <= 1'b1;
+    @(negedge clk);
+    ctrl_wst_prepare <= 1'b0;
+    ctrl_wst_abort   <= 1'b0;
+    @(negedge clk);
+    solver_stream(2, 4, 16, 37);
+    solver_done(8'b0000_0100);
+    frames(2, 1'b0, 1'b0);
+    if (m_ready != '0) begin
+      fail("no beam may be ready while the change is prepared");
+    end
+    frames(2, 1'b1, 1'b1);
+    solver_stream(2, 4, 16, 38);
+    repeat (8) @(negedge clk);
+    solver_done(8'b0000_0100);
+    frames(3, 1'b1, 1'b0);
+    if (m_valid[2] != 1'b1) begin
+      fail("beam 2 must flip after the mode change");
+    end
+  endtask
+
   string test_name;
 
   initial begin
@@ -671,17 +884,19 @@ module tb_wst;
     case (test_name)
       "commit": run_commit();
       "errors": run_errors();
-      "modes":  run_modes();
+      "modes": run_modes();
       "solver": run_solver();
-      default:  fail({"unknown test ", test_name});
+      "solver_flow": run_solver_flow();
+      "abort": run_abort();
+      default: fail({"unknown test ", test_name});
     endcase
     repeat (10) @(negedge clk);
     if (commit_seen_count != frames_with_commit) begin
       fail($sformatf(
            "%0d commit frames, %0d commit_seen pulses", frames_with_commit, commit_seen_count));
     end
-    $display("%s: %0d frames with commit, final gen %02h valid %02h", test_name,
-             frames_with_commit, m_gen, m_valid);
+    $display("%s: %0d frames with commit, final gen %02h valid %02h, %0d solver writes, %0d stalls",
+             test_name, frames_with_commit, m_gen, m_valid, slv_taken, slv_stalls);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
