@@ -39,6 +39,26 @@ module ib_sgr
     output logic   [PES-1:0][TST_UAW-1:0] sgr_tst_u_wr_addr,
     output ib_u_t  [PES-1:0]              sgr_tst_u_wr_data,
 
+    // SOLVER
+    input  logic                                   slv_sgr_hold,
+    input  logic                                   slv_sgr_back,
+    input  logic        [CHAINS-1:0][CBIN_MAX-1:0] slv_sgr_avail,
+    input  ib_sgr_row_t [CHAINS-1:0]               slv_sgr_row,
+    input  ib_sgr_w_t   [CHAINS-1:0]               slv_sgr_weight,
+    input  ib_sgr_x_t   [CHAINS-1:0]               slv_sgr_rd_data,
+    input  ib_sgr_pf_t                             slv_sgr_rcp_value,
+    output ib_sgr_pf_t                             sgr_slv_rcp_value,
+    output logic        [CHAINS-1:0]               sgr_slv_take,
+    output logic        [CHAINS-1:0]               sgr_slv_rd_en,
+    output logic        [CHAINS-1:0]               sgr_slv_retire,
+    output logic        [CHAINS-1:0][  CBIN_W-1:0] sgr_slv_retire_bin,
+    output ib_sgr_row_t [CHAINS-1:0]               sgr_slv_retire_row,
+    output ib_sgr_w_t   [CHAINS-1:0]               sgr_slv_retire_weight,
+    output logic        [CHAINS-1:0]               sgr_slv_result_valid,
+    output ib_sgr_x_t   [CHAINS-1:0]               sgr_slv_result_data,
+    output logic        [NCNT_W-1:0]               sgr_slv_n_elem,
+    output logic        [KLOG_W-1:0]               sgr_slv_k_log2,
+
     // RETIRE, SWEEP AND STATUS
     output logic [CHAINS-1:0]             sgr_tst_retire,
     output logic [CHAINS-1:0][CBIN_W-1:0] sgr_tst_retire_bin,
@@ -84,7 +104,8 @@ module ib_sgr
   always_comb begin
     change_wanted = 1'b0;
     for (int chain = 0; chain < CHAINS; chain++) begin
-      if (trn_sgr_offer[chain].avail != '0 && trn_sgr_offer[chain].gen != gen_q) begin
+      if (!slv_sgr_hold && trn_sgr_offer[chain].avail != '0
+          && trn_sgr_offer[chain].gen != gen_q) begin
         change_wanted = 1'b1;
       end
     end
@@ -123,7 +144,8 @@ module ib_sgr
 
   // LAMBDA RECIPROCAL
   // linv = sh(rcp(pf(L)), 16) is formed continuously from the register, and
-  // admission waits until it matches the value a row samples.
+  // admission waits until it matches the value a row samples. While the
+  // solver holds the array the unit serves its reciprocals instead.
   logic [LAMBDA_W-1:0] lambda_q;
   logic [LAM_WAIT_W-1:0] lambda_wait_q;
   ib_sgr_pf_t lambda_pf;
@@ -148,7 +170,7 @@ module ib_sgr
       lambda_wait_q <= LAM_WAIT_W'(LAM_WAIT);
     end else begin
       lambda_q <= ctrl_sgr_lambda;
-      if (ctrl_sgr_lambda != lambda_q) begin
+      if (ctrl_sgr_lambda != lambda_q || slv_sgr_hold) begin
         lambda_wait_q <= LAM_WAIT_W'(LAM_WAIT);
       end else if (lambda_wait_q != '0) begin
         lambda_wait_q <= lambda_wait_q - LAM_WAIT_W'(1);
@@ -160,11 +182,12 @@ module ib_sgr
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(1'b1),
-      .in_value(lambda_pf),
+      .in_value(slv_sgr_hold ? slv_sgr_rcp_value : lambda_pf),
       .out_valid(lambda_ready),
       .out_value(lambda_rcp)
   );
 
+  assign sgr_slv_rcp_value = lambda_rcp;
   assign linv.man = lambda_rcp.man;
   assign linv.exp = (lambda_rcp.man == '0) ? '0 : lambda_rcp.exp + PFX_W'(LAMBDA_W);
 
@@ -174,8 +197,19 @@ module ib_sgr
   assign admit_base = !change_q && !change_wanted && settle_q == '0 && lambda_wait_q == '0
       && lambda_ready;
 
+  assign sgr_slv_n_elem = n_elem_q;
+  assign sgr_slv_k_log2 = k_log2_q;
+
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_chain
     localparam int unsigned FIRST = chain * CHAIN_PES;
+    logic take;
+    logic rd_en;
+
+    // Solve rows are taken and read from the solver, never from the buffer.
+    assign sgr_trn_take[chain]  = take && !slv_sgr_hold;
+    assign sgr_slv_take[chain]  = take && slv_sgr_hold;
+    assign sgr_trn_rd_en[chain] = rd_en && !slv_sgr_hold;
+    assign sgr_slv_rd_en[chain] = rd_en && slv_sgr_hold;
 
     ib_sgr_chain #(
         .PE_COUNT(CHAIN_PES)
@@ -185,13 +219,20 @@ module ib_sgr
         .clear(ctrl_dp_clear),
         .n_elem(n_elem_q),
         .k_log2(k_log2_q),
-        .admit_enable(admit_base && trn_sgr_offer[chain].gen == gen_q),
+        .admit_enable(slv_sgr_hold || (admit_base && trn_sgr_offer[chain].gen == gen_q)),
         .lambda(lambda_q),
         .linv(linv),
-        .avail(trn_sgr_offer[chain].avail),
-        .take(sgr_trn_take[chain]),
+        .solve_mode(slv_sgr_hold),
+        .back_phase(slv_sgr_back),
+        .solve_row(slv_sgr_row[chain]),
+        .solve_weight(slv_sgr_weight[chain]),
+        .solve_x(slv_sgr_rd_data[chain]),
+        .result_valid(sgr_slv_result_valid[chain]),
+        .result_data(sgr_slv_result_data[chain]),
+        .avail(slv_sgr_hold ? slv_sgr_avail[chain] : trn_sgr_offer[chain].avail),
+        .take(take),
         .take_bin(sgr_trn_take_bin[chain]),
-        .rd_en(sgr_trn_rd_en[chain]),
+        .rd_en(rd_en),
         .rd_bin(sgr_trn_rd_bin[chain]),
         .rd_elem(sgr_trn_rd_elem[chain]),
         .rd_data(trn_sgr_rd_data[chain]),
@@ -211,10 +252,19 @@ module ib_sgr
         .u_wr_en(sgr_tst_u_wr_en[FIRST+:CHAIN_PES]),
         .u_wr_addr(sgr_tst_u_wr_addr[FIRST+:CHAIN_PES]),
         .u_wr_data(sgr_tst_u_wr_data[FIRST+:CHAIN_PES]),
-        .retire(sgr_tst_retire[chain]),
-        .retire_bin(sgr_tst_retire_bin[chain]),
+        .retire(sgr_slv_retire[chain]),
+        .retire_bin(sgr_slv_retire_bin[chain]),
+        .retire_row(sgr_slv_retire_row[chain]),
+        .retire_weight(sgr_slv_retire_weight[chain]),
         .idle(chain_idle[chain])
     );
+  end
+
+  // Only training rows clear a sweep flag or count as a trained row.
+  for (genvar chain = 0; chain < CHAINS; chain++) begin : g_retire
+    assign sgr_tst_retire[chain] = sgr_slv_retire[chain]
+        && sgr_slv_retire_row[chain].kind == KIND_TRAIN;
+    assign sgr_tst_retire_bin[chain] = sgr_slv_retire_bin[chain];
   end
 
   assign sgr_ctrl_row = sgr_tst_retire;

@@ -16,6 +16,12 @@ module ib_sgr_adm
     input logic       [LAMBDA_W-1:0] lambda,
     input ib_sgr_pf_t                linv,
 
+    // SOLVE ROWS, offered in place of the training buffer while held
+    input logic        solve_mode,
+    input ib_sgr_row_t solve_row,
+    input ib_sgr_w_t   solve_weight,
+    input ib_sgr_x_t   solve_x,       // element read, in place of the buffer's
+
     // TRAINING BUFFER
     input  logic         [CBIN_MAX-1:0] avail,
     output logic                        take,
@@ -42,6 +48,7 @@ module ib_sgr_adm
     // ROW TABLE
     output logic        [    ROWS-1:0][ CBIN_W-1:0] row_bins,
     output logic        [    ROWS-1:0][UADDR_W-1:0] row_ubases,
+    output logic        [    ROWS-1:0][ WC_UAW-1:0] row_cbases,
     output ib_sgr_row_t [    ROWS-1:0]              rows,
     output ib_sgr_w_t   [    ROWS-1:0]              weights,
     input  logic        [PE_COUNT-1:0]              w_wr_valid,
@@ -122,12 +129,26 @@ module ib_sgr_adm
   logic [ROW_W-1:0] free_tag;
   logic admit;
   logic [UADDR_W-1:0] ubase;
+  logic [WC_UAW-1:0] cbase;
+  logic solve_back;
 
   assign free_tag = lowest_row(~used_q);
   assign admit = candidate_valid_q && avail[candidate_q] && !busy_q[candidate_q]
       && pace_q == '0 && admit_enable && ~used_q != '0
-      && NCNT_W'(first_room) >= n_elem;
+      && first_room >= QCNT_W'(n_elem);
   assign ubase = UADDR_W'(candidate_q) * UADDR_W'(n_elem - NCNT_W'(1));
+  assign cbase = WC_UAW'(candidate_q[SLOT_WC_W-1:0]) * WC_UAW'(n_elem - NCNT_W'(1));
+  assign solve_back = solve_mode && solve_row.kind == KIND_BACK;
+
+  // Solve rows of several beams of a bin read the same working copy and
+  // write none, so they wait for an idle bin but do not make it busy. Only
+  // training and loading rows hold the busy flag.
+  logic shared;
+  logic retire_shared;
+
+  assign shared = solve_mode && (solve_row.kind == KIND_FORWARD || solve_row.kind == KIND_BACK);
+  assign retire_shared = rows[retire_tag].kind == KIND_FORWARD
+      || rows[retire_tag].kind == KIND_BACK;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -145,37 +166,44 @@ module ib_sgr_adm
     end else begin
       take <= admit;
       if (admit) begin
-        busy_q[candidate_q] <= 1'b1;
+        busy_q[candidate_q] <= !shared;
         used_q[free_tag] <= 1'b1;
-        pace_q <= PACE_W'(n_elem) + PACE_W'(ROW_GAP - 1);
+        pace_q <= PACE_W'(n_elem) + PACE_W'((solve_mode ? SOLVE_GAP : ROW_GAP) - 1);
         pointer_q <= candidate_q + CBIN_W'(1);
       end else if (pace_q != '0) begin
         pace_q <= pace_q - PACE_W'(1);
       end
       if (retire) begin
-        busy_q[retire_bin] <= 1'b0;
+        if (!retire_shared) busy_q[retire_bin] <= 1'b0;
         used_q[retire_tag] <= 1'b0;
       end
     end
   end
 
   logic [ROW_W-1:0] take_tag_q;
+  logic take_solve_q;
+  logic take_back_q;
 
   always_ff @(posedge clk) begin
     if (admit) begin
-      take_bin   <= candidate_q;
+      take_bin <= candidate_q;
       take_tag_q <= free_tag;
+      take_solve_q <= solve_mode;
+      take_back_q <= solve_back;
     end
   end
 
+  // A backward solve row enters with no elements: its first visit only
+  // appends.
   assign first_reserve_valid  = admit;
-  assign first_reserve_count  = QCNT_W'(n_elem);
+  assign first_reserve_count  = solve_back ? '0 : QCNT_W'(n_elem);
   assign first_announce_valid = admit;
   assign first_announce_tag   = free_tag;
 
   // ROW READS
   logic [NCNT_W-1:0] rd_left_q;
   logic [ ROW_W-1:0] rd_tag_q;
+  logic              rd_solve_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -184,7 +212,7 @@ module ib_sgr_adm
     end else if (clear) begin
       rd_en <= 1'b0;
       rd_left_q <= '0;
-    end else if (take) begin
+    end else if (take && !take_back_q) begin
       rd_en <= 1'b1;
       rd_left_q <= n_elem - NCNT_W'(1);
     end else if (rd_left_q != '0) begin
@@ -196,9 +224,10 @@ module ib_sgr_adm
 
   always_ff @(posedge clk) begin
     if (take) begin
-      rd_bin   <= take_bin;
-      rd_elem  <= '0;
+      rd_bin <= take_bin;
+      rd_elem <= '0;
       rd_tag_q <= take_tag_q;
+      rd_solve_q <= take_solve_q;
     end else if (rd_en) begin
       rd_elem <= rd_elem + ELEM_W'(1);
     end
@@ -211,6 +240,7 @@ module ib_sgr_adm
   logic [TST_ADM_LAT-1:0] answer_q;
   logic [ROW_W-1:0] answer_tag_q[TST_ADM_LAT];
   logic [ROW_W-1:0] adm_tag_q;
+  logic [TRN_RD_LAT-1:0] return_solve_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -222,21 +252,24 @@ module ib_sgr_adm
       answer_q  <= '0;
       adm_valid <= 1'b0;
     end else begin
-      return_q  <= {return_q[TRN_RD_LAT-2:0], rd_en};
-      adm_valid <= return_q[TRN_RD_LAT-1] && return_first_q[TRN_RD_LAT-1];
-      answer_q  <= {answer_q[TST_ADM_LAT-2:0], adm_valid};
+      return_q <= {return_q[TRN_RD_LAT-2:0], rd_en};
+      adm_valid <= return_q[TRN_RD_LAT-1] && return_first_q[TRN_RD_LAT-1]
+          && !return_solve_q[TRN_RD_LAT-1];
+      answer_q <= {answer_q[TST_ADM_LAT-2:0], adm_valid};
     end
   end
 
   always_ff @(posedge clk) begin
     return_first_q[0] <= rd_elem == '0;
     return_tag_q[0]   <= rd_tag_q;
+    return_solve_q[0] <= rd_solve_q;
     for (int stage = 1; stage < TRN_RD_LAT; stage++) begin
       return_first_q[stage] <= return_first_q[stage-1];
       return_tag_q[stage]   <= return_tag_q[stage-1];
+      return_solve_q[stage] <= return_solve_q[stage-1];
     end
     if (return_q[TRN_RD_LAT-1] && return_first_q[TRN_RD_LAT-1]) begin
-      adm_req.lambda <= rows[return_tag_q[TRN_RD_LAT-1]].lambda;
+      adm_req.lambda <= LAMBDA_W'(rows[return_tag_q[TRN_RD_LAT-1]].lambda);
       adm_req.energy <= rd_data.energy;
       adm_req.bin <= row_bins[return_tag_q[TRN_RD_LAT-1]];
       adm_tag_q <= return_tag_q[TRN_RD_LAT-1];
@@ -247,24 +280,41 @@ module ib_sgr_adm
     end
   end
 
-  assign first_push_valid   = return_q[TRN_RD_LAT-1];
-  assign first_push_data.re = SGR_X_W'(rd_data.x.re);
-  assign first_push_data.im = SGR_X_W'(rd_data.x.im);
+  assign first_push_valid = return_q[TRN_RD_LAT-1];
+
+  always_comb begin
+    if (return_solve_q[TRN_RD_LAT-1]) begin
+      first_push_data = solve_x;
+    end else begin
+      first_push_data.re = SGR_X_W'(rd_data.x.re);
+      first_push_data.im = SGR_X_W'(rd_data.x.im);
+    end
+  end
 
   // ROW TABLE
   logic [ROWS-1:0][CBIN_W-1:0] bins_q;
   logic [ROWS-1:0][UADDR_W-1:0] ubases_q;
+  logic [ROWS-1:0][WC_UAW-1:0] cbases_q;
   ib_sgr_row_t [ROWS-1:0] rows_q;
   ib_sgr_w_t [ROWS-1:0] weights_q;
 
   always_ff @(posedge clk) begin
     for (int row = 0; row < ROWS; row++) begin
       if (admit && free_tag == ROW_W'(row)) begin
-        bins_q[row] <= candidate_q;
+        bins_q[row]   <= candidate_q;
         ubases_q[row] <= ubase;
-        rows_q[row].lambda <= lambda;
-        rows_q[row].linv <= linv;
-        weights_q[row] <= '{absorbed: 1'b0, value: PF_ONE};
+        cbases_q[row] <= cbase;
+        if (solve_mode) begin
+          rows_q[row] <= solve_row;
+          weights_q[row] <= solve_weight;
+        end else begin
+          rows_q[row].kind <= KIND_TRAIN;
+          rows_q[row].stored <= 1'b0;
+          rows_q[row].beam <= '0;
+          rows_q[row].lambda <= (LAMBDA_W + 1)'(lambda);
+          rows_q[row].linv <= linv;
+          weights_q[row] <= '{absorbed: 1'b0, value: PF_ONE};
+        end
       end
       if (answer_q[TST_ADM_LAT-1] && answer_tag_q[TST_ADM_LAT-1] == ROW_W'(row)) begin
         rows_q[row].shift <= adm.shift;
@@ -280,6 +330,7 @@ module ib_sgr_adm
 
   assign row_bins = bins_q;
   assign row_ubases = ubases_q;
+  assign row_cbases = cbases_q;
   assign rows = rows_q;
   assign weights = weights_q;
 

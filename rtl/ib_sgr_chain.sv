@@ -4,7 +4,7 @@ module ib_sgr_chain
   import ib_sgr_pkg::*;
 #(
     parameter int unsigned PE_COUNT = CHAIN_PES,
-    parameter int unsigned N_LIMIT = ELEM_MAX  // largest N the chain serves
+    parameter int unsigned N_LIMIT  = ELEM_MAX    // largest N the chain serves
 ) (
     input logic clk,
     input logic rst_n,
@@ -16,6 +16,15 @@ module ib_sgr_chain
     input logic                      admit_enable,
     input logic       [LAMBDA_W-1:0] lambda,
     input ib_sgr_pf_t                linv,
+
+    // SOLVE ROWS
+    input  logic        solve_mode,
+    input  logic        back_phase,
+    input  ib_sgr_row_t solve_row,
+    input  ib_sgr_w_t   solve_weight,
+    input  ib_sgr_x_t   solve_x,
+    output logic        result_valid,
+    output ib_sgr_x_t   result_data,
 
     // TRAINING BUFFER
     input  logic         [CBIN_MAX-1:0] avail,
@@ -45,9 +54,11 @@ module ib_sgr_chain
     output ib_u_t       [PE_COUNT-1:0]              u_wr_data,
 
     // RETIRE
-    output logic              retire,
-    output logic [CBIN_W-1:0] retire_bin,
-    output logic              idle
+    output logic                     retire,
+    output logic        [CBIN_W-1:0] retire_bin,
+    output ib_sgr_row_t              retire_row,
+    output ib_sgr_w_t                retire_weight,
+    output logic                     idle
 );
 
   // PE CONFIGURATION
@@ -155,9 +166,20 @@ module ib_sgr_chain
     end
   end
 
+  // PE 0 takes a second row's elements while it works on the first, so
+  // solve rows can be admitted at the PEs' own pace. Training sees one
+  // row's room, as before, through the PE's own clamp.
+  localparam int unsigned FIRST_EXTRA = N_LIMIT;
+  localparam int unsigned F_EXTRA = ROW_GAP;
+
+  logic [QCNT_W-1:0] first_room;
+
+  assign first_room = f_room[0];
+
   // ADMISSION AND ROW TABLE
   logic [ROWS-1:0][CBIN_W-1:0] row_bins;
   logic [ROWS-1:0][UADDR_W-1:0] row_ubases;
+  logic [ROWS-1:0][WC_UAW-1:0] row_cbases;
   ib_sgr_row_t [ROWS-1:0] rows;
   ib_sgr_w_t [ROWS-1:0] weights;
   logic [PE_COUNT-1:0] w_wr_valid;
@@ -167,6 +189,8 @@ module ib_sgr_chain
   /* verilator lint_off UNUSEDSIGNAL */
   logic [PE_COUNT-1:0] retire_valid;
   logic [PE_COUNT-1:0][ROW_W-1:0] retire_tag;
+  logic [PE_COUNT-1:0] pe_result_valid;
+  ib_sgr_x_t [PE_COUNT-1:0] pe_result_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   ib_sgr_adm #(
@@ -180,6 +204,10 @@ module ib_sgr_chain
       .admit_enable(admit_enable),
       .lambda(lambda),
       .linv(linv),
+      .solve_mode(solve_mode),
+      .solve_row(solve_row),
+      .solve_weight(solve_weight),
+      .solve_x(solve_x),
       .avail(avail),
       .take(take),
       .take_bin(take_bin),
@@ -190,7 +218,7 @@ module ib_sgr_chain
       .adm_valid(adm_valid),
       .adm_req(adm_req),
       .adm(adm),
-      .first_room(f_room[0]),
+      .first_room(first_room),
       .first_reserve_valid(first_reserve_valid),
       .first_reserve_count(first_reserve_count),
       .first_announce_valid(first_announce_valid),
@@ -199,6 +227,7 @@ module ib_sgr_chain
       .first_push_data(first_push_data),
       .row_bins(row_bins),
       .row_ubases(row_ubases),
+      .row_cbases(row_cbases),
       .rows(rows),
       .weights(weights),
       .w_wr_valid(w_wr_valid),
@@ -211,18 +240,33 @@ module ib_sgr_chain
       .idle(idle)
   );
 
+  assign retire_row = rows[retire_tag[0]];
+  assign retire_weight = weights[retire_tag[0]];
+  assign result_valid = pe_result_valid[0];
+  assign result_data = pe_result_data[0];
+
   // PROCESSING ELEMENTS
   // Queue depths hold one whole visit of the longest mode: N - i forward
-  // and i + 1 backward.
+  // and i + 1 backward in training. A backward solve stream comes back to
+  // PE i with N - 1 - i elements, so the backward queue holds that many.
   for (genvar pe = 0; pe < PE_COUNT; pe++) begin : g_pe
+    localparam int unsigned B_TRAIN = pe + 1;
+    localparam int unsigned B_SOLVE = N_LIMIT - 1 - pe;
+
+    localparam int unsigned EXTRA = (pe == 0) ? FIRST_EXTRA : F_EXTRA;
+
     ib_sgr_pe #(
-        .F_DEPTH(N_LIMIT - pe),
-        .B_DEPTH(pe + 1)
+        .F_DEPTH(N_LIMIT - pe + EXTRA),
+        .F_EXTRA(EXTRA),
+        .B_DEPTH((B_SOLVE > B_TRAIN) ? B_SOLVE : B_TRAIN),
+        .B_TRAIN_DEPTH(B_TRAIN)
     ) u_pe (
         .clk(clk),
         .rst_n(rst_n),
         .clear(clear),
         .cfg(cfg_q[pe]),
+        .solve_mode(solve_mode),
+        .back_phase(back_phase),
         .f_reserve_valid(f_reserve_valid[pe]),
         .f_reserve_count(f_reserve_count[pe]),
         .f_room(f_room[pe]),
@@ -247,6 +291,7 @@ module ib_sgr_chain
         .out_push_data(push_data[pe]),
         .row_bins(row_bins),
         .row_ubases(row_ubases),
+        .row_cbases(row_cbases),
         .rows(rows),
         .weights(weights),
         .w_wr_valid(w_wr_valid[pe]),
@@ -266,7 +311,9 @@ module ib_sgr_chain
         .u_wr_addr(u_wr_addr[pe]),
         .u_wr_data(u_wr_data[pe]),
         .retire_valid(retire_valid[pe]),
-        .retire_tag(retire_tag[pe])
+        .retire_tag(retire_tag[pe]),
+        .result_valid(pe_result_valid[pe]),
+        .result_data(pe_result_data[pe])
     );
   end
 

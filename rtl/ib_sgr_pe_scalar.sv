@@ -45,8 +45,8 @@ module ib_sgr_pe_scalar
   localparam int unsigned HALF = SGR_X_W / 2;
   localparam int unsigned SQ_W = SGR_X_W + HALF + 1;
   localparam int unsigned DS_HALF = SGR_D_W / 2;
-  localparam int unsigned LAM_PART_W = LAMBDA_W + DS_HALF;
-  localparam int unsigned LAM_W = LAMBDA_W + SGR_D_W;
+  localparam int unsigned LAM_PART_W = LAMBDA_W + 1 + DS_HALF;
+  localparam int unsigned LAM_W = LAMBDA_W + 1 + SGR_D_W;
   localparam int unsigned KXP_W = SGR_X_W + HALF + 1;
   localparam int unsigned KXS_W = SGR_X_W + PF_M_W + 1;
   localparam int unsigned BITS_W = 5;
@@ -160,8 +160,11 @@ module ib_sgr_pe_scalar
   ib_sgr_pf_t stored_q;
   ib_sgr_pf_t term_first;
   ib_sgr_pf_t term;
-  ib_sgr_row_t row_s4;
-  logic [LAMBDA_W-1:0] lambda_s5_q;
+  /* verilator lint_off UNUSEDSIGNAL */
+  ib_sgr_row_t row_s4;  // the source and beam are the PE's concern
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [LAMBDA_W:0] lambda_s5_q;
+  logic frozen_q[5:W_WRITE_AT];  // forward solve row: plain sum, never absorbed
   ib_sgr_pf_t linv_s5_q;
   logic signed [PFX_W-1:0] shift_s4;
   logic signed [EXP_W-1:0] exp_q[5:D_WRITE_AT+1];
@@ -186,6 +189,10 @@ module ib_sgr_pe_scalar
       lambda_s5_q <= row_s4.lambda;
       linv_s5_q <= row_s4.linv;
       exp_q[5] <= row_s4.exp;
+      frozen_q[5] <= row_s4.kind == KIND_FORWARD;
+    end
+    for (int stage = 6; stage <= W_WRITE_AT; stage++) begin
+      if (valid_q[stage-1]) frozen_q[stage] <= frozen_q[stage-1];
     end
     for (int stage = 6; stage <= D_WRITE_AT + 1; stage++) begin
       if (valid_q[stage-1]) exp_q[stage] <= exp_q[stage-1];
@@ -300,8 +307,9 @@ module ib_sgr_pe_scalar
   ib_sgr_pf_t smaller;
   logic signed [PFX_W-1:0] distance;
 
+  // Only a forward solve row starts from a zero weight.
   always_comb begin
-    if (weight_s7_q.exp >= term.exp) begin
+    if (weight_s7_q.exp >= term.exp && weight_s7_q.man != '0) begin
       larger  = weight_s7_q;
       smaller = term;
     end else begin
@@ -311,26 +319,42 @@ module ib_sgr_pe_scalar
     distance = larger.exp - smaller.exp;
   end
 
+  // The exponent after a carry and both absorption tests are formed here, so
+  // that the next stage only selects after its add and the weight reaches the
+  // row table in the same clock.
+  logic signed [PFX_W-1:0] exp_up_s8_q;
+  logic absorb_plain_s8_q;
+  logic absorb_carry_s8_q;
+  logic signed [PFX_W-1:0] exp_up;
+
+  assign exp_up = larger.exp + PFX_W'(1);
+
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
       larger_s8_q <= larger;
       smaller_s8_q <= (distance >= PFX_W'(PF_M_W)) ? '0 : smaller.man >> distance;
       term_zero_s8_q <= term.man == '0;
+      exp_up_s8_q <= exp_up;
+      absorb_plain_s8_q <= larger.exp >= PFX_W'(W_INF_EXP);
+      absorb_carry_s8_q <= exp_up >= PFX_W'(W_INF_EXP);
     end
   end
 
   logic [PF_M_W:0] total;
   ib_sgr_pf_t summed;
+  logic summed_absorbed;
 
   assign total = (PF_M_W + 1)'(larger_s8_q.man) + (PF_M_W + 1)'(smaller_s8_q);
 
   always_comb begin
     if (total[PF_M_W]) begin
       summed.man = total[PF_M_W:1];
-      summed.exp = larger_s8_q.exp + PFX_W'(1);
+      summed.exp = exp_up_s8_q;
+      summed_absorbed = absorb_carry_s8_q;
     end else begin
       summed.man = total[PF_M_W-1:0];
       summed.exp = larger_s8_q.exp;
+      summed_absorbed = absorb_plain_s8_q;
     end
   end
 
@@ -344,9 +368,9 @@ module ib_sgr_pe_scalar
 
   always_comb begin
     w_wr_valid = weight_live && !term_zero_s8_q;
-    w_wr_value.absorbed = summed.exp >= PFX_W'(W_INF_EXP);
+    w_wr_value.absorbed = summed_absorbed && !frozen_q[W_WRITE_AT];
     w_wr_value.value = summed;
-    if (shifted_zero_q[W_WRITE_AT]) begin
+    if (shifted_zero_q[W_WRITE_AT] && !frozen_q[W_WRITE_AT]) begin
       w_wr_valid = weight_live;
       w_wr_value.absorbed = 1'b1;
     end

@@ -13,15 +13,16 @@ module ib_sgr_pe_update
     input ib_u_t     element_u,
 
     // GAIN OF THE VISIT
-    input logic                      start,       // first element of the visit is read now
+    input logic                      start,         // first element of the visit is read now
     input logic        [ NCNT_W-1:0] start_len,
     input logic        [UADDR_W-1:0] start_addr,
-    input logic signed [   KX_W-1:0] kx_re,       // from the clock after start
+    input logic        [        1:0] start_target,  // store, working copy, or neither
+    input logic signed [   KX_W-1:0] kx_re,         // from the clock after start
     input logic signed [   KX_W-1:0] kx_im,
     input logic signed [  PFX_W-1:0] kx_scale,
 
     // u WRITE
-    output logic                u_wr_en,
+    output logic  [        1:0] u_wr_target,
     output logic  [UADDR_W-1:0] u_wr_addr,
     output ib_u_t               u_wr_data
 );
@@ -62,9 +63,12 @@ module ib_sgr_pe_update
   logic [NCNT_W-1:0] read_left_q;
   logic [UADDR_W-1:0] read_addr_q;
   logic [UADDR_W-1:0] read_addr;
+  logic [1:0] read_target_q;
+  logic [1:0] read_target;
 
-  assign read_valid = (start && start_len > NCNT_W'(1)) || read_left_q != '0;
-  assign read_addr  = start ? start_addr : read_addr_q;
+  assign read_valid  = (start && start_len > NCNT_W'(1)) || read_left_q != '0;
+  assign read_addr   = start ? start_addr : read_addr_q;
+  assign read_target = start ? start_target : read_target_q;
 
   ib_ram_1r1w #(
       .DEPTH(RING),
@@ -93,7 +97,8 @@ module ib_sgr_pe_update
 
   always_ff @(posedge clk) begin
     if (read_valid) begin
-      read_addr_q <= read_addr + UADDR_W'(1);
+      read_addr_q   <= read_addr + UADDR_W'(1);
+      read_target_q <= read_target;
     end
   end
 
@@ -106,6 +111,10 @@ module ib_sgr_pe_update
   logic [UADDR_W-1:0] addr_d2_q;
   logic [UADDR_W-1:0] addr_d3_q;
   logic [UADDR_W-1:0] addr_d4_q;
+  logic [1:0] target_d1_q;
+  logic [1:0] target_d2_q;
+  logic [1:0] target_d3_q;
+  logic [1:0] target_d4_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,6 +140,10 @@ module ib_sgr_pe_update
     if (valid_d1_q) addr_d2_q <= addr_d1_q;
     if (valid_d2_q) addr_d3_q <= addr_d2_q;
     if (valid_d3_q) addr_d4_q <= addr_d3_q;
+    if (read_valid) target_d1_q <= read_target;
+    if (valid_d1_q) target_d2_q <= target_d1_q;
+    if (valid_d2_q) target_d3_q <= target_d2_q;
+    if (valid_d3_q) target_d4_q <= target_d3_q;
   end
 
   logic signed [PART_W-1:0] rr_high_d2_q;
@@ -234,11 +247,11 @@ module ib_sgr_pe_update
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      u_wr_en <= 1'b0;
+      u_wr_target <= '0;
     end else if (clear) begin
-      u_wr_en <= 1'b0;
+      u_wr_target <= '0;
     end else begin
-      u_wr_en <= valid_d4_q;
+      u_wr_target <= valid_d4_q ? target_d4_q : '0;
     end
   end
 

@@ -7,6 +7,7 @@ package ib_sgr_pkg;
   localparam int unsigned ROWS = 8;  // per chain, about twice the worst latency over the row pacing
   localparam int unsigned ROW_W = $clog2(ROWS);
   localparam int unsigned ROW_GAP = 6;  // clocks per chain row beyond N, the admission pacing
+  localparam int unsigned SOLVE_GAP = 2;  // the same for solve rows, near the PEs' own limit of N + 1
 
   // PIPELINE OFFSETS
   // Clocks are counted from the pop of a visit's head (S). The scheduler
@@ -25,7 +26,7 @@ package ib_sgr_pkg;
   localparam int unsigned DELAY = DU_AT - 3;  // element write to its delayed read
 
   // SIZES
-  localparam int unsigned QCNT_W = $clog2(ELEM_MAX + 1);
+  localparam int unsigned QCNT_W = $clog2(2 * ELEM_MAX + 1);  // PE 0 holds two rows
   localparam int unsigned UADDR_W = TST_UAW;
   localparam int unsigned PFX_W = 12;  // internal PE float exponent, wide enough for every sum
   localparam int unsigned LZ_W = 6;
@@ -52,9 +53,20 @@ package ib_sgr_pkg;
     ib_sgr_pf_t value;
   } ib_sgr_w_t;
 
+  // What a row does to the state it visits
+  typedef enum logic [1:0] {
+    KIND_TRAIN = 2'd0,  // training row on the stored state
+    KIND_LOAD = 2'd1,  // loading row on the working copy
+    KIND_FORWARD = 2'd2,  // frozen row, forward solve
+    KIND_BACK = 2'd3  // growing stream, backward solve
+  } ib_sgr_kind_e;
+
   // Per-row fields every PE reads by row tag
   typedef struct packed {
-    logic [LAMBDA_W-1:0]       lambda;
+    ib_sgr_kind_e              kind;
+    logic                      stored;  // a loading row that reads the stored state
+    logic [BEAM_W-1:0]         beam;
+    logic [LAMBDA_W:0]         lambda;  // 2^16 for no forgetting
     ib_sgr_pf_t                linv;    // 2^16 / L
     logic signed [SHIFT_W-1:0] shift;
     logic signed [EXP_W-1:0]   exp;
@@ -85,6 +97,22 @@ package ib_sgr_pkg;
     logic               final_b;   // the backward visit is the row's last
     logic [UADDR_W-1:0] offset_b;  // first u word of the backward group, N - 1 - i
   } ib_sgr_pe_cfg_t;
+
+  // WORKING COPY
+  localparam int unsigned SLOTS_WC = ROWS;  // bins a chain solves at once
+  localparam int unsigned SLOT_WC_W = $clog2(SLOTS_WC);
+  localparam int unsigned WC_DEPTH_D = 2 * SLOTS_WC;
+  localparam int unsigned WC_DEPTH_U = SLOTS_WC * (ELEM_MAX - 1);  // N = 16 trains up to K = 64
+  localparam int unsigned WC_DEPTH_Z = 2 * SLOTS_WC * BEAM_MAX;
+  localparam int unsigned WC_DAW = $clog2(WC_DEPTH_D);
+  localparam int unsigned WC_UAW = $clog2(WC_DEPTH_U);
+  localparam int unsigned WC_ZAW = $clog2(WC_DEPTH_Z);
+  localparam int unsigned X_LOAD_LOG = SGR_U_FRAC;  // loading pivot 2^20
+  localparam int unsigned SLV_V_W = 24;  // backward solve stream parts, LSB 2^-20
+  localparam int unsigned SLV_V_FRAC = 20;
+  localparam int unsigned Y_SHIFT = 38;  // two stream LSBs and the v LSB over the d LSB
+  localparam int unsigned BACK_DELAY = 4;  // extra output delay of backward solve visits
+  localparam int unsigned BACK_SLOTS = 3;  // visits whose y and sum may be alive at once
 
   localparam ib_sgr_pf_t PF_ZERO = '0;
   localparam ib_sgr_pf_t PF_ONE = '{exp: PFX_W'(ONE_EXP), man: PF_M_W'(1) << (PF_M_W - 1)};

@@ -33,7 +33,8 @@ module ib_sgr_queue
   // visit before it started.
   ib_sgr_x_t mem_q[DEPTH];
   logic [AW-1:0] wr_ptr_q;
-  logic [AW-1:0] rd_ptr_q;
+  logic [DEPTH-1:0] rd_sel_q;  // one-hot read pointer
+  logic [DEPTH-1:0] rd_sel_next;
   logic [QCNT_W-1:0] count_q;
   logic [QCNT_W-1:0] room_q;
 
@@ -43,15 +44,21 @@ module ib_sgr_queue
     end
   end
 
+  if (DEPTH > 1) begin : g_rotate
+    assign rd_sel_next = {rd_sel_q[DEPTH-2:0], rd_sel_q[DEPTH-1]};
+  end else begin : g_single
+    assign rd_sel_next = rd_sel_q;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
+      rd_sel_q <= DEPTH'(1);
       count_q  <= '0;
       room_q   <= QCNT_W'(DEPTH);
     end else if (clear) begin
       wr_ptr_q <= '0;
-      rd_ptr_q <= '0;
+      rd_sel_q <= DEPTH'(1);
       count_q  <= '0;
       room_q   <= QCNT_W'(DEPTH);
     end else begin
@@ -59,7 +66,7 @@ module ib_sgr_queue
         wr_ptr_q <= (wr_ptr_q == AW'(DEPTH - 1)) ? '0 : wr_ptr_q + AW'(1);
       end
       if (pop) begin
-        rd_ptr_q <= (rd_ptr_q == AW'(DEPTH - 1)) ? '0 : rd_ptr_q + AW'(1);
+        rd_sel_q <= rd_sel_next;
       end
       if (push_valid != pop) begin
         count_q <= push_valid ? count_q + QCNT_W'(1) : count_q - QCNT_W'(1);
@@ -70,7 +77,29 @@ module ib_sgr_queue
     end
   end
 
-  assign head  = mem_q[rd_ptr_q];
+  // HEAD REGISTER
+  // The head feeds two multipliers in the clock it is popped, so it is kept
+  // in a register: the next element is chosen one clock ahead, and an element
+  // pushed into a queue that is empty, or is being emptied, goes straight in.
+  ib_sgr_x_t head_q;
+  ib_sgr_x_t next_entry;
+
+  always_comb begin
+    next_entry = '0;
+    for (int entry = 0; entry < DEPTH; entry++) begin
+      next_entry = next_entry | (mem_q[entry] & {$bits(ib_sgr_x_t) {rd_sel_next[entry]}});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop && count_q > QCNT_W'(1)) begin
+      head_q <= next_entry;
+    end else if (push_valid && (count_q == '0 || (pop && count_q == QCNT_W'(1)))) begin
+      head_q <= push_data;
+    end
+  end
+
+  assign head  = head_q;
   assign room  = room_q;
   assign count = count_q;
 

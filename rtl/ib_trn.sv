@@ -5,9 +5,11 @@ module ib_trn
     input logic clk,
     input logic rst_n,
 
-    input logic           ctrl_dp_clear,
-    input ib_mode_t [1:0] ctrl_mode,
-    input logic           ctrl_trn_enable,
+    input logic                 ctrl_dp_clear,
+    input ib_mode_t [      1:0] ctrl_mode,
+    input logic                 ctrl_trn_enable,
+    input logic     [UPD_W-1:0] ctrl_trn_period,
+    input logic                 slv_trn_hold,
 
     input logic                 cal_ctn_valid,
     input logic                 cal_ctn_first,
@@ -23,7 +25,9 @@ module ib_trn
     output ib_trn_elem_t  [CHAINS-1:0]             trn_sgr_rd_data,
 
     output logic trn_ctrl_skip,
-    output logic trn_ctrl_busy
+    output logic trn_ctrl_busy,
+    output logic trn_ctrl_boundary,
+    output logic trn_slv_early  // a buffer filled before the last boundary still holds rows
 );
 
   // BUFFER SIZE
@@ -132,6 +136,39 @@ module ib_trn
     end
   end
 
+  // UPDATE BOUNDARY
+  // Frames of a training mode are counted from its start or the last
+  // boundary, and the frame at which the count reaches the period is a
+  // boundary. The pulse comes the clock after the frame's first beat.
+  logic [UPD_W-1:0] since_q;
+  logic [UPD_W-1:0] in_since;
+  logic in_boundary;
+  logic boundary_q;
+
+  assign in_since = in_new_mode ? '0 : since_q;
+  assign in_boundary = in_frame && in_train && ctrl_trn_period != '0 && in_since >= ctrl_trn_period;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_q <= '0;
+      boundary_q <= 1'b0;
+    end else if (ctrl_dp_clear) begin
+      since_q <= '0;
+      boundary_q <= 1'b0;
+    end else begin
+      boundary_q <= in_boundary;
+      if (in_frame) begin
+        if (in_boundary || !in_train) begin
+          since_q <= UPD_W'(1);
+        end else if (in_since != '1) begin
+          since_q <= in_since + UPD_W'(1);
+        end
+      end
+    end
+  end
+
+  assign trn_ctrl_boundary = boundary_q;
+
   // STAGE 1: INPUT REGISTER
   logic                  valid_s1_q;
   logic                  frame_s1_q;
@@ -176,6 +213,7 @@ module ib_trn
   logic [BUFFERS-1:0][CHAINS-1:0][CBIN_MAX-1:0] avail_q;
   logic [BUFFERS-1:0][OWED_W-1:0] owed_q;  // element reads of taken rows still due
   logic older_q;  // buffer filled first, the one offered
+  logic [BUFFERS-1:0] late_q;  // filled at or after the last boundary
   logic copy_q;
   logic copy_buf_q;
   logic skip_q;
@@ -340,14 +378,39 @@ module ib_trn
     end
   end
 
+  // HOLD FOR THE SOLVER
+  // The buffer of the boundary frame is allocated in the clock of the pulse,
+  // so the flags are cleared before that allocation sets its own. A boundary
+  // while the hold is up is skipped by control, so it clears nothing.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_q <= '0;
+    end else if (ctrl_dp_clear) begin
+      late_q <= '0;
+    end else begin
+      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
+        if (alloc_en && alloc_buf == 1'(buffer)) begin
+          late_q[buffer] <= 1'b1;
+        end else if (boundary_q && !slv_trn_hold) begin
+          late_q[buffer] <= 1'b0;
+        end
+      end
+    end
+  end
+
   assign trn_ctrl_skip = skip_q;
-  assign trn_ctrl_busy = state_q[0] != BUF_FREE || state_q[1] != BUF_FREE;
+  assign trn_slv_early = (state_q[0] != BUF_FREE && !late_q[0])
+      || (state_q[1] != BUF_FREE && !late_q[1]);
+  // A picked frame counts as busy before its buffer is allocated, to avoid a
+  // one-clock low when it follows the release of the last full buffer.
+  assign trn_ctrl_busy = state_q[0] != BUF_FREE || state_q[1] != BUF_FREE || pick_s1_q;
 
   // OFFER
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_offer
     assign trn_sgr_offer[chain].gen = buf_mode_q[older_q].gen;
-    assign trn_sgr_offer[chain].avail = (state_q[older_q] == BUF_FULL) ? avail_q[older_q][chain]
-        : '0;
+    assign trn_sgr_offer[chain].avail =
+        (state_q[older_q] == BUF_FULL && !(slv_trn_hold && late_q[older_q]))
+        ? avail_q[older_q][chain] : '0;
   end
 
   // SAMPLE AND ENERGY RAMS, ONE SET PER CHAIN

@@ -33,7 +33,11 @@ module ib_tst
     input logic [CHAINS-1:0][CBIN_W-1:0] sgr_tst_retire_bin,
     input logic                          sgr_tst_sweep,
     input logic                          sgr_tst_gen,
-    input logic                          sgr_tst_idle
+    input logic                          sgr_tst_idle,
+
+    input  logic [CBIN_W-1:0]              slv_tst_bin,
+    output logic [CHAINS-1:0][  EXP_W-1:0] tst_slv_exp,
+    output logic [CHAINS-1:0][SGR_D_W-1:0] tst_slv_trace
 );
 
   // SWEEP FLAGS
@@ -91,7 +95,10 @@ module ib_tst
         .adm_done(adm_done[chain]),
         .tbl_bin(tbl_bin),
         .tbl_exp(tbl_exp[chain]),
-        .tbl_trace(tbl_trace[chain])
+        .tbl_trace(tbl_trace[chain]),
+        .slv_bin(slv_tst_bin),
+        .slv_exp(tst_slv_exp[chain]),
+        .slv_trace(tst_slv_trace[chain])
     );
   end
 

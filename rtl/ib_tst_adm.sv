@@ -14,7 +14,11 @@ module ib_tst_adm
 
     input  logic        [ CBIN_W-1:0] tbl_bin,
     output logic signed [  EXP_W-1:0] tbl_exp,
-    output logic        [SGR_D_W-1:0] tbl_trace
+    output logic        [SGR_D_W-1:0] tbl_trace,
+
+    input  logic        [ CBIN_W-1:0] slv_bin,
+    output logic signed [  EXP_W-1:0] slv_exp,   // the clock after slv_bin, swept reads as zero
+    output logic        [SGR_D_W-1:0] slv_trace
 );
 
   localparam int unsigned TLEN_W = $clog2(SGR_D_W + 1);
@@ -37,6 +41,11 @@ module ib_tst_adm
 
   assign tbl_exp   = exp_q[tbl_bin];
   assign tbl_trace = trace_q[tbl_bin];
+
+  always_ff @(posedge clk) begin
+    slv_exp   <= swept[slv_bin] ? '0 : exp_q[slv_bin];
+    slv_trace <= swept[slv_bin] ? '0 : trace_q[slv_bin];
+  end
 
   // REQUEST: SWEPT READ AND BIT LENGTHS
   logic                      req_swept;

@@ -15,17 +15,22 @@ module ib_trn_chk
     input logic          [CHAINS-1:0]             rd_en,
     input logic          [CHAINS-1:0][CBIN_W-1:0] rd_bin,
     input logic                                   skip,
+    input logic                                   hold,
+    input logic                                   boundary,
+    input logic                                   frame,
 
-    input logic [BUFFERS-1:0][       1:0] state_q,
-    input logic [BUFFERS-1:0][OWED_W-1:0] owed_q,
-    input logic                           older_q,
-    input logic [ NCNT_W-1:0]             older_n_elem,
-    input logic [BUFFERS-1:0]             free_now,
-    input logic                           pick_s1_q,
-    input logic                           alloc_en,
-    input logic                           alloc_buf,
-    input logic                           copy_write,
-    input logic                           copy_buf
+    input logic [BUFFERS-1:0][         1:0] state_q,
+    input logic [BUFFERS-1:0][  OWED_W-1:0] owed_q,
+    input logic                             older_q,
+    input logic [ CHAINS-1:0][CBIN_MAX-1:0] older_avail,
+    input logic [BUFFERS-1:0]               late_q,
+    input logic [ NCNT_W-1:0]               older_n_elem,
+    input logic [BUFFERS-1:0]               free_now,
+    input logic                             pick_s1_q,
+    input logic                             alloc_en,
+    input logic                             alloc_buf,
+    input logic                             copy_write,
+    input logic                             copy_buf
 );
 
   localparam logic [1:0] FILL = 2'd1;
@@ -43,8 +48,7 @@ module ib_trn_chk
   logic [       1:0]                           read_count;
 
   assign head_full = state_q[older_q] == FULL;
-  assign head_release = head_full && owed_q[older_q] == '0 && offer[0].avail == '0
-      && offer[1].avail == '0;
+  assign head_release = head_full && owed_q[older_q] == '0 && older_avail == '0;
   assign read_count = 2'(rd_en[0]) + 2'(rd_en[1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -88,6 +92,11 @@ module ib_trn_chk
   assert property (alloc_en |-> free_now[alloc_buf]);
   a_skip_cause :
   assert property (skip |-> $past(pick_s1_q && free_now == '0));
+  a_boundary_at_frame :
+  assert property (boundary |-> $past(frame));
+  a_hold_late :
+  assert property (hold && late_q[older_q] |-> offer[0].avail == '0 && offer[1].avail == '0);
+
   a_state_code :
   assert property (state_q[0] != 2'd3 && state_q[1] != 2'd3);
 
@@ -106,9 +115,14 @@ bind ib_trn ib_trn_chk #(
     .rd_en(sgr_trn_rd_en),
     .rd_bin(sgr_trn_rd_bin),
     .skip(trn_ctrl_skip),
+    .hold(slv_trn_hold),
+    .boundary(trn_ctrl_boundary),
+    .frame(in_frame),
     .state_q(state_q),
     .owed_q(owed_q),
     .older_q(older_q),
+    .older_avail(avail_q[older_q]),
+    .late_q(late_q),
     .older_n_elem(buf_mode_q[older_q].n_elem),
     .free_now(free_now),
     .pick_s1_q(pick_s1_q),

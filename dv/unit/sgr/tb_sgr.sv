@@ -81,6 +81,24 @@ module tb_sgr;
       .sgr_tst_retire_bin(sgr_tst_retire_bin),
       .sgr_tst_sweep(sgr_tst_sweep),
       .sgr_tst_gen(sgr_tst_gen),
+      .slv_sgr_hold(1'b0),
+      .slv_sgr_back(1'b0),
+      .slv_sgr_avail('0),
+      .slv_sgr_row('0),
+      .slv_sgr_weight('0),
+      .slv_sgr_rd_data('0),
+      .slv_sgr_rcp_value('0),
+      .sgr_slv_rcp_value(),
+      .sgr_slv_take(),
+      .sgr_slv_rd_en(),
+      .sgr_slv_retire(),
+      .sgr_slv_retire_bin(),
+      .sgr_slv_retire_row(),
+      .sgr_slv_retire_weight(),
+      .sgr_slv_result_valid(),
+      .sgr_slv_result_data(),
+      .sgr_slv_n_elem(),
+      .sgr_slv_k_log2(),
       .sgr_tst_idle(sgr_tst_idle),
       .sgr_ctrl_row(sgr_ctrl_row)
   );
@@ -112,7 +130,10 @@ module tb_sgr;
       .sgr_tst_retire_bin(sgr_tst_retire_bin),
       .sgr_tst_sweep(sgr_tst_sweep),
       .sgr_tst_gen(sgr_tst_gen),
-      .sgr_tst_idle(sgr_tst_idle)
+      .sgr_tst_idle(sgr_tst_idle),
+      .slv_tst_bin('0),
+      .tst_slv_exp(),
+      .tst_slv_trace()
   );
 
   // RESULTS

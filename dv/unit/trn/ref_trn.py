@@ -53,6 +53,11 @@ CASES = {
         dict(n=5, k_log2=4, p=2, r=1, train=1, frames=10, pace=(0.02, 0.2), clear=(3, 12)),
         dict(n=4, k_log2=5, p=1, r=1, train=1, frames=6, pace=(0.5, 1.0)),
     ],
+    "hold": [
+        dict(n=4, k_log2=4, p=2, r=1, train=1, frames=60, pace=(0.5, 0.9)),
+        dict(n=8, k_log2=5, p=2, r=2, train=1, frames=40, pace=(0.6, 1.0)),
+        dict(n=16, k_log2=6, p=4, r=1, train=1, frames=16, pace=(0.8, 1.0)),
+    ],
     "full": [
         dict(n=16, k_log2=6, p=4, r=1, train=1, frames=24, pace=(0.8, 1.0)),
         dict(n=16, k_log2=6, p=4, r=6, train=1, frames=30, pace=(0.8, 1.0), same=True),

@@ -16,6 +16,8 @@ module tb_trn;
 
   // DUT
   logic                                   ctrl_dp_clear = 1'b0;
+  logic          [ UPD_W-1:0]             ctrl_trn_period = '0;
+  logic                                   trn_ctrl_boundary;
   ib_mode_t      [       1:0]             ctrl_mode;
   logic                                   ctrl_trn_enable = 1'b0;
   logic                                   cal_ctn_valid = 1'b0;
@@ -31,6 +33,8 @@ module tb_trn;
   ib_trn_elem_t  [CHAINS-1:0]             trn_sgr_rd_data;
   logic                                   trn_ctrl_skip;
   logic                                   trn_ctrl_busy;
+  logic                                   slv_trn_hold = 1'b0;
+  logic                                   trn_slv_early;
 
   ib_trn u_dut (
       .clk(clk),
@@ -38,6 +42,8 @@ module tb_trn;
       .ctrl_dp_clear(ctrl_dp_clear),
       .ctrl_mode(ctrl_mode),
       .ctrl_trn_enable(ctrl_trn_enable),
+      .ctrl_trn_period(ctrl_trn_period),
+      .slv_trn_hold(slv_trn_hold),
       .cal_ctn_valid(cal_ctn_valid),
       .cal_ctn_first(cal_ctn_first),
       .cal_ctn_blk(cal_ctn_blk),
@@ -50,7 +56,9 @@ module tb_trn;
       .sgr_trn_rd_elem(sgr_trn_rd_elem),
       .trn_sgr_rd_data(trn_sgr_rd_data),
       .trn_ctrl_skip(trn_ctrl_skip),
-      .trn_ctrl_busy(trn_ctrl_busy)
+      .trn_ctrl_busy(trn_ctrl_busy),
+      .trn_ctrl_boundary(trn_ctrl_boundary),
+      .trn_slv_early(trn_slv_early)
   );
 
   // RESULTS
@@ -72,6 +80,44 @@ module tb_trn;
       $display("MISMATCH clock %0d: %s", now, text);
     end
   endtask
+
+  // UPDATE BOUNDARIES
+  // Frames of a training mode are counted from the mode's start or the last
+  // boundary, and a boundary is due the clock after the first beat of the
+  // frame at which the count reaches the period.
+  int boundaries_seen = 0;
+  int boundaries_due = 0;
+  bit boundary_next = 0;
+  bit counting = 0;
+  bit count_gen = 0;
+  int since = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n || ctrl_dp_clear) begin
+      counting = 0;
+      boundary_next = 0;
+    end else begin
+      if (trn_ctrl_boundary != boundary_next) begin
+        fail($sformatf("boundary pulse %0d, expected %0d", trn_ctrl_boundary, boundary_next));
+      end
+      if (trn_ctrl_boundary) boundaries_seen++;
+      boundary_next = 0;
+      if (cal_ctn_valid && cal_ctn_first && cal_ctn_blk.tag.sof) begin
+        if (!counting || cal_ctn_blk.tag.gen != count_gen) since = 0;
+        counting  = 1;
+        count_gen = cal_ctn_blk.tag.gen;
+        if (ctrl_mode[count_gen].train_en && ctrl_trn_period != 0 && since == int'(ctrl_trn_period)) begin
+          boundary_next = 1;
+          boundaries_due++;
+          since = 1;
+        end else if (!ctrl_mode[count_gen].train_en) begin
+          since = 1;
+        end else begin
+          since++;
+        end
+      end
+    end
+  end
 
   // EXPECTED ROWS
   logic [NRG_W-1:0] row_energy[int];
@@ -129,6 +175,7 @@ module tb_trn;
     int full_at;  // first clock of the offer, 0 while copying
     int free_at;  // first clock it is free, 0 while held
     bit dropped;
+    bit late;  // filled at or after the last boundary
     bit taken[K_MAX];
     int reads_due;
   } buffer_t;
@@ -189,7 +236,7 @@ module tb_trn;
     avail = '0;
     index = head();
     if (index < 0 || buffers[index].full_at == 0 || now < buffers[index].full_at
-        || buffers[index].dropped) begin
+        || buffers[index].dropped || (slv_trn_hold && buffers[index].late)) begin
       return avail;
     end
     for (int local_bin = 0; local_bin < (1 << (buffers[index].k_log2 - 1)); local_bin++) begin
@@ -199,7 +246,9 @@ module tb_trn;
   endfunction
 
   // A selected frame of another generation drops the old rows first. Then it
-  // needs a buffer that is free after this clock's takes and reads.
+  // needs a buffer that is free after this clock's takes and reads. A buffer
+  // freeing in the next clock keeps its release time, because the older full
+  // buffer goes on offer then whether or not a frame starts.
   task automatic frame_start(input int frame, input bit gen, input int n_elem, input int k_log2);
     int held = 0;
     frames_selected++;
@@ -215,8 +264,6 @@ module tb_trn;
     foreach (buffers[i]) begin
       if (buffers[i].free_at == 0 || buffers[i].free_at > now + 2) begin
         held++;
-      end else if (buffers[i].free_at > now) begin
-        buffers[i].free_at = now + 2;
       end
     end
     if (held >= 2) begin
@@ -231,6 +278,7 @@ module tb_trn;
       fresh.full_at = 0;
       fresh.free_at = 0;
       fresh.dropped = 1'b0;
+      fresh.late = 1'b1;
       fresh.reads_due = 0;
       foreach (fresh.taken[bin]) fresh.taken[bin] = 1'b0;
       buffers.push_back(fresh);
@@ -410,6 +458,95 @@ module tb_trn;
     skips_seen += int'(trn_ctrl_skip);
   endtask
 
+  // SOLVER HOLD
+  // With +hold, a refresh starts one to four clocks after every boundary that
+  // finds the hold low. The model solver takes the array once early is low and
+  // no row is in flight, and gives it back after a random time.
+  localparam int unsigned HOLD_WAIT_MAX = 20_000;  // hold rise to array taken
+
+  bit hold_on = 1'b0;
+  int hold_rise_at = 0;  // clock the pending hold rises, 0 when none
+  int hold_since = 0;
+  int release_at = 0;
+  bit array_held = 1'b0;
+  int last_first_frame = -1;
+  int refreshes = 0;
+  int held_full_clocks = 0;  // clocks a full late buffer waited on the hold
+  int released_waiting = 0;  // hold falls with a full late buffer at the head
+  int early_run = 0;
+  bit early_last = 1'b0;
+
+  function automatic bit model_early();
+    foreach (buffers[i]) begin
+      if (!buffers[i].late) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit rows_in_flight();
+    return rows[0].size() != 0 || rows[1].size() != 0 || reads.size() != 0;
+  endfunction
+
+  function automatic bit head_late_full();
+    int index;
+    index = head();
+    return index >= 0 && buffers[index].late && !buffers[index].dropped
+        && buffers[index].full_at != 0 && now >= buffers[index].full_at;
+  endfunction
+
+  // Early follows the buffers within a clock or two of the model, like busy.
+  task automatic check_early();
+    bit early;
+    early = model_early();
+    early_run = (early == early_last) ? early_run + 1 : 0;
+    early_last = early;
+    if (early_run >= 3 && trn_slv_early != early) begin
+      fail($sformatf("early %0d, expected %0d", trn_slv_early, early));
+    end
+  endtask
+
+  // The decimator samples the pulse with the hold driven in the same clock,
+  // so this runs after the solver step. The boundary frame's own buffer
+  // stays late.
+  task automatic solver_boundary();
+    if (!trn_ctrl_boundary || slv_trn_hold) return;
+    foreach (buffers[i]) begin
+      if (buffers[i].frame != last_first_frame) buffers[i].late = 1'b0;
+    end
+    if (hold_on && hold_rise_at == 0) begin
+      hold_rise_at = now + $urandom_range(1, 4);
+    end
+  endtask
+
+  task automatic solver_step();
+    if (slv_trn_hold && head_late_full()) held_full_clocks++;
+    if (hold_rise_at != 0 && now >= hold_rise_at) begin
+      slv_trn_hold = 1'b1;
+      hold_rise_at = 0;
+      hold_since   = now;
+    end else if (slv_trn_hold && !array_held) begin
+      if (!trn_slv_early && !rows_in_flight()) begin
+        foreach (buffers[i]) begin
+          if (!buffers[i].late) begin
+            fail($sformatf(
+                 "array taken while frame %0d from before the boundary holds rows", buffers[i].frame
+                 ));
+          end
+        end
+        array_held = 1'b1;
+        release_at = now + $urandom_range(50, 400);
+        refreshes++;
+      end else if (now - hold_since > HOLD_WAIT_MAX) begin
+        fail("array never taken after the hold rose");
+        slv_trn_hold = 1'b0;
+      end
+    end else if (array_held && now >= release_at) begin
+      if (head_late_full()) released_waiting++;
+      slv_trn_hold = 1'b0;
+      array_held   = 1'b0;
+    end
+  endtask
+
   // STIMULUS
   int stim_fd;
   int frame_beats[int];
@@ -460,6 +597,9 @@ module tb_trn;
       sgr_trn_take = '0;
       sgr_trn_rd_en = '0;
       sel_gen = 1'b0;
+      slv_trn_hold = 1'b0;
+      array_held = 1'b0;
+      hold_rise_at = 0;
     end else if (line.substr(0, 0) == "B") begin
       void'($sscanf(
           line,
@@ -506,6 +646,7 @@ module tb_trn;
       end
       if (first != 0 && sof != 0) begin
         int n_elem, k_log2;
+        last_first_frame = frame;
         n_elem = int'(ctrl_mode[gen].n_elem);
         k_log2 = int'(ctrl_mode[gen].k_log2);
         frame_beats[frame] = ((n_elem + 3) / 4) << (k_log2 - 1);
@@ -529,6 +670,11 @@ module tb_trn;
     int drained = 0;
     if (!$value$plusargs("build=%s", build)) begin
       build = ".";
+    end
+    begin
+      int period;
+      if ($value$plusargs("period=%d", period)) ctrl_trn_period = UPD_W'(period);
+      if ($test$plusargs("hold")) hold_on = 1'b1;
     end
     load_rows();
     stim_fd = $fopen({build, "/stim.txt"}, "r");
@@ -558,19 +704,22 @@ module tb_trn;
       check_offer(avail);
       check_skip();
       check_busy();
+      check_early();
       next_clock_line(line);
       if (line == "") begin
         cal_ctn_valid = 1'b0;
         ctrl_dp_clear = 1'b0;
         drained++;
-        if ((buffers.size() == 0 && reads.size() == 0 && skip_due.size() == 0)
-            || drained > DRAIN_MAX) begin
+        if ((buffers.size() == 0 && reads.size() == 0 && skip_due.size() == 0 && !slv_trn_hold
+             && hold_rise_at == 0) || drained > DRAIN_MAX) begin
           break;
         end
       end
-      if (line.substr(0, 0) != "X") begin
+      if (line.substr(0, 0) != "X" && !array_held) begin
         array_step(avail);
       end
+      if (hold_on) solver_step();
+      solver_boundary();
       drive_line(line);
       update_release();
     end
@@ -582,6 +731,16 @@ module tb_trn;
              frames_selected, frames_copied, frames_skipped, skips_seen, frames_dropped,
              frames_finished);
     $display("%0d rows taken, %0d elements checked", rows_taken, reads_checked);
+    $display("%0d update boundaries seen, %0d due", boundaries_seen, boundaries_due);
+    if (ctrl_trn_period != '0 && boundaries_due == 0) fail("no update boundary was due");
+    if (hold_on) begin
+      $display(
+          "%0d refreshes, %0d clocks a full late buffer waited, %0d released on the hold's fall",
+          refreshes, held_full_clocks, released_waiting);
+      if (refreshes == 0 || held_full_clocks == 0 || released_waiting == 0) begin
+        fail("the hold was not exercised against a full late buffer");
+      end
+    end
     if (errors == 0 && reads_checked > 0) begin
       $display("TEST PASSED");
     end else begin

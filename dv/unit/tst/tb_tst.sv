@@ -63,7 +63,10 @@ module tb_tst;
       .sgr_tst_retire_bin(sgr_tst_retire_bin),
       .sgr_tst_sweep(sgr_tst_sweep),
       .sgr_tst_gen(sgr_tst_gen),
-      .sgr_tst_idle(sgr_tst_idle)
+      .sgr_tst_idle(sgr_tst_idle),
+      .slv_tst_bin('0),
+      .tst_slv_exp(),
+      .tst_slv_trace()
   );
 
   // RESULTS

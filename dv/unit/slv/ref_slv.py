@@ -1,0 +1,149 @@
+#!/usr/bin/env python3
+"""Training stimulus, steering vectors and float64 weights for the weight solver testbench."""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
+
+import sgr  # noqa: E402
+import slv  # noqa: E402
+
+DP_W = 20
+FULL = (1 << (DP_W - 1)) - 1
+STG_FRAC = 16
+STG_TOP = (1 << 17) - 1
+
+
+class Script:
+    def __init__(self, out, seed, n, klog, lam=0xFF00):
+        self.rng = np.random.default_rng(seed)
+        self.out = out
+        self.n, self.k = n, 1 << klog
+        self.lam = lam
+        self.state = sgr.TrainState(n, self.k)
+        self.stim = open(os.path.join(out, "stim.txt"), "w")
+        self.stim.write(f"M {n} {klog}\nL {lam:x}\n")
+
+    def close(self):
+        self.stim.close()
+
+    # TRAINING
+    def frame(self, rows):
+        self.stim.write(f"F {len(rows)}\n")
+        for k in sorted(rows):
+            x = rows[k]
+            self.state.train_row(k, x, self.lam)
+            parts = " ".join(f"{re & 0xFFFFF:x} {im & 0xFFFFF:x}" for re, im in x)
+            self.stim.write(f"B {k} {parts}\n")
+
+    def scene(self, frames, bins, jammers, noise=2.0 ** 9):
+        """Noise plus plane-wave interferers, one snapshot per bin and frame."""
+        n = self.n
+        for _ in range(frames):
+            rows = {}
+            for k in bins:
+                x = noise * (self.rng.standard_normal(n) + 1j * self.rng.standard_normal(n))
+                for power, angle in jammers:
+                    steer = np.exp(-1j * np.pi * np.sin(np.radians(angle)) * np.arange(n))
+                    phase = np.exp(2j * np.pi * self.rng.random())
+                    x = x + power * phase * steer
+                values = np.clip(np.round(np.stack([x.real, x.imag], axis=1)), -FULL - 1, FULL)
+                rows[k] = [(int(re), int(im)) for re, im in values.astype(np.int64)]
+            self.frame(rows)
+
+    # REFRESH
+    def steering(self, beam_angles):
+        """a[b][k][n] as 18-bit parts, LSB 2^-16."""
+        n, k_count = self.n, self.k
+        a = {}
+        for beam, angle in beam_angles.items():
+            tau = 0.5 * np.sin(np.radians(angle)) * np.arange(n)
+            for k in range(k_count):
+                k_s = k if k < k_count // 2 else k - k_count
+                phase = np.exp(-2j * np.pi * (0.1 + k_s / k_count) * tau)
+                re = np.clip(np.round(phase.real * (1 << STG_FRAC)), -STG_TOP - 1, STG_TOP)
+                im = np.clip(np.round(phase.imag * (1 << STG_FRAC)), -STG_TOP - 1, STG_TOP)
+                a[beam, k] = [(int(r), int(i)) for r, i in zip(re, im)]
+        return a
+
+    def loaded_weights(self, k, a, eps, floor):
+        """w = R^-1 a / (a^H R^-1 a) for R = conj(U^H D U) + s_k I, in float64."""
+        n = self.n
+        st = self.state
+        d = np.array([float(v) for v in st.d[k]])
+        u = np.eye(n, dtype=complex)
+        for j in range(n):
+            for i in range(j + 1, n):
+                re, im = st.u[k][j][i]
+                u[j, i] = complex(re, im) / (1 << sgr.SGR_U_FRAC)
+        stored = u.conj().T @ np.diag(d) @ u
+        load = max(eps / 65536.0 * st.t[k] / n, floor * 2.0 ** -st.e[k])
+        r = stored.conj() + load * np.eye(n)
+        a_vec = np.array([complex(re, im) for re, im in a]) / (1 << STG_FRAC)
+        ra = np.linalg.solve(r, a_vec)
+        return ra / np.vdot(a_vec, ra)
+
+    def refresh(self, beams, eps, floor, angles, abort_at=0, exact=False):
+        mask = sum(1 << b for b in beams)
+        a = self.steering({b: angles[b] for b in beams})
+        if exact and not abort_at:
+            steering = {b: [a[b, k] for k in range(self.k)] for b in beams}
+            result = slv.refresh_weights(self.state, steering, eps, floor)
+            for beam in beams:
+                for k, w in enumerate(result[beam]):
+                    parts = " ".join(f"{re & 0xFFFF:x} {im & 0xFFFF:x}" for re, im in w)
+                    self.stim.write(f"X {beam} {k} {parts}\n")
+        self.stim.write(f"R {mask:x} {eps:x} {floor:x} {abort_at}\n")
+        for (beam, k), values in sorted(a.items()):
+            parts = " ".join(f"{re & 0x3FFFF:x} {im & 0x3FFFF:x}" for re, im in values)
+            self.stim.write(f"A {beam} {k} {parts}\n")
+            if abort_at:
+                continue
+            w = self.loaded_weights(k, values, eps, floor)
+            parts = " ".join(f"{v.real * 16384.0:.6f} {v.imag * 16384.0:.6f}" for v in w)
+            self.stim.write(f"E {beam} {k} {parts}\n")
+
+
+CASES = {
+    # name: (n, klog, frames, jammers, beams, eps, floor)
+    "n4": (4, 4, 6, [(2.0 ** 14, 40.0)], [0, 1], 0x0010, 0x0001),
+    "n16": (16, 6, 20, [(2.0 ** 15, -30.0), (2.0 ** 14, 50.0)], [0, 1, 2, 3], 0x0010, 0x0001),
+    "n5": (5, 5, 4, [(2.0 ** 13, 20.0)], [1, 4, 6], 0x0100, 0x0100),
+}
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--case", choices=sorted(CASES) + ["abort", "zero"], required=True)
+    parser.add_argument("--exact", action="store_true", help="also expect the bit-exact model's weights")
+    args = parser.parse_args()
+    os.makedirs(args.out, exist_ok=True)
+
+    angles = {b: -60.0 + 17.0 * b for b in range(8)}
+    if args.case == "abort":
+        script = Script(args.out, args.seed, 8, 5)
+        script.scene(3, range(script.k), [(2.0 ** 14, 10.0)])
+        script.refresh([0, 2], 0x0010, 0x0001, angles, abort_at=900)
+        script.refresh([0, 2], 0x0010, 0x0001, angles)
+    elif args.case == "zero":
+        # bins that never trained and bins with fewer rows than N
+        script = Script(args.out, args.seed, 6, 4)
+        script.scene(2, [1, 5, 9], [(2.0 ** 12, 0.0)])
+        script.scene(30, [3, 4], [(2.0 ** 14, 30.0)])
+        script.refresh([0, 3], 0x0010, 0x0001, angles, exact=args.exact)
+    else:
+        n, klog, frames, jammers, beams, eps, floor = CASES[args.case]
+        script = Script(args.out, args.seed, n, klog)
+        script.scene(frames, range(script.k), jammers)
+        script.refresh(beams, eps, floor, angles, exact=args.exact)
+    script.close()
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,479 @@
+// Weight solver sequencer: loads, solves and normalizes every bin on the training array.
+module ib_slv
+  import ib_pkg::*;
+  import ib_sgr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic ctrl_dp_clear,
+
+    // CONTROL
+    input  logic                ctrl_slv_start,
+    input  logic [BEAM_MAX-1:0] ctrl_slv_beams,
+    input  logic                ctrl_slv_abort,
+    input  logic [   EPS_W-1:0] ctrl_slv_eps,
+    input  logic [ FLOOR_W-1:0] ctrl_slv_floor,
+    output logic                slv_ctrl_busy,
+    output logic                slv_ctrl_done,
+
+    // TRAINING DECIMATOR
+    output logic slv_trn_hold,
+    input  logic trn_slv_early,
+
+    // TRAINING ARRAY
+    output logic                                   slv_sgr_hold,
+    output logic                                   slv_sgr_back,
+    output logic        [CHAINS-1:0][CBIN_MAX-1:0] slv_sgr_avail,
+    output ib_sgr_row_t [CHAINS-1:0]               slv_sgr_row,
+    output ib_sgr_w_t   [CHAINS-1:0]               slv_sgr_weight,
+    output ib_sgr_x_t   [CHAINS-1:0]               slv_sgr_rd_data,
+    output ib_sgr_pf_t                             slv_sgr_rcp_value,
+    input  ib_sgr_pf_t                             sgr_slv_rcp_value,
+    input  logic        [CHAINS-1:0]               sgr_slv_take,
+    input  logic        [CHAINS-1:0]               sgr_slv_rd_en,
+    input  logic        [CHAINS-1:0][  ELEM_W-1:0] sgr_trn_rd_elem,
+    input  logic        [CHAINS-1:0]               sgr_slv_retire,
+    input  logic        [CHAINS-1:0][  CBIN_W-1:0] sgr_slv_retire_bin,
+    input  ib_sgr_row_t [CHAINS-1:0]               sgr_slv_retire_row,
+    input  ib_sgr_w_t   [CHAINS-1:0]               sgr_slv_retire_weight,
+    input  logic        [CHAINS-1:0]               sgr_slv_result_valid,
+    input  ib_sgr_x_t   [CHAINS-1:0]               sgr_slv_result_data,
+    input  logic        [NCNT_W-1:0]               sgr_slv_n_elem,
+    input  logic        [KLOG_W-1:0]               sgr_slv_k_log2,
+    input  logic                                   sgr_tst_idle,
+
+    // STATE STORE
+    output logic [CBIN_W-1:0]              slv_tst_bin,
+    input  logic [CHAINS-1:0][  EXP_W-1:0] tst_slv_exp,
+    input  logic [CHAINS-1:0][SGR_D_W-1:0] tst_slv_trace,
+
+    // STEERING
+    output logic                     slv_stg_req_valid,
+    output ib_stg_req_t              slv_stg_req,
+    input  logic                     stg_slv_valid,
+    input  ib_stg_t     [CHAINS-1:0] stg_slv_a,
+
+    // WEIGHT STORE
+    output logic                   slv_wst_wr_valid,
+    output logic    [  BEAM_W-1:0] slv_wst_wr_beam,
+    output logic    [   BIN_W-1:0] slv_wst_wr_bin,
+    output logic    [  ELEM_W-1:0] slv_wst_wr_elem,
+    output ib_wgt_t                slv_wst_wr_data,
+    input  logic                   wst_slv_wr_ready,
+    output logic                   slv_wst_done,
+    output logic    [BEAM_MAX-1:0] slv_wst_done_mask
+);
+
+  localparam int unsigned GROUPS_MAX = CBIN_MAX / SLOTS_WC;
+  localparam int unsigned GROUP_W = (GROUPS_MAX > 1) ? $clog2(GROUPS_MAX) : 1;
+  // A chain's backward solves of a group give more weights than the port
+  // takes meanwhile. The rest, up to about 200 at N = 16 and M = 4, drains
+  // during the next group's loading.
+  localparam int unsigned OUT_DEPTH = 256;  // per chain
+  localparam int unsigned FLIGHT_W = ROW_W + 2;
+  localparam logic [LAMBDA_W:0] L_ONE = (LAMBDA_W + 1)'(1) << LAMBDA_W;
+
+  typedef enum logic [3:0] {
+    ST_IDLE,
+    ST_DRAIN,  // pre-boundary rows still train
+    ST_SETUP,  // 1/N
+    ST_VALUES,  // waiting for s_k and w0 of the group
+    ST_LOAD,
+    ST_FORWARD,
+    ST_FORWARD_WAIT,  // last forward rows and their r = 1/s
+    ST_BACK,
+    ST_BACK_WAIT,
+    ST_FINISH,
+    ST_STOP  // abort, waiting for the array to empty
+  } state_e;
+
+  function automatic logic [BEAM_W-1:0] first_beam(input logic [BEAM_MAX-1:0] beams);
+    first_beam = '0;
+    for (int beam = BEAM_MAX - 1; beam >= 0; beam--) begin
+      if (beams[beam]) first_beam = BEAM_W'(beam);
+    end
+  endfunction
+
+  // REFRESH STATE
+  state_e state_q;
+  logic [BEAM_MAX-1:0] beams_q;
+  logic [EPS_W-1:0] eps_q;
+  logic [FLOOR_W-1:0] floor_q;
+  logic [NCNT_W-1:0] n_elem_q;
+  logic [KLOG_W-1:0] k_log2_q;
+  logic [GROUP_W-1:0] group_q;
+  logic [GROUP_W-1:0] group_last_q;
+  logic [SLOT_WC_W-1:0] slot_last_q;  // last slot of a group
+  logic stop;
+  logic early_q;
+  logic [CHAINS-1:0][FLIGHT_W-1:0] flight_q;  // rows taken and not retired
+  logic array_empty;
+
+  assign stop = ctrl_slv_abort && state_q != ST_IDLE && state_q != ST_STOP;
+  assign array_empty = flight_q[0] == '0 && flight_q[1] == '0;
+
+  // ROW WALK
+  // Every chain is offered the same step: the loading row n of each bin of
+  // the group in turn, then a forward and a backward solve per (beam, bin).
+  // A step moves on once both chains have taken it. Loading runs from the
+  // last pivot down, so every later pivot is loaded already and no loading
+  // row is absorbed after its own pivot.
+  logic [SLOT_WC_W-1:0] slot_q;
+  logic [NCNT_W-1:0] pivot_q;
+  logic [BEAM_W-1:0] beam_q;
+  logic [CHAINS-1:0] taken_q;
+  logic offer;
+  logic step_done;
+  logic last_slot;
+  logic [BEAM_MAX-1:0] beams_after;
+  logic last_beam;
+  logic [BEAM_W-1:0] next_beam;
+  logic [CBIN_W-1:0] offer_bin;
+
+  assign last_slot = slot_q == slot_last_q;
+  assign beams_after = beams_q & ~((BEAM_MAX'(2) << beam_q) - BEAM_MAX'(1));
+  assign last_beam = beams_after == '0;
+  assign next_beam = first_beam(beams_after);
+  assign offer_bin = CBIN_W'({group_q, slot_q});
+  assign step_done = (state_q == ST_LOAD || state_q == ST_FORWARD || state_q == ST_BACK)
+      && ((taken_q | sgr_slv_take) == {CHAINS{1'b1}});
+
+  // LOADING VALUES AND RECIPROCALS
+  // The values of the next group are formed while the backward solves of
+  // this one run.
+  logic rn_done;
+  logic values_start;
+  logic values_done;
+  logic recip_idle;
+  logic setup_issue_q;
+  logic [GROUP_W-1:0] values_group;
+  ib_sgr_w_t [CHAINS-1:0] offer_w0;
+  ib_sgr_pf_t [CHAINS-1:0] offer_r;
+  logic [CHAINS-1:0][FLIGHT_W-1:0] forward_left_q;  // forward rows of the group not retired
+
+  ib_slv_values #(
+      .GROUP_W(GROUP_W)
+  ) u_values (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .idle(state_q == ST_IDLE),
+      .stopping(state_q == ST_STOP),
+      .hold(slv_sgr_hold),
+      .eps(eps_q),
+      .floor(floor_q),
+      .n_elem(n_elem_q),
+      .slot_last(slot_last_q),
+      .setup_issue(setup_issue_q),
+      .values_start(values_start),
+      .values_group(values_group),
+      .offer_slot(slot_q),
+      .offer_beam(beam_q),
+      .rn_done(rn_done),
+      .values_done(values_done),
+      .recip_idle(recip_idle),
+      .offer_w0(offer_w0),
+      .offer_r(offer_r),
+      .slv_sgr_rcp_value(slv_sgr_rcp_value),
+      .sgr_slv_rcp_value(sgr_slv_rcp_value),
+      .sgr_slv_retire(sgr_slv_retire),
+      .sgr_slv_retire_bin(sgr_slv_retire_bin),
+      .sgr_slv_retire_row(sgr_slv_retire_row),
+      .sgr_slv_retire_weight(sgr_slv_retire_weight),
+      .slv_tst_bin(slv_tst_bin),
+      .tst_slv_exp(tst_slv_exp),
+      .tst_slv_trace(tst_slv_trace)
+  );
+
+  // ROW DATA AND STEERING
+  logic forward_ready;
+
+  ib_slv_fetch u_fetch (
+      .clk(clk),
+      .rst_n(rst_n),
+      .restart(ctrl_dp_clear || state_q == ST_IDLE || state_q == ST_DRAIN || state_q == ST_SETUP),
+      .active(slv_sgr_hold && state_q != ST_STOP && state_q != ST_SETUP && state_q != ST_FINISH),
+      .beams(beams_q),
+      .n_elem(n_elem_q),
+      .k_log2(k_log2_q),
+      .group_last(group_last_q),
+      .slot_last(slot_last_q),
+      .forward_ready(forward_ready),
+      .forward_step(step_done && state_q == ST_FORWARD),
+      .take(sgr_slv_take),
+      .take_load(state_q == ST_LOAD),
+      .take_pivot(pivot_q),
+      .rd_en(sgr_slv_rd_en),
+      .rd_elem(sgr_trn_rd_elem),
+      .rd_data(slv_sgr_rd_data),
+      .slv_stg_req_valid(slv_stg_req_valid),
+      .slv_stg_req(slv_stg_req),
+      .stg_slv_valid(stg_slv_valid),
+      .stg_slv_a(stg_slv_a)
+  );
+
+  // OFFERS
+  logic back_room;
+
+  always_comb begin
+    offer = 1'b0;
+    case (state_q)
+      ST_LOAD: offer = 1'b1;
+      ST_FORWARD: offer = forward_ready;
+      ST_BACK: offer = back_room;
+      default: offer = 1'b0;
+    endcase
+  end
+
+  for (genvar chain = 0; chain < CHAINS; chain++) begin : g_offer
+    always_comb begin
+      slv_sgr_avail[chain] = '0;
+      if (offer && !taken_q[chain]) begin
+        slv_sgr_avail[chain][offer_bin] = 1'b1;
+      end
+      slv_sgr_row[chain] = '{
+          kind: KIND_LOAD,
+          stored: pivot_q == n_elem_q - NCNT_W'(1),
+          beam: beam_q,
+          lambda: L_ONE,
+          linv: PF_ONE,
+          shift: '0,
+          exp: '0
+      };
+      slv_sgr_weight[chain] = offer_w0[chain];
+      if (state_q == ST_FORWARD) begin
+        slv_sgr_row[chain].kind = KIND_FORWARD;
+        slv_sgr_row[chain].stored = 1'b0;
+        slv_sgr_weight[chain] = '{absorbed: 1'b0, value: PF_ZERO};
+      end else if (state_q == ST_BACK) begin
+        slv_sgr_row[chain].kind = KIND_BACK;
+        slv_sgr_row[chain].stored = 1'b0;
+        slv_sgr_row[chain].linv = offer_r[chain];
+        slv_sgr_weight[chain] = '{absorbed: 1'b0, value: PF_ZERO};
+      end
+    end
+  end
+
+  // WEIGHT OUTPUT
+  logic [CHAINS-1:0] out_room;
+  logic writes_idle;
+
+  ib_slv_out #(
+      .OUT_DEPTH(OUT_DEPTH)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .restart(ctrl_dp_clear || state_q == ST_IDLE),
+      .drop(ctrl_dp_clear || state_q == ST_STOP || stop),
+      .n_elem(n_elem_q),
+      .group(group_q),
+      .take(sgr_slv_take & {CHAINS{state_q == ST_BACK}}),
+      .take_slot(slot_q),
+      .take_beam(beam_q),
+      .result_valid(sgr_slv_result_valid),
+      .result_data(sgr_slv_result_data),
+      .room(out_room),
+      .idle(writes_idle),
+      .slv_wst_wr_valid(slv_wst_wr_valid),
+      .slv_wst_wr_beam(slv_wst_wr_beam),
+      .slv_wst_wr_bin(slv_wst_wr_bin),
+      .slv_wst_wr_elem(slv_wst_wr_elem),
+      .slv_wst_wr_data(slv_wst_wr_data),
+      .wst_slv_wr_ready(wst_slv_wr_ready)
+  );
+
+  // A backward row is offered once every chain that has not taken it has
+  // room for its weights.
+  assign back_room = (out_room | taken_q) == {CHAINS{1'b1}};
+
+  // SEQUENCE
+  logic [1:0] settle_q;  // clocks in ST_STOP, so a take of the last offer is counted
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q <= ST_IDLE;
+      slv_trn_hold <= 1'b0;
+      slv_sgr_hold <= 1'b0;
+      slv_sgr_back <= 1'b0;
+      slv_ctrl_done <= 1'b0;
+      slv_wst_done <= 1'b0;
+      setup_issue_q <= 1'b0;
+      early_q <= 1'b1;
+      settle_q <= '0;
+    end else if (ctrl_dp_clear) begin
+      state_q <= ST_IDLE;
+      slv_trn_hold <= 1'b0;
+      slv_sgr_hold <= 1'b0;
+      slv_sgr_back <= 1'b0;
+      slv_ctrl_done <= 1'b0;
+      slv_wst_done <= 1'b0;
+      setup_issue_q <= 1'b0;
+      early_q <= 1'b1;
+      settle_q <= '0;
+    end else begin
+      slv_ctrl_done <= 1'b0;
+      slv_wst_done <= 1'b0;
+      setup_issue_q <= 1'b0;
+      early_q <= trn_slv_early || !sgr_tst_idle;
+      if (stop) begin
+        state_q  <= ST_STOP;
+        settle_q <= '0;
+      end else begin
+        case (state_q)
+          ST_IDLE: begin
+            if (ctrl_slv_start) begin
+              state_q <= ST_DRAIN;
+              slv_trn_hold <= 1'b1;
+            end
+          end
+          ST_DRAIN: begin
+            if (!early_q && !trn_slv_early && sgr_tst_idle) begin
+              slv_sgr_hold <= 1'b1;
+              setup_issue_q <= 1'b1;
+              state_q <= (beams_q == '0) ? ST_FINISH : ST_SETUP;
+            end
+          end
+          ST_SETUP: begin
+            if (rn_done) state_q <= ST_VALUES;
+          end
+          ST_VALUES: begin
+            if (values_done) state_q <= ST_LOAD;
+          end
+          ST_LOAD: begin
+            if (step_done && last_slot && pivot_q == '0) begin
+              state_q <= ST_FORWARD;
+            end
+          end
+          ST_FORWARD: begin
+            if (step_done && last_slot && last_beam) state_q <= ST_FORWARD_WAIT;
+          end
+          ST_FORWARD_WAIT: begin
+            if (forward_left_q[0] == '0 && forward_left_q[1] == '0 && array_empty
+                && recip_idle) begin
+              slv_sgr_back <= 1'b1;
+              state_q <= ST_BACK;
+            end
+          end
+          ST_BACK: begin
+            if (step_done && last_slot && last_beam) state_q <= ST_BACK_WAIT;
+          end
+          ST_BACK_WAIT: begin
+            if (array_empty) begin
+              slv_sgr_back <= 1'b0;
+              if (group_q == group_last_q) begin
+                state_q <= ST_FINISH;
+              end else begin
+                state_q <= values_done ? ST_LOAD : ST_VALUES;
+              end
+            end
+          end
+          ST_FINISH: begin
+            if (writes_idle && array_empty && !slv_sgr_back) begin
+              slv_ctrl_done <= 1'b1;
+              slv_wst_done <= 1'b1;
+              slv_trn_hold <= 1'b0;
+              slv_sgr_hold <= 1'b0;
+              state_q <= ST_IDLE;
+            end
+          end
+          ST_STOP: begin
+            if (settle_q != 2'd3) settle_q <= settle_q + 2'd1;
+            if (array_empty && settle_q == 2'd3) begin
+              slv_trn_hold <= 1'b0;
+              slv_sgr_hold <= 1'b0;
+              slv_sgr_back <= 1'b0;
+              state_q <= ST_IDLE;
+            end
+          end
+          default: state_q <= ST_IDLE;
+        endcase
+      end
+    end
+  end
+
+  // WALK COUNTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      group_q <= '0;
+      slot_q  <= '0;
+      pivot_q <= '0;
+      beam_q  <= '0;
+      taken_q <= '0;
+    end else if (ctrl_dp_clear || state_q == ST_IDLE || state_q == ST_DRAIN) begin
+      group_q <= '0;
+      slot_q  <= '0;
+      pivot_q <= sgr_slv_n_elem - NCNT_W'(1);
+      beam_q  <= first_beam(beams_q);
+      taken_q <= '0;
+    end else begin
+      taken_q <= step_done ? '0 : taken_q | sgr_slv_take;
+      if (step_done) begin
+        slot_q <= last_slot ? '0 : slot_q + SLOT_WC_W'(1);
+        if (last_slot) begin
+          if (state_q == ST_LOAD) begin
+            pivot_q <= (pivot_q == '0) ? n_elem_q - NCNT_W'(1) : pivot_q - NCNT_W'(1);
+          end else begin
+            beam_q <= last_beam ? first_beam(beams_q) : next_beam;
+          end
+        end
+      end
+      if (state_q == ST_BACK_WAIT && array_empty) begin
+        group_q <= group_q + GROUP_W'(1);
+      end
+    end
+  end
+
+  // VALUES WALK
+  // Group 0 starts after 1/N, every later group with the backward solves of
+  // the group before.
+  assign values_start = (state_q == ST_SETUP && rn_done)
+      || (state_q == ST_FORWARD_WAIT && slv_sgr_back == 1'b0 && forward_left_q[0] == '0
+          && forward_left_q[1] == '0 && array_empty && recip_idle
+          && group_q != group_last_q && !stop);
+  assign values_group = (state_q == ST_SETUP) ? '0 : group_q + GROUP_W'(1);
+
+  // REFRESH PARAMETERS
+  always_ff @(posedge clk) begin
+    if (state_q == ST_IDLE && ctrl_slv_start) begin
+      beams_q <= ctrl_slv_beams;
+      eps_q   <= ctrl_slv_eps;
+      floor_q <= ctrl_slv_floor;
+    end
+    if (state_q == ST_DRAIN) begin
+      n_elem_q <= sgr_slv_n_elem;
+      k_log2_q <= sgr_slv_k_log2;
+      if (sgr_slv_k_log2 - KLOG_W'(1) > KLOG_W'(SLOT_WC_W)) begin
+        group_last_q <= GROUP_W'((1 << (sgr_slv_k_log2 - KLOG_W'(1) - KLOG_W'(SLOT_WC_W))) - 1);
+        slot_last_q  <= SLOT_WC_W'(SLOTS_WC - 1);
+      end else begin
+        group_last_q <= '0;
+        slot_last_q  <= SLOT_WC_W'((1 << (sgr_slv_k_log2 - KLOG_W'(1))) - 1);
+      end
+    end
+  end
+
+  assign slv_wst_done_mask = beams_q;
+  assign slv_ctrl_busy = state_q != ST_IDLE;
+
+  // ROWS IN FLIGHT
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flight_q <= '0;
+      forward_left_q <= '0;
+    end else if (ctrl_dp_clear) begin
+      flight_q <= '0;
+      forward_left_q <= '0;
+    end else begin
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        flight_q[chain] <= flight_q[chain] + FLIGHT_W'(sgr_slv_take[chain])
+            - FLIGHT_W'(sgr_slv_retire[chain] && slv_sgr_hold);
+        forward_left_q[chain] <= forward_left_q[chain]
+            + FLIGHT_W'(sgr_slv_take[chain] && state_q == ST_FORWARD)
+            - FLIGHT_W'(sgr_slv_retire[chain] && slv_sgr_hold
+                        && sgr_slv_retire_row[chain].kind == KIND_FORWARD);
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,203 @@
+// Row data of the solver: loading rows and steering vectors fetched ahead of the forward rows.
+module ib_slv_fetch
+  import ib_pkg::*;
+  import ib_sgr_pkg::*;
+#(
+    localparam int unsigned GROUPS_MAX = CBIN_MAX / SLOTS_WC,
+    localparam int unsigned GROUP_W = (GROUPS_MAX > 1) ? $clog2(GROUPS_MAX) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic restart,  // a new refresh, before the first forward row
+    input logic active,   // requests may go out
+
+    // REFRESH
+    input logic [BEAM_MAX-1:0] beams,
+    input logic [NCNT_W-1:0] n_elem,
+    input logic [KLOG_W-1:0] k_log2,
+    input logic [GROUP_W-1:0] group_last,
+    input logic [SLOT_WC_W-1:0] slot_last,
+
+    // OFFERS AND TAKES
+    output logic              forward_ready,  // the next forward row is in
+    input  logic              forward_step,   // both chains took a forward row
+    input  logic [CHAINS-1:0] take,
+    input  logic              take_load,      // the rows taken are loading rows
+    input  logic [NCNT_W-1:0] take_pivot,
+
+    // ROW READS OF THE ARRAY
+    input  logic      [CHAINS-1:0]             rd_en,
+    input  logic      [CHAINS-1:0][ELEM_W-1:0] rd_elem,
+    output ib_sgr_x_t [CHAINS-1:0]             rd_data,
+
+    // STEERING
+    output logic                     slv_stg_req_valid,
+    output ib_stg_req_t              slv_stg_req,
+    input  logic                     stg_slv_valid,
+    input  ib_stg_t     [CHAINS-1:0] stg_slv_a
+);
+
+  localparam int unsigned FETCH_W = GROUP_W + SLOT_WC_W + BEAM_W + 2;
+
+  function automatic logic [BEAM_W-1:0] first_beam(input logic [BEAM_MAX-1:0] set);
+    first_beam = '0;
+    for (int beam = BEAM_MAX - 1; beam >= 0; beam--) begin
+      if (set[beam]) first_beam = BEAM_W'(beam);
+    end
+  endfunction
+
+  // STEERING PREFETCH
+  // Forward rows are fetched in offer order into two buffers per chain. A
+  // buffer is fetched again once both chains have read the row before.
+  logic [FETCH_W-1:0] fetched_q;  // rows whose requests are out
+  logic [FETCH_W-1:0] arrived_q;  // rows whose values are all in
+  logic [FETCH_W-1:0] offered_q;  // forward rows taken by both chains
+  logic [CHAINS-1:0][FETCH_W-1:0] read_q;  // forward rows a chain has read
+  logic [FETCH_W-1:0] forward_total_q;  // forward rows of the refresh
+  logic fetch_active;
+  logic [ELEM_W-1:0] fetch_elem_q;
+  logic [SLOT_WC_W-1:0] fetch_slot_q;
+  logic [BEAM_W-1:0] fetch_beam_q;
+  logic [GROUP_W-1:0] fetch_group_q;
+  logic [ELEM_W-1:0] arrive_elem_q;
+  logic [FETCH_W-1:0] read_least;
+  logic fetch_room;
+  logic fetch_last_elem;
+  logic arrive_last_elem;
+  logic [BEAM_MAX-1:0] fetch_beams_after;
+  logic [BEAM_W:0] beam_count;
+  ib_stg_t [CHAINS-1:0][1:0][ELEM_MAX-1:0] steer_q;
+
+  always_comb begin
+    beam_count = '0;
+    for (int beam = 0; beam < BEAM_MAX; beam++) begin
+      beam_count = beam_count + (BEAM_W + 1)'(beams[beam]);
+    end
+  end
+
+  assign read_least = (read_q[0] < read_q[1]) ? read_q[0] : read_q[1];
+  assign fetch_room = fetched_q < read_least + FETCH_W'(2);
+  assign fetch_active = active && fetched_q < forward_total_q && fetch_room;
+  assign fetch_last_elem = fetch_elem_q == ELEM_W'(n_elem - NCNT_W'(1));
+  assign arrive_last_elem = arrive_elem_q == ELEM_W'(n_elem - NCNT_W'(1));
+  assign fetch_beams_after = beams & ~((BEAM_MAX'(2) << fetch_beam_q) - BEAM_MAX'(1));
+  assign forward_ready = arrived_q > offered_q;
+
+  assign slv_stg_req_valid = fetch_active;
+  assign slv_stg_req.k_log2 = k_log2;
+  assign slv_stg_req.row = DROW_W'(fetch_beam_q);
+  assign slv_stg_req.elem = fetch_elem_q;
+  assign slv_stg_req.bin = CBIN_W'({fetch_group_q, fetch_slot_q});
+
+  always_ff @(posedge clk) begin
+    if (stg_slv_valid) begin
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        steer_q[chain][arrived_q[0]][arrive_elem_q] <= stg_slv_a[chain];
+      end
+    end
+  end
+
+  // ROW READS
+  // The array reads the row a chain took, element by element, TRN_RD_LAT
+  // clocks before the data is due.
+  logic [CHAINS-1:0] rd_load_q;
+  logic [CHAINS-1:0][NCNT_W-1:0] rd_pivot_q;
+  logic [CHAINS-1:0] rd_buffer_q;
+
+  for (genvar chain = 0; chain < CHAINS; chain++) begin : g_read
+    ib_sgr_x_t data_s1_q;
+    ib_sgr_x_t data_s2_q;
+    ib_stg_t   steer;
+
+    assign steer = steer_q[chain][rd_buffer_q[chain]][rd_elem[chain]];
+
+    always_ff @(posedge clk) begin
+      if (take[chain]) begin
+        rd_pivot_q[chain]  <= take_pivot;
+        rd_buffer_q[chain] <= offered_q[0];
+      end
+      if (rd_en[chain]) begin
+        if (rd_load_q[chain]) begin
+          data_s1_q.re <= (NCNT_W'(rd_elem[chain]) == rd_pivot_q[chain])
+              ? SGR_X_W'(1) << X_LOAD_LOG : '0;
+          data_s1_q.im <= '0;
+        end else begin
+          data_s1_q.re <= SGR_X_W'(steer.re) <<< 2;
+          data_s1_q.im <= SGR_X_W'(steer.im) <<< 2;
+        end
+      end
+      data_s2_q <= data_s1_q;
+    end
+
+    assign rd_data[chain] = data_s2_q;
+  end
+
+  // COUNTERS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_load_q <= '0;
+    end else begin
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        if (take[chain]) rd_load_q[chain] <= take_load;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetched_q <= '0;
+      arrived_q <= '0;
+      offered_q <= '0;
+      read_q <= '0;
+      fetch_elem_q <= '0;
+      arrive_elem_q <= '0;
+      fetch_slot_q <= '0;
+      fetch_beam_q <= '0;
+      fetch_group_q <= '0;
+      forward_total_q <= '0;
+    end else if (restart) begin
+      fetched_q <= '0;
+      arrived_q <= '0;
+      offered_q <= '0;
+      read_q <= '0;
+      fetch_elem_q <= '0;
+      arrive_elem_q <= '0;
+      fetch_slot_q <= '0;
+      fetch_beam_q <= first_beam(beams);
+      fetch_group_q <= '0;
+      forward_total_q <= FETCH_W'(beam_count) * FETCH_W'({group_last, slot_last} + 1'b1);
+    end else begin
+      if (fetch_active) begin
+        fetch_elem_q <= fetch_last_elem ? '0 : fetch_elem_q + ELEM_W'(1);
+        if (fetch_last_elem) begin
+          fetched_q <= fetched_q + FETCH_W'(1);
+          if (fetch_slot_q == slot_last) begin
+            fetch_slot_q <= '0;
+            if (fetch_beams_after == '0) begin
+              fetch_beam_q  <= first_beam(beams);
+              fetch_group_q <= fetch_group_q + GROUP_W'(1);
+            end else begin
+              fetch_beam_q <= first_beam(fetch_beams_after);
+            end
+          end else begin
+            fetch_slot_q <= fetch_slot_q + SLOT_WC_W'(1);
+          end
+        end
+      end
+      if (stg_slv_valid) begin
+        arrive_elem_q <= arrive_last_elem ? '0 : arrive_elem_q + ELEM_W'(1);
+        if (arrive_last_elem) arrived_q <= arrived_q + FETCH_W'(1);
+      end
+      if (forward_step) begin
+        offered_q <= offered_q + FETCH_W'(1);
+      end
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        if (rd_en[chain] && !rd_load_q[chain] && rd_elem[chain] == ELEM_W'(n_elem - NCNT_W'(1)))
+        begin
+          read_q[chain] <= read_q[chain] + FETCH_W'(1);
+        end
+      end
+    end
+  end
+
+endmodule

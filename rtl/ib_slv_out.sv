@@ -1,0 +1,178 @@
+// Weight output of the solver: backward solve results, weight queues and the store port.
+module ib_slv_out
+  import ib_pkg::*;
+  import ib_sgr_pkg::*;
+#(
+    parameter int unsigned OUT_DEPTH = 256,  // weights a chain may hold for the port
+    localparam int unsigned OUT_CW = $clog2(OUT_DEPTH + 3),
+    localparam int unsigned GROUPS_MAX = CBIN_MAX / SLOTS_WC,
+    localparam int unsigned GROUP_W = (GROUPS_MAX > 1) ? $clog2(GROUPS_MAX) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic restart,  // a new refresh: forget the rows in flight
+    input logic drop,  // an abort or a clear: empty the queues and the port
+
+    input logic [ NCNT_W-1:0] n_elem,
+    input logic [GROUP_W-1:0] group,
+
+    // BACKWARD SOLVES TAKEN AND RETURNED
+    input logic      [   CHAINS-1:0] take,
+    input logic      [SLOT_WC_W-1:0] take_slot,
+    input logic      [   BEAM_W-1:0] take_beam,
+    input logic      [   CHAINS-1:0] result_valid,
+    input ib_sgr_x_t [   CHAINS-1:0] result_data,
+
+    output logic [CHAINS-1:0] room,  // a chain can take a backward solve's N weights
+    output logic              idle,  // no weight held or due
+
+    // WEIGHT STORE
+    output logic                 slv_wst_wr_valid,
+    output logic    [BEAM_W-1:0] slv_wst_wr_beam,
+    output logic    [ BIN_W-1:0] slv_wst_wr_bin,
+    output logic    [ELEM_W-1:0] slv_wst_wr_elem,
+    output ib_wgt_t              slv_wst_wr_data,
+    input  logic                 wst_slv_wr_ready
+);
+
+  localparam int unsigned W_ROUND = SLV_V_FRAC - (WGT_W - 2);  // v LSB 2^-20 to Q2.14
+  localparam int signed WGT_TOP = 2 ** (WGT_W - 1) - 1;
+  localparam int signed WGT_BOTTOM = -(2 ** (WGT_W - 1));
+
+  typedef struct packed {
+    logic [CBIN_W-1:0] bin;
+    logic [BEAM_W-1:0] beam;
+    logic [ELEM_W-1:0] elem;
+    ib_wgt_t           data;
+  } out_t;
+
+  function automatic logic signed [WGT_W-1:0] round_weight(input logic signed [SLV_V_W-1:0] value);
+    logic signed [SLV_V_W:0] rounded;
+    rounded = ((SLV_V_W + 1)'(value) + (SLV_V_W + 1)'(1 << (W_ROUND - 1))) >>> W_ROUND;
+    if (rounded > (SLV_V_W + 1)'(WGT_TOP)) begin
+      round_weight = WGT_W'(WGT_TOP);
+    end else if (rounded < (SLV_V_W + 1)'(WGT_BOTTOM)) begin
+      round_weight = WGT_W'(WGT_BOTTOM);
+    end else begin
+      round_weight = WGT_W'(rounded);
+    end
+  endfunction
+
+  // RESULTS
+  // A chain returns its backward solves in the order it took them, N
+  // elements each, last element first. Room for a row's N weights is set
+  // aside when it is taken, so the array never waits for the port.
+  logic [CHAINS-1:0][OUT_CW-1:0] out_reserved_q;
+  logic [CHAINS-1:0][OUT_CW-1:0] out_count;
+  logic [CHAINS-1:0] out_push;
+  logic [CHAINS-1:0] out_pop;
+  logic [CHAINS-1:0] out_valid;
+  out_t [CHAINS-1:0] out_entry;
+  out_t [CHAINS-1:0] out_head;
+  logic [CHAINS-1:0][ELEM_W-1:0] result_elem_q;
+  logic [CHAINS-1:0][SLOT_WC_W+BEAM_W-1:0] result_tag;
+  logic [CHAINS-1:0] tag_pop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [CHAINS-1:0] tag_valid;  // a result always finds its tag
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar chain = 0; chain < CHAINS; chain++) begin : g_result
+    // row tags of the backward solves in flight, one at most per row tag
+    /* verilator lint_off PINCONNECTEMPTY */
+    ib_fifo #(
+        .WIDTH(SLOT_WC_W + BEAM_W),
+        .DEPTH(ROWS)
+    ) u_tags (
+        .clk(clk),
+        .rst_n(rst_n),
+        .clear(restart),
+        .in_valid(take[chain]),
+        .in_ready(),
+        .in_data({take_slot, take_beam}),
+        .out_valid(tag_valid[chain]),
+        .out_ready(tag_pop[chain]),
+        .out_data(result_tag[chain]),
+        .count()
+    );
+    /* verilator lint_on PINCONNECTEMPTY */
+
+    assign room[chain] = OUT_CW'(OUT_DEPTH) - out_count[chain] - out_reserved_q[chain]
+        >= OUT_CW'(n_elem);
+    assign tag_pop[chain] = result_valid[chain]
+        && result_elem_q[chain] == ELEM_W'(n_elem - NCNT_W'(1));
+    assign out_push[chain] = result_valid[chain] && !drop;
+    assign out_entry[chain].bin = CBIN_W'({group, result_tag[chain][SLOT_WC_W+BEAM_W-1:BEAM_W]});
+    assign out_entry[chain].beam = result_tag[chain][BEAM_W-1:0];
+    assign out_entry[chain].elem = ELEM_W'(n_elem - NCNT_W'(1)) - result_elem_q[chain];
+    assign out_entry[chain].data.re = round_weight(result_data[chain].re);
+    assign out_entry[chain].data.im = round_weight(result_data[chain].im);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        result_elem_q[chain]  <= '0;
+        out_reserved_q[chain] <= '0;
+      end else if (restart) begin
+        result_elem_q[chain]  <= '0;
+        out_reserved_q[chain] <= '0;
+      end else begin
+        if (result_valid[chain]) begin
+          result_elem_q[chain] <= tag_pop[chain] ? '0 : result_elem_q[chain] + ELEM_W'(1);
+        end
+        out_reserved_q[chain] <= out_reserved_q[chain] + (take[chain] ? OUT_CW'(n_elem) : '0)
+            - OUT_CW'(result_valid[chain]);
+      end
+    end
+
+    ib_slv_outq #(
+        .WIDTH($bits(out_t)),
+        .DEPTH(OUT_DEPTH)
+    ) u_out (
+        .clk(clk),
+        .rst_n(rst_n),
+        .clear(drop),
+        .in_valid(out_push[chain]),
+        .in_data(out_entry[chain]),
+        .out_valid(out_valid[chain]),
+        .out_ready(out_pop[chain]),
+        .out_data(out_head[chain]),
+        .count(out_count[chain])
+    );
+  end
+
+  // WEIGHT PORT
+  // The two chains take turns, and a write holds until the store takes it.
+  logic turn_q;
+  logic port_free;
+  logic pick_chain;
+
+  assign port_free  = !slv_wst_wr_valid || wst_slv_wr_ready;
+  assign pick_chain = (out_valid[turn_q]) ? turn_q : !turn_q;
+  assign out_pop[0] = port_free && out_valid[0] && pick_chain == 1'b0;
+  assign out_pop[1] = port_free && out_valid[1] && pick_chain == 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slv_wst_wr_valid <= 1'b0;
+      turn_q <= 1'b0;
+    end else if (drop) begin
+      slv_wst_wr_valid <= 1'b0;
+      turn_q <= 1'b0;
+    end else if (port_free) begin
+      slv_wst_wr_valid <= out_pop != '0;
+      if (out_pop != '0) turn_q <= !pick_chain;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (port_free && out_pop != '0) begin
+      slv_wst_wr_beam <= out_head[pick_chain].beam;
+      slv_wst_wr_bin  <= BIN_W'({out_head[pick_chain].bin, pick_chain});
+      slv_wst_wr_elem <= out_head[pick_chain].elem;
+      slv_wst_wr_data <= out_head[pick_chain].data;
+    end
+  end
+
+  assign idle = out_count[0] == '0 && out_count[1] == '0 && !slv_wst_wr_valid
+      && out_reserved_q[0] == '0 && out_reserved_q[1] == '0;
+
+endmodule
