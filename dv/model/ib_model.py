@@ -1,9 +1,12 @@
+import copy
 from dataclasses import dataclass, field, replace
 
 import numpy as np
 
 import fixed
 import sgr
+import slv
+import stg
 
 LANES = 4
 SYN_FRAMES = 16
@@ -24,8 +27,9 @@ BEAM_BITS = 3
 def use_reduced_build():
     """Limits of a build with IB_REDUCED defined, which moves the table address fields too."""
     global BEAM_MAX, ELEM_MAX, KLOG_MAX, K_MAX, PROTO_MAX, WEIGHTS_PER_BANK, STATE_ENTRIES_MAX
-    global ELEM_BITS, BIN_BITS, BEAM_BITS, ENTRY_BITS
+    global ELEM_BITS, BIN_BITS, BEAM_BITS, ENTRY_BITS, DELAY_ROWS
     BEAM_MAX, ELEM_MAX, KLOG_MAX = 4, 8, 5
+    DELAY_ROWS = BEAM_MAX + SCAN_DIRS
     K_MAX = 1 << KLOG_MAX
     PROTO_MAX = 8 * K_MAX
     WEIGHTS_PER_BANK = K_MAX * ELEM_MAX * BEAM_MAX
@@ -43,6 +47,14 @@ def entry_fields(addr):
     bin_index = (addr >> ELEM_BITS) & ((1 << BIN_BITS) - 1)
     beam = (addr >> (ELEM_BITS + BIN_BITS)) & ((1 << BEAM_BITS) - 1)
     return element, bin_index, beam
+
+
+def delay_addr(row, element):
+    return (row << 4) | element
+
+
+def delay_fields(addr):
+    return (addr >> 4) & 0x1FF, addr & 0xF
 
 
 def state_addr(bin_index, row, column, word=0):
@@ -79,9 +91,17 @@ SYNC_ERR_CNT = 0x060
 IN_FRAME_CNT = 0x064
 OUT_FRAME_CNT = 0x068
 DROP_CNT = 0x070
+UPDATE_PERIOD = 0x080
 LAMBDA = 0x084
+EPS = 0x088
+S_FLOOR = 0x08C
+FC_FS = 0x090
+JOB_STATUS = 0x0A4
+REFRESH_SKIP_CNT = 0x0A8
 TRAIN_SKIP_CNT = 0x0AC
 TRAIN_ROW_CNT = 0x0B0
+REFRESH_CNT = 0x0B4
+REFRESH_CYCLES = 0x0B8
 
 # IRQ BITS
 IRQ_CFG_REJECT = 1 << 0
@@ -90,25 +110,37 @@ IRQ_EGRESS_DROP = 1 << 2
 IRQ_MODE_DONE = 1 << 3
 IRQ_COMMIT_DONE = 1 << 4
 IRQ_SRST_DONE = 1 << 5
+IRQ_REFRESH_DONE = 1 << 8
+IRQ_REFRESH_SKIP = 1 << 9
 IRQ_TRAIN_SKIP = 1 << 12
-IRQ_BITS = 0x103F  # bits that exist in IRQ_STATUS and IRQ_ENABLE
+IRQ_BITS = 0x133F  # bits that exist in IRQ_STATUS and IRQ_ENABLE
 
 # CONTROL AND STATUS BITS
 CTRL_ENABLE = 1 << 0
 CTRL_TRAIN_EN = 1 << 2
 STATUS_TRAIN_BUSY = 1 << 5
+JOB_REFRESH_BUSY = 1 << 0
 
 # TABLES
 TBL_AFB = 0
 TBL_SFB = 1
 TBL_CAL = 2
 TBL_WEIGHT = 3
+TBL_DELAY = 4
 TBL_STATE = 5
 TBL_ADDR_BITS = 0x1FFFF
 ENTRY_BITS = 0x3FFF  # element, bin and beam fields of the other tables
 LAMBDA_RESET = 0xFF00
+EPS_RESET = 0x0010
+S_FLOOR_RESET = 0x0001
+
+# DELAY TABLE
+SCAN_DIRS = 256
+DELAY_ROWS = BEAM_MAX + SCAN_DIRS  # beam sets, then scan directions
+DELAY_W = 24
 
 COUNT_MAX = (1 << 32) - 1
+CHANGE_END_MARGIN = 16  # clocks of egress and handshakes on top of the unit latencies
 SKIP_FIRST = 2  # skips start at the third selected frame of a mode start or soft reset
 
 
@@ -186,7 +218,12 @@ class Segment:
     ended: bool = False
     selected: list = field(default_factory=list)  # (frame, LAMBDA) of every selected frame
     skips: int = 0
+    skip_first: int = SKIP_FIRST  # index in selected of the first skipped frame
+    settled: int = None  # first frame whose boundary surely comes after the change has ended
     trainer: tuple = None  # (trained frames, TrainState) from the last call
+    last_boundary: int = 0  # frame of the last update boundary, 0 at the mode start
+    boundaries: list = field(default_factory=list)  # (frame, outcome) of every update boundary
+    refreshes: list = field(default_factory=list)
 
     @property
     def frames(self):
@@ -200,11 +237,30 @@ class Segment:
     def trained(self):
         """(frame, LAMBDA) of the selected frames that were not skipped."""
         return [item for index, item in enumerate(self.selected)
-                if not SKIP_FIRST <= index < SKIP_FIRST + self.skips]
+                if not self.skip_first <= index < self.skip_first + self.skips]
+
+
+@dataclass
+class Refresh:
+    """One refresh: its boundary frame in the segment, the solve set, the state it solved and the
+    weights it wrote. before holds each beam's weights in use at the boundary (None when not
+    valid), so outputs can be formed for any switch frame."""
+
+    frame: int
+    beams: int
+    state: object
+    weights: dict
+    before: dict
+    loading: tuple  # (EPS, S_FLOOR) sampled at the start
+    window: int = 0  # frames in which its commit may ride, 0 for the model's switch window
 
 
 class TableError(Exception):
     pass
+
+
+class TimingError(Exception):
+    """An outcome that depends on clock timing the model does not have."""
 
 
 class IbModel:
@@ -220,6 +276,8 @@ class IbModel:
         self.reason = 0
         self.freeze = 0
         self.override = 0xFF
+        self.eff_freeze = 0
+        self.eff_override = 0xFF
         self.tbl_sel = 0
         self.tbl_addr = 0
         self.irq_status = 0
@@ -233,6 +291,21 @@ class IbModel:
         self.row_base = 0
         self.array_busy = False  # set by the host program around a read it times into training
 
+        # adaptive core registers
+        self.update_period = 0
+        self.eps = EPS_RESET
+        self.s_floor = S_FLOOR_RESET
+        self.fc_fs = 0
+        self.refresh_cnt = 0
+        self.refresh_skip_cnt = 0
+        self.switch_window = 1  # frames in which a refresh's commit may ride, from the one after its boundary
+        self.last_refresh = None  # input frame count at the boundary of the newest refresh not aborted
+        self.running = None  # refresh started and not yet done: (segment, Refresh)
+        self.last_weights = None
+        self.last_segment = None
+        self.counts_known = True  # False once a boundary's outcome depends on timing
+        self.frames_in = 0
+
         # mode control
         self.gen = 0
         self.modes = [Mode(), Mode()]
@@ -245,6 +318,7 @@ class IbModel:
         self.proto = [[[None] * PROTO_MAX for _ in range(2)] for _ in range(2)]
         self.cal = [[[None] * ELEM_MAX for _ in range(K_MAX)] for _ in range(2)]
         self.wbank = [[{} for _ in range(BEAM_MAX)] for _ in range(2)]
+        self.delay = [[None] * ELEM_MAX for _ in range(DELAY_ROWS)]
 
         # beams
         self.beam_gen = [0] * BEAM_MAX
@@ -290,6 +364,24 @@ class IbModel:
         if addr == LAMBDA:
             self.lam = data & 0xFFFF
             return False
+        if addr == UPDATE_PERIOD:
+            self.update_period = data & 0xFFFF
+            return False
+        if addr == EPS:
+            self.eps = data & 0xFFFF
+            return False
+        if addr == S_FLOOR:
+            self.s_floor = data & 0xFFFF
+            return False
+        if addr == FC_FS:
+            self.fc_fs = data & 0xFFFFFFFF
+            return False
+        if addr == REFRESH_SKIP_CNT:
+            self.refresh_skip_cnt = 0
+            return False
+        if addr == REFRESH_CNT:
+            self.refresh_cnt = 0
+            return False
         if addr == TRAIN_SKIP_CNT:
             self.skip_base = self.skips_total()
             return False
@@ -304,9 +396,11 @@ class IbModel:
             return False
         if addr == FREEZE:
             self.freeze = data & 0xFF
+            self.update_effective()
             return False
         if addr == OVERRIDE:
             self.override = data & 0xFF
+            self.update_effective()
             return False
         if addr == TBL_SEL:
             self.tbl_sel = data & 0x7
@@ -334,7 +428,8 @@ class IbModel:
         if DROP_CNT <= addr < DROP_CNT + 4 * LANES:
             self.drop_cnt[(addr - DROP_CNT) // 4] = 0
             return False
-        if addr in (ID, VERSION, STATUS, MODE_STATUS, ACTIVE0, ACTIVE1, WSTATUS, EFFECTIVE):
+        if addr in (ID, VERSION, STATUS, MODE_STATUS, ACTIVE0, ACTIVE1, WSTATUS, EFFECTIVE, JOB_STATUS,
+                    REFRESH_CYCLES):
             return False
         return True
 
@@ -378,7 +473,7 @@ class IbModel:
         if addr == OVERRIDE:
             return self.override, False
         if addr == EFFECTIVE:
-            return self.freeze | (self.override << 8), False
+            return self.eff_freeze | (self.eff_override << 8), False
         if addr == TBL_SEL:
             return self.tbl_sel, False
         if addr == TBL_ADDR:
@@ -401,6 +496,22 @@ class IbModel:
             return self.drop_cnt[lane], False
         if addr == LAMBDA:
             return self.lam, False
+        if addr == UPDATE_PERIOD:
+            return self.update_period, False
+        if addr == EPS:
+            return self.eps, False
+        if addr == S_FLOOR:
+            return self.s_floor, False
+        if addr == FC_FS:
+            return self.fc_fs, False
+        if addr == JOB_STATUS:
+            return int(self.running is not None), False
+        if addr == REFRESH_SKIP_CNT:
+            return min(COUNT_MAX, self.refresh_skip_cnt), False
+        if addr == REFRESH_CNT:
+            return min(COUNT_MAX, self.refresh_cnt), False
+        if addr == REFRESH_CYCLES:
+            raise TimingError("REFRESH_CYCLES counts clocks, which the model does not have")
         if addr == TRAIN_SKIP_CNT:
             return min(COUNT_MAX, self.skips_total() - self.skip_base), False
         if addr == TRAIN_ROW_CNT:
@@ -436,10 +547,13 @@ class IbModel:
     def prepare(self, mode):
         self.prepared = mode
         self.commit_pending = False
+        self.last_refresh = None
+        self.abort_refresh()
         for beam in range(BEAM_MAX):
             if self.beam_ready[beam]:
                 self.beam_ready[beam] = 0
                 self.wbank[1 - self.beam_gen[beam]][beam] = {}
+        self.update_effective()
 
     def soft_reset(self):
         if self.segments:
@@ -485,11 +599,17 @@ class IbModel:
         if self.tbl_sel == TBL_WEIGHT:
             element, bin_index, beam = entry_fields(addr)
             mode = self.layout_mode()
-            if not (self.override >> beam & 1) or self.beam_ready[beam]:
+            if not (self.eff_override >> beam & 1) or self.beam_ready[beam]:
                 return True
             if element >= mode.n or bin_index >= mode.k or beam >= mode.m:
                 return True
             self.wbank[1 - self.beam_gen[beam]][beam][(bin_index, element)] = split(data)
+            return False
+        if self.tbl_sel == TBL_DELAY:
+            row, element = delay_fields(addr)
+            if self.running is not None or row >= DELAY_ROWS:
+                return True
+            self.delay[row][element] = sgr.to_signed(data, DELAY_W)
             return False
         return True
 
@@ -513,6 +633,14 @@ class IbModel:
             return join(value), False
         if self.tbl_sel == TBL_WEIGHT:
             return 0, False
+        if self.tbl_sel == TBL_DELAY:
+            row, element = delay_fields(addr)
+            if self.running is not None or row >= DELAY_ROWS:
+                return 0, True
+            value = self.delay[row][element]
+            if value is None:
+                raise TableError(f"read of an unwritten delay entry, row {row} element {element}")
+            return sgr.word32(value), False
         if self.tbl_sel == TBL_STATE:
             if self.array_busy:
                 return 0, True
@@ -565,11 +693,22 @@ class IbModel:
     def set_skips(self, count, segment=None):
         """Skipped frames of a segment, the selected frames from its third on."""
         segment = self.segments[-1] if segment is None else segment
-        if count > max(0, len(segment.selected) - SKIP_FIRST):
+        if count > max(0, len(segment.selected) - segment.skip_first):
             raise ValueError(f"{count} skips, but only {len(segment.selected)} frames were selected")
         segment.skips = count
         if count:
             self.irq_status |= IRQ_TRAIN_SKIP
+
+    def change_ended(self):
+        """The host has seen MODE_BUSY low, so the newest change has ended at egress."""
+        if not self.in_flight and self.prepared is None and self.segments:
+            self.segments[-1].settled = None
+
+    def hold_skips(self, segment, frame):
+        """Skips of the segment start at a solver hold that frames run into, not at the mode start.
+        Frames from the boundary on fill both buffers, so the third selected frame from the
+        boundary is the first that can be skipped."""
+        segment.skip_first = sum(1 for selected, _ in segment.selected if selected < frame) + SKIP_FIRST
 
     def skips_total(self):
         return sum(segment.skips for segment in self.segments)
@@ -625,7 +764,7 @@ class IbModel:
     def flip_ready(self):
         flipped = 0
         for beam in range(BEAM_MAX):
-            if self.beam_ready[beam] and not (self.freeze >> beam & 1):
+            if self.beam_ready[beam] and not (self.eff_freeze >> beam & 1):
                 self.beam_gen[beam] ^= 1
                 self.beam_valid[beam] = 1
                 self.beam_ready[beam] = 0
@@ -638,6 +777,7 @@ class IbModel:
 
     def frame(self, samples, tuser=None):
         """One input frame: samples (K/2, N, 2) Q1.15 in the grid's mode; tuser (K/2, S, 4) as sent."""
+        self.finish_refresh()
         if self.change is not None:
             mode, _ = self.change
             self.change = None
@@ -681,11 +821,124 @@ class IbModel:
         segment.inputs.append(np.asarray(samples, dtype=np.int64))
         segment.weights.append(weights)
         index = segment.frames - 1
+        self.update_boundary(segment, index, weights)
         if mode.train and self.ctrl & CTRL_TRAIN_EN and index % mode.r == 0:
             segment.selected.append((index, self.lam))
         self.in_frame_cnt = min(COUNT_MAX, self.in_frame_cnt + 1)
+        self.frames_in += 1
+        self.update_effective()
         if self.in_flight and segment.frames >= SYN_FRAMES:
             self.in_flight = False
+            clocks = change_end_clocks(mode, len(self.segments) > 1)
+            segment.settled = segment.frames + -(-clocks // frame_clocks(mode))
+
+    # UPDATE BOUNDARY AND REFRESH
+    def update_effective(self):
+        """The masks follow the shadows only while no refresh runs and no commit is on its way."""
+        unfrozen_ready = any(self.beam_ready[beam] and not self.eff_freeze >> beam & 1 for beam in range(BEAM_MAX))
+        if self.running is None and not self.commit_pending and not unfrozen_ready:
+            self.eff_freeze = self.freeze
+            self.eff_override = self.override
+
+    def solve_set(self, mode):
+        held = self.eff_freeze | self.eff_override
+        return sum(1 << beam for beam in range(mode.m) if not held >> beam & 1)
+
+    def update_boundary(self, segment, frame, weights):
+        if not segment.mode.train or not self.update_period:
+            return
+        if frame - segment.last_boundary < self.update_period:
+            return
+        segment.last_boundary = frame
+
+        # no start and no count while a change is on its way to egress
+        if self.prepared is not None or self.in_flight:
+            segment.boundaries.append((frame, "prepared"))
+            return
+        if segment.settled is not None and frame < segment.settled:
+            raise TimingError(f"update boundary at frame {frame} of a mode may come before the change "
+                              f"to it has ended at egress, which is sure from frame {segment.settled} on")
+        beams = self.solve_set(segment.mode)
+        if not beams:
+            segment.boundaries.append((frame, "empty"))
+            return
+
+        # The previous commit rides one of the window's frames after its boundary and passes the
+        # engine during that frame, so only boundaries clear of the window have a fixed outcome.
+        distance = None if self.last_refresh is None else self.frames_in - self.last_refresh
+        if self.running is not None or (distance is not None and distance <= 1):
+            self.refresh_skip_cnt += 1
+            self.irq_status |= IRQ_REFRESH_SKIP
+            segment.boundaries.append((frame, "skip"))
+            return
+        refresh = self.solve(segment, frame, beams, weights)
+        window = None if distance is None else self.last_segment.refreshes[-1].window or self.switch_window
+        if distance is not None and window > 1 and distance < window + SYN_FRAMES - 2:
+            # Either outcome leaves the outputs alone when the weights would not change. Otherwise
+            # the model takes the previous commit to have ridden SYN_FRAMES - 2 frames or more before
+            # this boundary, so no output sample depends on both commits. The testbench finds out
+            # when no candidate frame matches.
+            if same_weights(self.last_weights, refresh.weights):
+                segment.boundaries.append((frame, "either"))
+                self.counts_known = False
+                return
+            if distance < SYN_FRAMES - 1 or self.last_segment is not segment:
+                raise TimingError(f"update boundary at frame {frame} is {distance} frames after the last "
+                                  "refresh, so whether it is skipped depends on timing")
+            self.last_segment.refreshes[-1].window = distance - (SYN_FRAMES - 2)
+        elif distance == 2:
+            raise TimingError(f"update boundary at frame {frame} follows the last commit frame directly, "
+                              "so whether it is skipped depends on timing")
+        self.running = (segment, refresh)
+        self.last_refresh = self.frames_in
+        self.last_weights = refresh.weights
+        self.last_segment = segment
+        segment.refreshes.append(refresh)
+        segment.boundaries.append((frame, "refresh"))
+
+    def state_before(self, segment):
+        """The factor trained from the selected frames taken so far, or a swept one."""
+        if self.store_segment() is not segment:
+            return sgr.TrainState(segment.mode.n, segment.mode.k)
+        return copy.deepcopy(self.train_state())
+
+    def steering(self, beam, mode):
+        delays = self.delay[beam][:mode.n]
+        if any(value is None for value in delays):
+            raise TableError(f"delay row {beam} not loaded for N = {mode.n}")
+        return stg.steering_table(delays, sgr.to_signed(self.fc_fs, 32), mode.k)
+
+    def solve(self, segment, frame, beams, weights):
+        mode = segment.mode
+        state = self.state_before(segment)
+        steering = {beam: self.steering(beam, mode) for beam in range(mode.m) if beams >> beam & 1}
+        solved = slv.refresh_weights(state, steering, self.eps, self.s_floor)
+        written = {beam: np.asarray(w, dtype=np.int64) for beam, w in solved.items()}
+        before = {beam: weights[beam] for beam in written}
+        return Refresh(frame, beams, state, written, before, (self.eps, self.s_floor))
+
+    def abort_refresh(self):
+        """A mode change request drops the running refresh before any of its writes."""
+        if self.running is None:
+            return
+        segment, refresh = self.running
+        self.running = None
+        segment.refreshes.remove(refresh)
+        segment.boundaries[segment.boundaries.index((refresh.frame, "refresh"))] = (refresh.frame, "aborted")
+
+    def finish_refresh(self):
+        """The running refresh writes its weights and gives done, which marks its beams ready."""
+        if self.running is None:
+            return
+        _, refresh = self.running
+        self.running = None
+        for beam, w in refresh.weights.items():
+            for bin_index in range(w.shape[0]):
+                for element in range(w.shape[1]):
+                    self.core_write(beam, bin_index, element, w[bin_index, element])
+        self.core_done(refresh.beams)
+        self.refresh_cnt += 1
+        self.irq_status |= IRQ_REFRESH_DONE
 
     # OUTPUT
     def out_frames_total(self):
@@ -703,6 +956,47 @@ class IbModel:
                             segment.weights, count, self.fmt)
             result.append((segment.mode, y))
         return result
+
+    def switch_outputs(self, segment, refresh, window):
+        """Output samples of the segment for each frame in which the refresh's commit may ride,
+        from the one after its boundary on: a list of window arrays y (samples, M, 2).
+
+        The model flips at the frame after the boundary. A later switch keeps each refreshed beam's
+        previous weights up to the frame before it, and a switch past the last frame leaves them
+        on every frame."""
+        first = refresh.frame + 1
+        count = segment.complete_samples()
+        x = np.concatenate(segment.inputs, axis=0)
+        spectrum = fixed.front(x, segment.frames, segment.h, segment.cal, self.fmt)
+        result = []
+        for switch in range(first, first + window):
+            frame_weights = [list(beams) for beams in segment.weights]
+            for frame in range(first, min(switch, segment.frames)):
+                for beam, value in refresh.before.items():
+                    frame_weights[frame][beam] = value
+            result.append(fixed.back(spectrum, frame_weights, segment.g, count, self.fmt))
+        return result
+
+
+def frame_clocks(mode):
+    """Clocks of one input frame at full rate."""
+    return mode.hop * max(mode.p, mode.columns)
+
+
+def change_end_clocks(mode, after_traffic):
+    """Most clocks from the end of frame 15 of a new mode to its first sample at egress: corner turn,
+    beam weighting and synthesis bank. The extra wait of the corner turn and the synthesis bank
+    applies where an earlier mode may still be draining."""
+    corner_turn = 5 + (mode.columns - 1) * mode.k // 2
+    synthesis = 182
+    if after_traffic:
+        corner_turn += 192
+        synthesis += 840 if mode.p == 1 else 0
+    return corner_turn + 25 + synthesis + CHANGE_END_MARGIN
+
+
+def same_weights(one, other):
+    return one.keys() == other.keys() and all(np.array_equal(one[beam], other[beam]) for beam in one)
 
 
 def split(data):

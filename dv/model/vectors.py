@@ -11,6 +11,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import fixed  # noqa: E402
 import ib_model as im  # noqa: E402
+import mvdr  # noqa: E402
 import proto  # noqa: E402
 import reference  # noqa: E402
 import sgr  # noqa: E402
@@ -21,12 +22,52 @@ CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", 
 UNITY = 1 << 14
 DRAIN_CLOCKS = 2000  # a paused frame has left calibration by then
 VARIANTS_MAX = 6
+REFRESH_CLOCKS = 60000  # refresh time bound where a scenario gives none, three times the target
+GAIN_DB = 0.05  # w^H a = 1 within this
+A_OVER_N_LSB = 1.0  # weights of a swept bin against a/N
 
 
 # STIMULUS
-def make_signal(spec, samples, elements, rng, hop=1):
+def array_signal(spec, samples, elements, rng, hop, fc_fs):
+    """Wideband sources on an array. power_db is relative to the element noise, and the sum is
+    scaled to peak_rms per part. Inside a window (frames of the segment) only the named sources
+    listed as on are present, while unnamed ones stay on throughout."""
+    sources = list(spec.get("sources", []))
+    if spec.get("noise"):
+        sources.append({"noise": True})
+    total = sum(10 ** (item.get("power_db", 0.0) / 10) for item in sources)
+    noise_rms = spec.get("peak_rms", 0.2) / np.sqrt(total)
+    parts = []
+    for item in sources:
+        rms = noise_rms * 10 ** (item.get("power_db", 0.0) / 20)
+        if item.get("noise"):
+            part = rms * (rng.standard_normal((samples, elements)) + 1j * rng.standard_normal((samples, elements)))
+        else:
+            if "delays" in item:
+                delays = np.asarray(item["delays"], dtype=float)
+            else:
+                delays = mvdr.line_delays(elements, item["angle"], item.get("spacing", 0.5), fc_fs)
+            if delays.size != elements:
+                raise ValueError(f"source delays for {delays.size} elements, the mode has {elements}")
+            part = mvdr.wideband(rng, samples, delays, fc_fs, rms)
+        parts.append((item.get("name"), part))
+    x = np.zeros((samples, elements), dtype=complex)
+    windows = spec.get("windows", [])
+    for name, part in parts:
+        gate = np.ones(samples, dtype=bool)
+        if name is not None:
+            for window in windows:
+                start, end = window["frames"]
+                gate[start * hop:end * hop] = name in window["on"]
+        x += np.where(gate[:, None], part, 0)
+    return x
+
+
+def make_signal(spec, samples, elements, rng, hop=1, fc_fs=4.0):
     kind = spec.get("kind", "noise")
     x = np.zeros((samples, elements), dtype=complex)
+    if kind == "array":
+        x = array_signal(spec, samples, elements, rng, hop, fc_fs)
     if kind in ("noise", "mix"):
         rms = spec.get("rms", 0.2)
         x += rms * (rng.standard_normal((samples, elements))
@@ -156,6 +197,16 @@ class Host:
         self.lines.append("END")
 
 
+def tx_lines(y, lane, mode, first=0, count=None):
+    """Expected beats of output lane lane for samples first .. first + count - 1 of one mode."""
+    keep = 0x0F | (0xF0 if lane + 4 < mode.m else 0)
+    lines = []
+    for n in range(first, y.shape[0] if count is None else first + count):
+        high = pack(y[n, lane + 4]) if lane + 4 < mode.m else 0
+        lines.append(f"{int(n % mode.hop == 0)} {keep:02X} {(high << 32) | pack(y[n, lane]):016X}")
+    return lines
+
+
 def merge_variants(variants):
     """One host program from several that differ only in read data, one per skip count."""
     merged = []
@@ -240,6 +291,15 @@ class Scenario:
         self.busy_reads = {item["frame"]: item for item in spec.get("busy_reads", [])}
         self.rates = {item["frame"]: item for item in spec.get("row_rate", [])}
 
+        # refresh steps
+        self.refresh = spec.get("refresh", {})
+        self.refreshing = bool(self.refresh)
+        self.fc_fs = self.refresh.get("fc_fs", 4.0)
+        self.window = self.refresh.get("window", 1)
+        self.model.switch_window = self.window
+        self.holds = set()  # segments whose skips start at a solver hold
+        self.preloaded = set()  # segments whose shadow tables were loaded ahead of their change
+
     def poll_bound(self, mode):
         return 16 * mode.k * max(mode.p, mode.columns) + 4000
 
@@ -265,7 +325,7 @@ class Scenario:
         swap = seg.get("swap", True)
         if not initial:
             host.poll(im.STATUS, 0, 1, self.poll_bound(mode))
-        if swap:
+        if swap and id(seg) not in self.preloaded:
             load_tables(host, mode, *self.segment_tables(mode, seg))
         host.w(im.MODE0, mode.mode0())
         host.w(im.MODE1, mode.mode1())
@@ -433,6 +493,285 @@ class Scenario:
             self.train_en = self.train_en_at[frame]
             host.w(im.CTRL, self.ctrl_value())
 
+    # REFRESH STEPS
+    def float_delays(self, item, elements):
+        """Delays in sample periods of a beam or source: explicit, or a line array at an angle."""
+        if "delays" in item:
+            delays = list(item["delays"])
+            return np.array(delays + [0.0] * (elements - len(delays)))[:elements]
+        return mvdr.line_delays(elements, item["angle"], item.get("spacing", 0.5), self.fc_fs)
+
+    def delay_rows(self):
+        rows = []
+        for item in self.refresh.get("beams", []):
+            delays = self.float_delays(item, im.ELEM_MAX)
+            rows.append([int(round(tau * (1 << mvdr.DELAY_FRAC))) for tau in delays])
+        return rows
+
+    def table_steering(self, beam, mode):
+        """Float64 steering of a beam from the delays and f_c/Fs as the block holds them."""
+        delays = np.array(self.delay_rows()[beam][:mode.n], dtype=float) / (1 << mvdr.DELAY_FRAC)
+        fc_fs = round(self.fc_fs * (1 << mvdr.FCFS_FRAC)) / (1 << mvdr.FCFS_FRAC)
+        return mvdr.steering(delays, fc_fs, mode.k)
+
+    def adaptive_setup(self):
+        """Steering, loading, masks and update period, written before ENABLE. Bits 31:24 of odd
+        delay entries carry junk, which the table must ignore."""
+        host, refresh = self.host, self.refresh
+        if not self.refreshing:
+            return
+        host.w(im.FC_FS, int(round(self.fc_fs * (1 << mvdr.FCFS_FRAC))) & 0xFFFFFFFF)
+        if "eps" in refresh:
+            host.w(im.EPS, refresh["eps"])
+        if "s_floor" in refresh:
+            host.w(im.S_FLOOR, refresh["s_floor"])
+        host.w(im.TBL_SEL, im.TBL_DELAY)
+        for row, delays in enumerate(self.delay_rows()):
+            host.w(im.TBL_ADDR, im.delay_addr(row, 0))
+            for element, tau in enumerate(delays):
+                junk = 0x5A000000 if element % 2 else 0
+                host.w(im.TBL_DATA, (tau & 0xFFFFFF) | junk)
+        if "freeze" in refresh:
+            host.w(im.FREEZE, refresh["freeze"])
+        if "override" in refresh:
+            host.w(im.OVERRIDE, refresh["override"])
+        host.w(im.UPDATE_PERIOD, refresh["update_period"])
+        if "watch" in refresh:
+            host.lines.append(f"RWATCH {refresh['watch']['limit']} {refresh['watch'].get('min', 1)}")
+
+    def refresh_pauses(self):
+        frames = set(self.refresh.get("wait", []))
+        frames |= {item["frame"] for item in self.refresh.get("period_at", [])}
+        for key in ("host_writes", "mask_at"):
+            frames |= {item["frame"] for item in self.spec.get(key, [])}
+        frames |= set(self.spec.get("busy_table", []))
+        frames |= {first for first, _, seg in self.segments if seg.get("during_refresh")}
+        frames |= {seg["tables_at"] for _, _, seg in self.segments if "tables_at" in seg}
+        frames |= set(self.refresh.get("settle_at", []))
+        return frames
+
+    def early_tables(self, frame):
+        """A change timed into a refresh must abort it at once, so its tables go in at an earlier pause."""
+        for first, mode, seg in self.segments:
+            if seg.get("tables_at") == frame:
+                if not first > frame or not seg.get("swap", True):
+                    raise ValueError(f"tables of the mode at frame {first} cannot be loaded at frame {frame}")
+                load_tables(self.host, mode, *self.segment_tables(mode, seg))
+                self.preloaded.add(id(seg))
+
+    def boundary_writes(self, frame):
+        """Writes at this pause that a boundary samples. The boundary of the frame before the pause
+        comes at its first calibrated beat, after the pause has begun, so such writes wait until
+        that frame has left calibration."""
+        periods = [item for item in self.refresh.get("period_at", []) if item["frame"] == frame]
+        return bool(periods or self.at_frame("mask_at", frame) or self.at_frame("host_writes", frame))
+
+    def at_frame(self, key, frame, when=None):
+        return [item for item in self.spec.get(key, []) if item["frame"] == frame and item.get("when") == when]
+
+    def host_items(self, frame, when, mode):
+        host = self.host
+        if when is None and self.boundary_writes(frame):
+            host.idle(DRAIN_CLOCKS)
+        for item in self.at_frame("mask_at", frame, when):
+            host.w(im.FREEZE, item["freeze"])
+            host.w(im.OVERRIDE, item["override"])
+        for item in self.at_frame("host_writes", frame, when):
+            host.w(im.TBL_SEL, im.TBL_WEIGHT)
+            host.w(im.TBL_ADDR, im.entry_addr(item["beam"], item["bin"], item["element"]))
+            host.w(im.TBL_DATA, 0x00001000)
+        if when is None:
+            for item in self.refresh.get("period_at", []):
+                if item["frame"] == frame:
+                    host.w(im.UPDATE_PERIOD, item["value"])
+
+    def refresh_steps(self, frame, local, seg, mode):
+        """Host steps at a paused frame: plain ones, those timed into the running refresh (after
+        polling REFRESH_BUSY), the wait for the refresh, and those after it."""
+        if not self.refreshing:
+            return
+        host, model = self.host, self.model
+        self.early_tables(frame)
+        if frame in self.refresh.get("settle_at", []):
+            host.poll(im.STATUS, 0, 1, self.poll_bound(mode))
+            model.change_ended()
+        self.host_items(frame, None, mode)
+        busy = (self.at_frame("mask_at", frame, "busy") or self.at_frame("host_writes", frame, "busy")
+                or frame in self.spec.get("busy_table", []) or (local == 0 and seg.get("during_refresh")))
+        if busy:
+            if model.running is None:
+                raise ValueError(f"frame {frame}: no refresh runs for the steps timed into one")
+            host.poll(im.JOB_STATUS, im.JOB_REFRESH_BUSY, im.JOB_REFRESH_BUSY, self.refresh_bound(mode))
+            self.host_items(frame, "busy", mode)
+            if frame in self.spec.get("busy_table", []):
+                host.w(im.TBL_SEL, im.TBL_DELAY)
+                host.w(im.TBL_ADDR, im.delay_addr(0, 1))
+                host.w(im.TBL_DATA, 0x00000123)
+                host.w(im.TBL_ADDR, im.delay_addr(0, 1))
+                host.r_error(im.TBL_DATA)
+        if frame in self.refresh.get("wait", []):
+            if model.running is None:
+                raise ValueError(f"frame {frame}: no refresh runs to wait for")
+            segment, refresh = model.running
+            boundary = self.first_frame(segment) + refresh.frame
+            if boundary != frame - 1:
+                raise ValueError(f"the wait at frame {frame} is not the frame after its boundary {boundary}")
+            limit = self.refresh.get("limit", REFRESH_CLOCKS)
+            host.lines.append(f"REFRESH {boundary} {limit} {2 * limit + self.train_bound(mode)}")
+            model.finish_refresh()
+            refresh.window = 1
+            host.w(im.IRQ_STATUS, im.IRQ_REFRESH_DONE)
+        self.host_items(frame, "done", mode)
+
+    def traffic_hold(self, index, local, frame):
+        """A refresh that starts at this frame while traffic runs on holds the array, so selected
+        frames from its boundary on wait and may be skipped. The count is timing, so either the
+        segment states it or, in the last segment, it is read from the block."""
+        model = self.model
+        if model.running is None or model.running[1].frame != local or frame + 1 in self.refresh.get("wait", []):
+            return
+        segment = model.running[0]
+        if index in self.holds:
+            if segment.skips or self.spec.get("train_skips") and index == len(self.segments) - 1:
+                raise ValueError(f"frame {frame}: only the first refresh under traffic in a mode may skip")
+            return
+        if segment.skips and segment.skip_first != im.SKIP_FIRST:
+            raise ValueError(f"frame {frame}: skips of segment {index} are placed twice")
+        self.holds.add(index)
+        model.hold_skips(segment, local)
+
+    def check_skip_range(self):
+        """With the skip count read from the block, no refresh may solve a state that depends on it."""
+        if "train_skips" not in self.spec or not self.refreshing:
+            return
+        segment = self.model.segments[-1]
+        if len(segment.selected) <= segment.skip_first:
+            return
+        first = segment.selected[segment.skip_first][0]
+        if any(refresh.frame > first for refresh in segment.refreshes):
+            raise ValueError("a refresh after the first frame that can be skipped needs the skip count")
+
+    def refresh_bound(self, mode):
+        return 2 * self.refresh.get("limit", REFRESH_CLOCKS) + self.train_bound(mode)
+
+    def first_frame(self, segment):
+        index = self.model.segments.index(segment)
+        return self.segments[index][0]
+
+    def refresh_reads(self, mode):
+        host, model = self.host, self.model
+        host.poll(im.JOB_STATUS, 0, im.JOB_REFRESH_BUSY, self.refresh_bound(mode))
+        for addr in (im.UPDATE_PERIOD, im.EPS, im.S_FLOOR, im.FC_FS, im.EFFECTIVE):
+            host.r(addr)
+        host.r(im.JOB_STATUS, 0x7)
+        if model.counts_known:
+            host.r(im.REFRESH_CNT)
+            host.r(im.REFRESH_SKIP_CNT)
+            host.r(im.IRQ_STATUS, im.IRQ_REFRESH_SKIP)
+        if "counts" in self.refresh:
+            boundaries = sum(1 for segment in model.segments for _, outcome in segment.boundaries
+                             if outcome not in ("empty", "prepared", "aborted"))
+            counts = self.refresh["counts"]
+            host.lines.append(f"RCOUNT {boundaries} {counts.get('min_refreshes', 0)} {counts.get('min_skips', 0)}")
+        host.w(im.TBL_SEL, im.TBL_DELAY)
+        host.w(im.TBL_ADDR, im.delay_addr(0, 0))
+        for _ in range(im.ELEM_MAX):
+            host.r(im.TBL_DATA)
+        host.w(im.TBL_ADDR, im.delay_addr(im.DELAY_ROWS, 0))
+        host.r_error(im.TBL_DATA)
+
+    # REFRESH OUTPUTS
+    def beat_offset(self, segment_index):
+        return sum(segment.complete_samples() for segment in self.model.segments[:segment_index])
+
+    def switches(self):
+        """Every refresh not waited for, with the beats of each lane that depend on its commit frame:
+        (number, first frame, variants (W, samples, M, 2), mode, beat offset, first sample, count)."""
+        result = []
+        number = 0
+        for index, segment in enumerate(self.model.segments):
+            count = segment.complete_samples()
+            for refresh in segment.refreshes:
+                number += 1
+                if refresh.window == 1:
+                    continue
+                variants = self.model.switch_outputs(segment, refresh, refresh.window or self.window)
+                differ = [n for n in range(count) if any(not np.array_equal(v[n], variants[0][n])
+                                                         for v in variants[1:])]
+                if not differ:
+                    continue
+                result.append((number - 1, self.first_frame(segment) + refresh.frame + 1, variants,
+                               self.segments[index][1], self.beat_offset(index), differ[0],
+                               differ[-1] - differ[0] + 1))
+        return result
+
+    def float_outputs(self):
+        """Output of each segment through the float64 chain, with float64 MVDR weights from the
+        same snapshots from the frame after each refresh's boundary on."""
+        lam = self.spec.get("lambda", im.LAMBDA_RESET) / 65536
+        outputs = []
+        for index, (segment, (first, mode, seg)) in enumerate(zip(self.model.segments, self.segments)):
+            x = np.concatenate(segment.inputs, axis=0)
+            xf = (x[..., 0] + 1j * x[..., 1]) / 32768.0
+            spectrum = fixed.front(x, segment.frames, segment.h, segment.cal)
+            rows_all = spectrum[..., 0] + 1j * spectrum[..., 1]
+            weights = np.zeros((segment.frames, mode.m, mode.k, mode.n), dtype=complex)
+            for frame, beams in enumerate(segment.weights):
+                for beam, value in enumerate(beams):
+                    if value is not None:
+                        weights[frame, beam] = (value[..., 0] + 1j * value[..., 1]) / (1 << 14)
+            trained = segment.trained()
+            for refresh in segment.refreshes:
+                frames = [frame for frame, _ in trained if frame < refresh.frame]
+                rows = [rows_all[frames, :, k] for k in range(mode.k)]
+                eps, floor = refresh.loading
+                for beam in refresh.weights:
+                    steer = self.table_steering(beam, mode)
+                    weights[refresh.frame + 1:, beam] = mvdr.weights(rows, lam, steer, eps, floor)
+            cal = (segment.cal[..., 0] + 1j * segment.cal[..., 1]) / (1 << 14)
+            y = reference.chain(xf, segment.frames, segment.h / 32768.0, segment.g / 32768.0, cal, weights,
+                                segment.complete_samples())
+            outputs.append(y * 32768.0)
+        return outputs
+
+    def measure_ops(self):
+        """POWER, DB and FIG operations; powers are in LSB^2 of the output format."""
+        host = self.host
+        measures = self.spec.get("measure", [])
+        if not measures and not self.spec.get("figures"):
+            return
+        floats = self.float_outputs() if measures else []
+        want = {}
+        for number, item in enumerate(measures):
+            start, end = item["frames"]
+            index = max(i for i, (first, _, _) in enumerate(self.segments) if first <= start)
+            first, mode, _ = self.segments[index]
+            local = (start - first) * mode.hop
+            count = (end - start) * mode.hop
+            beat = self.beat_offset(index) + local
+            host.lines.append(f"POWER {number} {item['beam']} {beat} {count}")
+            y = floats[index][local:local + count, item["beam"]]
+            want[item["name"]] = (number, float(np.mean(np.abs(y) ** 2)))
+        for item in self.spec.get("compare", []):
+            numerator, power = want[item["num"]]
+            denominator, reference_power = want[item["den"]] if "den" in item else (-1, 1.0)
+            value = 10 * np.log10(power / reference_power)
+            host.lines.append(f"DB {numerator} {denominator} {value:.4f} {item['tolerance']:.4f} {item['label']}")
+        for figure in self.spec.get("figures", []):
+            for number, (index, first, refresh) in enumerate(self.refreshes()):
+                mode = self.segments[index][1]
+                for beam, w in sorted(refresh.weights.items()):
+                    got = (w[..., 0] + 1j * w[..., 1]) / (1 << 14)
+                    steer = self.table_steering(beam, mode)
+                    if figure == "wha":
+                        value = float(np.max(np.abs(mvdr.gain_db(got, steer))))
+                        host.lines.append(f"FIG wha_r{number}_b{beam} {value:.6f} 0 {GAIN_DB}")
+                    elif figure == "weights_a_over_n":
+                        value = float(np.max(np.abs(got - steer / mode.n))) * (1 << 14)
+                        host.lines.append(f"FIG a_over_n_r{number}_b{beam} {value:.4f} 0 {A_OVER_N_LSB}")
+                    else:
+                        raise ValueError(f"figure {figure}")
+
     def ctrl_value(self):
         return im.CTRL_ENABLE | (im.CTRL_TRAIN_EN if self.train_en else 0)
 
@@ -515,15 +854,18 @@ class Scenario:
         prepares = {seg["prepare_at"]: index for index, (_, _, seg) in enumerate(self.segments)
                     if "prepare_at" in seg}
         paused |= set(prepares)
+        if self.refreshing:
+            paused |= self.refresh_pauses()
         frame = 0
         for index, (first, mode, seg) in enumerate(self.segments):
             samples = make_signal(seg.get("signal", {}), seg["frames"] * mode.hop, mode.n, self.rng,
-                                  mode.hop)
+                                  mode.hop, self.fc_fs)
             for local in range(seg["frames"]):
                 if frame == 0:
                     self.mode_change(mode, seg, True)
                     if "lambda" in self.spec:
                         host.w(im.LAMBDA, self.spec["lambda"])
+                    self.adaptive_setup()
                     host.w(im.CTRL, self.ctrl_value())
                     if self.rates:
                         host.time(0)
@@ -531,8 +873,11 @@ class Scenario:
                     host.at(frame)
                 if frame > 0:
                     self.train_steps(frame, self.segments[index - 1 if local == 0 else index][1])
+                    self.refresh_steps(frame, local, seg, mode)
                 if local == 0 and index > 0:
                     self.model.set_skips(self.segments[index - 1][2].get("skips", 0))
+                    if self.refreshing and not seg.get("during_refresh"):
+                        host.idle(DRAIN_CLOCKS)
                     if "prepare_at" in seg:
                         self.commit_mode(seg)
                     else:
@@ -542,6 +887,8 @@ class Scenario:
                         raise ValueError(f"mode {prepares[frame]} is prepared at frame {frame}, "
                                          "which is not inside the mode before it")
                     _, next_mode, next_seg = self.segments[index + 1]
+                    if self.refreshing:
+                        host.idle(DRAIN_CLOCKS)
                     self.prepare_mode(next_mode, next_seg, False)
                 if frame in commits:
                     self.frame_commit(frame, mode, commits[frame])
@@ -551,6 +898,10 @@ class Scenario:
                 block = samples[local * mode.hop:(local + 1) * mode.hop]
                 tuser = self.tuser_of(frame, mode)
                 self.model.frame(block, tuser)
+                if local == 0 and self.refreshing:
+                    self.model.segments[-1].skips = seg.get("skips", 0)
+                if self.refreshing:
+                    self.traffic_hold(index, local, frame)
                 for lane in range(im.LANES):
                     rx[lane].append(f"F {frame}")
                 for snapshot in range(mode.hop):
@@ -566,15 +917,16 @@ class Scenario:
         tx = [[] for _ in range(im.LANES)]
         for mode, y in self.model.outputs():
             for lane in range(min(im.LANES, mode.m)):
-                keep = 0x0F | (0xF0 if lane + 4 < mode.m else 0)
-                for n in range(y.shape[0]):
-                    low = pack(y[n, lane])
-                    high = pack(y[n, lane + 4]) if lane + 4 < mode.m else 0
-                    tx[lane].append(f"{int(n % mode.hop == 0)} {keep:02X} {(high << 32) | low:016X}")
+                tx[lane] += tx_lines(y, lane, mode)
+        self.switched = self.switches() if self.refreshing else []
 
         # final checks
         host.end()
+        if self.refreshing:
+            self.refresh_reads(self.segments[-1][1])
+            self.measure_ops()
         skip_range = self.spec.get("train_skips")
+        self.check_skip_range()
         if self.training:
             self.quiet(self.segments[-1][1])
             if skip_range is None:
@@ -585,7 +937,9 @@ class Scenario:
         host.r(im.MODE_STATUS, 0xF)
         host.r(im.ACTIVE0)
         host.r(im.ACTIVE1)
-        host.r(im.WSTATUS, 0xFFFF)
+        # A refresh whose commit frame is not fixed may still hold its beams ready at the end.
+        windowed = any(refresh.window != 1 for segment in self.model.segments for refresh in segment.refreshes)
+        host.r(im.WSTATUS, 0xFF00 if windowed or not self.model.counts_known else 0xFFFF)
         host.r(im.IRQ_STATUS, 0x2F)
         errors = host.r(im.SYNC_ERR_CNT)
         if errors != self.spec.get("sync_errors", 0):
@@ -610,8 +964,9 @@ class Scenario:
             self.train_reads(host)
         else:
             counts = range(skip_range["min"], skip_range["max"] + 1)
-            if len(counts) > VARIANTS_MAX:
-                raise ValueError(f"at most {VARIANTS_MAX} skip counts can be replayed")
+            # Every variant of a state readback retrains the model, so only counter reads take a wide range.
+            if len(counts) > VARIANTS_MAX and "state_readback" in self.spec:
+                raise ValueError(f"at most {VARIANTS_MAX} skip counts can be replayed with a state readback")
             variants = []
             for count in counts:
                 other = Host(copy.deepcopy(self.model))
@@ -630,6 +985,29 @@ class Scenario:
         return 8 * clocks + 40 * self.host.writes + self.host.poll_cycles + 20000
 
     def write(self, out):
+        """Files of the scenario in folder out.
+
+        A refresh that the host waits for (the refresh key's wait frames) has its commit ride the
+        wait frame, which is the one after its boundary, and tx<l>.txt gives its outputs. Any
+        other refresh's commit rides one of the window frames after its boundary, and tx<l>.txt
+        gives the outputs for the earliest. When the next boundary comes within the window, the
+        candidates end 14 frames before it, so that no output sample depends on both commits, and
+        that boundary starts a refresh. switch.txt then lists, per such refresh,
+        `SWITCH r <first frame> <W>` and, per output lane, `REGION <lane> <first beat> <beats>`
+        over the beats that depend on the commit frame. sw<r>_<v>_tx<l>.txt holds those beats, in
+        the format of tx<l>.txt, for the commit riding frame first frame + v.
+
+        refresh.txt lists every refresh in order, as
+        `REFRESH r <segment> <boundary frame of the segment> <boundary input frame> <mask> <EPS> <S_FLOOR>`,
+        then the state it solved, `S <bin> <row j> <column i> <word 0> .. <word 3>` in the words
+        of the state table for rows and columns below N, then the weights it wrote,
+        `W <beam> <bin k> <element> <data>` with data as TBL_DATA packs a weight. Boundaries that
+        start nothing are listed as `BOUNDARY <segment> <frame> <outcome>`, the outcome being
+        skip, empty, or either when the outcome depends on timing but the weights would not change.
+
+        meta.txt adds `switch_window W`, `refreshes <count>` and `refresh<r> <boundary input frame>
+        <mask>` per refresh.
+        """
         os.makedirs(out, exist_ok=True)
         with open(os.path.join(out, "host.txt"), "w") as handle:
             handle.write("\n".join(self.host.lines) + "\n")
@@ -644,6 +1022,9 @@ class Scenario:
                     handle.write(f"FLOAT {bin_index} {n} {bound:.6e}\n")
                     for value in want.flatten():
                         handle.write(f"{value.real:.17e} {value.imag:.17e}\n")
+        if self.refreshing:
+            self.write_refreshes(os.path.join(out, "refresh.txt"))
+            self.write_switches(out)
         with open(os.path.join(out, "meta.txt"), "w") as handle:
             handle.write(f"frames {self.frames}\n")
             handle.write(f"cycles_max {self.cycles_max()}\n")
@@ -656,6 +1037,52 @@ class Scenario:
             handle.write(f"segments {len(self.segments)}\n")
             for index, (first, mode, seg) in enumerate(self.segments):
                 handle.write(f"segment{index} {first} {mode.n} {mode.k} {mode.m} {mode.p}\n")
+            if self.refreshing:
+                handle.write(f"switch_window {self.window}\n")
+                refreshes = list(self.refreshes())
+                handle.write(f"refreshes {len(refreshes)}\n")
+                for number, (index, first, refresh) in enumerate(refreshes):
+                    handle.write(f"refresh{number} {first + refresh.frame} {refresh.beams:02X}\n")
+
+    def refreshes(self):
+        for index, ((first, _, _), segment) in enumerate(zip(self.segments, self.model.segments)):
+            for refresh in segment.refreshes:
+                yield index, first, refresh
+
+    def write_switches(self, out):
+        lines = []
+        for number, first_frame, variants, mode, offset, start, count in self.switched:
+            lines.append(f"SWITCH {number} {first_frame} {len(variants)}")
+            for lane in range(min(im.LANES, mode.m)):
+                lines.append(f"REGION {lane} {offset + start} {count}")
+                for variant, y in enumerate(variants):
+                    with open(os.path.join(out, f"sw{number}_{variant}_tx{lane}.txt"), "w") as handle:
+                        handle.write("\n".join(tx_lines(y, lane, mode, start, count)) + "\n")
+        if lines:
+            with open(os.path.join(out, "switch.txt"), "w") as handle:
+                handle.write("\n".join(lines) + "\n")
+
+    def write_refreshes(self, path):
+        with open(path, "w") as handle:
+            for index, segment in enumerate(self.model.segments):
+                for frame, outcome in segment.boundaries:
+                    if outcome != "refresh":
+                        handle.write(f"BOUNDARY {index} {frame} {outcome}\n")
+            for number, (index, first, refresh) in enumerate(self.refreshes()):
+                eps, floor = refresh.loading
+                handle.write(f"REFRESH {number} {index} {refresh.frame} {first + refresh.frame} "
+                             f"{refresh.beams:02X} {eps:04X} {floor:04X}\n")
+                state = refresh.state
+                for bin_index in range(state.k):
+                    for row in range(state.n):
+                        for column in range(state.n):
+                            words = " ".join(f"{word:08X}" for word in state.words(bin_index, row, column))
+                            handle.write(f"S {bin_index} {row} {column} {words}\n")
+                for beam, weights in sorted(refresh.weights.items()):
+                    for bin_index in range(weights.shape[0]):
+                        for element in range(weights.shape[1]):
+                            data = pack(weights[bin_index, element])
+                            handle.write(f"W {beam} {bin_index} {element} {data:08X}\n")
 
 
 def main():

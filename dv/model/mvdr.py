@@ -1,0 +1,178 @@
+import os
+
+import numpy as np
+import scipy.linalg
+
+import fixed
+import proto
+import reference
+
+CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+DP_FRAC = 18  # calibrated samples X'
+LSB_POWER = 2.0 ** (-2 * DP_FRAC)  # d, T and the loading floor count in this unit at exponent 0
+EPS_ONE = 1 << 16
+FCFS_FRAC = 24
+DELAY_FRAC = 16
+
+
+# GEOMETRY AND STEERING
+def line_delays(elements, angle, spacing=0.5, fc_fs=4.0):
+    """Delays in input sample periods of a uniform line array, spacing in wavelengths at f_c."""
+    return np.arange(elements) * spacing * np.sin(np.radians(angle)) / fc_fs
+
+
+def signed_bins(bins):
+    k = np.arange(bins)
+    return np.where(k < bins // 2, k, k - bins)
+
+
+def steering(delays, fc_fs, bins):
+    """a_n(f_k) = exp(-j 2 pi (f_c/Fs + k_s/K) tau_n) for every natural bin k, shape (K, N)."""
+    freq = fc_fs + signed_bins(bins) / bins
+    return np.exp(-2j * np.pi * np.outer(freq, np.asarray(delays, dtype=float)))
+
+
+def wideband(rng, length, delays, fc_fs, rms):
+    """Complex white source of rms per part arriving with the given delays, shape (length, N).
+
+    The delay is applied per FFT frequency of the record, so it is exact for a periodic record.
+    """
+    spectrum = np.fft.fft(rms * (rng.standard_normal(length) + 1j * rng.standard_normal(length)))
+    freq = fc_fs + np.fft.fftfreq(length)
+    phase = np.exp(-2j * np.pi * np.outer(freq, np.asarray(delays, dtype=float)))
+    return np.fft.ifft(spectrum[:, None] * phase, axis=0)
+
+
+# SCENARIO
+class Scene:
+    """Look source, two interferers and element noise, through the bit-exact front end.
+
+    Geometry is given by per-element delays in sample periods, so any array can be used.
+    Powers are per element relative to the noise: snr_db for the look source and inr_db for
+    each interferer.
+    """
+
+    def __init__(self, elements=8, bins=64, frames=200, settle=16, seed=2, fc_fs=4.0,
+                 look=None, interferers=None, snr_db=0.0, inr_db=50.0, peak_rms=0.2):
+        self.elements, self.bins, self.fc_fs = elements, bins, fc_fs
+        self.look = line_delays(elements, 10.0, fc_fs=fc_fs) if look is None else np.asarray(look)
+        if interferers is None:
+            interferers = [line_delays(elements, 35.0, fc_fs=fc_fs), line_delays(elements, -50.0, fc_fs=fc_fs)]
+        self.interferers = [np.asarray(value) for value in interferers]
+        rng = np.random.default_rng(seed)
+        length = frames * bins // 2
+
+        # sources, scaled so the sum stays well inside the input range
+        total = 1.0 + 10 ** (snr_db / 10) + len(self.interferers) * 10 ** (inr_db / 10)
+        noise_rms = peak_rms / np.sqrt(total)
+        desired = wideband(rng, length, self.look, fc_fs, noise_rms * 10 ** (snr_db / 20))
+        interference = np.zeros((length, elements), dtype=complex)
+        for delays in self.interferers:
+            interference += wideband(rng, length, delays, fc_fs, noise_rms * 10 ** (inr_db / 20))
+        noise = noise_rms * (rng.standard_normal((length, elements))
+                             + 1j * rng.standard_normal((length, elements)))
+
+        # bit-exact snapshots and float64 parts, all in LSBs of X'
+        h, _ = proto.load(CASES, bins)
+        self.cal = np.zeros((elements, bins, 2), dtype=np.int64)
+        self.cal[..., 0] = 1 << 14
+        x = fixed.from_complex(desired + interference + noise, 15, 16)
+        self.ints = fixed.front(x, frames, h, self.cal)[settle:]           # (F, N, K, 2)
+        self.rows = self.ints[..., 0] + 1j * self.ints[..., 1]
+        scale = float(1 << DP_FRAC)
+
+        def subband(signal):
+            return reference.forward(reference.analysis(signal, h / 32768.0, frames))[settle:] * scale
+
+        self.desired = subband(desired)
+        self.interference = subband(interference)
+        self.noise = subband(noise)
+        self.steering = steering(self.look, fc_fs, bins)
+
+    def bin_rows(self, k):
+        """Training rows of bin k, oldest first, shape (F, N)."""
+        return self.rows[:, :, k]
+
+    def bin_ints(self, k, frame):
+        return [(int(self.ints[frame, n, k, 0]), int(self.ints[frame, n, k, 1])) for n in range(self.elements)]
+
+
+# LOADING
+def loading(trace, elements, eps, floor):
+    """s = max(eps T / N, s_floor) in LSBs of X' power; eps and floor are the register values."""
+    return max(eps / EPS_ONE * trace / elements, float(floor))
+
+
+def weighted_trace(rows, lam):
+    rows = np.asarray(rows)
+    weights = float(lam) ** np.arange(rows.shape[0] - 1, -1, -1)
+    return float(np.sum(weights[:, None] * np.abs(rows) ** 2))
+
+
+# MVDR BY QR
+def loaded_factor(rows, lam, load):
+    """Upper R with R^H R = conj(Phi) + s I, Phi the lambda-weighted sum of x x^H."""
+    rows = np.asarray(rows, dtype=complex)
+    elements = rows.shape[1]
+    weights = np.sqrt(float(lam) ** np.arange(rows.shape[0] - 1, -1, -1))
+    stacked = np.vstack([weights[:, None] * rows, np.sqrt(load) * np.eye(elements)])
+    return scipy.linalg.qr(stacked, mode="r")[0][:elements]
+
+
+def solve(r, a):
+    """w with w^H a = 1 and s = a^H Phi^-1 a, for Phi = R^T conj(R)."""
+    z = scipy.linalg.solve_triangular(r, a, trans="T", lower=False)
+    s = float(np.real(np.vdot(z, z)))
+    v = scipy.linalg.solve_triangular(np.conj(r), z, lower=False)
+    return v / s, s
+
+
+def weights(rows_by_bin, lam, steer, eps, floor):
+    """Float64 MVDR weights (K, N) from each bin's rows (F, N) and the specified loading."""
+    out = np.zeros(steer.shape, dtype=complex)
+    for k, rows in enumerate(rows_by_bin):
+        load = loading(weighted_trace(rows, lam), steer.shape[1], eps, floor)
+        out[k], _ = solve(loaded_factor(rows, lam, load), steer[k])
+    return out
+
+
+def weights_from_factor(factors, traces, steer, eps, floor):
+    """Float64 MVDR weights from stored factors U^H D U 2^e (conj(Phi)) and their traces T 2^e."""
+    out = np.zeros(steer.shape, dtype=complex)
+    elements = steer.shape[1]
+    for k, (factor, trace) in enumerate(zip(factors, traces)):
+        loaded = np.conj(factor) + loading(trace, elements, eps, floor) * np.eye(elements)
+        solved = np.linalg.solve(loaded, steer[k])
+        out[k] = solved / np.conj(np.vdot(steer[k], solved))
+    return out
+
+
+# FIGURES OF MERIT
+def output_power(w, part):
+    """Power of w^H x summed over frames and bins; part (F, N, K)."""
+    return float(np.sum(np.abs(np.einsum("kn,fnk->fk", np.conj(w), part)) ** 2))
+
+
+def sinr_db(w, scene):
+    unwanted = output_power(w, scene.interference + scene.noise)
+    return 10 * np.log10(output_power(w, scene.desired) / unwanted)
+
+
+def residual_db(w, scene):
+    """Output interference power relative to the noise power of one element."""
+    per_element = float(np.sum(np.abs(scene.noise) ** 2)) / scene.elements
+    return 10 * np.log10(output_power(w, scene.interference) / per_element)
+
+
+def gain_db(w, steer):
+    """20 log10 |w^H a| per bin."""
+    return 20 * np.log10(np.abs(np.einsum("kn,kn->k", np.conj(w), steer)))
+
+
+def quantize_weights(w, width=16):
+    """Weights in the weight format, round to nearest, as integer pairs (K, N, 2)."""
+    return fixed.from_complex(w, width - 2, width)
+
+
+def weights_of_ints(w, width=16):
+    return fixed.to_complex(np.asarray(w), width - 2)

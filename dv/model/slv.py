@@ -1,0 +1,185 @@
+from dataclasses import dataclass
+
+from sgr import (PF_W_INF, SGR_D_W, SGR_U_FRAC, SGR_U_W, SGR_X_W, ZERO, cmul, pf_add, pf_int, pf_mul,
+                 pf_of, pf_rcp, pf_sh, rnd, sat)
+
+# SOLVER CONSTANTS
+X_LOAD = 1 << 20  # loading row element, real
+LOAD_WEIGHT_SHIFT = 40  # w0 = 2^40 / s_k, so g |X_LOAD|^2 = s_k
+LOAD_LAMBDA = 1 << 16
+LOAD_LINV = (1 << 23, -23)
+EPS_FRAC = 16
+SLV_V_W = 24
+SLV_V_FRAC = 20
+Y_SHIFT = 38  # two stream LSBs of 2^-18, plus the 2^20 of v, less the 2^36 of d
+STEER_SCALE = 4  # 2^-16 steering LSB to the 2^-18 stream LSB
+WGT_W = 16
+WGT_FRAC = 14
+
+
+@dataclass
+class WorkingCopy:
+    """Loaded factor of one bin: d, q and u[j][i] for i > j, in the bin's scaled units."""
+
+    d: list
+    q: list
+    u: list
+    load: tuple  # s_k as a PE float
+
+
+# LOADING
+def loading(trace, exp, eps, floor, elements):
+    """s_k = max(eps T / N, s_floor 2^-e) as a PE float, zero the smallest."""
+    rn = pf_rcp(pf_of(elements))
+    sl = pf_sh(pf_mul(pf_mul(pf_of(trace), pf_of(eps)), rn), -EPS_FRAC) if trace and eps else ZERO
+    sf = pf_sh(pf_of(floor), -exp) if floor else ZERO
+    if sl[0] == 0:
+        return sf
+    if sf[0] == 0:
+        return sl
+    return max(sl, sf, key=lambda value: (value[1], value[0]))
+
+
+def sgr_row(copy, stream, weight):
+    """One SGR row with no shift, exponent 0 and L = 2^16 on the working copy; weight None is absorbed."""
+    n = len(stream)
+    d_max = (1 << SGR_D_W) - 1
+    u_top = 1 << SGR_U_W
+    stream = list(stream)
+    for j in range(n):
+        # shift and row weight
+        d = copy.d[j]
+        q = pf_rcp(pf_of(d)) if d else ZERO
+        head = stream[j]
+        power = head[0] * head[0] + head[1] * head[1]
+        gam = pf_rcp(weight) if weight is not None else ZERO
+
+        # diagonal
+        gain = pf_int(pf_mul(gam, pf_of(power))) if gam[0] and power else 0
+        d_new = min(d + gain, d_max)
+        kap = pf_mul(gam, pf_rcp(pf_of(d_new))) if gam[0] and d_new else ZERO
+
+        # next row weight
+        if weight is not None and power:
+            if d == 0:
+                weight = None
+            else:
+                weight = pf_add(weight, pf_mul(pf_mul(pf_of(power), q), LOAD_LINV))
+                if weight[1] + 23 >= PF_W_INF:
+                    weight = None
+
+        # stream and u
+        bits = max(abs(head[0]), abs(head[1])).bit_length()
+        kx = (rnd(head[0] * kap[0], bits), rnd(-head[1] * kap[0], bits))
+        scale = kap[1] + bits + SGR_U_FRAC
+        row = copy.u[j]
+        for i in range(j + 1, n):
+            u = row[i]
+            product = cmul(head, u)
+            x = stream[i]
+            x_new = (sat(x[0] - rnd(product[0], SGR_U_FRAC), SGR_X_W),
+                     sat(x[1] - rnd(product[1], SGR_U_FRAC), SGR_X_W))
+            stream[i] = x_new
+            if kx[0] or kx[1]:
+                step = cmul(kx, x_new)
+                du_re = max(-u_top, min(u_top, rnd(step[0], -scale)))
+                du_im = max(-u_top, min(u_top, rnd(step[1], -scale)))
+                row[i] = (sat(u[0] + du_re, SGR_U_W), sat(u[1] + du_im, SGR_U_W))
+
+        copy.d[j] = d_new
+        copy.q[j] = pf_rcp(pf_of(d_new)) if d_new else ZERO
+    return stream
+
+
+def load(state, k, eps, floor):
+    """Working copy of bin k with the N loading rows applied, row N-1 first."""
+    n = state.n
+    s_k = loading(state.t[k], state.e[k], eps, floor, n)
+    copy = WorkingCopy(list(state.d[k]), list(state.q[k]), [list(row) for row in state.u[k]], s_k)
+
+    # Rows run from the last pivot down, so a loading row can only be absorbed at its own
+    # pivot. In the other order a later zero pivot sets u = x'_i / x'_j and saturates u.
+    for row in range(n - 1, -1, -1):
+        stream = [ZERO] * n
+        stream[row] = (X_LOAD, 0)
+        weight = pf_sh(pf_rcp(s_k), LOAD_WEIGHT_SHIFT) if s_k[0] else None
+        sgr_row(copy, stream, weight)
+    return copy
+
+
+# FORWARD SOLVE
+def forward(copy, steering):
+    """z with U^T z = a and s = sum |z_j|^2 q_j; steering a list (N) of (re, im), LSB 2^-16."""
+    n = len(steering)
+    stream = [(STEER_SCALE * re, STEER_SCALE * im) for re, im in steering]
+    z = []
+    s = ZERO
+    for j in range(n):
+        head = stream[j]
+        z.append(head)
+        row = copy.u[j]
+        for i in range(j + 1, n):
+            product = cmul(head, row[i])
+            x = stream[i]
+            stream[i] = (sat(x[0] - rnd(product[0], SGR_U_FRAC), SGR_X_W),
+                         sat(x[1] - rnd(product[1], SGR_U_FRAC), SGR_X_W))
+        power = head[0] * head[0] + head[1] * head[1]
+        term = pf_mul(pf_of(power), copy.q[j]) if power and copy.q[j][0] else ZERO
+        s = pf_add(s, term)
+    return z, s
+
+
+# BACKWARD SOLVE AND NORMALIZATION
+def scale_part(part, qr):
+    if qr[0] == 0:
+        return 0
+    product = part * qr[0]
+    shift = qr[1] + Y_SHIFT
+    return sat(rnd(product, -shift) if shift < 0 else product << shift, SLV_V_W)
+
+
+def backward(copy, z, s):
+    """v with conj(U) v = D^-1 z 2^38 / s, LSB 2^-20."""
+    n = len(z)
+    r = pf_rcp(s) if s[0] else ZERO
+    v = [ZERO] * n
+    for j in range(n - 1, -1, -1):
+        qr = pf_mul(copy.q[j], r)
+        acc_re, acc_im = scale_part(z[j][0], qr), scale_part(z[j][1], qr)
+
+        # The stream multiplier rounds each product before the sum.
+        row = copy.u[j]
+        for i in range(j + 1, n):
+            u_re, u_im = row[i]
+            v_re, v_im = v[i]
+            acc_re -= rnd(u_re * v_re + u_im * v_im, SGR_U_FRAC)
+            acc_im -= rnd(u_re * v_im - u_im * v_re, SGR_U_FRAC)
+        v[j] = (sat(acc_re, SLV_V_W), sat(acc_im, SLV_V_W))
+    return v
+
+
+def weights_of(v):
+    shift = SLV_V_FRAC - WGT_FRAC
+    return [(sat(rnd(re, shift), WGT_W), sat(rnd(im, shift), WGT_W)) for re, im in v]
+
+
+def solve(copy, steering):
+    """Weights (N) of one beam of a loaded bin, as Q2.14 (re, im)."""
+    z, s = forward(copy, steering)
+    return weights_of(backward(copy, z, s))
+
+
+# REFRESH
+def solve_bins(state, steering, eps, floor):
+    """Weights of one beam for every bin of a trained state: steering (K) of (N) values."""
+    return [solve(load(state, k, eps, floor), steering[k]) for k in range(state.k)]
+
+
+def refresh_weights(state, steering_by_beam, eps, floor):
+    """Weights of every beam of the solve set, loading each bin once: {beam: (K) of (N)}."""
+    result = {beam: [] for beam in steering_by_beam}
+    for k in range(state.k):
+        copy = load(state, k, eps, floor)
+        for beam, steering in steering_by_beam.items():
+            result[beam].append(solve(copy, steering[k]))
+    return result
