@@ -231,7 +231,7 @@ These figures come from each unit's own test runs (``make test``).
      - First output beat 103 + K/2 clocks after the first input beat; a block
        behind a larger one waits at most 64 - K/2 clocks more.
    * - Corner turn
-     - Ring of 512 beats in 8 RAMs of 512 x 40 bits; frame queue of 32
+     - Ring of 512 beats in one RAM of 512 x 320 bits; frame queue of 32
      - First output 5 + (S - 1) K/2 clocks after a frame's first beat, plus up
        to 192 clocks after a mode change at full load.
    * - Training decimator
@@ -464,6 +464,31 @@ with ``R P >= 2 T_row(N)`` (rule 10) a frame's rows are read before the frame
 after next is selected and no frame is skipped in steady state. Skips can
 occur after a mode change or a soft reset while in-flight rows of the old mode
 drain.
+
+Update boundaries
+~~~~~~~~~~~~~~~~~
+
+The decimator counts the frames of a training mode from the mode's start or
+the last boundary. Frame f is an update boundary when the count is at least
+U, the ``UPDATE_PERIOD`` value at the frame's first calibrated beat, and the
+count then restarts, so lowering U below the count gives a boundary at the
+next frame, so with a fixed U the boundaries are frames U, 2U and
+so on. U = 0 gives none. ``trn_ctrl_boundary`` pulses in the clock after
+that beat.
+
+Each buffer records whether it was filled at or after the last boundary.
+While ``slv_trn_hold`` is high such a buffer is not offered, so the array
+trains exactly the frames selected before the boundary, and rows of later
+frames wait. A boundary during the hold is skipped by control and leaves the
+records as they are. ``trn_slv_early`` is high while a buffer filled before
+the boundary still holds rows, which tells the solver when the array is
+done with them.
+
+The test ``trn_hold`` drives the hold as the solver does. It raises the hold
+a few clocks after each boundary, takes the array once early is low and no
+row is in flight, and releases it 50 to 400 clocks later. It checks that a
+buffer filled after the boundary is not offered while the hold is up, and
+that every buffer filled before it has been read when the array is taken.
 
 PE float
 ~~~~~~~~
@@ -788,27 +813,656 @@ N > 2 is close to singular and u leaves its range on random rows. The bound is
 checked only at N = 2 there, where the trace agreed to 1.1e-5.
 
 
-Adaptive core (not built)
+Weight solver
+~~~~~~~~~~~~~
+
+The weight solver turns the trained factor of every bin into the weights of
+every beam in the solve set. It runs on the training array while training
+is held: the PEs that update the factor also load it, solve it and normalize
+the result. ``ib_slv`` is the sequencer. It holds the array, walks the bins
+and beams, asks the steering generator for a, and hands the weights to the
+weight store. The stored state is only read, so training goes on from the
+same factor after the refresh.
+
+For bin k we write T for its stored trace, e for its exponent, d_j, q_j and
+u_ji for its stored factor, and N for the element count of the mode. A
+refresh solves every bin ``k < K`` for every beam of the solve set, with EPS
+and S_FLOOR sampled at the start.
+
+Loading
+^^^^^^^
+
+The loading is ``s_k = max(eps T / N, s_floor 2^-e)`` in the bin's scaled
+units. It is formed in PE floats, and 1/N comes from the reciprocal unit:
+
+- ``rn = rcp(pf(N))``, once per refresh.
+- ``sl = sh(mul(mul(pf(T), pf(EPS)), rn), -16)``, or zero when T or EPS is 0.
+- ``sf = sh(pf(S_FLOOR), -e)``, or zero when S_FLOOR is 0.
+- ``s_k`` is the larger of sl and sf, compared by exponent and then by
+  mantissa, with zero the smallest. Both are kept in the internal exponent
+  width, so nothing saturates here.
+
+The loading is added to a working copy of the factor as N sparse rows
+``x = X_LOAD e_n``, n = N-1 down to 0 in that order, with ``X_LOAD = 2^20``
+(real, imaginary part zero). Each is an ordinary SGR row, steps 1 to 8 of
+"SGR update", with these parameters:
+
+- no shift and no exponent, ``s = 0`` and ``e = 0``, so the row works in the
+  bin's scaled units;
+- no forgetting, ``L = 2^16``, so ``lam(v) = v`` and ``linv = (2^23, -23)``;
+- the entry weight ``w0 = sh(rcp(s_k), 40)``, which is ``1/g`` for ``g |X_LOAD|^2
+  = s_k``. w0 is not tested against 2^PF_W_INF at entry; step 7 applies
+  to the weights the visits form as in training. When s_k is zero the row
+  enters absorbed, so it copies the factor unchanged.
+
+Row n reads the working copy written by row n + 1, and row N-1, the first,
+reads the stored state. The visits j < n of row n see ``x_j = 0`` and write
+back what they read, so they may be skipped once row N-1 has copied the bin.
+
+The order matters in fixed point. A loading row that meets a zero pivot
+after its own is absorbed there and sets ``u_ji = x'_i / x'_j``, which can
+leave the +-8 range of u in a bin with fewer rows than N. Loading from the
+last pivot down, every pivot after row n's own has been loaded already, so a
+loading row can only be absorbed at its own pivot, where it sets u to zero.
+
+We chose ``X_LOAD = 2^20`` because ``x'_i = -rnd(2^20 u_ni, 20) = -u_ni``
+exactly, so the stream after the pivot carries u without loss. The weight
+2^-40 s_k keeps the gain term ``c = int(mul(gam, pf(2^40)))`` equal to s_k up
+to the reciprocal and truncation errors.
+
+Forward solve
+^^^^^^^^^^^^^
+
+For beam b the steering vector a of bin k arrives as ``ib_stg_t`` parts of
+``STG_W`` bits with LSB 2^-16. It enters as a frozen row: the stream is
+``x_n = (4 re(a_n), 4 im(a_n))`` sign-extended to ``SGR_X_W`` bits, and a is
+not conjugated. Visit j = 0 .. N-1 reads q_j and u_ji of the working copy
+and writes nothing:
+
+1. ``z_j`` is the stream head ``x_j``.
+2. ``x'_i = sat(x_i - rnd(x_j u_ji, SGR_U_FRAC), SGR_X_W)`` for i > j, as in
+   step 8 of the update.
+3. ``p_j = re(z_j)^2 + im(z_j)^2``, exact.
+4. ``t_j = mul(pf(p_j), q_j)``, or zero when p_j or q_j is zero.
+5. ``s = add(s, t_j)``, with s zero before visit 0 and ``add(0, B) = B``,
+   ``add(A, 0) = A``. The two operands are ordered by exponent as in step 7.
+   s is never absorbed, whatever its size.
+
+So z solves ``U^T z = a`` and ``s = sum_j |z_j|^2 / d_j`` in the bin's units,
+which is ``2^e a^H R^-1 a``. Every z_j is kept in the working copy until the
+backward solve has used it.
+
+Backward solve and normalization
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Once s is complete, ``r = rcp(s)`` (zero when s is zero). The normalization
+is folded into the right-hand side, so the backward solve works directly on
+the scale of the weights. Visits run in reverse, j = N-1 down to 0, and the
+stream grows by one element a visit, carrying ``v_{j+1} .. v_{N-1}`` into
+visit j:
+
+1. ``qr_j = mul(q_j, r)``, or zero when q_j or r is zero.
+2. For each part of z_j, with ``P = part(z_j) qr_j.m`` exact and signed and
+   ``t = qr_j.x + 38``: ``y = rnd(P, -t)`` for t < 0 and ``P << t``
+   otherwise, then ``y_j = sat(y, SLV_V_W)``. A zero qr_j gives ``y_j = 0``.
+3. ``A = y_j - sum_{i>j} rnd(conj(u_ji) v_i, SGR_U_FRAC)``, each complex
+   product exact and rounded per part as in the forward stream, the sum exact.
+4. ``v_j = sat(A, SLV_V_W)`` per part, appended to the stream.
+
+``SLV_V_W = 24`` and ``SLV_V_FRAC = 20``, so v has LSB 2^-20 and a range of
++-8. The weight of element n is ``w_n = sat(rnd(v_n, SLV_V_FRAC - 14),
+WGT_W)`` per part, the ``ib_wgt_t`` of Q2.14.
+
+In exact arithmetic ``y = D^-1 z 2^38 / s`` in LSBs of 2^-20, v solves
+``conj(U) v = y``, and w is ``R^-1 a / (a^H R^-1 a)``, so ``w^H a = 1``. The
+shift 38 is the 2^-18 of the stream LSB taken twice, plus the 2^20 of v, less
+the 2^36 of d.
+
+Special bins
+^^^^^^^^^^^^
+
+- A swept or all-zero bin (T = 0, D = 0, U = I) has ``s_k = sf``. The loading
+  makes ``d_j = int(mul(rcp(w0), pf(2^40)))``, close to s_k, and leaves U = I,
+  so ``w = a/N`` up to rounding as long as ``s_k >= 1``.
+- A bin with fewer rows than N has zero pivots in the stored factor. The
+  loading row meets them as in training (d = 0 absorbs the row), so the
+  working copy is full rank whenever ``s_k >= 1`` and the weights are those of
+  the loaded covariance.
+- When ``s_k < 1/2`` the loaded pivots can stay zero. A zero q_j drops its
+  term from s and gives ``y_j = 0``, and s = 0 gives ``w = 0`` for the beam.
+
+Solve rows on the array
+^^^^^^^^^^^^^^^^^^^^^^^
+
+The solver has no datapath of its own. Every step runs as a row through the
+chains, and the row table records its kind:
+
+- A loading row is a training row with ``L = 2^16``, no shift and exponent 0.
+  The PE update is unchanged, and only its reads and writes are steered to
+  the working copy.
+- A forward row streams a through the visits with no state write. The row
+  weight recurrence sums s, starting from zero and never absorbed, and each
+  visit keeps its head z_j in the working copy.
+- A backward row enters PE 0 with no element. A PE serves it with the other
+  row of each side (jh from the forward queue, jl from the backward queue,
+  and its single row at the middle of an odd N), so the stream retraces the
+  training path in reverse visit order. Each
+  element is passed on as it is popped, and its product with ``conj(u_ji)``
+  is formed on the stream multiplier and summed. One more step appends v_j.
+  The u words are read downwards, in stream order.
+
+y_j is formed by a small unit beside each PE (``ib_sgr_pe_y``) from the q_j
+and z_j the visit reads and r from the row table, five clocks after the head.
+A backward visit with no element to pass appends ``v_j = y_j`` at once, so
+in the backward phase every PE delays its output and its announces by
+``BACK_DELAY`` = 4 clocks. The delay applies to all visits alike, so the
+array switches the phase (``slv_sgr_back``) only when no row is in flight.
+Three y and sum slots rotate over the visits of a PE, which covers the
+longest overlap of two visits' lifetimes.
+
+The backward queue of PE i holds ``max(i + 1, N_LIMIT - 1 - i)`` elements,
+because the returning stream carries N - 1 - i of them. Every forward queue
+holds six more elements than a visit, and that of PE 0 a second row, so a
+producer can start its next visit before the consumer has popped the last
+one. Training visits see the training depths through a clamp on the room, so
+their schedule is the same as before. Forward and backward rows wait for an
+idle bin but do not make it busy, so the rows of several beams of a bin run
+together. Solve rows are admitted every N + 1 clocks at most.
+
+Working copy
+^^^^^^^^^^^^
+
+Every PE keeps the working copy of the rows jl and jh it owns, for
+``SLOTS_WC`` = 8 bins of each chain. Slot s holds the local bins b with
+``b mod 8 = s``. Per PE the copy holds 16 ``ib_dq_t`` words, ``8 (ELEM_MAX -
+1)`` = 120 ``ib_u_t`` words and ``2 x 8 x BEAM_MAX`` = 128 z words of 48 bits,
+in three ``ib_ram_1r1w``. The u part is sized for N = 16, which trains up to
+K = 64. The copy is not reset. Loading row N-1 of a bin writes every word the
+later rows and solves of that bin read, so no read of stale data is possible.
+
+Schedule
+^^^^^^^^
+
+A chain solves its own bins in groups of eight, both chains in step. Each
+row is offered to both chains and the next once both have taken it. For a
+group, ``ib_slv``:
+
+1. offers loading row n of every bin of the group, for n = N-1 down to 0, so
+   consecutive rows of a bin are eight takes apart and never wait for each
+   other at N = 16;
+2. offers the forward row of every (beam, bin), beams in increasing order,
+   with a fetched from the steering generator into two row buffers per chain
+   ahead of the offer;
+3. forms ``r = rcp(s)`` as each forward row retires, then waits until the
+   array is empty and raises the backward phase;
+4. offers the backward row of every (beam, bin), and meanwhile forms s_k and
+   w0 of the next group;
+5. waits until the array is empty and lowers the backward phase.
+
+``ib_slv`` keeps the sequence, and ``ib_slv_values`` the loading values and
+the reciprocals. ``ib_slv_fetch`` supplies the row data, and ``ib_slv_out`` collects the
+results and drives the store port. Weights leave through a queue of 256
+entries per chain (``ib_slv_outq``), which holds what the port has not taken
+by the end of a group's backward phase. The rest drains while the next group loads. A backward row is offered
+only when both queues can take its N weights.
+
+All reciprocals (1/N, w0 of every bin and r of every forward row) are formed
+by the array's reciprocal unit, which serves the solver while the array is
+held. The products of the loading term use two PE float multipliers in
+``ib_slv``.
+
+We measured 19,424 clocks from the start pulse to the last weight at N = 16,
+K = 64 and M = 4, with the store taking a write every clock (``slv_time``,
+``make test``). The start came while two training buffers were still to be
+trained, which took the first 1,482 clocks. Each of the four groups then
+takes about 4,430 clocks: 2,650 of loading, 690 of forward rows, 110 to
+empty the array, 770 of backward rows and 210 to empty it again. The last
+group's weights leave the port 170 clocks after its backward rows. The array
+runs close to one row per N + 5 clocks a chain for loading and forward rows.
+Entering a loading row at its pivot visit instead of streaming it through
+the visits it leaves unchanged would halve the loading share. That is the
+basis of the estimate of 9,500 clocks of array time, and it is not built.
+
+Refresh sequence
+^^^^^^^^^^^^^^^^
+
+1. ``ctrl_slv_start`` samples the solve set, EPS and S_FLOOR. ``ib_slv``
+   raises ``slv_ctrl_busy`` and ``slv_trn_hold``.
+2. It waits until no buffer filled before the boundary holds rows
+   (``trn_slv_early`` low) and the array is idle, then takes the array
+   (``slv_sgr_hold``). From then on no training row is admitted.
+3. It runs the schedule above for every group and writes every weight of the
+   solve set through the solver port of the weight store, one a clock when
+   ``wst_slv_wr_ready`` is high.
+4. After the last accepted write it gives ``slv_wst_done`` with the solve set
+   as the mask and ``slv_ctrl_done`` in the same clock, and releases the
+   array. A solve set of zero skips straight to this step.
+
+``ctrl_slv_abort`` stops the refresh: no further row is offered, a write on
+the port is withdrawn in the next clock, the queues are emptied, and no done
+is given. Rows in flight finish against the working copy. The hold and busy
+fall once the array is empty. The checker bounds this at 400 clocks, and
+``slv_abort`` measured 55. ``ctrl_dp_clear`` clears the solver and the array
+at once. The stored state is never written while the solver holds the array.
+
+Solver interfaces
+^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Signals
+     - Rules
+   * - ctrl to slv
+     - ``ctrl_slv_start``, ``ctrl_slv_beams``, ``ctrl_slv_abort``,
+       ``ctrl_slv_eps``, ``ctrl_slv_floor``; ``slv_ctrl_busy``,
+       ``slv_ctrl_done``
+     - Start and abort are one-clock pulses. A start while busy is ignored.
+       Done is a one-clock pulse after the last write was accepted.
+   * - slv and trn
+     - ``slv_trn_hold``; ``trn_slv_early``
+     - While the hold is high, no buffer filled at or after the last boundary
+       is offered. Early is high while a buffer filled before it holds rows.
+   * - slv and sgr
+     - ``slv_sgr_hold``, ``slv_sgr_back``, ``slv_sgr_avail``,
+       ``slv_sgr_row``, ``slv_sgr_weight``, ``slv_sgr_rd_data``,
+       ``slv_sgr_rcp_value``; ``sgr_slv_take``, ``sgr_slv_rd_en``,
+       ``sgr_slv_retire*``, ``sgr_slv_result_*``, ``sgr_slv_rcp_value``,
+       ``sgr_slv_n_elem``, ``sgr_slv_k_log2``
+     - While held, the array takes its rows, row data and reciprocal operands
+       from the solver instead of the training buffer. Data of a row read
+       returns ``TRN_RD_LAT`` clocks after the read, and a reciprocal
+       ``RCP_LAT`` clocks after its operand. Results come out of PE 0, N
+       elements a backward row, last element first.
+   * - slv and tst
+     - ``slv_tst_bin``; ``tst_slv_exp``, ``tst_slv_trace``
+     - e and T of local bin b of both chains, the clock after the bin. A
+       swept bin reads as zero.
+   * - slv to stg
+     - ``slv_stg_req_valid``, ``slv_stg_req``; ``stg_slv_valid``,
+       ``stg_slv_a``
+     - One request a clock, answered exactly ``STG_LAT`` clocks later. Chain
+       c takes ``stg_slv_a[c]``, the element of bin 2 bin + c.
+   * - slv to wst
+     - ``slv_wst_wr_valid``, beam, bin, elem, data; ``wst_slv_wr_ready``;
+       ``slv_wst_done``, ``slv_wst_done_mask``
+     - A write is taken when valid and ready are both high; valid and its
+       fields hold until then. Bin is the natural bin k.
+
+The testbench ``dv/unit/slv`` runs ``ib_slv`` with ``ib_sgr`` and
+``ib_tst``, a behavioural steering source and a store that takes a write on
+a random 75 percent of clocks. It trains the array from ``dv/model/sgr.py``
+frames, starts the refresh while the last frames still train, and checks
+every weight against a float64 MVDR solve of the same stored factor with the
+same loading (1 percent of the largest weight plus 2 LSB), and ``w^H a = 1``
+within 0.05 dB for every bin whose weights stay inside Q2.14.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Mode
+     - Worst ``|w^H a|``
+     - Worst error
+   * - ``slv_n4``
+     - N = 4, K = 16, beams 0 and 1
+     - 0.0007 dB
+     - 1.0e-4 of the peak weight
+   * - ``slv_n5``
+     - N = 5, K = 32, beams 1, 4 and 6, three bins saturate
+     - 0.0009 dB
+     - 1.3e-4
+   * - ``slv_n16``
+     - N = 16, K = 64, beams 0 to 3
+     - 0.0018 dB
+     - 4.2e-4
+   * - ``slv_zero``
+     - N = 6, K = 16, untrained bins and bins with two rows
+     - 0.0008 dB
+     - 1.8e-4
+   * - ``slv_abort``
+     - N = 8, K = 32, an abort, then a refresh
+     - 0.0012 dB
+     - 2.1e-4
+   * - ``slv_time``
+     - N = 16, K = 64, beams 0 to 3, store ready every clock, 20,000 clock limit
+     - 0.0023 dB
+     - 4.2e-4
+
+The tests ``slv_exact_n5``, ``slv_exact_n16`` and ``slv_exact_zero`` also
+compare every weight with ``dv/model/slv.py``, and every weight agrees in all
+three (N = 5, 16 and 6).
+
+Steering generator
+~~~~~~~~~~~~~~~~~~
+
+``ib_stg`` holds the delay table and forms the steering value
+``a_n(f_k) = exp(-j 2 pi f_k tau_n)`` with ``f_k / Fs = f_c / Fs + k_s / K``.
+It takes one request a clock, naming a delay row, an element n and a local
+bin b, and answers exactly ``STG_LAT`` = 8 clocks later with the values of
+bins 2b (chain 0) and 2b + 1 (chain 1). The two bins share tau_n, so one
+table read serves both. The solver is its only user today, and the scan
+will use rows 8 and up the same way.
+
+Delay table
+^^^^^^^^^^^
+
+The table holds ``DELAY_ROWS x ELEM_MAX`` entries of ``DELAY_W`` bits
+(264 x 16 x 24 bits in the product build). Rows 0 to 7 are the beam sets and
+rows 8 to 263 the scan directions. An entry is tau_n in input sample periods,
+signed, with LSB 2^-16, so delays up to +-128 samples fit. The table is not
+double-buffered and is not reset.
+
+Eight entries share one 192-bit word of an ``ib_ram_1r1w``. Entry
+``{row, n}`` sits in word ``{row, n} / 8`` at slot ``n mod 8``. Three 64-bit
+macro columns hold a word exactly, so the product build takes 15
+``fakeregfile_128x64`` (528 words in five rows of three macros), where one
+entry per word took 33 by the wrapper's tiling rule. The generator reads one
+word per request and picks its entry in the next clock. Every generator read
+enables the three macros of a row.
+
+``make synth-ib_stg SYN_UNITS=ib_stg SYNTH_MEMORY_MAX_BITS=16384`` gave 24,564
+cells including the 15 macros, a logic setup slack of 533 ps, an internal
+slack of 829 ps and a hold slack of 11 ps. The memory limit is raised because
+the flow counts each copy of the sine ROM as a 14,336-bit memory and stops
+at the default of 4,096 bits.
+
+The host reaches the table through the table port (TBL_SEL 4). An access is
+taken in the clock t0 in which the request is first seen, and from t0 + 1 it
+tries the RAM read port. The generator owns that port whenever it asks, so
+the access takes the first clock without a steering request. A read returns
+its entry from the word. A write is a read-modify-write. It replaces its
+entry in the word it has read and writes the word back two clocks later,
+with the other seven entries as they were read.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Clock, read port free at t0 + 1
+     - Clock, port held j clocks (j = 1, 2)
+   * - Read port taken
+     - t0 + 1
+     - t0 + 1 + j
+   * - RAM write of a table write
+     - t0 + 3
+     - t0 + 3 + j
+   * - Ack
+     - t0 + 4
+     - t0 + 4 + j
+
+An access that finds the port held at t0 + 1, t0 + 2 and t0 + 3 is answered
+with err at t0 + 6, and a write is then dropped. The answer therefore stays
+inside the 8-clock limit of the table port. An access outside the table is
+answered with err at t0 + 4, and a read then returns 0. A steering request
+reads the old entry up to and including the clock of the RAM write and the
+new one after it, and it never waits for the host. Control refuses every
+delay table access while a refresh or scan runs and starts no refresh while a
+delay table access is in flight, so neither the wait nor the refusal arises
+in normal use.
+
+The tests ``stg_table`` and ``stg_rmw`` (``make test``) check the ack clock,
+err and data of every access and the steering values around it against
+these rules. ``stg_rmw`` writes every entry of six words in turn with the
+word read back after each write, writes both entries of element pairs back
+to back, and meets writes with steering reads of their own word in the
+clocks t0 to t0 + 9, with the port held 0 to 3 clocks.
+
+Bin frequency
+^^^^^^^^^^^^^
+
+The analysis bank centres bin k at +k Fs/K. The forward FFT uses
+``e^(-j 2 pi k r / K)``, so a tone ``exp(+j 2 pi f n)`` lands in bin ``k = f K
+mod K``, and the half swap of even frames changes only the frame phase. The
+float64 chain of ``dv/model`` (``reference.analysis`` and ``forward``) agrees.
+Bins K/2 to K - 1 therefore hold negative frequencies,
+and k_s is k read as a signed number of k_log2 bits: k for k < K/2 and
+k - K otherwise. Because K/2 is even, bins 2b and 2b + 1 always sit on the
+same side, so k_s of the odd bin is that of the even bin plus one.
+
+Arithmetic
+^^^^^^^^^^
+
+For a request with fields (row, elem, bin, k_log2), fc the ``FC_FS`` value in
+force in the request's clock (signed, LSB 2^-24) and tau the table entry
+(row, elem) as a signed integer, chain c computes:
+
+1. ``k = (2 bin + c) mod K`` and k_s from k as above.
+2. ``F = fc + k_s 2^(24 - k_log2)``, a signed integer of 33 bits with LSB
+   2^-24. It is exact.
+3. ``Phi = F tau mod 2^40``, the exact product reduced to the fraction of a
+   turn, with LSB 2^-40 turn. Whole turns are dropped.
+4. ``theta = floor((Phi + 2^15) / 2^16) mod 2^24``, the phase rounded half up
+   to 24 bits of a turn.
+5. ``q = theta[23:22]`` is the quadrant, ``i = theta[21:13]`` the table index
+   and ``u = theta[12:0]`` the interpolation fraction.
+6. ``vs = S[i] 2^13 + D[i] u`` and ``vc = S[511 - i] 2^13 + D[511 - i] (2^13
+   - u)``, both exact, with LSB 2^-31. They approximate sine and cosine of
+   ``(pi/2) (theta mod 2^22) / 2^22``.
+7. ``ms = rnd(vs, 15)`` and ``mc = rnd(vc, 15)``, each from 0 to 2^16.
+8. The value (re, im) is (mc, -ms) for q = 0, (-ms, -mc) for q = 1, (-mc, ms)
+   for q = 2 and (ms, mc) for q = 3, as an ``ib_stg_t`` with LSB 2^-16.
+
+The quarter-wave table is ``S[j] = round(2^18 sin(pi j / 1024))`` for j = 0 to
+512, rounded to nearest, and ``D[j] = S[j + 1] - S[j]`` for j = 0 to 511. No
+entry lies within 0.0009 of a rounding tie, so float64 gives the same table.
+The ROM ``ib_stg_table`` holds S[j] (18 bits, at most 262,143) and D[j] (10
+bits, 1 to 805) for j = 0 to 511 and is generated by ``dv/gen/stg_table.py``.
+The cosine reads the table backwards from index 511 - i with the fraction
+2^13 - u, which reaches S[512] = 2^18 through D[511] when u = 0, so the
+table needs no entry for 1.0.
+
+Accuracy
+^^^^^^^^
+
+We sized the table so that the error before the final rounding stays below
+a quarter of an output LSB. With 512 entries of 18 bits it is at most 0.20
+LSB: 0.19 for the interpolation and table rounding and 0.012 for the 24-bit
+phase. A table of 256 entries leaves 0.33 LSB even with 20-bit entries, and
+1,024 entries would gain less than 0.1 LSB for twice the ROM.
+
+The bounds below hold for every request. The phase bound is the largest
+error over all 2^24 values of theta plus half an LSB of the phase rounding
+(2 pi 2^-25 rad). The magnitude depends on theta alone. Exactly rounded
+values of exp at LSB 2^-16 would reach 1.08e-5 on both counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Bound
+     - Measured
+   * - Phase error, ``|arg(a conj(a_exact))|``
+     - 1.27e-5 rad
+     - 1.19e-5 rad
+   * - Magnitude error, ``||a| - 1|``
+     - 1.39e-5
+     - 1.32e-5
+
+The test ``stg_accuracy`` (``make test``) measured these figures. It
+compares both chains of 22,512 requests with float64 values of the exact
+phase, over random delays, every K, both signs of k_s and the whole FC_FS
+range, and adds a sweep of theta around every quadrant edge. It fails above
+the bounds.
+
+Pipeline
+^^^^^^^^
+
+Request clock t0 reads the table word and adds the bin term to fc, and
+t0 + 1 picks the entry from the word. The product is split at bit 16 of both
+operands into four partial products (16 x 16, 16 x 8, 17 x 16 and 8 x 8,
+each truncated to the bits below 2^40), formed in t0 + 2 from the registered
+entry. Both chains' phases are summed in
+t0 + 3 from the same partial products, chain 1 adding ``tau 2^(24 -
+k_log2)``. The table is read in t0 + 4, the fraction products formed in t0
++ 5, rounded in t0 + 6 and signed in t0 + 7, and ``stg_slv_valid`` rises in
+t0 + 8. The pipeline never stalls and has no state but its valid flags.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Signals
+     - Rules
+   * - ctrl to stg
+     - ``ctrl_stg_fc_fs``; ``ctrl_tbl_req``, ``stg_ctrl_tbl_rsp``
+     - f_c/Fs is sampled with each request. Table accesses as above.
+   * - slv to stg
+     - ``slv_stg_req_valid``, ``slv_stg_req``; ``stg_slv_valid``,
+       ``stg_slv_a``
+     - Request rows below ``DELAY_ROWS``, k_log2 of a legal mode and bin below
+       K/2. ``stg_slv_a[c]`` is element elem of bin 2 bin + c.
+
+
+AXI4 writer
+-----------
+
+``ib_axw`` is the block's only AXI4 master. It writes one job at a time (a
+scan result, a weight dump or a state dump) to memory. A job is a start
+address and a length in 128-bit beats, and its source streams the beats in
+address order. The writer cuts the job into INCR bursts and offers a burst
+only once it holds every beat of that burst, so a burst on the bus never
+waits on the source and can always complete.
+
+Bursts follow these rules:
+
+- A burst covers the beats of the job that fall in one aligned 16-beat
+  (256-byte) chunk. A job that starts or ends inside a chunk gets a shorter
+  first or last burst, and every other burst has 16 beats. 16 beats divide
+  4 KB, so no burst crosses a 4 KB boundary.
+- Every beat is written whole (AWSIZE 16 bytes, WSTRB all ones), with AWID 0,
+  AWCACHE 0011, AWPROT 000 and AWLOCK 0.
+- The W beats of a burst can go out before its address is accepted, as AXI4
+  allows, but never before AWVALID of that burst is raised. W and B follow
+  the address order because there is one ID.
+
+The source writes into a buffer of 32 beats of 128 bits (one ``ib_ram_1r1w``,
+4,096 bits), which is two bursts. One burst of buffer would be enough for
+correctness, but then a burst could only be filled after the previous one had
+drained and W would idle between bursts. Two prefetch entries sit between the
+RAM and the W port. The read decision counts the beat that leaves the port in
+the same clock, which keeps W at one beat a clock with only two entries.
+
+At most ``AXW_OUTSTANDING`` = 4 bursts are outstanding, counted from the clock
+AWVALID rises to the clock the response is taken. We size it for a memory that
+answers within 40 clocks (83 ns) of a burst's last beat. The three bursts
+behind it take 48 clocks to send, so at that latency W never waits for a
+response. A slower memory costs rate but nothing else.
+
+The job length field is ``AXW_LEN_W`` bits wide and a job holds up to
+``AXW_BEATS_MAX`` beats. That is the larger of a state dump, one beat per state
+entry (8,704 beats), and a scan of 256 directions by 128 bins of binary32
+(8,192 beats). A job of zero beats completes in the clock after it is taken.
+The job must not run past the top of the 32-bit address space.
+
+Errors and clears
+~~~~~~~~~~~~~~~~~
+
+An error response (SLVERR or DECERR) fails the job. From the clock in which
+the response is taken no further burst of the job is offered. Bursts already
+offered still send all their beats and their responses are collected. The
+writer goes on taking the source's beats and drops them, so the source always
+runs to its last beat. The job then completes with ``axw_job_error`` set.
+Every error response also sets the sticky ``axw_ctrl_error`` and gives a
+one-clock ``axw_ctrl_error_irq`` in the next clock. A response with no burst
+outstanding is ignored.
+
+``ctrl_axw_clear`` drops the job. From the clock in which the clear is seen no
+burst is offered, and from the next clock no beat is taken. A job taken in a
+clock with the clear high is dropped at once, because the ready outputs come
+from flops and do not look at the clear. Bursts already offered finish their
+beats and responses, and then ``axw_ctrl_idle`` rises. The dropped job
+gives no completion. The clear can be a level or a single clock, because the
+drop is held until the last response. Control holds it from the start of a
+soft reset until it sees ``axw_ctrl_idle``, and clears the source after that,
+so the interconnect never sees a cut burst. Once the writer is idle, a job
+request that is valid in the first clock without the clear is taken in that
+clock.
+
+While rst_n is low and for the two synchronizer clocks after it, awvalid and
+wvalid are low and bready is low. The ports open in the clock after the
+writer leaves reset, so a job request that is valid in the first clock is
+taken in the second. A reset in the middle of a burst cuts it, so the
+interconnect must be reset with the block.
+
+.. list-table:: Writer interfaces
+   :header-rows: 1
+
+   * - Interface
+     - Signals
+     - Rules
+   * - source to axw, request
+     - ``job_axw_req_valid``, ``axw_job_req_ready``, ``job_axw_req``
+       (``ib_axw_job_t``: beat address bits 31:4, beats)
+     - Taken when valid and ready are high. Valid and the fields hold until
+       then. Ready is low while a job is active and in the first clock after
+       reset, so a new job is taken in the clock after the previous
+       completion.
+   * - source to axw, data
+     - ``job_axw_data_valid``, ``axw_job_data_ready``, ``job_axw_data``
+     - Exactly the job's beats in address order, byte 0 in bits 7:0. Valid
+       and data hold until ready.
+   * - axw to source
+     - ``axw_job_done``, ``axw_job_error``
+     - One clock, once every beat is taken and every response is in. Error
+       is valid with done.
+   * - ctrl to axw
+     - ``ctrl_axw_clear``, ``ctrl_axw_error_clear``
+     - Clear as above. Error clear resets the sticky flag. An error response
+       in the same clock wins.
+   * - axw to ctrl
+     - ``axw_ctrl_idle``, ``axw_ctrl_error``, ``axw_ctrl_error_irq``
+     - Idle is high with no job and nothing outstanding.
+
+The unit testbench (``dv/unit/axw``) drives the writer against a memory model
+with random AWREADY, WREADY and response delays on fixed seeds. It checks
+every beat written against the job's data, every address against the job's
+range and every burst against the rules above, and the bound checker
+``ib_axw_chk`` holds the handshake, burst, outstanding and buffer invariants.
+The rate figures come from ``axw_rate`` (``make test``) with AWREADY and WREADY
+always high and a fixed response latency.
+
+.. list-table:: Write rate
+   :header-rows: 1
+
+   * - Response latency (clocks after the last beat)
+     - Job
+     - Beats per clock
+     - Bursts in flight at most
+   * - 1
+     - 4,096 beats, aligned
+     - 1.000
+     - 2
+   * - 40
+     - 4,096 beats, aligned
+     - 1.000
+     - 4
+   * - 40
+     - 4,091 beats, unaligned start
+     - 0.999
+     - 4
+   * - 100
+     - 4,096 beats, aligned
+     - 0.537
+     - 4
+
+The writer has no source in this release and is not yet exercised at the top
+level.
+
+
+Spectrum scan (not built)
 -------------------------
 
-The rest of the adaptive core is specified here at the level of its behaviour
-so the main path leaves room for it. None of it is in the RTL yet.
+The scan is specified here at the level of its behaviour so the array and
+the writer leave room for it. It is not in the RTL yet.
 
-- **Loading and solver.** Loading s_k = max(eps E_k / N, s_floor 2^-e_k) is
-  applied to a working copy. The solver runs the forward solve U^T z = a with a
-  unconjugated, s = z^H D^-1 z, then conj(U) w~ = D^-1 z and w = w~ / s.
-- **Steering generator.** a_n(f_k) = exp(-j 2 pi f_k tau_n) from a delay table
-  of 8 beam sets and 256 scan directions.
-- **Spectrum scan and AXI4 writer.** P = 2^e_k / s per direction and bin, per
-  bin or summed, as IEEE-754 binary32, written by INCR bursts of up to 16
-  beats that never cross 4 KB. A soft reset lets every accepted burst finish
-  its data beats and collects its response before the writer is cleared, so
-  the interconnect never sees a cut burst.
-- **Job scheduler.** A refresh starts at an update boundary once the current
-  training frame has been issued and the previous refresh's commit has taken
-  effect; a boundary that finds a refresh running or uncommitted is skipped and
-  counted. The effective freeze and override masks are held from the start of a
-  refresh until all its flips have passed the engine. A scan yields to a refresh
-  at the next (direction, bin) item and to training between bins; a scan that
-  has yielded gets its next bin after at most two training frames, with a
-  refresh still first, so every job progresses within a bound.
+- P = 2^e_k / s per direction and bin, per bin or summed, from the forward
+  solve of a scan direction (delay rows 8 and up) on the loaded working copy,
+  as IEEE-754 binary32, written to memory as one job of the AXI4 writer.
+- A scan yields to a refresh at the next (direction, bin) item and to training
+  between bins. A scan that has yielded gets its next bin after at most two
+  training frames, with a refresh still first, so every job progresses within
+  a bound.
+- The scheduler rules for refreshes (update boundaries, skips, held masks and
+  aborts) are given in ``interface.rst``, section Refreshes.

@@ -24,7 +24,9 @@ where that test does not exist yet. Test names are those of ``make test``.
      - high
      - Forward solve U^T z = a with a unconjugated, backward solve conj(U) w
        = y, s = z^H D^-1 z.
-     - planned: solver test with interferers at non-mirror angles
+     - ``top_refresh_sinr`` (look 10 degrees, interferers at 35 and -50
+       degrees, SINR against float64 on the output), ``slv_n16`` and
+       ``slv_exact_n16`` (weights against a float64 solve and the model)
    * - DR2
      - N = 2, K = 128, M = 8, P = 2, update period of one frame. Refresh r+1
        writes bins 0 and 1 into the pending bank of refresh r while its commit
@@ -33,7 +35,9 @@ where that test does not exist yet. Test names are those of ``make test``.
      - The pending bank is locked from ready until its flip passes the
        engine's read stage. A refresh starts only after the previous commit has
        taken effect.
-     - ``wst_commit`` (lock); planned: top level with a one-frame update period
+     - ``wst_commit``, ``wst_solver_flow`` (lock), ``top_refresh_period1``
+       (update period of one frame, no mixed frame); bounded proofs
+       ``commit_lock_bmc32`` and ``commit_write_bmc24`` (``make formal``)
    * - DR3
      - A refresh samples override = 0, the host then overrides beam 1 and
        writes it while the solver still writes beam 1, and the commit mixes
@@ -50,7 +54,9 @@ where that test does not exist yet. Test names are those of ``make test``.
      - high
      - E_k kept in the scaled units of D and shifted with it; s_floor scaled
        by 2^-e_k.
-     - ``top_train_jammer`` (trace shifted with D); planned: loading test
+     - ``top_train_jammer`` (trace shifted with D), ``top_refresh_jammer``
+       (loading after a renormalization), ``slv_zero`` (floor scaled by
+       2^-e_k)
    * - DR5
      - "d = 0 absorbs the row" also fires for x_j = 0, so a zero calibration
        coefficient on element 0 freezes training of the whole bin.
@@ -90,7 +96,8 @@ where that test does not exist yet. Test names are those of ``make test``.
      - medium
      - A boundary that finds a refresh running or uncommitted is skipped and
        counted.
-     - planned: short update period test
+     - ``ctrl_refresh`` (skip while running and while uncommitted),
+       ``top_refresh_period1`` (48 skips of 64 boundaries counted)
    * - DR10
      - N = 2, P = 1, M = 8 is legal but needs eight output samples a clock;
        four synthesis engines and 32-bit lanes give four.
@@ -125,7 +132,9 @@ where that test does not exist yet. Test names are those of ``make test``.
      - medium
      - Budget restated for the busiest PE (about 9,500 cycles); scans yield to
        a refresh at the next item.
-     - planned: refresh cycles at N = 16, K = 64, M = 4 with a scan running
+     - ``top_refresh_target`` and ``top_refresh_target_traffic`` (19,007
+       clocks with a training frame in progress); the scan is not built, so the
+       case with a scan running is planned
    * - DR15
      - At P = 1 an output lane is busy every clock, so a FIFO only delays a
        loss.
@@ -150,7 +159,8 @@ where that test does not exist yet. Test names are those of ``make test``.
      - medium
      - Effective masks are held from the start of a refresh until all its
        flips have passed the engine, and while a host commit is in flight.
-     - ``ctrl_all`` (mask hold for host commits); planned: refresh test
+     - ``ctrl_all`` (mask hold for host commits), ``ctrl_refresh`` (freeze
+       between done and commit), ``top_refresh_masks``
    * - R3
      - N = 16, K = 128, P = 4 to N = 4, K = 128, P = 1 at full rate. The old
        frame's backlog of 256 filter clocks never drains, and a new frame needs
@@ -166,7 +176,8 @@ where that test does not exist yet. Test names are those of ``make test``.
      - high
      - Soft reset holds every offered egress beat until taken before clearing.
        The AXI4 writer will complete accepted bursts and collect responses.
-     - ``egress_p1``, ``egress_p2``, ``top_soft_reset``; planned: AXI4 writer
+     - ``egress_p1``, ``egress_p2``, ``top_soft_reset``; ``axw_clear`` and
+       ``axw_reset`` (the writer alone, which has no job source at the top yet)
    * - R5
      - A soft reset in mid-snapshot leaves a free-running source at slot 2,
        which the cleared ingress takes as slot 0, permuting elements for good.

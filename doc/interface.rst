@@ -72,23 +72,24 @@ Ports
    * - axi_aw*
      - out, in
      - AXI4
-     - Write address: id 4, addr 32, len 8, size 3, burst 2, lock, cache 4,
-       prot 3, valid, ready.
+     - Write address: id 4 (0), addr 32 (16-byte aligned), len 8 (0 to 15),
+       size 3 (4, 16 bytes), burst 2 (INCR), lock (0), cache 4 (0011), prot 3
+       (000), valid, ready.
    * - axi_w*
      - out, in
      - AXI4
-     - Write data: data 128, strb 16, last, valid, ready.
+     - Write data: data 128, strb 16 (all ones), last, valid, ready.
    * - axi_b*
      - in, out
      - AXI4
-     - Write response: id 4, resp 2, valid, ready.
+     - Write response: id 4, resp 2, valid, ready. bid is not checked.
    * - irq
      - out
      - 1
      - Level interrupt, high while any enabled status bit is set.
 
-The AXI4 master is idle in this release: awvalid and wvalid stay low and
-bready is high out of reset.
+The AXI4 master has no job source in this release, so awvalid and wvalid
+stay low. Its rules are given under AXI4 writer.
 
 Modes
 -----
@@ -266,6 +267,61 @@ the table port, and then writes ``WCOMMIT`` with a beam mask.
   effective masks are held from the start of a refresh until all its flips have
   passed the engine.
 
+Refreshes
+~~~~~~~~~
+
+Beams that are neither frozen nor overridden belong to the adaptive core, and a
+refresh solves and commits their weights. Refreshes start at update
+boundaries. In a mode with TRAIN set the training decimator counts analysis
+frames from the start of the mode or from the last boundary. Frame f is an
+update boundary when the count is at least U, the ``UPDATE_PERIOD`` value at
+the frame's first calibrated beat, and the count then restarts. U = 0 gives no
+boundary.
+
+At a boundary control decides once:
+
+- While a mode command is pending (from an accepted PREPARE or COMMIT until the
+  change ends) or a soft reset drains, nothing starts and nothing is counted,
+  because the weight store refuses solver writes then.
+- If a refresh is running, or the commit of the previous one has not taken
+  effect, the boundary is skipped. ``REFRESH_SKIP_CNT`` counts it and
+  ``IRQ_STATUS.REFRESH_SKIP`` is set. Boundaries are never queued.
+- Otherwise the solve set is sampled: the beams b < M that are neither frozen
+  nor overridden in the effective masks. An empty set starts nothing and is
+  not counted. Any other set starts a refresh.
+
+A refresh then runs as follows.
+
+- From the boundary the effective masks, ``EPS``, ``S_FLOOR`` and ``FC_FS`` are
+  held, and a delay table access returns PSLVERR. ``JOB_STATUS.REFRESH_BUSY``
+  is high until the last weight is written, or after an abort until the solver
+  has stopped.
+- The solver writes every weight of the solve set into each beam's free bank.
+  A host write to one of these beams returns PSLVERR, as for any beam that is
+  not overridden. At the last weight write ``REFRESH_CNT`` counts,
+  ``IRQ_STATUS.REFRESH_DONE`` is set and ``REFRESH_CYCLES`` holds the clocks
+  since the boundary.
+- Once the store has landed every write, the beams of the set become ready and
+  locked, and control requests a commit exactly as a ``WCOMMIT`` does. It rides
+  the first frame whose column 0 is released four or more clocks later,
+  together with any host commit waiting then. Every beam of the set flips at
+  that frame, because the masks are still held.
+- The commit has taken effect when that frame has reached the store and the
+  flips have passed the engine's read stage (``WST_RD_LAT`` clocks). From then
+  on the masks follow the shadow registers again and the next boundary can
+  start a refresh.
+
+An accepted PREPARE, a COMMIT without PREPARE and a soft reset (also one
+started by clearing ENABLE) abort the refresh, whatever its state. The solver
+stops and its writes are dropped until the change ends, which is when the first
+frame of the new mode reaches the store or when the soft reset clears. Writes
+still queued in the store at the abort may land or not, which is harmless
+because the beam is not ready. Ready flags set by the solver that have not
+flipped are cleared. Beams committed by the host keep theirs until the prepare
+or the clear drops them, as before. A done reported after the abort is not
+counted, and ``REFRESH_CYCLES`` keeps the count it had at the abort.
+Adaptation restarts in the new mode from the swept state.
+
 Soft reset and enable
 ---------------------
 
@@ -386,7 +442,7 @@ Writes to read-only registers are ignored. RW registers honour pstrb per byte;
      - RW
      - 0
      - [2:0] table: 0 analysis prototype, 1 synthesis prototype, 2 calibration,
-       3 weights, 4 delay (not built), 5 training state.
+       3 weights, 4 delay, 5 training state.
    * - 0x044
      - TBL_ADDR
      - RW
@@ -404,7 +460,8 @@ Writes to read-only registers are ignored. RW registers honour pstrb per byte;
      - W1C
      - 0
      - [0] CFG_REJECT, [1] SYNC_ERR, [2] EGRESS_DROP, [3] MODE_DONE, [4]
-       COMMIT_DONE, [5] SRST_DONE, [12] TRAIN_SKIP.
+       COMMIT_DONE, [5] SRST_DONE, [8] REFRESH_DONE, [9] REFRESH_SKIP, [12]
+       TRAIN_SKIP.
    * - 0x054
      - IRQ_ENABLE
      - RW
@@ -430,12 +487,46 @@ Writes to read-only registers are ignored. RW registers honour pstrb per byte;
      - RO, WC
      - 0
      - Output samples dropped on lane e.
+   * - 0x080
+     - UPDATE_PERIOD
+     - RW
+     - 0
+     - [15:0] U, training-mode frames between update boundaries. 0 stops
+       refreshes.
    * - 0x084
      - LAMBDA
      - RW
      - 0xFF00
      - [15:0] forgetting factor L as an unsigned fraction, lambda = L / 2^16.
        Each row takes the value in force when it is admitted.
+   * - 0x088
+     - EPS
+     - RW
+     - 0x0010
+     - [15:0] loading eps as an unsigned fraction, eps = EPS / 2^16.
+   * - 0x08C
+     - S_FLOOR
+     - RW
+     - 0x0001
+     - [15:0] loading floor s_floor, LSB 2^-36 in the absolute units of d. In
+       the scaled units of bin k it is s_floor 2^-e_k.
+   * - 0x090
+     - FC_FS
+     - RW
+     - 0
+     - [31:0] f_c/Fs, signed, LSB 2^-24.
+   * - 0x0A4
+     - JOB_STATUS
+     - RO
+     - 0
+     - [0] REFRESH_BUSY, [1] SCAN_BUSY, [2] AXI_ERROR (sticky). Bits 1 and 2
+       read 0 until the scan and the AXI4 writer have job sources.
+   * - 0x0A8
+     - REFRESH_SKIP_CNT
+     - RO, WC
+     - 0
+     - Update boundaries skipped because a refresh was running or not yet
+       committed.
    * - 0x0AC
      - TRAIN_SKIP_CNT
      - RO, WC
@@ -446,6 +537,17 @@ Writes to read-only registers are ignored. RW registers honour pstrb per byte;
      - RO, WC
      - 0
      - Training rows retired, both chains together.
+   * - 0x0B4
+     - REFRESH_CNT
+     - RO, WC
+     - 0
+     - Refreshes whose last weight was written.
+   * - 0x0B8
+     - REFRESH_CYCLES
+     - RO
+     - 0
+     - Clocks from the update boundary of the last started refresh to its last
+       weight write, saturating.
 
 Access timing
 -------------
@@ -470,8 +572,16 @@ PSLVERR. irq follows a status change by one clock.
   rises when the weight store reports the layout ready with no commit in
   flight, when the new mode reaches egress, or at a soft reset.
 - A ``WCOMMIT`` with mask 0 does nothing. The effective masks follow FREEZE and
-  OVERRIDE only while no unfrozen ready beam, no commit riding a frame and no
-  waiting commit exist, so a frozen ready beam can still be unfrozen.
+  OVERRIDE only while no unfrozen ready beam, no commit riding a frame, no
+  waiting commit and no refresh exist, so a frozen ready beam can still be
+  unfrozen. A refresh counts from its boundary until its commit has taken
+  effect or it is aborted.
+- While no refresh runs, ``EPS``, ``S_FLOOR`` and ``FC_FS`` reach the solver
+  and the steering generator one clock after the write. ``REFRESH_CYCLES``
+  counts the boundary clock as 0 and the clock of the last weight write as the
+  result, and a read during a refresh returns the count so far.
+- A delay table access that is in flight at a boundary completes normally, and
+  the refresh starts reading the table only after it has been answered.
 - A ``MODE0`` or ``MODE1`` write refused because a change is prepared answers
   with no wait states. The ``MODE_CMD`` write that prepares has already raised
   ``STATUS.PREPARED`` when it completes, so the next access sees the refusal.
@@ -516,6 +626,10 @@ most 8 clocks.
      - (BEAM, BIN, ELEMENT) through the mode in use
      - The beam's pending bank
      - Not readable, returns 0
+   * - Delay tau
+     - (row, ELEMENT), see below
+     - The table
+     - The table
    * - Training state
      - (bin, row, column, word), see below
      - Not writable, returns PSLVERR
@@ -525,6 +639,33 @@ The shadow bank is the one the newest mode does not read. A write or read of a
 shadow bank while a mode change is in flight returns PSLVERR, because frames of
 the old mode may still read it. Tables are RAM and are not reset; the host loads
 every entry a mode uses before enabling it.
+
+Delay table
+~~~~~~~~~~~
+
+The delay table holds tau, the delay of one element in input sample periods,
+for each of 8 beam sets and 256 scan directions. The steering generator
+reads it during a refresh or scan. It is one table with no shadow bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - TBL_ADDR[3:0]
+     - ELEMENT
+   * - TBL_ADDR[12:4]
+     - Row: 0 to 7 beam sets, 8 to 263 scan directions
+   * - TBL_DATA[23:0]
+     - tau, signed, LSB 2^-16 sample period
+   * - TBL_DATA[31:24]
+     - Sign extension of tau on read, ignored on write
+
+TBL_ADDR bits 16:13 are ignored. An access to a row from 264 to 511 returns
+PSLVERR, and a read of it returns 0. Every other entry can be written and
+read at any time except while a refresh or scan runs, when control answers
+the access with PSLVERR. A write takes effect for the next steering value
+formed from that entry.
 
 State table
 ~~~~~~~~~~~
@@ -583,7 +724,10 @@ Interrupts and counters
 
 irq is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. Status bits are set by
 events whatever the enable mask and are cleared by writing 1. Counters saturate
-at 2^32 - 1.
+at 2^32 - 1. REFRESH_DONE is set in the clock after the last weight write of a
+refresh and REFRESH_SKIP in the clock after a skipped boundary, together with
+the counters ``REFRESH_CNT`` and ``REFRESH_SKIP_CNT``. Bits 6, 7, 10, 11 and
+13 to 31 read 0 and cannot be enabled.
 
 Egress
 ------
@@ -615,13 +759,44 @@ A soft reset empties the FIFOs but keeps a beat already on offer until it is
 taken. Samples that arrive while the datapath is held count as drops once more
 than 64 arrive.
 
+AXI4 writer
+-----------
+
+The AXI4 master writes the results of scans and dumps, one job at a time. A
+job is a 16-byte-aligned start address and a number of 16-byte beats, written
+in address order with every byte enabled.
+
+- A burst covers the beats of the job inside one aligned 256-byte chunk, so
+  only the first and last bursts of a job can be shorter than 16 beats and no
+  burst crosses a 4 KB boundary.
+- A burst's address is offered only when the writer holds all its data, so
+  wvalid never falls inside a burst for lack of data. Write data of a burst
+  can be offered before its address is accepted.
+- At most 4 bursts are outstanding, counted from the clock awvalid rises to
+  the clock the response is taken. With responses within 40 clocks of a
+  burst's last beat, and awready and wready high, the writer sustains one beat
+  a clock.
+- Responses are taken in order. A response with no burst outstanding is
+  ignored.
+
+An error response (SLVERR or DECERR) fails the job. The bursts already offered
+are completed and their responses collected, no later burst of the job is
+offered, and the job ends with an error. Each error response will set
+``JOB_STATUS.AXI_ERROR`` and the AXI_ERROR interrupt, which are planned below.
+
+A soft reset lets every burst that has been offered send all its beats and
+collects its responses before ``STATUS.SRST_BUSY`` falls, so the interconnect
+never sees a short burst. The rest of the job is dropped without writing.
+During rst_n and the two synchronizer clocks after it awvalid, wvalid and
+bready are low, and bready rises in the clock after. A reset of the block
+alone cuts a burst in flight, so the interconnect must be reset with it.
+
 Not yet built
 -------------
 
-The steering generator, weight solver, spectrum scan, AXI4 writer and job
-scheduler are specified in ``architecture.rst`` at the level of their behaviour
-and are listed in ``known_issues.rst``. Their registers are planned at the
-offsets below. Until they are built these offsets
+The spectrum scan and the weight and state dumps are specified in
+``architecture.rst`` at the level of their behaviour and are listed in
+``known_issues.rst``. Their registers are planned at the offsets below. Until they are built these offsets
 return PSLVERR like any unlisted address.
 
 .. list-table:: Planned registers
@@ -630,18 +805,6 @@ return PSLVERR like any unlisted address.
    * - Offset
      - Name
      - Fields
-   * - 0x080
-     - UPDATE_PERIOD
-     - [15:0] frames between update boundaries, 0 stops refreshes.
-   * - 0x088
-     - EPS
-     - [15:0] loading relative to the trace, unsigned fraction.
-   * - 0x08C
-     - S_FLOOR
-     - [15:0] loading floor in the bin's scaled units.
-   * - 0x090
-     - FC_FS
-     - [23:0] centre frequency over sample rate, signed fraction.
    * - 0x094
      - SCAN_CTRL
      - [0] START, [1] SUM_BINS, [15:8] last direction index (0 to 255).
@@ -654,15 +817,6 @@ return PSLVERR like any unlisted address.
    * - 0x0A0
      - DUMP_BASE
      - AXI4 byte address of the dumps, 16-byte aligned.
-   * - 0x0A4
-     - JOB_STATUS
-     - [0] REFRESH_BUSY, [1] SCAN_BUSY, [2] AXI_ERROR (sticky).
-   * - 0x0A8
-     - REFRESH_SKIP_CNT
-     - Update boundaries skipped because a refresh was running or uncommitted.
 
-The interrupts REFRESH_DONE, REFRESH_SKIP, SCAN_DONE and AXI_ERROR will take
-IRQ_STATUS bits 8 to 11. The delay table (TBL_SEL 4) holds a delay
-per element for each of 8 beam sets and 256 scan directions, 24 bits each. Its
-entry is addressed by ELEMENT in TBL_ADDR[3:0] and by row in TBL_ADDR[12:4],
-rows 0 to 7 being the beam sets and rows 8 to 263 the scan directions.
+The interrupts SCAN_DONE, AXI_ERROR and SCAN_ERROR will take IRQ_STATUS bits
+10, 11 and 13.

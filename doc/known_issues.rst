@@ -3,8 +3,8 @@ Known issues
 
 Every feature not yet built, missed or unmeasured target, failing test and
 known weakness is listed here with its reason. The failing tests below are
-marked ``known_issue`` in their manifests, so they run in ``make test`` but do
-not fail it.
+marked ``known_issue`` in their manifests (or ``xfail`` in the model tests), so
+they run in ``make test`` and ``make model-test`` but do not fail them.
 
 Features not built
 ------------------
@@ -14,12 +14,21 @@ Features not built
 
    * - Item
      - Reason
-   * - Diagonal loading, steering generator, weight solver, job scheduler and
-       refresh commit
-     - The training half of the adaptive core is built; the solving half
-       follows it. ``ib_wst`` has the solver write port, tied off at the top.
-   * - Spectrum scan, AXI4 writer and their registers
-     - Not built. The AXI4 master ports exist and stay idle.
+   * - Spectrum scan, weight and state dumps, and their registers
+     - Not built. The AXI4 writer ``ib_axw`` is built and tested on its own
+       (``axw_*``) and sits at the top with its job port idle, so the AXI4
+       ports carry no burst yet. ``JOB_STATUS.SCAN_BUSY`` and ``AXI_ERROR`` read
+       0 and IRQ bits 10, 11 and 13 cannot be enabled.
+   * - Loading rows entered at their pivot visit
+     - Loading rows stream through every visit of the chain, including the
+       ones they leave unchanged. Entering at the pivot would cut the loading
+       share of a refresh by about half (the architecture's estimate of 9,500
+       clocks of array time). The refresh target is met without it, with 5%
+       to spare.
+   * - Progress proof of a whole refresh
+     - The solver's rows have a bounded retire proof at small N; the sequencer
+       around them is covered by simulation only (``slv_abort``, ``slv_time``
+       and the checker's abort bound).
 
 Failing tests
 -------------
@@ -29,21 +38,21 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_n13_k32_m4_p4``, ``top_train_n13_k32``
-     - N = 13, K = 32, M = 4, P = 4 is legal, but the beam-weighting checker's
-       ``a_in_room`` fires at 36.8 us: the engine's input queue overflows in
-       this mode. It reproduces with training off, so it is a fault of the
-       main path, not of the training core. Not fixed yet.
    * - ``top_train_skip``
      - The scenario expects at least one skipped training frame after a fast
        change from N = 16, K = 64 to N = 2, K = 16, P = 1, but the array drains
-       in time and nothing is skipped. In legal modes a skip can only happen
-       in such a transient, so no top-level scenario forces one yet. The skip
-       path itself is covered by ``trn_release`` with a slow array.
-   * - ``top_reduced_n8_k32_m4_p2``
-     - The reduced-size build (``IB_REDUCED``) elaborates and lints, but
-       ``ib_sfb`` still decodes prototype banks for K = 128, so the smoke test
-       fails until that change is merged.
+       in time and nothing is skipped. A refresh under traffic now skips
+       frames (``top_refresh_target_traffic`` counts 20), so the skip path is
+       covered there and by ``trn_release`` and ``trn_hold``.
+   * - ``test_fewer_random_rows_than_elements[3]`` (``make model-test``)
+     - N = 8, K = 16, three random training rows. The loading rows carry u
+       values of the rank-deficient factor in the stream, and in one bin two of
+       them pass the stream range of +-8 X_LOAD (``SGR_X_W``) and saturate. The
+       loaded copy is then 1.8e-3 in norm away from F + sI, and a condition
+       number of 1.6e4 makes the weights miss the float64 solve by 6,372 LSB.
+       The solves themselves agree with a float solve of the loaded copy to
+       0.59 LSB. The scene-based fewer-rows cases and ``top_refresh_few_rows``
+       pass.
 
 Targets not measured or not met
 -------------------------------
@@ -53,12 +62,8 @@ Targets not measured or not met
 
    * - Target
      - Status
-   * - Full weight refresh within 20,000 cycles; SINR within 0.5 dB and
-       residual interference within 1 dB with adapted weights; Capon peaks
-       within one grid step
-     - Not measured, because they need the solver and the scan. The trained
-       factor loses 0.04 dB of SINR against float64 weights when the weights
-       are solved from it in float64 (``make study-sgr``).
+   * - Capon peaks within one grid step of float64
+     - Not measured, because the scan is not built.
    * - Training row interval at N = 16 and K = 128
      - Not measurable. K = 128 at N = 16 needs 17,408 state entries and rule 9
        refuses it, so the row interval is measured at K = 16 and K = 64.
@@ -69,32 +74,58 @@ Targets not measured or not met
        it is met, because a failing gate would stop every landing.
    * - Timing at 480 MHz, slow corner, before placement (``make synth``,
        unit by unit)
-     - Not met for every unit. See ``doc/synthesis.rst`` for the figures of
-       each unit and the paths still open.
+     - The main path meets timing at the unit port budgets, and the
+       feedthrough between ``ib_bwe`` and ``ib_wst`` is gone. Not met by
+       ``ib_trn`` (-262 ps) and ``ib_sgr`` (-704 ps), where the solver's hold
+       input runs straight to the offer and the takes, and by ``ib_sgr_pe``
+       (-1,179 ps), where inputs from the chain run straight to the outputs.
+       The fix is to raise the hold a clock earlier and register it on the
+       receiving side, and to register the chain inputs of the PE. These
+       figures were taken on the solver before its last edits; ``ib_slv`` was
+       not synthesized. See ``doc/synthesis.rst`` for every unit.
    * - Whole-block synthesis, layout, fast corner
-     - Not run. The block is several million cells, too large for one run
-       here, so ``make synth`` works unit by unit.
+     - Not run. The block is about 5.6 million cells and 620 macros, too
+       large for one run here, so ``make synth`` works unit by unit.
 
 Weaknesses
 ----------
 
+- One PE of the training array is about 167,000 cells, so the array is about
+  2.7 million of the block's 5.6 million cells. It has not been taken apart
+  for area since the solver modes were added, and a chip team would not take
+  the block at this size.
 - The conservation proof is bounded (depth 48 for order, 36 for data), at K = 16
   and N <= 8, with one generation change, no soft reset and no table traffic.
   The data proof checks lanes 0 and 3; lanes 1 and 2 are taken to behave alike.
   Calibration arithmetic is cut from the proof and RAMs start at zero.
+- The commit proofs run at K = 16, N <= 3 and M <= 2 of the reduced build, with
+  the RAM data cut and gather copies left out of the write checks. They found
+  a commit that met a prepared mode change flipping at an old-mode frame,
+  which is fixed.
+- Two cases of the weight store were seen while building the commit proof
+  and are not covered by any test: an engine frame pulse with a mode change in
+  the same clock as the datapath clear is ignored by the store but not by the
+  engine, and a PREPARE accepted before the engine's first frame is undone in
+  the store by that frame's mode-change flag while control stays prepared.
 - The reference model does not model a soft reset under traffic, the timing of
   the effective freeze and override masks, or egress drops. The top-level reset
   and overflow tests check those by the testbench's own rules, and the reset
   tests use scenarios without mode changes in the run.
 - Training skips are timing, so the top-level tests that can skip read
   ``TRAIN_SKIP_CNT`` from the block and let the model choose the skipped frames
-  from that count. Only the count comes from the block, never the state.
+  from that count. Only the count comes from the block, never the state. The
+  end of a mode change at egress is timing too, and the model refuses to
+  write a scenario whose boundary could fall near it.
 - The array and store widths carry more margin than the wordlength study
   needs: 4 bits on the stream, 8 on u, 14 on d and the trace, and 18 or more on
   the PE float mantissa (``doc/wordlength.rst``). A first try at narrower
   widths broke the unit testbenches, which assume the present widths, so the
   widths stay until both are made generic. Each instance carries 112 state
   macros, and narrower d words would halve the d banks.
+- The weight banks use 32 of the 64 bits of each of their 64 macros, because
+  every slot has a RAM of its own so that a single weight can be written
+  without a mask. A masked write port on ``ib_ram_1r1w`` would let two slots
+  share a macro and save 32 macros per block.
 - With M = 1 and N = 11 (K = 64, 128) or N = 13 to 15, an engine word spans
   about two bins, so it waits for a pair that nearly fills the 64-sample ring
   and the engine input queue can lose a beat now and then. A cycle model of
@@ -105,6 +136,8 @@ Weaknesses
   bounded.
 - The state table can only be read while the array is idle, so software must
   clear ``CTRL.TRAIN_EN`` and wait for ``STATUS.TRAIN_BUSY`` to fall.
+- The delay table is not double-buffered, so it cannot be written while a
+  refresh runs, and a host access waits while the solver reads it.
 - Mutants M42 and M44 of the array are equivalent. Each is proved for every
   input value of its changed line by ``formal/mutant_eq_bmc1.sby``, which
   restates the line and its widths. An eqy run over ``ib_sgr_rcp`` did not

@@ -8,10 +8,14 @@ rtl/chk/ib_egress_chk.sv
 rtl/chk/ib_fft_chk.sv
 rtl/chk/ib_bwe_chk.sv
 rtl/chk/ib_wst_chk.sv
+rtl/chk/ib_wst_commit_chk.sv
 rtl/chk/ib_ctrl_chk.sv
 rtl/chk/ib_trn_chk.sv
 rtl/chk/ib_tst_chk.sv
 rtl/chk/ib_sgr_queue_chk.sv
 rtl/chk/ib_sgr_pe_chk.sv
 rtl/chk/ib_sgr_chk.sv
+rtl/chk/ib_stg_chk.sv
+rtl/chk/ib_axw_chk.sv
+rtl/chk/ib_slv_chk.sv
 rtl/chk/ib_top_chk.sv

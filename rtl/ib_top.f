@@ -1,15 +1,22 @@
 rtl/ib_pkg.sv
+rtl/ib_axw_pkg.sv
 rtl/ib_bwe_pkg.sv
 rtl/ib_sgr_pkg.sv
 rtl/ib_ram_1r1w.sv
 rtl/ib_ram_1rw.sv
 rtl/ib_rst_sync.sv
 rtl/ib_fifo.sv
+rtl/ib_slv_outq.sv
+rtl/ib_slv_out.sv
+rtl/ib_slv_fetch.sv
+rtl/ib_slv_values.sv
+rtl/ib_slv.sv
 rtl/ib_fft_twiddle.sv
 rtl/ib_fft_stage.sv
 rtl/ib_fft.sv
 rtl/ib_ctrl_regs.sv
 rtl/ib_ctrl_check.sv
+rtl/ib_ctrl_job.sv
 rtl/ib_ctrl.sv
 rtl/ib_ingress.sv
 rtl/ib_afb_wr.sv
@@ -36,6 +43,7 @@ rtl/ib_sgr_pfmul.sv
 rtl/ib_sgr_queue.sv
 rtl/ib_sgr_pe_scalar.sv
 rtl/ib_sgr_pe_update.sv
+rtl/ib_sgr_pe_y.sv
 rtl/ib_sgr_pe.sv
 rtl/ib_sgr_chain.sv
 rtl/ib_sgr_adm.sv
@@ -44,4 +52,7 @@ rtl/ib_tst_lod.sv
 rtl/ib_tst_adm.sv
 rtl/ib_tst_tbl.sv
 rtl/ib_tst.sv
+rtl/ib_stg_table.sv
+rtl/ib_stg.sv
+rtl/ib_axw.sv
 rtl/ib_top.sv

@@ -1,6 +1,8 @@
 // Ibarra-MVDR top level: ingress to egress, training core and control.
 module ib_top
   import ib_pkg::*;
+  import ib_axw_pkg::*;
+  import ib_sgr_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -162,14 +164,66 @@ module ib_top
   logic sgr_tst_sweep;
   logic sgr_tst_gen;
 
+  logic ctrl_wst_abort;
+  logic [BEAM_MAX-1:0] wst_ctrl_locked;
+  logic wst_ctrl_slv_busy;
+  logic wst_slv_wr_ready;
+  logic slv_wst_wr_valid;
+  logic [BEAM_W-1:0] slv_wst_wr_beam;
+  logic [BIN_W-1:0] slv_wst_wr_bin;
+  logic [ELEM_W-1:0] slv_wst_wr_elem;
+  ib_wgt_t slv_wst_wr_data;
+  logic slv_wst_done;
+  logic [BEAM_MAX-1:0] slv_wst_done_mask;
+
+  logic [UPD_W-1:0] ctrl_trn_period;
+  logic trn_ctrl_boundary;
+  logic trn_slv_early;
+  logic slv_trn_hold;
+  logic ctrl_slv_start;
+  logic [BEAM_MAX-1:0] ctrl_slv_beams;
+  logic ctrl_slv_abort;
+  logic [EPS_W-1:0] ctrl_slv_eps;
+  logic [FLOOR_W-1:0] ctrl_slv_floor;
+  logic slv_ctrl_busy;
+  logic slv_ctrl_done;
+
+  logic slv_sgr_hold;
+  logic slv_sgr_back;
+  logic [CHAINS-1:0][CBIN_MAX-1:0] slv_sgr_avail;
+  ib_sgr_row_t [CHAINS-1:0] slv_sgr_row;
+  ib_sgr_w_t [CHAINS-1:0] slv_sgr_weight;
+  ib_sgr_x_t [CHAINS-1:0] slv_sgr_rd_data;
+  ib_sgr_pf_t slv_sgr_rcp_value;
+  ib_sgr_pf_t sgr_slv_rcp_value;
+  logic [CHAINS-1:0] sgr_slv_take;
+  logic [CHAINS-1:0] sgr_slv_rd_en;
+  logic [CHAINS-1:0] sgr_slv_retire;
+  logic [CHAINS-1:0][CBIN_W-1:0] sgr_slv_retire_bin;
+  ib_sgr_row_t [CHAINS-1:0] sgr_slv_retire_row;
+  ib_sgr_w_t [CHAINS-1:0] sgr_slv_retire_weight;
+  logic [CHAINS-1:0] sgr_slv_result_valid;
+  ib_sgr_x_t [CHAINS-1:0] sgr_slv_result_data;
+  logic [NCNT_W-1:0] sgr_slv_n_elem;
+  logic [KLOG_W-1:0] sgr_slv_k_log2;
+  logic [CBIN_W-1:0] slv_tst_bin;
+  logic [CHAINS-1:0][EXP_W-1:0] tst_slv_exp;
+  logic [CHAINS-1:0][SGR_D_W-1:0] tst_slv_trace;
+
+  logic [FCFS_W-1:0] ctrl_stg_fc_fs;
+  ib_tbl_rsp_t stg_ctrl_tbl_rsp;
+  logic slv_stg_req_valid;
+  ib_stg_req_t slv_stg_req;
+  logic stg_slv_valid;
+  ib_stg_t [CHAINS-1:0] stg_slv_a;
+
   logic bwe_wst_rd_en;
   logic [WORD_AW-1:0] bwe_wst_rd_addr;
-  logic [MACS-1:0] bwe_wst_rd_sel;
+  logic [MACS-1:0][BEAM_W-1:0] bwe_wst_rd_beam;
   ib_wgt_t [MACS-1:0] wst_bwe_rd_data;
   logic bwe_wst_frame;
   logic bwe_wst_commit;
   logic bwe_wst_mode_change;
-  logic [BEAM_MAX-1:0] wst_bwe_gen;
   logic [BEAM_MAX-1:0] wst_bwe_valid;
 
   logic bwe_sfb_valid;
@@ -232,6 +286,21 @@ module ib_top
       .sgr_tst_idle(sgr_tst_idle),
       .sgr_ctrl_row(sgr_ctrl_row),
       .tst_ctrl_tbl_rsp(tst_ctrl_tbl_rsp),
+      .stg_ctrl_tbl_rsp(stg_ctrl_tbl_rsp),
+      .ctrl_wst_abort(ctrl_wst_abort),
+      .wst_ctrl_locked(wst_ctrl_locked),
+      .wst_ctrl_slv_busy(wst_ctrl_slv_busy),
+      .ctrl_trn_period(ctrl_trn_period),
+      .trn_ctrl_boundary(trn_ctrl_boundary),
+      .ctrl_slv_start(ctrl_slv_start),
+      .ctrl_slv_beams(ctrl_slv_beams),
+      .ctrl_slv_abort(ctrl_slv_abort),
+      .ctrl_slv_eps(ctrl_slv_eps),
+      .ctrl_slv_floor(ctrl_slv_floor),
+      .slv_ctrl_busy(slv_ctrl_busy),
+      .slv_ctrl_done(slv_ctrl_done),
+      .ctrl_stg_fc_fs(ctrl_stg_fc_fs),
+      .scn_ctrl_busy(1'b0),
       .irq(irq)
   );
 
@@ -338,6 +407,8 @@ module ib_top
       .ctrl_dp_clear(ctrl_dp_clear),
       .ctrl_mode(ctrl_mode),
       .ctrl_trn_enable(ctrl_trn_enable),
+      .ctrl_trn_period(ctrl_trn_period),
+      .slv_trn_hold(slv_trn_hold),
       .cal_ctn_valid(cal_ctn_valid),
       .cal_ctn_first(cal_ctn_first),
       .cal_ctn_blk(cal_ctn_blk),
@@ -350,7 +421,9 @@ module ib_top
       .sgr_trn_rd_elem(sgr_trn_rd_elem),
       .trn_sgr_rd_data(trn_sgr_rd_data),
       .trn_ctrl_skip(trn_ctrl_skip),
-      .trn_ctrl_busy(trn_ctrl_busy)
+      .trn_ctrl_busy(trn_ctrl_busy),
+      .trn_ctrl_boundary(trn_ctrl_boundary),
+      .trn_slv_early(trn_slv_early)
   );
 
   // SGR TRAINING ARRAY
@@ -387,6 +460,24 @@ module ib_top
       .sgr_tst_retire_bin(sgr_tst_retire_bin),
       .sgr_tst_sweep(sgr_tst_sweep),
       .sgr_tst_gen(sgr_tst_gen),
+      .slv_sgr_hold(slv_sgr_hold),
+      .slv_sgr_back(slv_sgr_back),
+      .slv_sgr_avail(slv_sgr_avail),
+      .slv_sgr_row(slv_sgr_row),
+      .slv_sgr_weight(slv_sgr_weight),
+      .slv_sgr_rd_data(slv_sgr_rd_data),
+      .slv_sgr_rcp_value(slv_sgr_rcp_value),
+      .sgr_slv_rcp_value(sgr_slv_rcp_value),
+      .sgr_slv_take(sgr_slv_take),
+      .sgr_slv_rd_en(sgr_slv_rd_en),
+      .sgr_slv_retire(sgr_slv_retire),
+      .sgr_slv_retire_bin(sgr_slv_retire_bin),
+      .sgr_slv_retire_row(sgr_slv_retire_row),
+      .sgr_slv_retire_weight(sgr_slv_retire_weight),
+      .sgr_slv_result_valid(sgr_slv_result_valid),
+      .sgr_slv_result_data(sgr_slv_result_data),
+      .sgr_slv_n_elem(sgr_slv_n_elem),
+      .sgr_slv_k_log2(sgr_slv_k_log2),
       .sgr_tst_idle(sgr_tst_idle),
       .sgr_ctrl_row(sgr_ctrl_row)
   );
@@ -418,11 +509,17 @@ module ib_top
       .sgr_tst_retire(sgr_tst_retire),
       .sgr_tst_retire_bin(sgr_tst_retire_bin),
       .sgr_tst_sweep(sgr_tst_sweep),
+      .slv_tst_bin(slv_tst_bin),
+      .tst_slv_exp(tst_slv_exp),
+      .tst_slv_trace(tst_slv_trace),
       .sgr_tst_gen(sgr_tst_gen),
       .sgr_tst_idle(sgr_tst_idle)
   );
 
   // WEIGHT STORE
+  // The engine reads the flags through the store's own bank lookup, so the
+  // generation output is left for testbenches.
+  /* verilator lint_off PINCONNECTEMPTY */
   ib_wst u_wst (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -440,23 +537,28 @@ module ib_top
       .wst_ctrl_gen(wst_ctrl_gen),
       .wst_ctrl_layout_ready(wst_ctrl_layout_ready),
       .wst_ctrl_commit_seen(wst_ctrl_commit_seen),
-      .slv_wst_wr_valid(1'b0),
-      .slv_wst_wr_beam('0),
-      .slv_wst_wr_bin('0),
-      .slv_wst_wr_elem('0),
-      .slv_wst_wr_data('0),
-      .slv_wst_done(1'b0),
-      .slv_wst_done_mask('0),
+      .ctrl_wst_abort(ctrl_wst_abort),
+      .wst_ctrl_locked(wst_ctrl_locked),
+      .wst_ctrl_slv_busy(wst_ctrl_slv_busy),
+      .slv_wst_wr_valid(slv_wst_wr_valid),
+      .slv_wst_wr_beam(slv_wst_wr_beam),
+      .slv_wst_wr_bin(slv_wst_wr_bin),
+      .slv_wst_wr_elem(slv_wst_wr_elem),
+      .slv_wst_wr_data(slv_wst_wr_data),
+      .wst_slv_wr_ready(wst_slv_wr_ready),
+      .slv_wst_done(slv_wst_done),
+      .slv_wst_done_mask(slv_wst_done_mask),
       .bwe_wst_rd_en(bwe_wst_rd_en),
       .bwe_wst_rd_addr(bwe_wst_rd_addr),
-      .bwe_wst_rd_sel(bwe_wst_rd_sel),
+      .bwe_wst_rd_beam(bwe_wst_rd_beam),
       .wst_bwe_rd_data(wst_bwe_rd_data),
       .bwe_wst_frame(bwe_wst_frame),
       .bwe_wst_commit(bwe_wst_commit),
       .bwe_wst_mode_change(bwe_wst_mode_change),
-      .wst_bwe_gen(wst_bwe_gen),
+      .wst_bwe_gen(),
       .wst_bwe_valid(wst_bwe_valid)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // BEAM WEIGHTING
   ib_bwe u_bwe (
@@ -469,12 +571,11 @@ module ib_top
       .ctn_bwe_data(ctn_bwe_data),
       .bwe_wst_rd_en(bwe_wst_rd_en),
       .bwe_wst_rd_addr(bwe_wst_rd_addr),
-      .bwe_wst_rd_sel(bwe_wst_rd_sel),
+      .bwe_wst_rd_beam(bwe_wst_rd_beam),
       .wst_bwe_rd_data(wst_bwe_rd_data),
       .bwe_wst_frame(bwe_wst_frame),
       .bwe_wst_commit(bwe_wst_commit),
       .bwe_wst_mode_change(bwe_wst_mode_change),
-      .wst_bwe_gen(wst_bwe_gen),
       .wst_bwe_valid(wst_bwe_valid),
       .bwe_sfb_valid(bwe_sfb_valid),
       .bwe_sfb_beat(bwe_sfb_beat),
@@ -495,6 +596,70 @@ module ib_top
       .sfb_egr_valid(sfb_egr_valid),
       .sfb_egr_beat(sfb_egr_beat),
       .sfb_egr_data(sfb_egr_data)
+  );
+
+  // WEIGHT SOLVER
+  ib_slv u_slv (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_slv_start(ctrl_slv_start),
+      .ctrl_slv_beams(ctrl_slv_beams),
+      .ctrl_slv_abort(ctrl_slv_abort),
+      .ctrl_slv_eps(ctrl_slv_eps),
+      .ctrl_slv_floor(ctrl_slv_floor),
+      .slv_ctrl_busy(slv_ctrl_busy),
+      .slv_ctrl_done(slv_ctrl_done),
+      .slv_trn_hold(slv_trn_hold),
+      .trn_slv_early(trn_slv_early),
+      .slv_sgr_hold(slv_sgr_hold),
+      .slv_sgr_back(slv_sgr_back),
+      .slv_sgr_avail(slv_sgr_avail),
+      .slv_sgr_row(slv_sgr_row),
+      .slv_sgr_weight(slv_sgr_weight),
+      .slv_sgr_rd_data(slv_sgr_rd_data),
+      .slv_sgr_rcp_value(slv_sgr_rcp_value),
+      .sgr_slv_rcp_value(sgr_slv_rcp_value),
+      .sgr_slv_take(sgr_slv_take),
+      .sgr_slv_rd_en(sgr_slv_rd_en),
+      .sgr_trn_rd_elem(sgr_trn_rd_elem),
+      .sgr_slv_retire(sgr_slv_retire),
+      .sgr_slv_retire_bin(sgr_slv_retire_bin),
+      .sgr_slv_retire_row(sgr_slv_retire_row),
+      .sgr_slv_retire_weight(sgr_slv_retire_weight),
+      .sgr_slv_result_valid(sgr_slv_result_valid),
+      .sgr_slv_result_data(sgr_slv_result_data),
+      .sgr_slv_n_elem(sgr_slv_n_elem),
+      .sgr_slv_k_log2(sgr_slv_k_log2),
+      .sgr_tst_idle(sgr_tst_idle),
+      .slv_tst_bin(slv_tst_bin),
+      .tst_slv_exp(tst_slv_exp),
+      .tst_slv_trace(tst_slv_trace),
+      .slv_stg_req_valid(slv_stg_req_valid),
+      .slv_stg_req(slv_stg_req),
+      .stg_slv_valid(stg_slv_valid),
+      .stg_slv_a(stg_slv_a),
+      .slv_wst_wr_valid(slv_wst_wr_valid),
+      .slv_wst_wr_beam(slv_wst_wr_beam),
+      .slv_wst_wr_bin(slv_wst_wr_bin),
+      .slv_wst_wr_elem(slv_wst_wr_elem),
+      .slv_wst_wr_data(slv_wst_wr_data),
+      .wst_slv_wr_ready(wst_slv_wr_ready),
+      .slv_wst_done(slv_wst_done),
+      .slv_wst_done_mask(slv_wst_done_mask)
+  );
+
+  // STEERING GENERATOR
+  ib_stg u_stg (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ctrl_stg_fc_fs(ctrl_stg_fc_fs),
+      .ctrl_tbl_req(ctrl_tbl_req),
+      .stg_ctrl_tbl_rsp(stg_ctrl_tbl_rsp),
+      .slv_stg_req_valid(slv_stg_req_valid),
+      .slv_stg_req(slv_stg_req),
+      .stg_slv_valid(stg_slv_valid),
+      .stg_slv_a(stg_slv_a)
   );
 
   // EGRESS
@@ -519,21 +684,53 @@ module ib_top
   );
 
   // AXI4 WRITE MASTER
-  // Idle until the spectrum scan and dumps are built. The response channel
-  // is always ready so a stray response never blocks the interconnect.
-  assign axi_awid    = '0;
-  assign axi_awaddr  = '0;
-  assign axi_awlen   = '0;
-  assign axi_awsize  = 3'd4;
-  assign axi_awburst = 2'b01;
-  assign axi_awlock  = 1'b0;
-  assign axi_awcache = 4'b0011;
-  assign axi_awprot  = 3'b000;
-  assign axi_awvalid = 1'b0;
-  assign axi_wdata   = '0;
-  assign axi_wstrb   = '0;
-  assign axi_wlast   = 1'b0;
-  assign axi_wvalid  = 1'b0;
-  assign axi_bready  = rst_sync_n;
+  // No job source is built yet, so the job port is idle.
+  ib_axw_job_t job_axw_req;
+  logic axw_job_req_ready;
+  logic axw_job_data_ready;
+  logic axw_job_done;
+  logic axw_job_error;
+  logic axw_ctrl_idle;
+  logic axw_ctrl_error;
+  logic axw_ctrl_error_irq;
+
+  assign job_axw_req = '0;
+
+  ib_axw u_axw (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .job_axw_req_valid(1'b0),
+      .job_axw_req(job_axw_req),
+      .axw_job_req_ready(axw_job_req_ready),
+      .job_axw_data_valid(1'b0),
+      .job_axw_data('0),
+      .axw_job_data_ready(axw_job_data_ready),
+      .axw_job_done(axw_job_done),
+      .axw_job_error(axw_job_error),
+      .ctrl_axw_clear(ctrl_dp_clear),
+      .ctrl_axw_error_clear(1'b0),
+      .axw_ctrl_idle(axw_ctrl_idle),
+      .axw_ctrl_error(axw_ctrl_error),
+      .axw_ctrl_error_irq(axw_ctrl_error_irq),
+      .axi_awid(axi_awid),
+      .axi_awaddr(axi_awaddr),
+      .axi_awlen(axi_awlen),
+      .axi_awsize(axi_awsize),
+      .axi_awburst(axi_awburst),
+      .axi_awlock(axi_awlock),
+      .axi_awcache(axi_awcache),
+      .axi_awprot(axi_awprot),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_wdata(axi_wdata),
+      .axi_wstrb(axi_wstrb),
+      .axi_wlast(axi_wlast),
+      .axi_wvalid(axi_wvalid),
+      .axi_wready(axi_wready),
+      .axi_bid(axi_bid),
+      .axi_bresp(axi_bresp),
+      .axi_bvalid(axi_bvalid),
+      .axi_bready(axi_bready)
+  );
 
 endmodule

@@ -4,13 +4,19 @@
 lint_off -rule UNUSEDPARAM -file "*/rtl/ib_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "rtl/ib_pkg.sv"
 
-// The AXI4 master has no user until the spectrum scan and dumps exist, so its
-// inputs are read by nothing.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ib_top.sv" -match "*'axi_*"
+// The AXI4 master has no job source until the spectrum scan and dumps exist,
+// so its job and status outputs are read by nothing.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ib_top.sv" -match "*'axw_*"
 
 // The four lane FFTs run in lockstep, so the sideband of lanes 1 to 3 repeats
 // lane 0 and is not read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ib_top.sv" -match "*'fft_cal_*"
+
+// The AXI4 master keeps a flag that rises one clock after reset release, so
+// its AXI4 ready and valid outputs stay low in that clock. Verilator reduces
+// the flag to a copy of the synchronized reset and then sees that net used as
+// data as well as reset.
+lint_off -rule SYNCASYNCNET -file "*rtl/ib_rst_sync.sv" -match "*sync_q*"
 
 // Checkers disable their properties on the asynchronous reset through
 // disable iff, which Verilator reads as a synchronous use of the same net.

@@ -29,10 +29,19 @@ package ib_top_tb_pkg;
   localparam logic [15:0] REG_IN_FRAME_CNT = 16'h064;
   localparam logic [15:0] REG_OUT_FRAME_CNT = 16'h068;
   localparam logic [15:0] REG_DROP_CNT = 16'h070;
+  localparam logic [15:0] REG_UPDATE_PERIOD = 16'h080;
   localparam logic [15:0] REG_LAMBDA = 16'h084;
+  localparam logic [15:0] REG_EPS = 16'h088;
+  localparam logic [15:0] REG_S_FLOOR = 16'h08C;
+  localparam logic [15:0] REG_FC_FS = 16'h090;
+  localparam logic [15:0] REG_JOB_STATUS = 16'h0A4;
+  localparam logic [15:0] REG_REFRESH_SKIP_CNT = 16'h0A8;
   localparam logic [15:0] REG_TRAIN_SKIP_CNT = 16'h0AC;
   localparam logic [15:0] REG_TRAIN_ROW_CNT = 16'h0B0;
+  localparam logic [15:0] REG_REFRESH_CNT = 16'h0B4;
+  localparam logic [15:0] REG_REFRESH_CYCLES = 16'h0B8;
 
+  localparam int TBL_DELAY_SEL = 4;
   localparam int TBL_STATE_SEL = 5;
   localparam int STATE_ADDR_W = 17;
   localparam int U_FRAC = 20;  // u LSB 2^-20
@@ -46,7 +55,10 @@ package ib_top_tb_pkg;
   localparam int IRQ_CFG_REJECT = 0;
   localparam int IRQ_EGRESS_DROP = 2;
   localparam int IRQ_SRST_DONE = 5;
+  localparam int IRQ_REFRESH_DONE = 8;
+  localparam int IRQ_REFRESH_SKIP = 9;
   localparam int IRQ_TRAIN_SKIP = 12;
+  localparam int JOB_REFRESH_BUSY = 0;
 
   // ERROR LOG
   class tb_log;
@@ -80,6 +92,12 @@ package ib_top_tb_pkg;
     OP_ROWRATE,
     OP_TIME,
     OP_FCHECK,
+    OP_REFRESH,
+    OP_RCOUNT,
+    OP_RWATCH,
+    OP_POWER,
+    OP_DB,
+    OP_FIG,
     OP_AT,
     OP_IDLE,
     OP_END
@@ -93,6 +111,10 @@ package ib_top_tb_pkg;
     logic [31:0] high;   // upper limit of a range
     int          count;
     int          first;  // first expected value of a skip variant read
+    real         value;  // dB or figure targets
+    real         low;
+    real         span;
+    string       label;
   } host_op_t;
 
   // APB HOST
@@ -230,6 +252,7 @@ package ib_top_tb_pkg;
     bit hold_sync;  // do not offer the first beat of a frame
     bit rewind;  // after the current frame, restart at frame 0
     int accepted;
+    longint frame_time[int];  // $time at which each frame's first beat was taken
 
     function new(virtual ib_top_if vif, int lane);
       this.vif = vif;
@@ -285,6 +308,7 @@ package ib_top_tb_pkg;
         fire = offering && vif.rx_tready[lane];
         @(posedge vif.clk);
         if (fire) begin
+          if (frame_start(pos)) frame_time[beat_frame[pos]] = $time;
           pos++;
           accepted++;
           offering = 1'b0;
@@ -348,6 +372,7 @@ package ib_top_tb_pkg;
     int seen;  // beats taken since the last restart
     int taken;  // beats taken over the whole run
     bit lossy;  // dropped samples allowed, seen beats must be a subsequence
+    logic [63:0] care[int];  // data bits compared, by beat; absent means all
     tx_beat_t last;
     tx_beat_t received[$];  // since the last restart
 
@@ -375,14 +400,16 @@ package ib_top_tb_pkg;
     endfunction
 
     function void restart();
-      index   = 0;
-      seen    = 0;
+      index = 0;
+      seen  = 0;
       received.delete();
     endfunction
 
-    // Bytes outside tkeep must be zero, so the whole beat is compared.
-    static function bit same(tx_beat_t a, tx_beat_t b);
-      return a == b;
+    // Bytes outside tkeep must be zero, so the whole beat is compared. Beats
+    // whose data depend on when a refresh commits are resolved after the run.
+    function bit same(tx_beat_t a, tx_beat_t b, int position);
+      logic [63:0] mask = care.exists(position) ? care[position] : '1;
+      return a.user == b.user && a.keep == b.keep && (a.data & mask) == (b.data & mask);
     endfunction
 
     function void mismatch(string text);
@@ -397,7 +424,7 @@ package ib_top_tb_pkg;
       received.push_back(beat);
       if (lossy) begin
         probe = index;
-        while (probe < expected.size() && !same(beat, expected[probe])) probe++;
+        while (probe < expected.size() && !same(beat, expected[probe], probe)) probe++;
         if (probe >= expected.size()) begin
           mismatch(
               $sformatf(
@@ -419,7 +446,7 @@ package ib_top_tb_pkg;
         index++;
         return;
       end
-      if (!same(beat, expected[index]))
+      if (!same(beat, expected[index], index))
         mismatch($sformatf(
                  "expected %0d %02h %016h, seen %0d %02h %016h",
                  expected[index].user,

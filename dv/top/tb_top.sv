@@ -96,6 +96,7 @@ module tb_top;
   bit stall_given;
   bit recon;
   bit train_busy;
+  bit refresh_busy;
   longint watchdog_cycles;
 
   apb_host host;
@@ -121,6 +122,30 @@ module tb_top;
   longint quiet_from = NEVER;  // input handshakes are an error in this window
   longint quiet_until = NEVER;
   longint quiet_breach;
+
+  // REFRESH CHECKS
+  typedef struct {
+    int refresh;
+    int first_frame;  // the commit of variant j rides frame first_frame + j
+    int variants;
+    int first_beat[LANES];
+    int beats[LANES];  // 0 where the lane carries no beat of the region
+  } switch_t;
+
+  switch_t switches[$];
+  logic [63:0] switch_data[int][LANES][$];  // by switch, then variant-major beats
+  real powers[int];
+  bit watch_request;
+  bit watch_started;
+  bit watch_on;
+  bit watch_running;
+  logic [31:0] watch_last;  // REFRESH_CNT as last read
+  int watch_seen;
+  longint watch_longest;
+  int watch_limit;
+  int watch_min;
+  int watch_frame;  // boundary frame of the first refresh, or -1
+  int free_from_frame;
 
   // WATCHDOG
   longint cycles;
@@ -194,7 +219,19 @@ module tb_top;
         line, fd
     )) begin
       if ($sscanf(line, "%s", word) != 1) continue;
-      op = '{kind: OP_IDLE, addr: '0, data: '0, mask: '1, high: '0, count: 0, first: 0};
+      op = '{
+          kind: OP_IDLE,
+          addr: '0,
+          data: '0,
+          mask: '1,
+          high: '0,
+          count: 0,
+          first: 0,
+          value: 0.0,
+          low: 0.0,
+          span: 0.0,
+          label: ""
+      };
       case (word)
         "W": begin
           op.kind = OP_W;
@@ -249,6 +286,33 @@ module tb_top;
           void'($sscanf(line, "%s %d", word, op.count));
         end
         "FCHECK": op.kind = OP_FCHECK;
+        "REFRESH": begin
+          op.kind = OP_REFRESH;
+          void'($sscanf(line, "%s %d %d %d", word, op.first, op.high, op.count));
+        end
+        "RCOUNT": begin
+          op.kind = OP_RCOUNT;
+          void'($sscanf(line, "%s %d %d %d", word, op.count, op.data, op.high));
+        end
+        "RWATCH": begin
+          op.kind  = OP_RWATCH;
+          op.first = -1;
+          void'($sscanf(line, "%s %d %d %d", word, op.high, op.count, op.first));
+        end
+        "POWER": begin
+          op.kind = OP_POWER;
+          void'($sscanf(line, "%s %d %d %d %d", word, op.first, op.data, op.high, op.count));
+        end
+        "DB": begin
+          op.kind = OP_DB;
+          void'($sscanf(
+              line, "%s %d %d %f %f %s", word, op.first, op.count, op.value, op.span, op.label
+          ));
+        end
+        "FIG": begin
+          op.kind = OP_FIG;
+          void'($sscanf(line, "%s %s %f %f %f", word, op.label, op.value, op.low, op.span));
+        end
         "AT": begin
           op.kind = OP_AT;
           void'($sscanf(line, "%s %d", word, op.count));
@@ -281,6 +345,7 @@ module tb_top;
       tb_log::error($sformatf("vector files missing in %s", build_dir));
       return 1'b0;
     end
+    if (!load_switches()) return 1'b0;
     for (int lane = 0; lane < LANES; lane++) begin
       string key = $sformatf("tx%0d_count", lane);
       if (!meta.exists(key) || meta[key] != board[lane].expected.size())
@@ -317,6 +382,17 @@ module tb_top;
         OP_POLLGE: host.poll_at_least(op.addr, op.data, op.count);
         OP_SKIPS: read_skips(op.data, op.high);
         OP_ROWRATE: row_rate(op.data, op.high, op.count, op.first);
+        OP_REFRESH: refresh_time(op.first, op.high, op.count);
+        OP_RCOUNT: refresh_counts(op.count, op.data, op.high);
+        OP_RWATCH: begin
+          watch_request = 1'b1;
+          watch_limit = int'(op.high);
+          watch_min = op.count;
+          watch_frame = op.first;
+        end
+        OP_POWER: output_power(op.first, op.data, op.high, op.count);
+        OP_DB: compare_db(op.first, op.count, op.value, op.span, op.label);
+        OP_FIG: check_figure(op.label, op.value, op.low, op.span);
         OP_TIME: marks[op.count] = cycles;
         OP_IDLE: repeat (op.count) @(posedge clk);
         default: ;
@@ -522,6 +598,395 @@ module tb_top;
     if (checked == 0) tb_log::error("float.txt holds no bin to check");
   endtask
 
+  // REFRESH FILES
+  // switch.txt is optional. It lists candidate outputs of refreshes whose
+  // commit frame depends on timing.
+  function automatic bit load_switches();
+    int fd;
+    int lane;
+    int first;
+    int beats;
+    string line;
+    string word;
+    switch_t entry;
+    bit ok = 1'b1;
+    bit open = 1'b0;
+    fd = $fopen({build_dir, "/switch.txt"}, "r");
+    if (fd == 0) return 1'b1;
+    while ($fgets(
+        line, fd
+    )) begin
+      if ($sscanf(line, "%s", word) != 1) continue;
+      if (word == "SWITCH") begin
+        if (open) ok &= add_switch(entry);
+        entry = '{
+            refresh: 0,
+            first_frame: 0,
+            variants: 0,
+            first_beat: '{default: 0},
+            beats: '{default: 0}
+        };
+        void'($sscanf(line, "%s %d %d %d", word, entry.refresh, entry.first_frame, entry.variants));
+        open = 1'b1;
+      end else if (word == "REGION" && open) begin
+        void'($sscanf(line, "%s %d %d %d", word, lane, first, beats));
+        entry.first_beat[lane] = first;
+        entry.beats[lane] = beats;
+      end else if (word == "FREE") begin
+        void'($sscanf(line, "%s %d %d %d", word, lane, first, beats));
+        release_beats(lane, first, beats);
+        tb_log::note($sformatf(
+                     "tx%0d beats %0d to %0d are not compared", lane, first, first + beats - 1));
+      end else begin
+        tb_log::error($sformatf("switch.txt: unexpected line '%s'", line));
+        ok = 1'b0;
+      end
+    end
+    if (open) ok &= add_switch(entry);
+    $fclose(fd);
+    return ok;
+  endfunction
+
+  function automatic void release_beats(int lane, int first, int beats);
+    for (int index = first; index < first + beats; index++) board[lane].care[index] = '0;
+  endfunction
+
+  function automatic bit add_switch(switch_t entry);
+    int id = switches.size();
+    int fd;
+    int user;
+    int lines;
+    string line;
+    logic [7:0] keep;
+    logic [63:0] data;
+    if (entry.variants < 1) begin
+      tb_log::error($sformatf("switch.txt: refresh %0d has no variant", entry.refresh));
+      return 1'b0;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (entry.beats[lane] == 0) continue;
+      for (int variant = 0; variant < entry.variants; variant++) begin
+        string path = $sformatf("%s/sw%0d_%0d_tx%0d.txt", build_dir, entry.refresh, variant, lane);
+        fd = $fopen(path, "r");
+        if (fd == 0) begin
+          tb_log::error($sformatf("%s missing", path));
+          return 1'b0;
+        end
+        lines = 0;
+        while ($fgets(
+            line, fd
+        )) begin
+          if ($sscanf(line, "%d %h %h", user, keep, data) != 3) continue;
+          switch_data[id][lane].push_back(data);
+          lines++;
+        end
+        $fclose(fd);
+        if (lines != entry.beats[lane]) begin
+          tb_log::error($sformatf(
+                        "%s holds %0d beats, the region %0d", path, lines, entry.beats[lane]));
+          return 1'b0;
+        end
+      end
+      release_beats(lane, entry.first_beat[lane], entry.beats[lane]);
+    end
+    switches.push_back(entry);
+    return 1'b1;
+  endfunction
+
+  // Each beam a refresh changes must match one candidate over its whole region,
+  // and all of them the same one, because a single commit flips them together.
+  task automatic resolve_switches();
+    foreach (switches[id]) begin
+      switch_t entry = switches[id];
+      bit common[] = new[entry.variants];
+      int changed = 0;
+      int chosen = -1;
+      int agreeing = 0;
+      foreach (common[variant]) common[variant] = 1'b1;
+      for (int lane = 0; lane < LANES; lane++) begin
+        int first = entry.first_beat[lane];
+        int beats = entry.beats[lane];
+        if (beats == 0) continue;
+        if (board[lane].received.size() < first + beats) begin
+          tb_log::error($sformatf(
+                        "refresh %0d: tx%0d ended at beat %0d, inside the region %0d to %0d",
+                        entry.refresh,
+                        lane,
+                        board[lane].received.size(),
+                        first,
+                        first + beats - 1
+                        ));
+          continue;
+        end
+        for (int half = 0; half < 2; half++) begin
+          int beam = lane + LANES * half;
+          int run[] = new[entry.variants];
+          bit differs = 1'b0;
+          bit any = 1'b0;
+          int best = 0;
+
+          // Matching run per candidate
+          for (int variant = 0; variant < entry.variants; variant++) begin
+            run[variant] = beats;
+            for (int index = 0; index < beats; index++) begin
+              logic [31:0] got = board[lane].received[first+index].data[32*half+:32];
+              logic [31:0] want = switch_data[id][lane][variant*beats+index][32*half+:32];
+              if (want != switch_data[id][lane][index][32*half+:32]) differs = 1'b1;
+              if (got != want) begin
+                run[variant] = index;
+                break;
+              end
+            end
+            if (run[variant] == beats) any = 1'b1;
+            if (run[variant] > run[best]) best = variant;
+          end
+
+          if (!any) begin
+            int index = run[best];
+            tb_log::error($sformatf(
+                          "refresh %0d: beam %0d matches no whole-frame commit at frames %0d to %0d; frame %0d differs first at beat %0d, expected %08h, seen %08h",
+                          entry.refresh,
+                          beam,
+                          entry.first_frame,
+                          entry.first_frame + entry.variants - 1,
+                          entry.first_frame + best,
+                          first + index,
+                          switch_data[id][lane][best*beats+index][32*half+:32],
+                          board[lane].received[first+index].data[32*half+:32]
+                          ));
+            continue;
+          end
+          if (!differs) continue;
+          changed++;
+          for (int variant = 0; variant < entry.variants; variant++)
+          common[variant] &= run[variant] == beats;
+        end
+      end
+      foreach (common[variant])
+      if (common[variant]) begin
+        if (chosen < 0) chosen = variant;
+        agreeing++;
+      end
+      if (changed > 0 && chosen < 0)
+        tb_log::error(
+            $sformatf(
+            "refresh %0d: its %0d beams switched at different frames", entry.refresh, changed));
+      else if (changed > 0)
+        $display(
+            "SWITCH refresh %0d: %0d beams switched at frame %0d (%0d of %0d candidates match)",
+            entry.refresh,
+            changed,
+            entry.first_frame + chosen,
+            agreeing,
+            entry.variants
+        );
+    end
+  endtask
+
+  // REFRESH TIME
+  // The count runs from the first input beat of the boundary frame, which
+  // enters before the boundary is seen, so it bounds REFRESH_CYCLES from above.
+  task automatic refresh_time(int frame, int limit, int max_cycles);
+    logic [31:0] status;
+    logic [31:0] counted;
+    longint start = cycles;
+    longint elapsed;
+    if (!source[0].frame_time.exists(frame)) begin
+      tb_log::error($sformatf("boundary frame %0d never entered", frame));
+      return;
+    end
+    do begin
+      host.read(REG_IRQ_STATUS, status);
+      if (cycles - start > max_cycles) begin
+        tb_log::error($sformatf("no REFRESH_DONE within %0d clocks of the pause", max_cycles));
+        return;
+      end
+    end while (!status[IRQ_REFRESH_DONE]);
+    elapsed = ($time - source[0].frame_time[frame]) / PERIOD;
+    host.read(REG_REFRESH_CYCLES, counted);
+    $display(
+        "REFRESH TIME boundary frame %0d: done %0d clocks after its first input beat, REFRESH_CYCLES %0d, limit %0d",
+        frame, elapsed, counted, limit);
+    if (elapsed > limit)
+      tb_log::error($sformatf(
+                    "refresh at frame %0d took %0d clocks, limit %0d", frame, elapsed, limit));
+    if (counted == 0 || counted > limit || longint'(counted) > elapsed)
+      tb_log::error($sformatf(
+                    "REFRESH_CYCLES %0d outside 1 to %0d or above the testbench count %0d",
+                    counted,
+                    limit,
+                    elapsed
+                    ));
+  endtask
+
+  task automatic refresh_counts(int boundaries, int min_refreshes, int min_skips);
+    logic [31:0] done;
+    logic [31:0] skipped;
+    host.read(REG_REFRESH_CNT, done);
+    host.read(REG_REFRESH_SKIP_CNT, skipped);
+    $display("REFRESH COUNT: %0d refreshes and %0d skipped of %0d update boundaries", done,
+             skipped, boundaries);
+    if (longint'(done) + longint'(skipped) != longint'(boundaries))
+      tb_log::error(
+          $sformatf(
+          "%0d refreshes and %0d skips do not add up to %0d boundaries", done, skipped, boundaries
+          ));
+    if (done < min_refreshes)
+      tb_log::error($sformatf("%0d refreshes, at least %0d expected", done, min_refreshes));
+    if (skipped < min_skips)
+      tb_log::error($sformatf("%0d boundaries skipped, at least %0d expected", skipped, min_skips));
+  endtask
+
+  // REFRESH BOUND UNDER TRAFFIC
+  // The watch stops while the host program runs at a pause and picks up the
+  // count where it left off.
+  task automatic refresh_watch();
+    logic [31:0] count;
+    logic [31:0] counted;
+    if (!watch_started) begin
+      host.read(REG_REFRESH_CNT, watch_last);
+      watch_started = 1'b1;
+    end
+    while (watch_on) begin
+      host.read(REG_REFRESH_CNT, count);
+      if (count == watch_last) continue;
+      host.read(REG_REFRESH_CYCLES, counted);
+      if (count != watch_last + 1)
+        tb_log::error($sformatf(
+                      "REFRESH_CNT went from %0d to %0d between two reads", watch_last, count));
+      if (watch_seen == 0 && watch_frame >= 0) report_first_refresh(counted);
+      if (counted == 0 || counted > watch_limit)
+        tb_log::error($sformatf(
+                      "refresh %0d took %0d clocks, limit %0d", count, counted, watch_limit));
+      if (counted > watch_longest) watch_longest = counted;
+      watch_seen += int'(count - watch_last);
+      watch_last = count;
+    end
+    watch_running = 1'b0;
+  endtask
+
+  task automatic finish_watch();
+    stop_watch();
+    if (!watch_started) return;
+    $display(
+        "REFRESH WATCH: %0d refreshes completed in traffic, longest REFRESH_CYCLES %0d, limit %0d",
+        watch_seen, watch_longest, watch_limit);
+    if (watch_seen < watch_min)
+      tb_log::error(
+          $sformatf(
+          "%0d refreshes completed in traffic, at least %0d expected", watch_seen, watch_min));
+  endtask
+
+  function automatic void report_first_refresh(logic [31:0] counted);
+    longint elapsed;
+    if (!source[0].frame_time.exists(watch_frame)) begin
+      tb_log::error($sformatf("boundary frame %0d never entered", watch_frame));
+      return;
+    end
+    elapsed = ($time - source[0].frame_time[watch_frame]) / PERIOD;
+    $display(
+        "REFRESH TIME boundary frame %0d under traffic: done at most %0d clocks after its first input beat, REFRESH_CYCLES %0d, limit %0d",
+        watch_frame, elapsed, counted, watch_limit);
+    if (elapsed > watch_limit)
+      tb_log::error(
+          $sformatf(
+          "refresh at frame %0d took %0d clocks, limit %0d", watch_frame, elapsed, watch_limit));
+    if (longint'(counted) > elapsed)
+      tb_log::error($sformatf("REFRESH_CYCLES %0d above the testbench count %0d", counted, elapsed
+                    ));
+  endfunction
+
+  // Output block b depends on frames b to b + 15, so a commit at frame f or
+  // later can change blocks from f - 15 on.
+  function automatic void release_after_frame(int frame);
+    int first;
+    if (segments.size() != 1) begin
+      tb_log::error("+free_from_frame needs a scenario of one segment");
+      return;
+    end
+    first = (frame > SYN_FRAMES - 1 ? frame - (SYN_FRAMES - 1) : 0) * segments[0].k / 2;
+    for (int lane = 0; lane < LANES; lane++)
+    if (board[lane].expected.size() > first)
+      release_beats(lane, first, board[lane].expected.size() - first);
+    tb_log::note($sformatf("output data from beat %0d on are not compared", first));
+  endfunction
+
+  task automatic start_watch();
+    if (!watch_request && !watch_started) return;
+    watch_request = 1'b0;
+    watch_on = 1'b1;
+    watch_running = 1'b1;
+    fork
+      refresh_watch();
+    join_none
+  endtask
+
+  task automatic stop_watch();
+    watch_on = 1'b0;
+    while (watch_running) @(posedge clk);
+  endtask
+
+  // OUTPUT POWER
+  // Mean of I^2 + Q^2 in LSB^2 of the output format
+  task automatic output_power(int id, int beam, int first, int count);
+    int  lane = beam % LANES;
+    int  half = beam / LANES;
+    real sum = 0.0;
+    if (beam < 0 || beam >= BEAM_MAX || first < 0 || count <= 0 ||
+        first + count > board[lane].received.size()) begin
+      tb_log::error($sformatf(
+                    "POWER %0d: beats %0d to %0d of beam %0d, %0d received",
+                    id,
+                    first,
+                    first + count - 1,
+                    beam,
+                    board[lane].received.size()
+                    ));
+      return;
+    end
+    for (int index = first; index < first + count; index++) begin
+      logic [31:0] word = board[lane].received[index].data[32*half+:32];
+      sum += real'($signed(word[15:0])) ** 2 + real'($signed(word[31:16])) ** 2;
+    end
+    powers[id] = sum / real'(count);
+  endtask
+
+  // A negative denominator compares the numerator's power itself, in dB of LSB^2.
+  task automatic compare_db(int numerator, int denominator, real want, real tolerance,
+                            string label);
+    real ratio;
+    real measured;
+    if (!powers.exists(numerator) || (denominator >= 0 && !powers.exists(denominator))) begin
+      tb_log::error($sformatf(
+                    "DB %s: power %0d or %0d never measured", label, numerator, denominator));
+      return;
+    end
+    ratio = powers[numerator] / (denominator >= 0 ? powers[denominator] : 1.0);
+    if (ratio <= 0.0) begin
+      tb_log::error($sformatf("DB %s: ratio %0g has no logarithm", label, ratio));
+      return;
+    end
+    measured = 10.0 * $log10(ratio);
+    $display("DB %s: %0.2f dB measured, %0.2f dB from float64, difference %0.2f dB, limit %0.2f",
+             label, measured, want, measured - want, tolerance);
+    if (measured - want > tolerance || want - measured > tolerance)
+      tb_log::error($sformatf(
+                    "%s: %0.2f dB, float64 %0.2f dB, more than %0.2f dB apart",
+                    label,
+                    measured,
+                    want,
+                    tolerance
+                    ));
+  endtask
+
+  // The model computes these from its own weights, so they hold for the block
+  // only where its outputs matched the model bit for bit.
+  function automatic void check_figure(string label, real value, real low, real high);
+    $display("FIGURE %s: %0.4f, allowed %0.4f to %0.4f", label, value, low, high);
+    if (value < low || value > high)
+      tb_log::error($sformatf("%s %0.4f outside %0.4f to %0.4f", label, value, low, high));
+  endfunction
+
   function automatic int next_pause();
     return next_op < ops.size() && ops[next_op].kind == OP_AT ? ops[next_op].count : NEVER;
   endfunction
@@ -625,12 +1090,24 @@ module tb_top;
     else tb_log::note($sformatf("training row %0d retired", count));
   endtask
 
+  task automatic wait_refresh_busy();
+    logic [31:0] status;
+    int waited = 0;
+    do begin
+      host.read(REG_JOB_STATUS, status);
+      waited += 2;
+    end while (!status[JOB_REFRESH_BUSY] && waited < 400000);
+    if (!status[JOB_REFRESH_BUSY]) tb_log::error("no refresh started before the reset");
+    else tb_log::note("refresh running");
+  endtask
+
   // Waits until the stream is in mid-traffic and no lane offers the first beat
   // of a frame. Such a beat must stay offered through a reset and would lock
   // the restarted stream on the wrong frame.
   task automatic approach_mid_traffic();
     int goal = board[0].expected.size() / 3;
-    while (board[0].index < goal || board[0].index == 0) @(posedge clk);
+    if (refresh_busy) wait_refresh_busy();
+    else while (board[0].index < goal || board[0].index == 0) @(posedge clk);
     if (train_busy) wait_row_retired();
     for (int lane = 0; lane < LANES; lane++) source[lane].hold_sync = 1'b1;
     while (sync_offered()) @(posedge clk);
@@ -742,6 +1219,10 @@ module tb_top;
 
     host.check(REG_IRQ_STATUS, 32'h1 << IRQ_SRST_DONE, 32'h1 << IRQ_SRST_DONE, "SRST_DONE");
     host.write(REG_IRQ_STATUS, 32'h1 << IRQ_SRST_DONE);
+
+    // Refresh aborted by the reset
+    if (refresh_busy)
+      host.check(REG_JOB_STATUS, 32'h0, 32'h1 << JOB_REFRESH_BUSY, "REFRESH_BUSY after the clear");
   endtask
 
   // Holds every output lane long enough to overflow its FIFO.
@@ -773,6 +1254,7 @@ module tb_top;
     int frame;
 
     if (!load_vectors()) return;
+    if (free_from_frame >= 0) release_after_frame(free_from_frame);
     if (meta.exists("cycles_max")) watchdog_cycles = meta["cycles_max"] * 3 + 20000;
     if (sink_random && !stall_given) stall_pct = 40;
     for (int lane = 0; lane < LANES; lane++) sink[lane].stall_pct = stall_pct;
@@ -781,6 +1263,7 @@ module tb_top;
     power_on_reset();
     run_ops();
     set_pause(next_pause());
+    start_watch();
 
     if (test_name != "vectors") begin
       for (int index = next_op; index < ops.size(); index++)
@@ -788,6 +1271,8 @@ module tb_top;
         tb_log::error("reset and overflow tests take a scenario without AT operations");
         return;
       end
+      // The reset tasks use the APB host themselves.
+      stop_watch();
       case (test_name)
         "reset": hard_reset_mid_traffic();
         "soft_reset": soft_reset_mid_traffic(1'b0);
@@ -804,9 +1289,11 @@ module tb_top;
       frame = ops[next_op].count;
       next_op++;
       while (!sources_paused()) @(posedge clk);
+      stop_watch();
       run_ops();
       repeat (16) @(posedge clk);
       set_pause(next_pause());
+      start_watch();
     end
     set_pause(NEVER);
 
@@ -822,6 +1309,8 @@ module tb_top;
 
     // The closing checks assume every beat was delivered, and the frame
     // counters keep counting through a soft reset.
+    finish_watch();
+    if (test_name != "overflow") resolve_switches();
     if (next_op < ops.size() && ops[next_op].kind == OP_END) next_op++;
     if (test_name == "soft_reset" || test_name == "disable") skip_frame_counts = 1'b1;
     if (test_name != "overflow") run_ops();
@@ -1034,7 +1523,7 @@ module tb_top;
         16'h058,
         16'h05C,
         16'h06C,
-        16'h080,
+        16'h0BC,
         16'h100,
         16'hFFFC
     };
@@ -1207,6 +1696,119 @@ module tb_top;
     host.check(REG_MODE0, 32'h0001_0408, 32'h010F_071F, "MODE0 once nothing is prepared");
   endtask
 
+  // REFRESH REGISTERS AND DELAY TABLE WITHOUT VECTORS
+  function automatic logic [31:0] delay_entry(int row, int element);
+    return 32'((row << 4) | element);
+  endfunction
+
+  // Word written to the delay table for a row slot and element, and its readback
+  function automatic logic [31:0] delay_word(int slot, int element);
+    logic [31:0] words[4] = '{32'h0000_0001, 32'hAB80_0000, 32'h007F_FFFF, 32'h12FF_FFFF};
+    return words[(slot+element)%4] ^ 32'(element << 8);
+  endfunction
+
+  function automatic logic [31:0] delay_read(int slot, int element);
+    logic [31:0] word = delay_word(slot, element);
+    return {{8{word[23]}}, word[23:0]};
+  endfunction
+
+  task automatic run_refresh_regs();
+    logic [31:0] rdata;
+    int rows[4] = '{0, BEAM_MAX - 1, BEAM_MAX, BEAM_MAX + 255};
+    watchdog_cycles = 20000;
+    power_on_reset();
+
+    // Reset values
+    host.check(REG_UPDATE_PERIOD, 32'h0, 32'hFFFF, "UPDATE_PERIOD");
+    host.check(REG_EPS, 32'h0010, 32'hFFFF, "EPS");
+    host.check(REG_S_FLOOR, 32'h0001, 32'hFFFF, "S_FLOOR");
+    host.check(REG_FC_FS, 32'h0, '1, "FC_FS");
+    host.check(REG_JOB_STATUS, 32'h0, 32'h7, "JOB_STATUS");
+    host.check(REG_REFRESH_SKIP_CNT, 32'h0, '1, "REFRESH_SKIP_CNT");
+    host.check(REG_REFRESH_CNT, 32'h0, '1, "REFRESH_CNT");
+    host.check(REG_REFRESH_CYCLES, 32'h0, '1, "REFRESH_CYCLES");
+    host.check(REG_IRQ_STATUS, 32'h0, 32'h133F, "IRQ_STATUS");
+    host.check(REG_IRQ_ENABLE, 32'h0, 32'h133F, "IRQ_ENABLE");
+
+    // Read-write fields and strobes
+    host.write(REG_UPDATE_PERIOD, 32'h1234_5678, 1'b0, 4'b0001);
+    host.check(REG_UPDATE_PERIOD, 32'h0078, 32'hFFFF, "UPDATE_PERIOD after a byte 0 write");
+    host.write(REG_UPDATE_PERIOD, 32'h1234_9A00, 1'b0, 4'b1110);
+    host.check(REG_UPDATE_PERIOD, 32'h9A78, 32'hFFFF, "UPDATE_PERIOD after bytes 3 to 1");
+    host.write(REG_EPS, 32'hFFFF_FFFF);
+    host.check(REG_EPS, 32'hFFFF, 32'hFFFF, "EPS all ones");
+    host.write(REG_EPS, 32'h0000_0000, 1'b0, 4'b0010);
+    host.check(REG_EPS, 32'h00FF, 32'hFFFF, "EPS after a byte 1 write");
+    host.write(REG_S_FLOOR, 32'h0000_C3A5);
+    host.check(REG_S_FLOOR, 32'hC3A5, 32'hFFFF, "S_FLOOR");
+    host.write(REG_FC_FS, 32'h8765_4321);
+    host.check(REG_FC_FS, 32'h8765_4321, '1, "FC_FS");
+    host.write(REG_FC_FS, 32'h00AA_0000, 1'b0, 4'b0100);
+    host.check(REG_FC_FS, 32'h87AA_4321, '1, "FC_FS after a byte 2 write");
+
+    // Read-only registers ignore writes and the counters clear on any write
+    host.write(REG_JOB_STATUS, 32'hFFFF_FFFF);
+    host.check(REG_JOB_STATUS, 32'h0, 32'h7, "JOB_STATUS after a write");
+    host.write(REG_REFRESH_CYCLES, 32'hFFFF_FFFF);
+    host.check(REG_REFRESH_CYCLES, 32'h0, '1, "REFRESH_CYCLES after a write");
+    host.write(REG_REFRESH_CNT, 32'h0, 1'b0, 4'b0000);
+    host.write(REG_REFRESH_SKIP_CNT, 32'h5A5A_5A5A);
+    host.check(REG_REFRESH_CNT, 32'h0, '1, "REFRESH_CNT after a write");
+    host.check(REG_REFRESH_SKIP_CNT, 32'h0, '1, "REFRESH_SKIP_CNT after a write");
+
+    // Interrupt bits 8 and 9
+    host.write(REG_IRQ_ENABLE, (32'h1 << IRQ_REFRESH_DONE) | (32'h1 << IRQ_REFRESH_SKIP));
+    host.check(REG_IRQ_ENABLE, (32'h1 << IRQ_REFRESH_DONE) | (32'h1 << IRQ_REFRESH_SKIP), 32'h133F,
+               "IRQ_ENABLE bits 8 and 9");
+    repeat (2) @(posedge clk);
+    if (bus.irq) tb_log::error("irq high with no refresh event");
+    host.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    host.check(REG_IRQ_STATUS, 32'h0, 32'h0300, "REFRESH_DONE and REFRESH_SKIP after a W1C");
+    host.write(REG_IRQ_ENABLE, 32'h0);
+
+    // Delay table: 24-bit tau, sign-extended on read, bits 31:24 ignored on write
+    host.write(REG_TBL_SEL, TBL_DELAY_SEL);
+    host.check(REG_TBL_SEL, TBL_DELAY_SEL, 32'h7, "TBL_SEL");
+    foreach (rows[index]) begin
+      host.write(REG_TBL_ADDR, delay_entry(rows[index], 0));
+      for (int element = 0; element < ELEM_MAX; element++)
+      host.write(REG_TBL_DATA, delay_word(index, element));
+      host.check(REG_TBL_ADDR, delay_entry(rows[index], 0) + ELEM_MAX, 32'h3FFF,
+                 "TBL_ADDR after a delay row, element carried into the row");
+    end
+    foreach (rows[index]) begin
+      host.write(REG_TBL_ADDR, delay_entry(rows[index], 0));
+      for (int element = 0; element < ELEM_MAX; element++)
+      host.check(REG_TBL_DATA, delay_read(index, element), '1, $sformatf(
+                 "delay row %0d element %0d", rows[index], element));
+    end
+    host.write(REG_TBL_ADDR, delay_entry(3, 5));
+    host.write(REG_TBL_DATA, 32'h0000_1234, 1'b1, 4'b0111);
+    host.check(REG_TBL_ADDR, delay_entry(3, 6), 32'h3FFF, "TBL_ADDR after a refused write");
+    host.write(REG_TBL_ADDR, delay_entry(BEAM_MAX - 1, ELEM_MAX - 1));
+    host.check(REG_TBL_DATA, delay_read(1, ELEM_MAX - 1), '1, "last element of the last beam set");
+    host.check(REG_TBL_ADDR, delay_entry(BEAM_MAX, 0), 32'h3FFF, "TBL_ADDR into the scan rows");
+
+    // The delay table is not double-buffered, so a prepared change does not lock it.
+    host.write(REG_MODE_CMD, 32'h1);
+    host.check(REG_STATUS, 32'h2, 32'h2, "PREPARED");
+    host.write(REG_TBL_ADDR, delay_entry(2, 1));
+    host.write(REG_TBL_DATA, 32'h00FE_DCBA);
+    host.write(REG_TBL_ADDR, delay_entry(2, 1));
+    host.check(REG_TBL_DATA, 32'hFFFE_DCBA, '1, "delay entry written while a change is prepared");
+
+    // Settings survive a soft reset
+    host.write(REG_CTRL, 32'h1 << CTRL_SOFT_RESET);
+    host.poll(REG_CTRL, 32'h0, 32'h1 << CTRL_SOFT_RESET, 2000, found_any);
+    host.check(REG_UPDATE_PERIOD, 32'h9A78, 32'hFFFF, "UPDATE_PERIOD after a soft reset");
+    host.check(REG_EPS, 32'h00FF, 32'hFFFF, "EPS after a soft reset");
+    host.check(REG_S_FLOOR, 32'hC3A5, 32'hFFFF, "S_FLOOR after a soft reset");
+    host.check(REG_FC_FS, 32'h87AA_4321, '1, "FC_FS after a soft reset");
+    host.check(REG_JOB_STATUS, 32'h0, 32'h7, "JOB_STATUS after a soft reset");
+    host.write(REG_TBL_ADDR, delay_entry(BEAM_MAX + 255, 2));
+    host.check(REG_TBL_DATA, delay_read(3, 2), '1, "last scan row after a soft reset");
+  endtask
+
   // MAIN
   initial begin
     if (!$value$plusargs("build=%s", build_dir)) build_dir = ".";
@@ -1216,6 +1818,8 @@ module tb_top;
     if (!stall_given) stall_pct = 0;
     recon = $test$plusargs("recon");
     train_busy = $test$plusargs("train_busy");
+    refresh_busy = $test$plusargs("refresh_busy");
+    if (!$value$plusargs("free_from_frame=%d", free_from_frame)) free_from_frame = -1;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 0;
     if (!$value$plusargs("stall_window=%d", stall_window)) stall_window = 4000;
     void'($urandom(seed));
@@ -1255,6 +1859,7 @@ module tb_top;
              gap_pct, build_dir);
     if (test_name == "smoke") run_smoke();
     else if (test_name == "train_regs") run_train_regs();
+    else if (test_name == "refresh_regs") run_refresh_regs();
     else run_vectors();
 
     if (tb_log::errors == 0) $display("TEST PASSED");

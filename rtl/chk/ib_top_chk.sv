@@ -129,10 +129,11 @@ module ib_top_chk
   end
 
   // AXI4 MASTER AND INTERRUPT
+  // The writer has no job source yet, so it never offers a burst.
   a_axi_idle :
   assert property (!axi_awvalid && !axi_wvalid);
-  a_axi_bready :
-  assert property (live |-> axi_bready);
+  a_axi_known :
+  assert property (live |-> !$isunknown({axi_awvalid, axi_wvalid, axi_bready}));
   a_irq_known :
   assert property (live |-> !$isunknown(irq));
 

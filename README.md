@@ -12,9 +12,12 @@ clocked near 480 MHz on ASAP7.
                                                                     |             |
  4 x AXIS out <- egress <- synthesis FB (x8) <- beam weighting (32 MACs) <--------+
                                                      ^              |
-                            APB4 -> control -> weight store    training decimator
-                                                                    |
-                                          SGR training array (2 x 8 PEs) <-> state store
+               APB4 -> control (scheduler) -> weight store    training decimator
+                                                     ^              |
+                           steering generator -> SGR training array (2 x 8 PEs) <-> state store
+                                                 (training, loading, solves)
+
+                           AXI4 writer -> 128-bit AXI4 (no job source yet)
 ```
 
 ## Features
@@ -37,12 +40,20 @@ clocked near 480 MHz on ASAP7.
   U, a block exponent and a trace per bin, renormalized in place. Every bin
   of every mode trains while the beams flow, and software reads the state
   through the table port.
+- Adaptive refresh: at every update boundary a job scheduler hands the array
+  to the weight solver, which loads a working copy of each bin's factor
+  relative to its trace, solves the MVDR weights of every beam that is neither
+  frozen nor overridden on the same PEs, and commits them hitlessly at a frame
+  sync. A steering generator forms exp(-j 2 pi f tau) for arbitrary geometry
+  from a delay table of 8 beam sets and 256 scan directions.
+- An AXI4 write master (INCR bursts of up to 16 beats that never cross 4 KB,
+  four bursts outstanding, soft reset completes every offered burst).
 - APB4 registers with a configuration checker, indirect table port and
   interrupts. The register header is `sw/ib_mvdr_regs.h`.
 
-The solving half of the adaptive core (loading, steering generator, weight
-solver, job scheduler), the spectrum scan and the AXI4 writer are specified in
-`doc/architecture.rst` but not built; `doc/known_issues.rst` lists them.
+The spectrum scan and the weight and state dumps are specified in
+`doc/architecture.rst` but not built, so the AXI4 writer has no job source
+yet; `doc/known_issues.rst` lists them.
 
 ## Use
 
@@ -57,7 +68,7 @@ This is the command CI runs. `lint` runs Verilator -Wall and slang on
 Yosys read the whole design and check it for latches, loops and bad drivers,
 and `mutants` runs the deliberate faults of `dv/mutants.tsv` against their
 tests. `make formal` (the SymbiYosys proofs), `make coverage`, `make study`,
-`make study-sgr` and `make synth` run outside CI; `formal` joins CI once every
+`make study-sgr`, `make study-slv` and `make synth` run outside CI; `formal` joins CI once every
 unit runs at the top level. A reduced-size build for layout is selected with
 `+define+IB_REDUCED` (8 elements, 32 bins, 4 beams); the product build is the
 full-size one. The Python tools run from a venv that `make`
@@ -91,11 +102,18 @@ creates with NumPy, SciPy and pytest.
 | Mutants killed | 30, at most 2 waived | 40 of 43 killed, 1 waived and 2 proved equivalent (rows of rewritten lines left the table and were redrawn) | `make mutants`, `make formal` |
 | Stream conservation, calibration through corner turn | proved | bounded proofs pass at depth 48 (order) and 36 (data) | `make formal` |
 | No row hazard in the bin interleave; every admitted row retires within 48 clocks (N <= 4, two PEs a chain) | proved | bounded proofs pass at depth 64 (hazard) and 72 (retire bound) | `make formal` |
+| Weight refresh, N = 16 K = 64 M = 4, a training frame in progress at the boundary | last weight within 20,000 clocks of the update boundary | 19,007 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,725), also under traffic | `make test` (`top_refresh_target`, `top_refresh_target_traffic`) |
+| Output SINR with adapted weights against float64 MVDR weights from the same snapshots, two interferers at 50 dB INR | within 0.5 dB | 5.08 dB against 5.20 dB (0.12 dB) on the output samples, N = 8 K = 32; 0.21 dB at worst over the model's grid | `make test` (`top_refresh_sinr`), `make study-slv` |
+| Residual interference against float64 | within 1 dB | 0.00, 0.00, 0.05 and 0.08 dB at N/K = 2/128, 4/64, 8/32, 16/16 on the output samples; 0.45 dB at worst over N in {2, 4, 8, 16} and every K in the model (N = 16, K = 128 is refused by rule 9) | `make test` (`top_refresh_residual_*`), `make study-slv` |
+| w^H a for every beam and bin of every refresh | 1 within 0.05 dB | 0.0012 dB at worst in the top-level refresh tests | `make test` (`top_refresh_*`) |
+| Solved weights against the bit-exact model | bit-exact | bit-exact at N = 5, 16 and an all-zero factor | `make test` (`slv_exact_*`) |
+| Steering generator against float64 | stated bounds 1.27e-5 rad and 1.39e-5 | 1.19e-5 rad phase and 1.32e-5 magnitude error at worst | `make test` (`stg_accuracy`) |
+| Atomic weight commit: one bank per beam and frame, no write into a bank a frame may read, locks, flips only at commit frames | proved | bounded proofs pass at depth 24 to 32 at reduced size | `make formal` (`commit_*`) |
+| AXI4 writer throughput | one beat a clock | 1.000 beats a clock at up to 40 clocks of response latency | `make test` (`axw_rate`) |
 | Line and branch coverage of the RTL over all tests | 90% each | 99.6% lines, 89.0% branches (missed) | `make coverage` |
 
-The weight refresh time, SINR with adapted weights, residual interference and
-the Capon scan targets need the solver and the scan and have not been measured.
-The coverage figure predates the training core and was not measured again. Synthesis and timing are
+The Capon scan target needs the scan and has not been measured. The coverage
+figure predates the training core and was not measured again. Synthesis and timing are
 reported in `doc/synthesis.rst`.
 
 ## Tools
