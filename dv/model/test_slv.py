@@ -285,15 +285,18 @@ def test_beams_share_the_loaded_copy():
 
 
 # REFRESH IN THE TOP MODEL
+# Boundaries start at frame 24, once the first mode's change has surely ended at
+# egress, because a boundary before that is ignored or cannot be timed.
 def refresh_scenario(segments=None, top=None, **changes):
     spec = {
         "seed": 5,
-        "segments": segments or [{"n": 4, "k": 16, "m": 2, "p": 4, "r": 4, "train": 1, "frames": 40,
+        "segments": segments or [{"n": 4, "k": 16, "m": 2, "p": 4, "r": 4, "train": 1, "frames": 64,
                                   "signal": {"kind": "array", "peak_rms": 0.2, "noise": True,
                                              "sources": [{"angle": 35, "power_db": 50},
                                                          {"angle": -50, "power_db": 50}]}}],
-        "refresh": {"update_period": 12, "fc_fs": 4.0, "beams": [{"angle": 10}, {"angle": -20}],
-                    "override": 0, "wait": [13, 25, 37]},
+        "refresh": {"update_period": 0, "fc_fs": 4.0, "beams": [{"angle": 10}, {"angle": -20}],
+                    "override": 0, "wait": [25, 37, 49, 61], "settle_at": [24],
+                    "period_at": [{"frame": 24, "value": 12}]},
     }
     spec["refresh"].update(changes)
     spec.update(top or {})
@@ -306,13 +309,13 @@ def test_refresh_solves_the_frames_before_its_boundary():
     scenario = refresh_scenario()
     model = scenario.model
     segment = model.segments[0]
-    assert segment.boundaries == [(12, "refresh"), (24, "refresh"), (36, "refresh")]
-    assert model.refresh_cnt == 3
+    assert segment.boundaries == [(24, "refresh"), (36, "refresh"), (48, "refresh"), (60, "refresh")]
+    assert model.refresh_cnt == 4
 
-    # the state of frames 0, 4 and 8, trained again from the front end
-    spectrum = fixed.front(np.concatenate(segment.inputs), 12, segment.h, segment.cal)
+    # the state of frames 0 to 20, trained again from the front end
+    spectrum = fixed.front(np.concatenate(segment.inputs), 24, segment.h, segment.cal)
     state = sgr.TrainState(4, 16)
-    for frame in (0, 4, 8):
+    for frame in (0, 4, 8, 12, 16, 20):
         for k in range(16):
             state.train_row(k, [tuple(int(v) for v in spectrum[frame, n, k]) for n in range(4)], LAMBDA)
     refresh = segment.refreshes[0]
@@ -323,34 +326,35 @@ def test_refresh_solves_the_frames_before_its_boundary():
     want = slv.refresh_weights(state, steering, im.EPS_RESET, im.S_FLOOR_RESET)
     for beam in (0, 1):
         assert refresh.weights[beam].tolist() == [[list(w) for w in row] for row in want[beam]]
-        assert segment.weights[12][beam].tolist() != refresh.weights[beam].tolist()
-        assert segment.weights[13][beam].tolist() == refresh.weights[beam].tolist()
+        assert segment.weights[24][beam].tolist() != refresh.weights[beam].tolist()
+        assert segment.weights[25][beam].tolist() == refresh.weights[beam].tolist()
 
 
 def test_refresh_nulls_the_interferers():
-    scenario = refresh_scenario(segments=[{"n": 4, "k": 16, "m": 1, "p": 4, "r": 4, "train": 1, "frames": 60,
+    scenario = refresh_scenario(segments=[{"n": 4, "k": 16, "m": 1, "p": 4, "r": 4, "train": 1, "frames": 80,
                                            "signal": {"kind": "array", "peak_rms": 0.2, "noise": True,
                                                       "sources": [{"angle": 35, "power_db": 50}]}}],
-                                update_period=20, wait=[21, 41])
+                                period_at=[{"frame": 24, "value": 20}], wait=[25, 45])
     y = scenario.model.outputs()[0][1][:, 0]
     power = (y[..., 0].astype(float) ** 2 + y[..., 1].astype(float) ** 2)
-    before, after = np.mean(power[:4 * 8]), np.mean(power[38 * 8:])
+    before, after = np.mean(power[:4 * 8]), np.mean(power[58 * 8:])
     assert 10 * np.log10(before / after) > 20
 
 
 def test_boundary_outcomes():
-    scenario = refresh_scenario(update_period=3, wait=[4, 7, 10, 13, 16, 19],
-                                segments=[{"n": 4, "k": 16, "m": 2, "p": 4, "r": 4, "train": 1, "frames": 20}])
+    scenario = refresh_scenario(period_at=[{"frame": 24, "value": 3}], wait=[25, 28, 31, 34, 37, 40],
+                                segments=[{"n": 4, "k": 16, "m": 2, "p": 4, "r": 4, "train": 1, "frames": 42}])
     assert [outcome for _, outcome in scenario.model.segments[0].boundaries] == ["refresh"] * 6
     scenario = refresh_scenario(override=0xFF, wait=[])
-    assert [outcome for _, outcome in scenario.model.segments[0].boundaries] == ["empty"] * 3
+    assert [outcome for _, outcome in scenario.model.segments[0].boundaries] == ["empty"] * 4
     assert scenario.model.refresh_cnt == 0 and scenario.model.refresh_skip_cnt == 0
     with pytest.raises(im.TimingError):
-        refresh_scenario(update_period=1, wait=[])
+        refresh_scenario(period_at=[{"frame": 24, "value": 1}], wait=[])
     with pytest.raises(im.TimingError):
-        refresh_scenario(update_period=4, window=3, wait=[])
-    scenario = refresh_scenario(update_period=1, wait=[], window=5, counts={"min_refreshes": 1},
-                                top={"train_en": 0}, segments=[{"n": 4, "k": 16, "m": 2, "p": 4, "r": 4, "train": 1, "frames": 20}])
+        refresh_scenario(period_at=[{"frame": 24, "value": 4}], window=3, wait=[])
+    scenario = refresh_scenario(period_at=[{"frame": 24, "value": 1}], wait=[], window=5,
+                                counts={"min_refreshes": 1}, top={"train_en": 0},
+                                segments=[{"n": 4, "k": 16, "m": 2, "p": 4, "r": 4, "train": 1, "frames": 38}])
     outcomes = [outcome for _, outcome in scenario.model.segments[0].boundaries]
     assert scenario.model.train_state() is None
     assert outcomes[:2] == ["refresh", "skip"] and set(outcomes[2:]) == {"either"}
@@ -399,7 +403,10 @@ def test_boundary_while_prepared_is_not_counted():
 
 
 def test_switch_window_variants():
-    scenario = refresh_scenario(window=3, update_period=19, wait=[])
+    segments = [{"n": 4, "k": 16, "m": 2, "p": 4, "r": 4, "train": 1, "frames": 45,
+                 "signal": {"kind": "array", "peak_rms": 0.2, "noise": True,
+                            "sources": [{"angle": 35, "power_db": 50}, {"angle": -50, "power_db": 50}]}}]
+    scenario = refresh_scenario(segments=segments, window=3, period_at=[{"frame": 24, "value": 19}], wait=[])
     model = scenario.model
     segment = model.segments[0]
     y = model.outputs()[0][1]
@@ -412,10 +419,10 @@ def test_switch_window_variants():
             assert len(changed)
             assert changed[0] // hop >= refresh.frame + 1 - (im.SYN_FRAMES - 1)
             assert changed[-1] // hop <= refresh.frame + 2
-    assert [(number, first) for number, first, *_ in scenario.switched] == [(0, 20)]
-    scenario = refresh_scenario(window=8, update_period=19, wait=[])
+    assert [(number, first) for number, first, *_ in scenario.switched] == [(0, 25)]
+    scenario = refresh_scenario(segments=segments, window=8, period_at=[{"frame": 24, "value": 19}], wait=[])
     assert [refresh.window for refresh in scenario.model.segments[0].refreshes] == [5, 0]
-    scenario = refresh_scenario(window=8, update_period=30, wait=[])
+    scenario = refresh_scenario(segments=segments, window=8, period_at=[{"frame": 24, "value": 30}], wait=[])
     assert [refresh.window for refresh in scenario.model.segments[0].refreshes] == [0]
 
 
