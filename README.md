@@ -99,7 +99,7 @@ creates with NumPy, SciPy and pytest.
 | Training row interval, N = 16 | one row per 12 clocks | 10.9 clocks per row at K = 16 and 11.0 at K = 64 in the array testbench; 8.7 and 10.6 clocks per row while draining at the top level, with no skipped frame at R P = 2 T_row (K = 128 is refused at N = 16 by rule 9) | `make test` (`sgr_rate`, `top_train_rate_k16`, `top_train_rate_k64`) |
 | Trained state against the bit-exact model, N = 16 K = 64, N = 2 K = 128, N = 5 K = 16 and corner cases | bit-exact | bit-exact | `make test` (`top_train_*`, `sgr_*`) |
 | SINR loss of weights solved in float64 from the trained fixed-point factor, two interferers at 50 dB INR | within 0.5 dB | 0.04 dB | `make study-sgr` |
-| Mutants killed | 30, at most 2 waived | 40 of 43 killed, 1 waived and 2 proved equivalent (rows of rewritten lines left the table and were redrawn) | `make mutants`, `make formal` |
+| Mutants killed | 30, at most 2 waived | 50 of 53 killed, 1 waived and 2 proved equivalent (rows of rewritten lines left the table and were redrawn) | `make mutants`, `make formal` |
 | Stream conservation, calibration through corner turn | proved | bounded proofs pass at depth 48 (order) and 36 (data) | `make formal` |
 | No row hazard in the bin interleave; every admitted row retires within 48 clocks (N <= 4, two PEs a chain) | proved | bounded proofs pass at depth 64 (hazard) and 72 (retire bound) | `make formal` |
 | Weight refresh, N = 16 K = 64 M = 4, a training frame in progress at the boundary | last weight within 20,000 clocks of the update boundary | 19,007 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,725), also under traffic | `make test` (`top_refresh_target`, `top_refresh_target_traffic`) |
