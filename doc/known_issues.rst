@@ -136,6 +136,12 @@ Weaknesses
   bounded.
 - The state table can only be read while the array is idle, so software must
   clear ``CTRL.TRAIN_EN`` and wait for ``STATUS.TRAIN_BUSY`` to fall.
+- Yosys reads each of the four copies of the steering generator's sine table
+  as a 14,336-bit memory, which the flow's 4,096-bit memory limit refuses.
+  The synthesis of ``ib_stg`` in ``doc/architecture.rst`` was run with
+  ``SYNTH_MEMORY_MAX_BITS=16384`` on the command line, and ``ib_stg`` is not in
+  the default unit list of ``make synth``. The table must be written so that
+  it maps to logic before the block can be laid out.
 - The delay table is not double-buffered, so it cannot be written while a
   refresh runs, and a host access waits while the solver reads it.
 - Mutants M42 and M44 of the array are equivalent. Each is proved for every

@@ -275,6 +275,29 @@ counts include the macros.
      - -1,179
      - 121
      - 27
+   * - ``ib_stg`` (see below)
+     - 24,564
+     - 15 ``fakeregfile_128x64``
+     - 533
+     - 533
+     - 829
+     - 11
+   * - ``ib_axw``
+     - 2,055
+     - 3 ``fakeregfile_32x46``
+     - 570
+     - 570
+     - 1,391
+     - -20
+
+``ib_stg`` and ``ib_axw`` were synthesized with ``make synth-<unit>`` and an
+explicit unit list, and are not in the default list yet. ``ib_stg`` needs
+``SYNTH_MEMORY_MAX_BITS=16384`` because Yosys reads each copy of its sine table
+as a memory (listed in ``known_issues.rst``). Its delay table is 528 words of
+eight 24-bit entries, 82% of the macro bits. The writer's buffer holds two
+bursts of 16 beats, so one burst fills while the other drains. The solver
+sequencer ``ib_slv`` has not been synthesized. These rows are not in the totals
+below.
 
 With four FFTs and eight engines the units outside the training array add
 up to about 2.9 million cells and 588 macros. The array adds 2.7 million cells
