@@ -51,7 +51,8 @@ model-test: $(PYTHON)
 # Bounded proofs state their depth in their names; an undecided run fails.
 PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
   sgr_hazard_bmc64 sgr_retire_bmc72 sgr_cover50 mutant_eq_bmc1 \
-  commit_bank_bmc32 commit_write_bmc24 commit_lock_bmc32 commit_flip_bmc32 commit_cover24
+  commit_bank_bmc32 commit_write_bmc24 commit_lock_bmc32 commit_flip_bmc32 commit_cover24 \
+  solve_retire_bmc72 solve_cover64
 
 formal: $(addprefix $(BUILD)/formal/,$(addsuffix /PASS,$(PROOFS)))
 

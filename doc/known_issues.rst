@@ -26,9 +26,11 @@ Features not built
        clocks of array time). The refresh target is met without it, with 5%
        to spare.
    * - Progress proof of a whole refresh
-     - The solver's rows have a bounded retire proof at small N; the sequencer
-       around them is covered by simulation only (``slv_abort``, ``slv_time``
-       and the checker's abort bound).
+     - The solver's rows have a bounded proof at N <= 4 (``solve_retire_bmc72``:
+       a retire at least every 64 clocks while rows are in flight, so every
+       row within 512 clocks). The sequencer around them is covered by
+       simulation only (``slv_abort``, ``slv_time`` and the checker's abort
+       bound). ``solve_retire_bmc72`` took 51 minutes on a loaded host.
 
 Failing tests
 -------------
@@ -90,6 +92,10 @@ Targets not measured or not met
 Weaknesses
 ----------
 
+- Backward solve rows queue up in a chain at N = 4: in the solver proof's
+  covers they are admitted one per 6 clocks but retire about one per 11, so
+  all eight row tags fill. The refresh target still holds (``slv_time``,
+  ``top_refresh_target``); PE 0's one-visit backward queue is the likely limit.
 - One PE of the training array is about 167,000 cells, so the array is about
   2.7 million of the block's 5.6 million cells. It has not been taken apart
   for area since the solver modes were added, and a chip team would not take

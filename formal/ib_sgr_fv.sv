@@ -78,8 +78,8 @@ module ib_sgr_fv
   end
 
   // CHAIN
-  // Data inputs are tied off: the schedule never depends on them, and the
-  // datapath then drops out of the model.
+  // Data inputs are tied off, as the schedule never depends on them, and the
+  // solver inputs are held low, so every row is a training row.
   logic rd_en;
   logic adm_valid;
   logic retire;
@@ -101,6 +101,10 @@ module ib_sgr_fv
   logic [PE_COUNT-1:0][CBIN_W-1:0] u_rd_bin;
   logic [PE_COUNT-1:0][UADDR_W-1:0] u_wr_addr;
   ib_u_t [PE_COUNT-1:0] u_wr_data;
+  logic result_valid;
+  ib_sgr_x_t result_data;
+  ib_sgr_row_t retire_row;
+  ib_sgr_w_t retire_weight;
   // verilator lint_on UNUSEDSIGNAL
 
   ib_sgr_chain #(
@@ -115,6 +119,13 @@ module ib_sgr_fv
       .admit_enable(free_admit),
       .lambda(LAMBDA_W'(16'hFF00)),
       .linv(PF_ZERO),
+      .solve_mode(1'b0),
+      .back_phase(1'b0),
+      .solve_row('0),
+      .solve_weight('0),
+      .solve_x('0),
+      .result_valid(result_valid),
+      .result_data(result_data),
       .avail(avail_q),
       .take(take),
       .take_bin(take_bin),
@@ -140,6 +151,8 @@ module ib_sgr_fv
       .u_wr_data(u_wr_data),
       .retire(retire),
       .retire_bin(retire_bin),
+      .retire_row(retire_row),
+      .retire_weight(retire_weight),
       .idle(idle)
   );
 

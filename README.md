@@ -108,6 +108,7 @@ creates with NumPy, SciPy and pytest.
 | w^H a for every beam and bin of every refresh | 1 within 0.05 dB | 0.0012 dB at worst in the top-level refresh tests | `make test` (`top_refresh_*`) |
 | Solved weights against the bit-exact model | bit-exact | bit-exact at N = 5, 16 and an all-zero factor | `make test` (`slv_exact_*`) |
 | Steering generator against float64 | stated bounds 1.27e-5 rad and 1.39e-5 | 1.19e-5 rad phase and 1.32e-5 magnitude error at worst | `make test` (`stg_accuracy`) |
+| Solver rows (loading, frozen, backward) progress on the array, N <= 4, two PEs a chain | proved | a retire at least every 64 clocks while rows are in flight, so every row within 512 clocks; bounded proof at depth 72 | `make formal` (`solve_retire_bmc72`) |
 | Atomic weight commit: one bank per beam and frame, no write into a bank a frame may read, locks, flips only at commit frames | proved | bounded proofs pass at depth 24 to 32 at reduced size | `make formal` (`commit_*`) |
 | AXI4 writer throughput | one beat a clock | 1.000 beats a clock at up to 40 clocks of response latency | `make test` (`axw_rate`) |
 | Line and branch coverage of the RTL over all tests | 90% each | 99.6% lines, 89.0% branches (missed) | `make coverage` |
