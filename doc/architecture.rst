@@ -1451,18 +1451,109 @@ The writer has no source in this release and is not yet exercised at the top
 level.
 
 
-Spectrum scan (not built)
--------------------------
+Spectrum scan
+-------------
 
-The scan is specified here at the level of its behaviour so the array and
-the writer leave room for it. It is not in the RTL yet.
+The scan is a job of the weight solver. ``ib_slv`` runs it group by group on
+the same loaded working copies as a refresh, with the directions' steering
+vectors (delay rows 8 and up) in place of the beams and the forward solve
+only. Each forward row retires with s, and the reciprocal path that gives a
+refresh its r = 1/s hands r, the bin's block exponent and the row's tags to
+``ib_scn``, which forms P = r 2^e_k in binary32, sums bins when asked and
+feeds the AXI4 writer. ``ib_dmp`` holds the two dump sources and the arbiter
+of the writer's job port. Control starts the jobs and owns the rules of
+``interface.rst`` (Spectrum scan, Dumps).
 
-- P = 2^e_k / s per direction and bin, per bin or summed, from the forward
-  solve of a scan direction (delay rows 8 and up) on the loaded working copy,
-  as IEEE-754 binary32, written to memory as one job of the AXI4 writer.
-- A scan yields to a refresh at the next (direction, bin) item and to training
-  between bins. A scan that has yielded gets its next bin after at most two
-  training frames, with a refresh still first, so every job progresses within
-  a bound.
-- The scheduler rules for refreshes (update boundaries, skips, held masks and
-  aborts) are given in ``interface.rst``, section Refreshes.
+Solver jobs
+~~~~~~~~~~~
+
+The solver runs three kinds of job on the array: a refresh, a scan and a
+hold for the state dump. A refresh goes first. It is latched when it arrives
+and starts once a running scan has stopped at its next step, or once a held
+array has been released. A scan asks for the array group by group, like a
+refresh, through the training hold. Between groups it drops the hold, so the
+frames that waited get issued before the next group's hold takes effect.
+
+Scan rows carry the direction in the row's beam field modulo 8 and the local
+bin in the offer, as refresh rows do. A scan step (direction, slot) is
+offered only when the scan unit has granted room for both chains' results.
+The solver keeps a credit counter, loaded with ``SCN_CREDITS`` at the start
+of a scan, takes two credits when a step is offered to both chains and gets
+one back for every ``scn_slv_credit`` pulse.
+
+.. list-table:: Solver scan and hold ports
+   :header-rows: 1
+
+   * - Signal
+     - Rules
+   * - ``ctrl_slv_scan_start``, ``ctrl_slv_scan_last_dir``
+     - One-clock start of a scan from group 0 and direction 0. Given only
+       while ``slv_ctrl_scan_busy`` is low.
+   * - ``slv_ctrl_scan_busy``
+     - High from the start until the last result has been handed over, or
+       after an abort until the array is empty.
+   * - ``slv_ctrl_scan_done``
+     - One clock when the last result of the last group has been handed over.
+   * - ``ctrl_slv_scan_stop``
+     - One clock. The scan offers no further step and ends as after an abort,
+       without done. Control gives it when the scan unit reports a failed
+       job.
+   * - ``ctrl_slv_hold``, ``slv_ctrl_held``
+     - Level request of the state dump. Held rises once the array is empty,
+       no training frame waits that was selected before the request and no
+       refresh is latched, and stays high until the request falls.
+   * - ``ctrl_slv_abort``
+     - As before, and it also aborts a scan and a hold.
+   * - ``slv_scn_valid``, ``slv_scn_res`` (``ib_scn_res_t``)
+     - One scan result a clock at most: global bin, direction, r, the zero
+       flag of s and e_k.
+   * - ``scn_slv_credit``
+     - One clock per result the scan unit has freed.
+
+Scan unit
+~~~~~~~~~
+
+``ib_scn`` converts each result to binary32 as ``interface.rst`` states and
+keeps the results of up to ``SCN_CREDITS`` = 32 items, two directions of a
+group, until their beats or sums are formed. With SUM_BINS = 0 it opens one
+writer job per group and sends the group's beats in direction order. With
+SUM_BINS = 1 it adds each direction's 16 results of a group in bin order to
+that direction's running sum, held in a 256 x 32-bit ``ib_ram_1r1w``, and
+after the last group sends the sums as one job. The additions of one
+direction depend on each other, so the adder throttles the scan through its
+credits when groups are short (small N).
+
+.. list-table:: Scan unit ports
+   :header-rows: 1
+
+   * - Signal
+     - Rules
+   * - ``ctrl_scn_start``, ``ctrl_scn_cfg`` (``ib_scn_cfg_t``)
+     - One-clock start with K, D - 1, SUM_BINS and the base beat address.
+   * - ``scn_ctrl_busy``, ``scn_ctrl_done``, ``scn_ctrl_error``
+     - Busy from the start until the last job is complete. Done is one clock
+       at the end, with error set if any job of the scan failed.
+   * - ``ctrl_job_clear``
+     - Drops the scan's state and its job. While idle the unit drops every
+       result it receives and returns its credit.
+   * - ``scn_job_*``
+     - A writer job port with the rules of ``ib_axw`` (section AXI4 writer),
+       through the arbiter in ``ib_dmp``.
+
+Dumps and the writer's arbiter
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``ib_dmp`` takes a weight dump start from control once a refresh's commit
+has taken effect. It watches the engine's reads of the weight store (the
+address and the words ``wst_bwe_rd_data`` as the engine takes them, with the
+beams' valid flags) and copies word w the first time the engine reads it
+with room in the dump buffer, then word w + 1, so every word comes from the
+weights in use. A state dump reads the state store entry by entry through its
+table port, four words an entry, while the solver holds the array for it and
+control refuses host state table accesses.
+
+The arbiter gives the writer to one source at a time (scan, weight dump,
+state dump) from its job request until its done, so a job never mixes with
+another. ``ctrl_job_clear`` drops every source's job and the arbiter's grant
+together with the writer's clear.
+

@@ -88,8 +88,8 @@ Ports
      - 1
      - Level interrupt, high while any enabled status bit is set.
 
-The AXI4 master has no job source in this release, so awvalid and wvalid
-stay low. Its rules are given under AXI4 writer.
+The AXI4 master writes scan results and dumps. Its rules are given under
+AXI4 writer.
 
 Modes
 -----
@@ -283,8 +283,8 @@ At a boundary control decides once:
 - While a mode command is pending (from an accepted PREPARE or COMMIT until the
   change ends) or a soft reset drains, nothing starts and nothing is counted,
   because the weight store refuses solver writes then.
-- If a refresh is running, or the commit of the previous one has not taken
-  effect, the boundary is skipped. ``REFRESH_SKIP_CNT`` counts it and
+- If a refresh is running, the commit of the previous one has not taken
+  effect, or its weight dump has not ended, the boundary is skipped. ``REFRESH_SKIP_CNT`` counts it and
   ``IRQ_STATUS.REFRESH_SKIP`` is set. Boundaries are never queued.
 - Otherwise the solve set is sampled: the beams b < M that are neither frozen
   nor overridden in the effective masks. An empty set starts nothing and is
@@ -460,8 +460,9 @@ Writes to read-only registers are ignored. RW registers honour pstrb per byte;
      - W1C
      - 0
      - [0] CFG_REJECT, [1] SYNC_ERR, [2] EGRESS_DROP, [3] MODE_DONE, [4]
-       COMMIT_DONE, [5] SRST_DONE, [8] REFRESH_DONE, [9] REFRESH_SKIP, [12]
-       TRAIN_SKIP.
+       COMMIT_DONE, [5] SRST_DONE, [8] REFRESH_DONE, [9] REFRESH_SKIP, [10]
+       SCAN_DONE, [11] AXI_ERROR, [12] TRAIN_SKIP, [13] SCAN_ERROR, [14]
+       DUMP_DONE.
    * - 0x054
      - IRQ_ENABLE
      - RW
@@ -519,8 +520,8 @@ Writes to read-only registers are ignored. RW registers honour pstrb per byte;
      - JOB_STATUS
      - RO
      - 0
-     - [0] REFRESH_BUSY, [1] SCAN_BUSY, [2] AXI_ERROR (sticky). Bits 1 and 2
-       read 0 until the scan and the AXI4 writer have job sources.
+     - [0] REFRESH_BUSY, [1] SCAN_BUSY, [2] AXI_ERROR (sticky, W1C), [3]
+       WDUMP_BUSY, [4] SDUMP_BUSY. See Scan and dump registers.
    * - 0x0A8
      - REFRESH_SKIP_CNT
      - RO, WC
@@ -726,8 +727,8 @@ irq is high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero. Status bits are set by
 events whatever the enable mask and are cleared by writing 1. Counters saturate
 at 2^32 - 1. REFRESH_DONE is set in the clock after the last weight write of a
 refresh and REFRESH_SKIP in the clock after a skipped boundary, together with
-the counters ``REFRESH_CNT`` and ``REFRESH_SKIP_CNT``. Bits 6, 7, 10, 11 and
-13 to 31 read 0 and cannot be enabled.
+the counters ``REFRESH_CNT`` and ``REFRESH_SKIP_CNT``. Bits 6, 7 and
+15 to 31 read 0 and cannot be enabled.
 
 Egress
 ------
@@ -771,7 +772,8 @@ in address order with every byte enabled.
   burst crosses a 4 KB boundary.
 - A burst's address is offered only when the writer holds all its data, so
   wvalid never falls inside a burst for lack of data. Write data of a burst
-  can be offered before its address is accepted.
+  can be offered before its address is accepted, but not before its awvalid
+  has risen.
 - At most 4 bursts are outstanding, counted from the clock awvalid rises to
   the clock the response is taken. With responses within 40 clocks of a
   burst's last beat, and awready and wready high, the writer sustains one beat
@@ -779,44 +781,223 @@ in address order with every byte enabled.
 - Responses are taken in order. A response with no burst outstanding is
   ignored.
 
-An error response (SLVERR or DECERR) fails the job. The bursts already offered
-are completed and their responses collected, no later burst of the job is
-offered, and the job ends with an error. Each error response will set
-``JOB_STATUS.AXI_ERROR`` and the AXI_ERROR interrupt, which are planned below.
+The jobs are the groups of a scan, the final sums of a summed scan, the
+weight dump and the state dump. Between jobs the order is free, and a job
+that waits for the writer stalls only its own source.
+
+An error response (SLVERR or DECERR) fails the job. Every error response sets
+``JOB_STATUS.AXI_ERROR``, which stays set until the host writes 1 to it, and
+``IRQ_STATUS.AXI_ERROR``. The bursts already offered are completed and their
+responses collected, and no later burst of the job is offered. The source
+still runs to the job's last beat, which the writer takes without writing.
+A failed scan job ends the scan after its group (see Spectrum scan), and a
+failed dump ends without ``DUMP_DONE``.
 
 A soft reset lets every burst that has been offered send all its beats and
 collects its responses before ``STATUS.SRST_BUSY`` falls, so the interconnect
-never sees a short burst. The rest of the job is dropped without writing.
+never sees a short burst. The rest of the job is dropped without writing. A
+mode command that aborts a scan or a dump drops its job the same way.
 During rst_n and the two synchronizer clocks after it awvalid, wvalid and
 bready are low, and bready rises in the clock after. A reset of the block
 alone cuts a burst in flight, so the interconnect must be reset with it.
 
-Not yet built
+Spectrum scan
 -------------
 
-The spectrum scan and the weight and state dumps are specified in
-``architecture.rst`` at the level of their behaviour and are listed in
-``known_issues.rst``. Their registers are planned at the offsets below. Until they are built these offsets
-return PSLVERR like any unlisted address.
+A scan computes the Capon spectrum P = 1/(a^H R^-1 a) of the mode in use for
+D = ``SCAN_CTRL.LAST_DIR`` + 1 directions, the delay table rows 8 to 7 + D,
+and every bin k < K. R is the bin's stored state with the same diagonal
+loading as a refresh, so P = 2^e_k / s with s from the forward solve of the
+direction's steering vector (``architecture.rst``, section Spectrum scan).
 
-.. list-table:: Planned registers
+Results are IEEE-754 binary32. Each P is exact: P = r 2^e_k, where r is the
+array's reciprocal of s (a 24-bit mantissa, section Reciprocal), is written
+with the 24 bits of r as its significand. A value of 2^128 or more is +Inf,
+a value below 2^-126 is +0, and s = 0 gives +Inf. No value is negative,
+subnormal or NaN.
+
+Starting a scan
+~~~~~~~~~~~~~~~
+
+A scan starts when the host writes ``SCAN_CTRL`` with START set, or at an
+update boundary when ``SCAN_CTRL.PERIOD`` is not zero. Control counts the
+boundaries it decides on (see Refreshes, so not those during a mode change
+or soft reset) and starts a scan at every PERIOD-th one. A start that finds a
+scan running is dropped. A host START is refused with PSLVERR, code 13 in
+``MODE_STATUS.REASON`` and ``IRQ_STATUS.CFG_REJECT`` while a scan runs, while
+a mode change is in flight or a soft reset drains, or when the mode in use has
+TRAIN = 0. The other fields of that write are still taken.
+
+At its start the scan samples SUM_BINS, LAST_DIR and ``SCAN_BASE``. From the
+start until the scan ends, ``EPS``, ``S_FLOOR`` and ``FC_FS`` are held for it
+as they are for a refresh, and a delay table access returns PSLVERR.
+``JOB_STATUS.SCAN_BUSY`` is high from the start until the scan ends.
+
+Order and arbitration
+~~~~~~~~~~~~~~~~~~~~~
+
+The scan works through groups of 16 bins (bins 16g to 16g + 15) in
+increasing g. For each group it takes the array, loads the 16 working
+copies and runs the directions in increasing order, 16 bins each.
+
+- A group takes the array once the training frames waiting when it asks have
+  been issued. It therefore waits for at most two training frames. Frames
+  selected while the scan holds the array wait in the training buffers, and
+  one selected while both are full is skipped and counted in
+  ``TRAIN_SKIP_CNT``. Between two groups the array is released, so training
+  gets up to two frames between groups.
+- A refresh always goes first. A refresh that starts while a group runs gets
+  the array at the next (direction, bin) item, after the rows in flight have
+  retired. When the refresh has written its last weight, the scan reloads its
+  group and goes on from the item where it stopped. A refresh that starts
+  while a scan waits between groups goes ahead of the next group.
+- A state dump that is requested while a scan runs takes the array between
+  two groups.
+
+With U >= 1 and training at its legal maximum rate, every group therefore
+starts within two training frames, one refresh and one state dump of asking.
+
+Layout
+~~~~~~
+
+With SUM_BINS = 0 the scan writes P(d, k) at byte address
+``SCAN_BASE + 64 (D (k div 16) + d) + 4 (k mod 16)``. Each group is one
+writer job of 4D beats at ``SCAN_BASE + 64 D g``, in direction order, with
+bins 16g to 16g + 3 in the first beat of a direction (bin 16g in bits
+31:0). At K = 16 this is a plain array of D rows of 16 bins.
+
+With SUM_BINS = 1 the scan writes S(d), the sum of P(d, k) over every bin,
+at ``SCAN_BASE + 4 d`` as one job of ceil(D/4) beats after the last group.
+Words of the last beat above direction D - 1 are 0. The sum is formed in
+increasing k, starting with S = P(d, 0), and every addition is a binary32
+addition rounded to nearest even (numpy.float32 gives the same results).
+
+Ending a scan
+~~~~~~~~~~~~~
+
+A scan ends when its last job is complete. ``SCAN_CNT`` counts it,
+``SCAN_CYCLES`` holds the clocks from the start to the end, and
+``IRQ_STATUS.SCAN_DONE`` is set. A scan also ends, with
+``IRQ_STATUS.SCAN_ERROR`` and neither the count nor SCAN_DONE, when:
+
+- a response of one of its jobs is an error. The group still runs to its
+  end, the writer takes its remaining beats without writing them, and no
+  later group is written.
+- an accepted PREPARE, a COMMIT without PREPARE or a soft reset aborts it.
+  The array is given back when the rows in flight have retired, and the
+  job is dropped as the AXI4 writer section states.
+
+Memory that a scan has not reached keeps its old contents. The host reads
+the results once SCAN_DONE is set.
+
+Dumps
+-----
+
+Weight dump
+~~~~~~~~~~~
+
+With ``DUMP_CTRL.WEIGHTS`` set, every refresh is followed by a weight dump
+once its commit has taken effect. The dump captures the weights the beam
+weighting engine reads in the frames that follow, in the engine's own order,
+so it shows exactly the weights in use. The engine walks the bins in the
+order q = 2 (k mod K/2) + k div (K/2), so bins k and k + K/2 are neighbours.
+Weight (beam b, bin k, element n) goes to byte
+``WDUMP_BASE + 4 ((q M + b) N + n)``, I in bits 15:0 and Q in bits 31:16, as
+one job of K N M / 4 beats. A beam that is not valid in the mode in use
+dumps as zero.
+
+The dump takes one frame for every 32 weights at most, so it needs frames to
+flow. While it runs, update boundaries are skipped and counted as if the
+refresh had not committed, so no refresh changes the weights under it. A
+host commit during a dump flips its beams between two captured words, so
+the dump shows the new weights of those beams from some word on. A mode
+command or a soft reset aborts the dump, and a dump is not started for a
+refresh whose commit did not take effect. ``JOB_STATUS.WDUMP_BUSY`` is high
+from the commit until the dump ends, and ``IRQ_STATUS.DUMP_DONE`` is set when
+it ends without an error.
+
+State dump
+~~~~~~~~~~
+
+Writing ``DUMP_CTRL`` with STATE set requests a dump of the training state.
+It is refused with PSLVERR and code 13 while a state dump is requested or
+runs, while a mode change is in flight or a soft reset drains, or when the
+mode in use has TRAIN = 0. The other fields of that write are still taken.
+
+The dump takes the array as a scan group does (after the waiting training
+frames, never ahead of a refresh, between two scan groups) and holds it until
+its last entry has been read, so it shows one settled state. It writes one
+beat per entry of the state table (section State table), the four words of
+the entry in bits 31:0, 63:32, 95:64 and 127:96. For each bin k from 0 to K
+- 1 it writes first the entry (row 1, column 0) with e and T, then for each
+row j from 0 to N - 1 the entries of columns j to N - 1. That is
+K (1 + N (N + 1) / 2) beats, one job at ``SDUMP_BASE``, and the entry
+(k, j, i) with i >= j sits at beat ``k (1 + N (N + 1) / 2) + 1 + j N - j (j
+- 1) / 2 + (i - j)``.
+
+While the dump runs, a host access to the state table returns PSLVERR.
+``JOB_STATUS.SDUMP_BUSY`` is high from the request until the dump ends, and
+``IRQ_STATUS.DUMP_DONE`` is set when it ends without an error. A mode command
+or a soft reset aborts it.
+
+Scan and dump registers
+-----------------------
+
+.. list-table::
    :header-rows: 1
 
    * - Offset
      - Name
+     - Access
+     - Reset
      - Fields
    * - 0x094
      - SCAN_CTRL
-     - [0] START, [1] SUM_BINS, [15:8] last direction index (0 to 255).
+     - RW
+     - 0
+     - [0] START (reads 0), [1] SUM_BINS, [15:8] LAST_DIR (D - 1), [23:16]
+       PERIOD, update boundaries between scheduled scans (0 for host starts
+       only).
    * - 0x098
      - SCAN_BASE
-     - AXI4 byte address of the scan results, 16-byte aligned.
+     - RW
+     - 0
+     - [31:4] byte address of the results, [3:0] read 0.
    * - 0x09C
      - DUMP_CTRL
-     - [0] weights after every refresh, [1] state dump request.
+     - RW
+     - 0
+     - [0] WEIGHTS, dump the weights after every refresh, [1] STATE (reads 0).
    * - 0x0A0
-     - DUMP_BASE
-     - AXI4 byte address of the dumps, 16-byte aligned.
+     - WDUMP_BASE
+     - RW
+     - 0
+     - [31:4] byte address of the weight dump, [3:0] read 0.
+   * - 0x0BC
+     - SDUMP_BASE
+     - RW
+     - 0
+     - [31:4] byte address of the state dump, [3:0] read 0.
+   * - 0x0C0
+     - SCAN_CNT
+     - RO, WC
+     - 0
+     - Scans that ended without an error.
+   * - 0x0C4
+     - SCAN_CYCLES
+     - RO
+     - 0
+     - Clocks from the start of the last scan that ended without an error to
+       its end, saturating.
 
-The interrupts SCAN_DONE, AXI_ERROR and SCAN_ERROR will take IRQ_STATUS bits
-10, 11 and 13.
+A write to ``SCAN_BASE``, ``WDUMP_BASE`` or ``SDUMP_BASE`` with bits 3:0 not
+zero is refused by the configuration checker: it returns PSLVERR, changes
+nothing, sets code 12 in ``MODE_STATUS.REASON`` and ``IRQ_STATUS.CFG_REJECT``.
+A base is sampled when its job is formed, so a write while a scan or dump
+runs applies to the next one.
+
+``JOB_STATUS`` bits: [0] REFRESH_BUSY, [1] SCAN_BUSY, [2] AXI_ERROR (sticky,
+write 1 to clear; an error response in the clock of the clear wins), [3]
+WDUMP_BUSY, [4] SDUMP_BUSY. The interrupts SCAN_DONE, AXI_ERROR, SCAN_ERROR and
+DUMP_DONE are ``IRQ_STATUS`` bits 10, 11, 13 and 14, set in the clock after
+their event.

@@ -26,9 +26,9 @@ package ib_axw_pkg;
   localparam int unsigned AXW_BUF_BEATS = 2 * AXW_BURST_MAX;
 
   // JOB LENGTH
-  // A state dump carries one beat per state entry, and a scan one binary32
-  // per direction and bin.
-  localparam int unsigned AXW_DUMP_BEATS = STATE_ENTRIES_MAX;
+  // A state dump carries one beat per state entry and one more per bin, and
+  // a scan one binary32 per direction and bin.
+  localparam int unsigned AXW_DUMP_BEATS = STATE_ENTRIES_MAX + K_MAX;
   localparam int unsigned AXW_SCAN_BEATS = SCAN_DIRS * K_MAX * 32 / AXI_DATA_W;
   localparam int unsigned AXW_BEATS_MAX =
       (AXW_DUMP_BEATS > AXW_SCAN_BEATS) ? AXW_DUMP_BEATS : AXW_SCAN_BEATS;

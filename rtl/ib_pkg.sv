@@ -210,6 +210,22 @@ package ib_pkg;
   localparam int unsigned FLOOR_W = 16;  // loading floor, LSB 2^-36
   localparam int unsigned UPD_W = 16;  // update period in frames
 
+  // SPECTRUM SCAN AND DUMPS
+  localparam int unsigned DIR_W = $clog2(SCAN_DIRS);
+  localparam int unsigned SCN_GROUP_BINS = 16;  // bins of one scan group, both chains
+  localparam int unsigned SCN_CREDITS = 32;  // scan results in flight or held, two directions
+  localparam int unsigned SCN_PERIOD_W = 8;  // update boundaries between scheduled scans
+  localparam int unsigned JOB_AW = 28;  // beat address, byte address bits 31:4
+  localparam int unsigned F32_W = 32;
+
+  // Control to scan unit, sampled at the start
+  typedef struct packed {
+    logic [KLOG_W-1:0] k_log2;
+    logic [DIR_W-1:0]  last_dir;  // D - 1
+    logic              sum;  // sum the bins of each direction
+    logic [JOB_AW-1:0] base;
+  } ib_scn_cfg_t;
+
   typedef struct packed {
     logic signed [STG_W-1:0] im;
     logic signed [STG_W-1:0] re;

@@ -47,6 +47,15 @@ package ib_sgr_pkg;
     logic [PF_M_W-1:0]       man;  // zero, or normalized with the top bit set
   } ib_sgr_pf_t;
 
+  // Solver to scan unit: one result, P = r 2^exp with r = 1/s
+  typedef struct packed {
+    logic [BIN_W-1:0]        bin;  // global bin k
+    logic [DIR_W-1:0]        dir;
+    logic                    zero;  // s was zero, so P is +Inf
+    logic signed [EXP_W-1:0] exp;  // block exponent e_k of the bin
+    ib_sgr_pf_t              r;
+  } ib_scn_res_t;
+
   // Row weight 1/g, or absorbed
   typedef struct packed {
     logic       absorbed;
