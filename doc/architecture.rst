@@ -1352,7 +1352,8 @@ response. A slower memory costs rate but nothing else.
 
 The job length field is ``AXW_LEN_W`` bits wide and a job holds up to
 ``AXW_BEATS_MAX`` beats. That is the larger of a state dump, one beat per state
-entry (8,704 beats), and a scan of 256 directions by 128 bins of binary32
+entry and one more per bin (at most 8,768 beats in a legal mode, sized as
+8,832), and a scan of 256 directions by 128 bins of binary32
 (8,192 beats). A job of zero beats completes in the clock after it is taken.
 The job must not run past the top of the 32-bit address space.
 

@@ -1,4 +1,5 @@
 import os
+from dataclasses import dataclass
 
 import numpy as np
 import scipy.linalg
@@ -176,3 +177,129 @@ def quantize_weights(w, width=16):
 
 def weights_of_ints(w, width=16):
     return fixed.to_complex(np.asarray(w), width - 2)
+
+
+# CAPON SPECTRUM
+def capon(rows, steer, lam=1.0, load=0.0):
+    """P = 1 / (a^H R^-1 a) for each steering vector of steer (D, N).
+
+    R = sum_t lam^(F-1-t) x_t x_t^H + load I over the snapshots rows (F, N), with no 1/F, as the
+    array accumulates it. P is in the squared unit of the rows.
+    """
+    rows = np.asarray(rows, dtype=complex)
+    steer = np.asarray(steer, dtype=complex)
+    weights = float(lam) ** np.arange(rows.shape[0] - 1, -1, -1)
+    covariance = (rows.T * weights) @ rows.conj() + load * np.eye(rows.shape[1])
+    solved = scipy.linalg.solve(covariance, steer.T, assume_a="her")
+    return 1.0 / np.real(np.einsum("nd,nd->d", steer.T.conj(), solved))
+
+
+def peaks(values, count=None):
+    """Indices of the local maxima of a spectrum, largest first. An end point counts when it is
+    above its one neighbour, and a flat top counts once, at its first index."""
+    values = np.asarray(values, dtype=float)
+    found = []
+    for index in range(len(values)):
+        left = values[index - 1] if index > 0 else -np.inf
+        right = values[index + 1] if index + 1 < len(values) else -np.inf
+        if values[index] > left and values[index] >= right:
+            found.append(index)
+    found.sort(key=lambda index: -values[index])
+    return found if count is None else found[:count]
+
+
+# THESIS SCENARIO
+@dataclass
+class Thesis:
+    """Capon scenario of "Digital Hardware Aspects of Multiantenna Algorithms" (Capon beamformer)
+    as block stimulus: a four-element line array at half a wavelength, two uncorrelated narrowband
+    sources in one bin, and a scan of 0 to 180 degrees from the array axis.
+
+    The sources fill the band of bin `bin` (width Fs/K around its centre) and the array spacing
+    is half a wavelength at that bin's frequency. SNR is each source against the noise in the
+    same band. One frame in R = 1 trains with LAMBDA = 0xFFFF, so every analysis frame is a
+    snapshot, and delay row 8 + d holds direction `angles[d]`.
+    """
+
+    n: int
+    k: int
+    m: int
+    p: int
+    r: int
+    lam: int  # LAMBDA register
+    bin: int
+    fc_fs: int  # FC_FS register, signed, LSB 2^-24
+    frames: int  # analysis frames, all trained
+    samples: np.ndarray  # input (frames K/2, N, 2), Q1.15 (re, im)
+    delays: list  # delay rows 8 to 8 + D - 1, taus with LSB 2^-16
+    angles: np.ndarray  # degrees from the array axis
+    sources: tuple  # source angles in degrees
+    snr_db: float
+
+    @property
+    def freq(self):
+        """Frequency of the source bin in cycles per input sample."""
+        return self.fc_fs / float(1 << FCFS_FRAC) + (self.bin if self.bin < self.k // 2 else self.bin - self.k) / self.k
+
+    def steering(self):
+        """float64 a_n(f) of every direction (D, N) from the delay table as the block holds it."""
+        tau = np.asarray(self.delays, dtype=float) / float(1 << DELAY_FRAC)
+        return np.exp(-2j * np.pi * self.freq * tau)
+
+
+def axis_delays(elements, angle, freq, spacing=0.5):
+    """Delays in input sample periods of a line array for an angle from its axis."""
+    return np.arange(elements) * spacing * np.cos(np.radians(angle)) / freq
+
+
+def thesis_scenario(seed=1, snapshots=120, snr_db=10.0, sources=(60.0, 120.0), bins=16, source_bin=2,
+                    fc_fs=4.0, noise_rms=0.08):
+    elements, hop = 4, bins // 2
+    length = snapshots * hop
+    fc_reg = int(round(fc_fs * (1 << FCFS_FRAC)))
+    freq = fc_reg / float(1 << FCFS_FRAC) + (source_bin if source_bin < bins // 2 else source_bin - bins) / bins
+    angles = np.arange(181.0)
+    delays = [[int(round(tau * (1 << DELAY_FRAC))) for tau in axis_delays(elements, angle, freq)]
+              for angle in angles]
+    rng = np.random.default_rng(seed)
+
+    # band-limited sources, delayed per frequency of the periodic record
+    offset = np.fft.fftfreq(length)
+    band = np.abs(offset - (freq - fc_reg / float(1 << FCFS_FRAC))) <= 0.5 / bins
+    rms = noise_rms * np.sqrt(10 ** (snr_db / 10) / bins)
+    x = noise_rms * (rng.standard_normal((length, elements)) + 1j * rng.standard_normal((length, elements)))
+    for angle in sources:
+        spectrum = np.fft.fft(rng.standard_normal(length) + 1j * rng.standard_normal(length)) * band
+        spectrum *= rms * np.sqrt(length / np.sum(band))
+        phase = np.exp(-2j * np.pi * np.outer(fc_reg / float(1 << FCFS_FRAC) + offset,
+                                              axis_delays(elements, angle, freq)))
+        x += np.fft.ifft(spectrum[:, None] * phase, axis=0)
+
+    samples = fixed.from_complex(x, 15, 16)
+    return Thesis(n=elements, k=bins, m=1, p=12, r=1, lam=0xFFFF, bin=source_bin, fc_fs=fc_reg,
+                  frames=snapshots, samples=samples, delays=delays, angles=angles, sources=tuple(sources),
+                  snr_db=snr_db)
+
+
+def thesis_rows(scenario, cal=None):
+    """Calibrated samples X' (F, N) of the source bin as complex LSBs, with the project's
+    prototype and unity calibration unless cal (N, K, 2) is given."""
+    h, _ = proto.load(CASES, scenario.k)
+    if cal is None:
+        cal = np.zeros((scenario.n, scenario.k, 2), dtype=np.int64)
+        cal[..., 0] = 1 << 14
+    ints = fixed.front(scenario.samples, scenario.frames, h, cal)[:, :, scenario.bin]
+    return ints[..., 0] + 1j * ints[..., 1]
+
+
+def peak_angles(scenario, values, count=2):
+    """Angles of the count largest peaks of a spectrum over the scenario's angles, in increasing order."""
+    return sorted(float(scenario.angles[index]) for index in peaks(values, count))
+
+
+def thesis_reference(scenario, rows, eps=0x0010, floor=1):
+    """float64 Capon spectrum over the scenario's angles from the rows the block trains on, with
+    the block's forgetting and loading, in the units of the scan results (LSB^2 of X' is 2^-36)."""
+    lam = scenario.lam / float(EPS_ONE)
+    load = loading(weighted_trace(rows, lam), scenario.n, eps, floor)
+    return capon(rows, scenario.steering(), lam, load) * LSB_POWER

@@ -14,6 +14,9 @@ The model is bit-exact with the main path of `doc/architecture.rst` at transacti
 | `study_sgr.py` | Wordlength study of the training array (`make study-sgr`) |
 | `test_model.py` | Self-tests (`python -m pytest -q dv/model`) |
 | `test_sgr.py` | Self-tests of the training model and its accuracy bounds |
+| `scan.py` | Spectrum scan: forward solves of the delay rows 8 and up, binary32 results, bin sums and the memory image |
+| `dump.py` | Memory images of the weight dump and the state dump |
+| `test_scan.py`, `test_dump.py` | Self-tests of the scan and dump models and of the Capon scenario |
 
 ## Scenarios
 
@@ -85,3 +88,45 @@ The top-level soft reset test (`+test=soft_reset`) restarts the stream at frame 
 | `IDLE c`, `AT f`, `END` | Wait c clocks, pause the source before frame f, end of the traffic |
 
 The float64 check of `top_train_n2_k128` uses the bound of `doc/architecture.rst` (section Training, Accuracy): the lambda-weighted sum of the per-row bounds that `test_sgr.row_bound` computes, accumulated over the rows of each checked bin. Its signal has a strong source common to both elements, so that the first row of no bin drives u out of range, which the bound does not cover.
+
+## Scan and dump images
+
+The scan model loads each bin with `slv.load`, runs `slv.forward` for the steering vector of every direction and converts `r = rcp(s)` with the bin's exponent e_k to binary32. Register values go in as the host writes them: delays are signed taus with LSB 2^-16, `fc_fs` is the signed FC_FS value, and `eps` and `floor` are EPS and S_FLOOR. A memory image is a dict from beat address (byte address divided by 16) to the 128-bit beat, word 0 in bits 31:0. Bases are byte addresses, as in SCAN_BASE, WDUMP_BASE and SDUMP_BASE.
+
+| Function | Arguments | Returns |
+| --- | --- | --- |
+| `scan.spectrum` | `state`, `delays` (D rows of N taus), `fc_fs`, `eps`, `floor`, optional `bins` | uint32 array (D, K) of P(d, k) |
+| `scan.bin_words` | `state`, `k`, `steering` from `scan.steering_rows(delays, fc_fs, K)`, `eps`, `floor` | list of D words of bin k |
+| `scan.bin_results` | as `bin_words` | list of D tuples `(r, zero, e_k)`, the `ib_scn_res_t` fields |
+| `scan.binary32` | `r` as `(man, x)`, `e_k`, `zero` | one word |
+| `scan.sums` | words (D, K) | uint32 array (D) of S(d) |
+| `scan.image` | words (D, K), `base`, `summed` | memory image of the scan's writes |
+| `scan.jobs` | `base`, `bins`, `dirs`, `summed` | writer jobs `(beat address, beats)` in order |
+| `scan.model_scan` | `model` (an `IbModel`), `last_dir`, `base`, `summed`, optional `state` | `(words, image)` for the mode in use |
+| `scan.as_float` | words | the same array viewed as float32 |
+| `dump.weight_image` | `weights` (M entries of (K, N, 2) ints or None for a beam that is not valid), `n`, `k`, `m`, `base` | memory image of the weight dump |
+| `dump.state_image` | `state`, `base`, optional `n`, `k` | memory image of the state dump |
+| `dump.weight_job`, `dump.state_job` | `base` and the mode sizes | `(beat address, beats)` |
+| `dump.state_beat_index` | `n`, `k`, `j`, `i` | beat of entry (k, j, i) within the dump |
+| `dump.unpack`, `dump.weights_of_words` | a memory read back | words, and weights (M, K, N, 2) |
+
+`state` is an `sgr.TrainState` such as `IbModel.train_state()` returns. For a scan whose groups loaded different states (training went on between groups), `state` can be a list with one state per group of 16 bins. A refresh that takes the array in mid-group makes the group reload, and the frames that trained in between reach only the items after the break. Tests that need bit-exact results across such a break keep CTRL.TRAIN_EN clear during the scan. `model_scan` takes the delay rows, FC_FS, EPS and S_FLOOR from the model, so it must be called with the registers as they were at the scan's start.
+
+The weights of a weight dump are those the engine reads after the commit, as `IbModel.frame` records them per frame (`segment.weights`). A state dump shows the state table, so `state_image(model.train_state(), base)` is the expected image once training is quiet.
+
+## Capon scenario
+
+`mvdr.capon(rows, steer, lam, load)` gives the float64 spectrum 1/(a^H R^-1 a) for snapshots `rows` (F, N) and steering vectors `steer` (D, N), with R the lambda-weighted sum of x x^H plus `load` I and no 1/F, as the array accumulates it. `mvdr.peaks(values, count)` returns the indices of the local maxima of a spectrum, largest first.
+
+`mvdr.thesis_scenario(seed)` returns the scenario of "Digital Hardware Aspects of Multiantenna Algorithms" (Capon beamformer part) as block stimulus, a `mvdr.Thesis`. Two uncorrelated sources at 60 and 120 degrees from the axis of a four-element line array fill the band of one bin at 10 dB SNR against the noise in that band, and the spacing is half a wavelength at that bin's frequency. Every analysis frame trains, so the 120 frames are the 120 snapshots.
+
+| Field | Value |
+| --- | --- |
+| `n`, `k`, `m`, `p`, `r` | Mode: 4, 16, 1, 12, 1 with TRAIN set (P = 12 is the smallest that rule 10 allows at R = 1) |
+| `lam` | LAMBDA register, 0xFFFF |
+| `fc_fs` | FC_FS register, 4.0 |
+| `bin` | Bin of the sources, 2 |
+| `frames`, `samples` | 120 frames, input (960, 4, 2) as Q1.15 (re, im) integers, element n on lane n |
+| `delays`, `angles` | Delay rows 8 to 188 (181 rows of 4 taus, LSB 2^-16) for 0 to 180 degrees |
+
+The host loads the project's prototype for K = 16 and unity calibration, keeps UPDATE_PERIOD at 0, leaves EPS and S_FLOOR at reset, trains the 120 frames, clears TRAIN_EN and waits for TRAIN_BUSY low, and scans with LAST_DIR = 180 and SUM_BINS = 0. The expected words come from `scan.model_scan`, and the spectrum to check is column `bin` of the results. `mvdr.thesis_rows(scenario)` gives the calibrated samples X' (120, 4) of that bin as complex LSBs, the same as `model.spectrum()[:120, :, bin]` read as re + j im. `mvdr.thesis_reference(scenario, rows, eps, floor)` gives the float64 spectrum of those rows with the block's forgetting and loading, in the units of the scan results, and `mvdr.peak_angles(scenario, values)` the angles of its two largest peaks. The model test `test_thesis_peaks` (`make model-test`) finds the binary32 peaks at the float64 peaks on three seeds, and the levels agree within 0.0002 dB.
