@@ -45,6 +45,7 @@ CASES = {
     "sum_d4": ((0, 50, 50, 100, 1, 30), [(4, 4, 1, "sum", NONE), (7, 4, 1, "sum", NONE)]),
     "sum_d181": ((0, 70, 60, 100, 1, 6), [(7, 181, 1, "sum", NONE), (5, 181, 1, "ties", NONE)]),
     "sum_d256": ((0, 40, 40, 100, 1, 24), [(7, 256, 1, "sum", NONE), (4, 256, 1, "ties", NONE)]),
+    "sum_carry": ((0, 70, 70, 100, 1, 10), [(4, 40, 1, "carry", NONE), (5, 9, 1, "carry", NONE)]),
     "reduced": ((3, 70, 70, 100, 1, 16), [
         (5, 20, 0, "spread", NONE),
         (5, 33, 1, "sum", NONE),
@@ -108,6 +109,13 @@ def draw_values(rng, dirs, bins, kind):
             # Odd mantissas and exponents at most one apart, so most sums
             # drop exactly one set bit and fall halfway.
             man |= 1
+        if kind == "carry" and bins > 1:
+            # An all-ones first bin plus half an LSB or more rounds up past
+            # the top of the significand, so the exponent must step.
+            biased[:, 0] = np.clip(centre, 25, 253)
+            man[:, 0] = 2 * MAN_TOP - 1
+            biased[:, 1] = biased[:, 0] - 24
+            zero[:, :2] = False
     r_exp = np.zeros((dirs, bins), dtype=np.int64)
     for k in range(bins):
         for d in range(dirs):
