@@ -248,11 +248,11 @@ counts include the macros.
      - 1,477
      - -20
    * - ``ib_trn`` (see below)
-     - 53,426
+     - 53,997
      - 20 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``
-     - -262
-     - -262
-     - 403
+     - 46
+     - 46
+     - 519
      - -20
    * - ``ib_tst``
      - 93,228
@@ -262,19 +262,19 @@ counts include the macros.
      - 574
      - -20
    * - ``ib_sgr`` without PEs (see below)
-     - 38,048
+     - 37,863
      - none
-     - -704
-     - -704
-     - 410
+     - -72
+     - -72
+     - 364
      - 11
    * - ``ib_sgr_pe`` (one of sixteen, see below)
-     - 166,986
+     - 166,350
      - 2 ``fakeregfile_128x64``
-     - -1,179
-     - -1,179
-     - 121
-     - 27
+     - -854
+     - -854
+     - -52
+     - 11
    * - ``ib_stg`` (see below)
      - 24,564
      - 15 ``fakeregfile_128x64``
@@ -289,13 +289,35 @@ counts include the macros.
      - 570
      - 1,391
      - -20
+   * - ``ib_scn``
+     - 8,815
+     - 2 ``fakeregfile_128x64``
+     - 551
+     - 551
+     - 947
+     - 11
+   * - ``ib_dmp``
+     - 9,403
+     - none
+     - 451
+     - 451
+     - 1,412
+     - 11
 
-``ib_stg`` and ``ib_axw`` were synthesized with ``make synth-<unit>`` and an
-explicit unit list, and are not in the default list yet. ``ib_stg`` needs
+``ib_stg``, ``ib_axw``, ``ib_scn`` and ``ib_dmp`` were synthesized with ``make synth-<unit>``
+and an explicit unit list (for example ``make synth-ib_scn SYN_UNITS=ib_scn``),
+and are not in the default list yet. ``ib_stg`` needs
 ``SYNTH_MEMORY_MAX_BITS=16384`` because Yosys reads each copy of its sine table
 as a memory (listed in ``known_issues.rst``). Its delay table is 528 words of
 eight 24-bit entries, 82% of the macro bits. The writer's buffer holds two
-bursts of 16 beats, so one burst fills while the other drains. The solver
+bursts of 16 beats, so one burst fills while the other drains. The scan
+unit's running sums (256 x 32 bits) take two macros at half their width, and
+its 32 results are held in 1,024 flops, the credit window the solver is
+given. Its worst register-to-register path runs from the sums' macros
+through the adder's alignment, and its worst port path is the busy output. The dump unit
+keeps its weight word (1,024 bits), the state beat, the copied job request
+and the two-beat scan queue in flops, and no path runs from one of its inputs
+to an output. The solver
 sequencer ``ib_slv`` has not been synthesized. These rows are not in the totals
 below.
 
@@ -796,13 +818,16 @@ unless the row says so.
        21,019 cells.
    * - ``ib_trn``
      - ``slv_trn_hold`` through the offer mask to ``trn_sgr_offer``
-     - -262 ps
+     - -262 ps, now gone
      - A combinational feedthrough from the solver's hold input to the offer
-       that the array reads, which the unit budgets leave no time. At the top
-       level it would run from a flop in the solver through ``ib_trn`` into the
-       take logic of ``ib_sgr`` in one clock. Not fixed. The solver can raise
-       the hold one clock earlier, and the decimator then masks the offer with
-       a registered copy. The rest of ``ib_trn`` has 310 ps.
+       that the array reads, which the unit budgets leave no time. Fixed in
+       the RTL: the decimator masks late buffers with a registered copy of
+       the hold (``architecture.rst``, Update boundaries, gives the reason it
+       admits nothing late), and the solver is unchanged. The worst path of
+       ``make synth-ib_trn`` is now ``cal_ctn_blk`` to ``since_q`` at 46 ps.
+       The offer has 253 ps from ``older_q``, and the hold input has 1,107 ps
+       to its flops. Before ``repair_design`` the offer is at -62 ps, because
+       ``older_q`` drives its 33 loads unbuffered.
    * - ``ib_tst``
      - ``sgr_tst_adm_req`` to ``energy_bits_s1_q`` in ``ib_tst_adm``
      - +50 ps
@@ -813,24 +838,58 @@ unless the row says so.
    * - ``ib_sgr``
      - ``slv_sgr_hold`` to ``sgr_slv_rd_en``, ``sgr_trn_take`` and
        ``sgr_trn_rd_en``
-     - -704 ps
+     - -704 ps, now gone
      - A combinational feedthrough from the solver's hold input into the
-       takes and reads of the array, which the unit budgets leave no time.
-       Not fixed. A hold raised one clock earlier by the solver and
-       registered in the array removes it, as for ``ib_trn``. The rest of
-       the array without its PEs meets with 7 ps at the ``slv_sgr_avail``
-       inputs.
+       takes and reads of the array. Fixed in the RTL: takes and reads are
+       routed by a registered copy of the hold, which is the hold of the
+       clock their row was admitted in. The outputs now have 476 ps. With
+       only that change the worst path was the hold into the offer
+       multiplexer ahead of the bin choice (-33 ps, through 230 ps of fanout
+       buffers), so the registered copy now selects the offer as well and
+       admission pauses for the clock of a hold change.
+   * - ``ib_sgr``
+     - ``trn_sgr_offer`` and ``slv_sgr_avail`` to ``candidate_q`` in
+       ``ib_sgr_adm``
+     - -72 ps
+     - Not fixed. The round-robin bin choice searches the 64 bins of an
+       offer in the clock it arrives, and ABC maps the search as a long
+       priority chain. The same path had 7 ps last round and 92 ps in the run
+       with the -33 ps above, so the margin is within the spread of the
+       mapping. Registering the offer in the admission, or searching each
+       half of the bins in its own clock, would give it the room.
    * - ``ib_sgr_pe``
      - ``back_phase``, ``cfg`` and the room inputs through the visit choice to
        ``out_reserve_dest``, ``out_push_data`` and the other outputs
-     - -1,179 ps
+     - -1,179 ps, now gone
      - Combinational paths from the chain and the neighbouring PEs through the
-       PE to its outputs, which the unit budgets leave no time. Inside the
-       array they run from registers of the chain or of a neighbour through
-       one or two PEs in one clock, and those paths are not timed in either
-       run. Not fixed. The run is of the PE with its solve inputs
-       (``back_phase``, ``ib_sgr_pe_y``), and its register paths meet with
-       121 ps.
+       PE to its outputs. Fixed in the RTL without a change of schedule: the
+       reservation leaves through a register and the producer adds its own
+       pending reservation to the room it needs, the PE registers the
+       solver's hold and phase and the final flag of its configuration, and
+       the row of a d write is looked up a clock ahead. No PE output now
+       depends on a PE input in the same clock.
+   * - ``ib_sgr_pe``
+     - Arithmetic between a register and a port
+     - -854 ps
+     - Not fixed. What is left is pipeline depth against the port budgets of
+       ``make synth-ib_sgr_pe``. The worst outputs are ``out_push_data``
+       (-854 ps, the saturating x' subtract after the stage 3 registers, which
+       ABC maps as a ripple chain) and ``w_wr_value`` (-854 ps, the weight sum
+       and its normalization after the stage 8 registers). The worst inputs
+       are ``rows`` into the shift stage of ``ib_sgr_pe_scalar`` (-637 ps)
+       and ``cfg`` and ``prev_room`` through the visit choice to the u read
+       address (-282 ps and -102 ps). The phase register drives the output
+       multiplexers through a buffer tree (-350 ps). Each output feeds a
+       register of the next PE or of the row table with little logic between,
+       so inside the array these paths have close to a whole clock. Moving
+       the arithmetic behind a register would add a clock to the hop or to
+       the weight recurrence (``W_AT`` is already at its limit of
+       ``HOP + W_WRITE_AT - 5``). The x' subtract could instead move into
+       the receiving queue, which has the larger input budget, at the cost
+       of carrying the element and the product between PEs. The worst
+       register path is ``pop_side_q`` through the head multiplexer into the
+       squaring multiplier of ``ib_sgr_pe_scalar``, at -52 ps (121 ps last
+       round, with that logic unchanged).
 
 Not run
 -------
@@ -840,8 +899,8 @@ Not run
   a module of its own. The paths between the PEs and the rest of the array
   are timed only through the port budgets of the PE run.
 - ``ib_top`` as one netlist, for the size reason given above.
-- A passing ``make synth``. It fails on the feedthroughs of ``ib_trn``,
-  ``ib_sgr`` and ``ib_sgr_pe`` described above.
+- A passing ``make synth``. It fails on ``ib_sgr`` and ``ib_sgr_pe`` as
+  described above.
 - ``ib_sfb`` with its engines. The paths between ``ib_sfb`` and its engines
   are timed only through the port budgets of the engine run.
 - Placement, wires and the fast corner. Hold is checked at the slow corner

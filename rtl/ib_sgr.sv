@@ -200,16 +200,38 @@ module ib_sgr
   assign sgr_slv_n_elem = n_elem_q;
   assign sgr_slv_k_log2 = k_log2_q;
 
+  // A take leaves the clock after its admission, so it is routed by the hold
+  // of that clock. The registered copy also keeps the solver's hold off the
+  // path to the take and read outputs, and it selects the offer that the
+  // bin choice searches, so the hold does not run into that search either.
+  // The solver changes the hold only while the array is idle and offers
+  // nothing in the clock of a change, so admission stops for that one clock
+  // and a row's reads follow the same copy.
+  logic hold_q;
+  logic admit_held;
+  logic hold_steady;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= slv_sgr_hold;
+    end
+  end
+
+  assign hold_steady = slv_sgr_hold == hold_q;
+  assign admit_held  = hold_steady && hold_q;
+
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_chain
     localparam int unsigned FIRST = chain * CHAIN_PES;
     logic take;
     logic rd_en;
 
     // Solve rows are taken and read from the solver, never from the buffer.
-    assign sgr_trn_take[chain]  = take && !slv_sgr_hold;
-    assign sgr_slv_take[chain]  = take && slv_sgr_hold;
-    assign sgr_trn_rd_en[chain] = rd_en && !slv_sgr_hold;
-    assign sgr_slv_rd_en[chain] = rd_en && slv_sgr_hold;
+    assign sgr_trn_take[chain]  = take && !hold_q;
+    assign sgr_slv_take[chain]  = take && hold_q;
+    assign sgr_trn_rd_en[chain] = rd_en && !hold_q;
+    assign sgr_slv_rd_en[chain] = rd_en && hold_q;
 
     ib_sgr_chain #(
         .PE_COUNT(CHAIN_PES)
@@ -219,7 +241,8 @@ module ib_sgr
         .clear(ctrl_dp_clear),
         .n_elem(n_elem_q),
         .k_log2(k_log2_q),
-        .admit_enable(slv_sgr_hold || (admit_base && trn_sgr_offer[chain].gen == gen_q)),
+        .admit_enable(admit_held
+            || (hold_steady && !hold_q && admit_base && trn_sgr_offer[chain].gen == gen_q)),
         .lambda(lambda_q),
         .linv(linv),
         .solve_mode(slv_sgr_hold),
@@ -229,7 +252,7 @@ module ib_sgr
         .solve_x(slv_sgr_rd_data[chain]),
         .result_valid(sgr_slv_result_valid[chain]),
         .result_data(sgr_slv_result_data[chain]),
-        .avail(slv_sgr_hold ? slv_sgr_avail[chain] : trn_sgr_offer[chain].avail),
+        .avail(hold_q ? slv_sgr_avail[chain] : trn_sgr_offer[chain].avail),
         .take(take),
         .take_bin(sgr_trn_take_bin[chain]),
         .rd_en(rd_en),

@@ -78,26 +78,28 @@ module ib_sgr_pe
     output ib_sgr_x_t result_data
 );
 
-  localparam int unsigned HALF = SGR_X_W / 2;
-  localparam int unsigned PART_W = SGR_X_W + HALF + 1;
-  localparam int unsigned PROD_SUM_W = 2 * SGR_X_W + 2;
-  localparam int unsigned PR_W = PROD_SUM_W - SGR_U_FRAC;
   localparam int unsigned ISSUE = READ_LEAD - 1;  // issue stages before the head pop
-  localparam int signed X_TOP = 2 ** (SGR_X_W - 1) - 1;
-  localparam int signed X_BOTTOM = -(2 ** (SGR_X_W - 1));
-  localparam int unsigned ACC_W = PR_W + $clog2(ELEM_MAX);  // sum of a row's rounded products
-  localparam int signed V_TOP = 2 ** (SLV_V_W - 1) - 1;
-  localparam int signed V_BOTTOM = -(2 ** (SLV_V_W - 1));
 
-  function automatic logic signed [SLV_V_W-1:0] sat_v(input logic signed [ACC_W-1:0] value);
-    if (value > ACC_W'(V_TOP)) begin
-      sat_v = SLV_V_W'(V_TOP);
-    end else if (value < ACC_W'(V_BOTTOM)) begin
-      sat_v = SLV_V_W'(V_BOTTOM);
+  // MODE COPIES
+  // The PE works from registered copies of the solver's hold and phase, so no
+  // path runs from the solver through a PE to its outputs. Both change only
+  // while the array is empty, and the first visit after a change is chosen
+  // at least a clock later.
+  logic solve_q;
+  logic back_q;
+  logic final_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      solve_q <= 1'b0;
+      back_q  <= 1'b0;
+      final_q <= 1'b0;
     end else begin
-      sat_v = SLV_V_W'(value);
+      solve_q <= solve_mode;
+      back_q  <= back_phase;
+      final_q <= cfg.final_b;
     end
-  endfunction
+  end
 
   // INPUT QUEUES
   logic f_visit_valid;
@@ -145,8 +147,8 @@ module ib_sgr_pe
   // forward room lets a producer start its next visit before this PE has
   // popped the last one, which removes a bubble of about six clocks a row.
 
-  assign f_room = solve_mode ? f_room_full : f_room_full - QCNT_W'(F_EXTRA);
-  assign b_room = solve_mode ? b_room_full : b_room_full - QCNT_W'(B_DEPTH - B_TRAIN_DEPTH);
+  assign f_room = solve_q ? f_room_full : f_room_full - QCNT_W'(F_EXTRA);
+  assign b_room = solve_q ? b_room_full : b_room_full - QCNT_W'(B_DEPTH - B_TRAIN_DEPTH);
 
   ib_sgr_queue #(
       .DEPTH(B_DEPTH)
@@ -180,6 +182,8 @@ module ib_sgr_pe
   logic [NCNT_W-1:0] len_b_side;
   logic [NCNT_W-1:0] out_less;
   logic [QCNT_W-1:0] f_dest_room;
+  logic [QCNT_W-1:0] need_f;
+  logic [QCNT_W-1:0] need_b;
   logic b_ready;
   logic f_ready;
   logic pick;
@@ -187,6 +191,8 @@ module ib_sgr_pe
   logic [NCNT_W-1:0] pick_len;
   logic [ROW_W-1:0] pick_tag;
   ib_sgr_dest_e pick_dest;
+  ib_sgr_dest_e reserve_dest_q;
+  logic [QCNT_W-1:0] reserve_count_q;
 
   always_comb begin
     case (cfg.dest_f)
@@ -197,12 +203,20 @@ module ib_sgr_pe
     endcase
   end
 
-  assign len_f_side = back_phase ? cfg.len_b : cfg.len_f;
-  assign len_b_side = back_phase ? cfg.len_f : cfg.len_b;
-  assign out_less = back_phase ? '0 : NCNT_W'(1);
-  assign b_ready = cfg.active_b && b_visit_valid
-      && (cfg.final_b || prev_room >= QCNT_W'(len_b_side - out_less));
-  assign f_ready = cfg.active_f && f_visit_valid && f_dest_room >= QCNT_W'(len_f_side - out_less);
+  assign len_f_side = back_q ? cfg.len_b : cfg.len_f;
+  assign len_b_side = back_q ? cfg.len_f : cfg.len_b;
+  assign out_less = back_q ? '0 : NCNT_W'(1);
+
+  // The reservation leaves through a register and reaches the destination's
+  // room a clock later. Each queue has one producer in a mode, which adds its
+  // own pending reservation to the room it needs, so every choice is the one
+  // an immediate reservation would give.
+  assign need_f = QCNT_W'(len_f_side - out_less)
+      + ((reserve_dest_q == cfg.dest_f) ? reserve_count_q : '0);
+  assign need_b = QCNT_W'(len_b_side - out_less)
+      + ((reserve_dest_q == DEST_PREV) ? reserve_count_q : '0);
+  assign b_ready = cfg.active_b && b_visit_valid && (cfg.final_b || prev_room >= need_b);
+  assign f_ready = cfg.active_f && f_visit_valid && f_dest_room >= need_f;
   assign pick = wait_q == '0 && (b_ready || f_ready);
   assign pick_b = b_ready;
   assign pick_len = pick_b ? len_b_side : len_f_side;
@@ -211,8 +225,23 @@ module ib_sgr_pe
 
   assign f_take = pick && !pick_b;
   assign b_take = pick && pick_b;
-  assign out_reserve_dest = pick ? pick_dest : DEST_NONE;
-  assign out_reserve_count = QCNT_W'(pick_len - out_less);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_dest_q <= DEST_NONE;
+    end else if (clear) begin
+      reserve_dest_q <= DEST_NONE;
+    end else begin
+      reserve_dest_q <= pick ? pick_dest : DEST_NONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pick) reserve_count_q <= QCNT_W'(pick_len - out_less);
+  end
+
+  assign out_reserve_dest  = reserve_dest_q;
+  assign out_reserve_count = reserve_count_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,102 +256,16 @@ module ib_sgr_pe
   end
 
   // STATE READS
-  // d at the decision, then one u word a clock for every element after the
-  // head. Training rows and the first loading row of a bin read the store,
-  // every other row the working copy. A backward solve visit serves the
-  // other row of the side and walks its u words downwards, in stream order.
-  // Only the kind, the source and the beam of a row are read here.
+  // The kind, the source and the beam of a row are all that is read here.
   /* verilator lint_off UNUSEDSIGNAL */
   ib_sgr_row_t pick_row;
   /* verilator lint_on UNUSEDSIGNAL */
   logic pick_store;
   logic pick_row_side;
   logic [UADDR_W-1:0] pick_group;
-  logic read_q;
-  logic u_read_q;
-  logic read_store_q;
-  logic [NCNT_W-1:0] u_left_q;
-  logic [TST_RD_LAT-1:0] d_return_q;
-  logic [TST_RD_LAT-1:0] u_return_q;
-  logic [TST_RD_LAT-1:0] store_q;
-  logic u_down_q;
-
-  assign pick_row = rows[pick_tag];
-  assign pick_store = pick_row.kind == KIND_TRAIN || (pick_row.kind == KIND_LOAD && pick_row.stored);
-  // The middle PE of an odd N holds a single row, on side 0.
-  assign pick_row_side = pick_b ^ (back_phase && cfg.active_b);
-  assign pick_group = pick_row_side ? cfg.offset_b : '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      read_q <= 1'b0;
-      u_read_q <= 1'b0;
-      u_left_q <= '0;
-      d_return_q <= '0;
-      u_return_q <= '0;
-    end else if (clear) begin
-      read_q <= 1'b0;
-      u_read_q <= 1'b0;
-      u_left_q <= '0;
-      d_return_q <= '0;
-      u_return_q <= '0;
-    end else begin
-      read_q <= pick;
-      d_return_q <= {d_return_q[TST_RD_LAT-2:0], read_q};
-      u_return_q <= {u_return_q[TST_RD_LAT-2:0], u_read_q};
-      if (pick) begin
-        u_read_q <= pick_len > NCNT_W'(1);
-        u_left_q <= (pick_len > NCNT_W'(1)) ? pick_len - NCNT_W'(2) : '0;
-      end else begin
-        u_read_q <= u_left_q != '0;
-        if (u_left_q != '0) u_left_q <= u_left_q - NCNT_W'(1);
-      end
-    end
-  end
-
-  // The source flag of a read travels beside it to the data.
-  logic [WC_UAW-1:0] wc_u_rd_addr_q;
-  logic [WC_DAW-1:0] wc_d_rd_addr_q;
-  logic [WC_ZAW-1:0] wc_z_rd_addr_q;
-
-  always_ff @(posedge clk) begin
-    if (pick) begin
-      read_store_q <= pick_store;
-      d_rd_addr <= {row_bins[pick_tag], pick_row_side};
-      u_rd_bin <= row_bins[pick_tag];
-      wc_d_rd_addr_q <= {row_bins[pick_tag][SLOT_WC_W-1:0], pick_row_side};
-      wc_z_rd_addr_q <= {row_bins[pick_tag][SLOT_WC_W-1:0], pick_row.beam, pick_row_side};
-      u_down_q <= back_phase;
-      if (back_phase) begin
-        u_rd_addr <= row_ubases[pick_tag] + pick_group + UADDR_W'(pick_len - NCNT_W'(2));
-        wc_u_rd_addr_q <= row_cbases[pick_tag] + WC_UAW'(pick_group)
-            + WC_UAW'(pick_len - NCNT_W'(2));
-      end else begin
-        u_rd_addr <= row_ubases[pick_tag] + pick_group;
-        wc_u_rd_addr_q <= row_cbases[pick_tag] + WC_UAW'(pick_group);
-      end
-    end else if (u_left_q != '0) begin
-      u_rd_addr <= u_down_q ? u_rd_addr - UADDR_W'(1) : u_rd_addr + UADDR_W'(1);
-      wc_u_rd_addr_q <= u_down_q ? wc_u_rd_addr_q - WC_UAW'(1) : wc_u_rd_addr_q + WC_UAW'(1);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    store_q <= {store_q[TST_RD_LAT-2:0], read_store_q};
-  end
-
-  assign d_rd_en = read_q && read_store_q;
-  assign u_rd_en = u_read_q && read_store_q;
-
-  // WORKING COPY
-  // The copy answers in one clock and is registered once, so its data lines
-  // up with the store's two-clock reads.
-  ib_dq_t wc_d_rd_data;
-  ib_u_t wc_u_rd_data;
-  ib_sgr_x_t wc_z_rd_data;
-  ib_dq_t wc_d_q;
-  ib_u_t wc_u_q;
-  ib_sgr_x_t z_q;
+  ib_dq_t dq_q;
+  ib_u_t u_word_q;
+  ib_sgr_x_t zv_q;
   logic wc_d_wr_en;
   logic [WC_DAW-1:0] wc_d_wr_addr;
   logic wc_u_wr_en;
@@ -330,64 +273,46 @@ module ib_sgr_pe
   logic z_wr_en;
   logic [WC_ZAW-1:0] z_wr_addr;
 
-  ib_ram_1r1w #(
-      .DEPTH(WC_DEPTH_D),
-      .WIDTH($bits(ib_dq_t))
-  ) u_wc_d (
+  assign pick_row = rows[pick_tag];
+  assign pick_store = pick_row.kind == KIND_TRAIN || (pick_row.kind == KIND_LOAD && pick_row.stored);
+  // The middle PE of an odd N holds a single row, on side 0.
+  assign pick_row_side = pick_b ^ (back_q && cfg.active_b);
+  assign pick_group = pick_row_side ? cfg.offset_b : '0;
+
+  ib_sgr_pe_read u_read (
       .clk(clk),
-      .wr_en(wc_d_wr_en),
-      .wr_addr(wc_d_wr_addr),
-      .wr_data(d_wr_data),
-      .rd_en(read_q && !read_store_q),
-      .rd_addr(wc_d_rd_addr_q),
-      .rd_data(wc_d_rd_data)
+      .rst_n(rst_n),
+      .clear(clear),
+      .back_phase(back_q),
+      .pick(pick),
+      .pick_len(pick_len),
+      .pick_store(pick_store),
+      .pick_side(pick_row_side),
+      .pick_group(pick_group),
+      .pick_bin(row_bins[pick_tag]),
+      .pick_ubase(row_ubases[pick_tag]),
+      .pick_cbase(row_cbases[pick_tag]),
+      .pick_beam(pick_row.beam),
+      .d_rd_en(d_rd_en),
+      .d_rd_addr(d_rd_addr),
+      .d_rd_data(d_rd_data),
+      .u_rd_en(u_rd_en),
+      .u_rd_addr(u_rd_addr),
+      .u_rd_bin(u_rd_bin),
+      .u_rd_data(u_rd_data),
+      .wc_d_wr_en(wc_d_wr_en),
+      .wc_d_wr_addr(wc_d_wr_addr),
+      .wc_d_wr_data(d_wr_data),
+      .wc_u_wr_en(wc_u_wr_en),
+      .wc_u_wr_addr(wc_u_wr_addr),
+      .wc_u_wr_data(u_wr_data),
+      .z_wr_en(z_wr_en),
+      .z_wr_addr(z_wr_addr),
+      .z_wr_data(pop_head),
+      .dq(dq_q),
+      .u_word(u_word_q),
+      .zv(zv_q)
   );
-
-  ib_ram_1r1w #(
-      .DEPTH(WC_DEPTH_U),
-      .WIDTH($bits(ib_u_t))
-  ) u_wc_u (
-      .clk(clk),
-      .wr_en(wc_u_wr_en),
-      .wr_addr(wc_u_wr_addr),
-      .wr_data(u_wr_data),
-      .rd_en(u_read_q && !read_store_q),
-      .rd_addr(wc_u_rd_addr_q),
-      .rd_data(wc_u_rd_data)
-  );
-
-  ib_ram_1r1w #(
-      .DEPTH(WC_DEPTH_Z),
-      .WIDTH($bits(ib_sgr_x_t))
-  ) u_wc_z (
-      .clk(clk),
-      .wr_en(z_wr_en),
-      .wr_addr(z_wr_addr),
-      .wr_data(pop_head),
-      .rd_en(read_q && back_phase),
-      .rd_addr(wc_z_rd_addr_q),
-      .rd_data(wc_z_rd_data)
-  );
-
-  always_ff @(posedge clk) begin
-    if (d_return_q[0]) begin
-      wc_d_q <= wc_d_rd_data;
-      z_q <= wc_z_rd_data;
-    end
-    if (u_return_q[0]) wc_u_q <= wc_u_rd_data;
-  end
-
-  ib_dq_t dq_q;
-  ib_u_t u_word_q;
-  ib_sgr_x_t zv_q;
-
-  always_ff @(posedge clk) begin
-    if (d_return_q[TST_RD_LAT-1]) begin
-      dq_q <= store_q[TST_RD_LAT-1] ? d_rd_data : wc_d_q;
-      zv_q <= z_q;
-    end
-    if (u_return_q[TST_RD_LAT-1]) u_word_q <= store_q[TST_RD_LAT-1] ? u_rd_data : wc_u_q;
-  end
 
   // ISSUE STAGES
   logic [ISSUE:1] issue_valid_q;
@@ -413,7 +338,7 @@ module ib_sgr_pe
       issue_tag_q[1] <= pick_tag;
       issue_len_q[1] <= pick_len;
       issue_dest_q[1] <= pick_dest;
-      issue_result_q[1] <= back_phase && pick_b && cfg.final_b;
+      issue_result_q[1] <= back_q && pick_b && cfg.final_b;
     end
     for (int stage = 2; stage <= ISSUE; stage++) begin
       if (issue_valid_q[stage-1]) begin
@@ -453,8 +378,8 @@ module ib_sgr_pe
     announce_tag_q <= {announce_tag_q[BACK_DELAY-1:1], issue_tag_q[ANNOUNCE_AT]};
   end
 
-  assign out_announce_dest = back_phase ? announce_dest_q[BACK_DELAY] : announce_dest;
-  assign out_announce_tag  = back_phase ? announce_tag_q[BACK_DELAY] : issue_tag_q[ANNOUNCE_AT];
+  assign out_announce_dest = back_q ? announce_dest_q[BACK_DELAY] : announce_dest;
+  assign out_announce_tag  = back_q ? announce_tag_q[BACK_DELAY] : issue_tag_q[ANNOUNCE_AT];
 
   // POPS
   // The last step of a backward solve visit pops nothing: it is the slot
@@ -499,7 +424,7 @@ module ib_sgr_pe
   assign pop_active = pop_left_q != '0;
   assign pop_first = pop_active && pop_index_q == '0;
   assign pop_last = pop_active && pop_index_q == pop_len_q - NCNT_W'(1);
-  assign pop_phantom = pop_last && back_phase;
+  assign pop_phantom = pop_last && back_q;
   assign f_pop = pop_active && !pop_side_q && !pop_phantom;
   assign b_pop = pop_active && pop_side_q && !pop_phantom;
   assign pop_head = pop_side_q ? b_head : f_head;
@@ -513,231 +438,39 @@ module ib_sgr_pe
   assign z_wr_en   = pop_first && pop_row.kind == KIND_FORWARD;
   assign z_wr_addr = {row_bins[pop_tag_q][SLOT_WC_W-1:0], pop_row.beam, pop_side_q};
 
-  // STREAM x'_i = sat(x_i - rnd(x_j u_ji, SGR_U_FRAC))
-  // Element i's product starts while element i - 1 is popped, using the
-  // head straight from the queue for the first one. A backward solve visit
-  // multiplies every element by conj(u) as it is popped, passes it on and
-  // sums the rounded products.
-  ib_sgr_x_t head_q;
-  ib_sgr_x_t x_source;
-  logic product_s1;
-  logic product_s2_q;
-  logic product_s3_q;
-  logic phantom_s2_q;
-  logic phantom_s3_q;
-  logic [1:0] slot_q;  // turns over backward solve visits
-  logic [1:0] slot_s2_q;
-  logic [1:0] slot_s3_q;
-  logic result_s2_q;
-  logic result_s3_q;
-  ib_sgr_dest_e dest_s2_q;
-  ib_sgr_dest_e dest_s3_q;
-  ib_u_t u_s2_q;
-  ib_u_t u_s3_q;
-  ib_sgr_x_t element_s2_q;
-  logic signed [PART_W-1:0] rr_high_s2_q;
-  logic signed [PART_W-1:0] rr_low_s2_q;
-  logic signed [PART_W-1:0] ii_high_s2_q;
-  logic signed [PART_W-1:0] ii_low_s2_q;
-  logic signed [PART_W-1:0] ri_high_s2_q;
-  logic signed [PART_W-1:0] ri_low_s2_q;
-  logic signed [PART_W-1:0] ir_high_s2_q;
-  logic signed [PART_W-1:0] ir_low_s2_q;
+  // x STREAM AND BACKWARD SOLVE OUTPUT
+  logic element_valid;
+  ib_sgr_x_t element_x;
+  ib_u_t element_u;
 
-  assign product_s1 = pop_active && !pop_last;
-  assign x_source   = (pop_first || back_phase) ? pop_head : head_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      product_s2_q <= 1'b0;
-      product_s3_q <= 1'b0;
-      phantom_s2_q <= 1'b0;
-      phantom_s3_q <= 1'b0;
-      slot_q <= '0;
-    end else if (clear) begin
-      product_s2_q <= 1'b0;
-      product_s3_q <= 1'b0;
-      phantom_s2_q <= 1'b0;
-      phantom_s3_q <= 1'b0;
-      slot_q <= '0;
-    end else begin
-      product_s2_q <= product_s1;
-      product_s3_q <= product_s2_q;
-      phantom_s2_q <= pop_phantom;
-      phantom_s3_q <= phantom_s2_q;
-      if (pop_phantom) slot_q <= (slot_q == 2'(BACK_SLOTS - 1)) ? '0 : slot_q + 2'd1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pop_first) begin
-      head_q <= pop_head;
-    end
-    if (product_s1) begin
-      rr_high_s2_q <= x_source.re * $signed(u_word_q.re[SGR_U_W-1:HALF]);
-      rr_low_s2_q  <= x_source.re * $signed({1'b0, u_word_q.re[HALF-1:0]});
-      ii_high_s2_q <= x_source.im * $signed(u_word_q.im[SGR_U_W-1:HALF]);
-      ii_low_s2_q  <= x_source.im * $signed({1'b0, u_word_q.im[HALF-1:0]});
-      ri_high_s2_q <= x_source.re * $signed(u_word_q.im[SGR_U_W-1:HALF]);
-      ri_low_s2_q  <= x_source.re * $signed({1'b0, u_word_q.im[HALF-1:0]});
-      ir_high_s2_q <= x_source.im * $signed(u_word_q.re[SGR_U_W-1:HALF]);
-      ir_low_s2_q  <= x_source.im * $signed({1'b0, u_word_q.re[HALF-1:0]});
-      u_s2_q       <= u_word_q;
-      element_s2_q <= pop_head;
-    end
-    if (product_s1 || pop_phantom) begin
-      dest_s2_q   <= pop_dest_q;
-      result_s2_q <= pop_result_q;
-      slot_s2_q   <= slot_q;
-    end
-  end
-
-  logic signed [PR_W-1:0] product_re_s3_q;
-  logic signed [PR_W-1:0] product_im_s3_q;
-  ib_sgr_x_t element_s3_q;
-  logic signed [PROD_SUM_W-1:0] product_re;
-  logic signed [PROD_SUM_W-1:0] product_im;
-  logic signed [PROD_SUM_W-1:0] ii_sum;
-  logic signed [PROD_SUM_W-1:0] ri_sum;
-
-  // conj(u) for the backward solve only flips the sign of two partial sums.
-  assign ii_sum = (PROD_SUM_W'(ii_high_s2_q) <<< HALF) + PROD_SUM_W'(ii_low_s2_q);
-  assign ri_sum = (PROD_SUM_W'(ri_high_s2_q) <<< HALF) + PROD_SUM_W'(ri_low_s2_q);
-  assign product_re = (PROD_SUM_W'(rr_high_s2_q) <<< HALF) + PROD_SUM_W'(rr_low_s2_q)
-      + (back_phase ? ii_sum : -ii_sum) + (PROD_SUM_W'(1) <<< (SGR_U_FRAC - 1));
-  assign product_im = (back_phase ? -ri_sum : ri_sum)
-      + (PROD_SUM_W'(ir_high_s2_q) <<< HALF) + PROD_SUM_W'(ir_low_s2_q)
-      + (PROD_SUM_W'(1) <<< (SGR_U_FRAC - 1));
-
-  always_ff @(posedge clk) begin
-    if (product_s2_q) begin
-      product_re_s3_q <= PR_W'(product_re >>> SGR_U_FRAC);
-      product_im_s3_q <= PR_W'(product_im >>> SGR_U_FRAC);
-      element_s3_q <= back_phase ? element_s2_q : pop_head;
-      u_s3_q <= u_s2_q;
-    end
-    if (product_s2_q || phantom_s2_q) begin
-      dest_s3_q   <= dest_s2_q;
-      result_s3_q <= result_s2_q;
-      slot_s3_q   <= slot_s2_q;
-    end
-  end
-
-  function automatic logic signed [SGR_X_W-1:0] sat_x(input logic signed [PR_W:0] value);
-    if (value > (PR_W + 1)'(X_TOP)) begin
-      sat_x = SGR_X_W'(X_TOP);
-    end else if (value < (PR_W + 1)'(X_BOTTOM)) begin
-      sat_x = SGR_X_W'(X_BOTTOM);
-    end else begin
-      sat_x = SGR_X_W'(value);
-    end
-  endfunction
-
-  ib_sgr_x_t x_next;
-
-  assign x_next.re = sat_x((PR_W + 1)'(element_s3_q.re) - (PR_W + 1)'(product_re_s3_q));
-  assign x_next.im = sat_x((PR_W + 1)'(element_s3_q.im) - (PR_W + 1)'(product_im_s3_q));
-
-  // BACKWARD SOLVE SUM AND y
-  logic signed [ACC_W-1:0] acc_re_q;
-  logic signed [ACC_W-1:0] acc_im_q;
-  logic signed [ACC_W-1:0] acc_re_final_q[BACK_SLOTS];
-  logic signed [ACC_W-1:0] acc_im_final_q[BACK_SLOTS];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      acc_re_q <= '0;
-      acc_im_q <= '0;
-    end else if (clear || phantom_s3_q) begin
-      acc_re_q <= '0;
-      acc_im_q <= '0;
-    end else if (product_s3_q && back_phase) begin
-      acc_re_q <= acc_re_q + ACC_W'(product_re_s3_q);
-      acc_im_q <= acc_im_q + ACC_W'(product_im_s3_q);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (phantom_s3_q) begin
-      acc_re_final_q[slot_s3_q] <= acc_re_q;
-      acc_im_final_q[slot_s3_q] <= acc_im_q;
-    end
-  end
-
-  ib_sgr_x_t y_value[BACK_SLOTS];
-
-  ib_sgr_pe_y u_y (
+  ib_sgr_pe_stream u_stream (
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
-      .start(pop_first && back_phase),
-      .start_slot(slot_q),
-      .start_q(dq_q.q),
-      .start_r(pop_row.linv),
-      .start_z(zv_q),
-      .y_value(y_value)
+      .back_phase(back_q),
+      .pop_active(pop_active),
+      .pop_first(pop_first),
+      .pop_last(pop_last),
+      .pop_phantom(pop_phantom),
+      .pop_head(pop_head),
+      .pop_dest(pop_dest_q),
+      .pop_result(pop_result_q),
+      .u_word(u_word_q),
+      .q(dq_q.q),
+      .linv(pop_row.linv),
+      .zv(zv_q),
+      .out_push_dest(out_push_dest),
+      .out_push_data(out_push_data),
+      .result_valid(result_valid),
+      .result_data(result_data),
+      .element_valid(element_valid),
+      .element_x(element_x),
+      .element_u(element_u)
   );
-
-  // BACKWARD SOLVE OUTPUT LINE
-  logic [BACK_DELAY:1] line_valid_q;
-  logic [BACK_DELAY:1] line_result_q;
-  logic [BACK_DELAY:1] line_append_q;
-  logic [BACK_DELAY:1][1:0] line_slot_q;
-  ib_sgr_dest_e [BACK_DELAY:1] line_dest_q;
-  ib_sgr_x_t [BACK_DELAY:1] line_data_q;
-  ib_sgr_x_t appended;
-
-  assign appended.re = sat_v(
-      ACC_W'(y_value[line_slot_q[BACK_DELAY-1]].re) - acc_re_final_q[line_slot_q[BACK_DELAY-1]]
-  );
-  assign appended.im = sat_v(
-      ACC_W'(y_value[line_slot_q[BACK_DELAY-1]].im) - acc_im_final_q[line_slot_q[BACK_DELAY-1]]
-  );
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      line_valid_q <= '0;
-    end else if (clear) begin
-      line_valid_q <= '0;
-    end else begin
-      line_valid_q <= {line_valid_q[BACK_DELAY-1:1], back_phase && (product_s3_q || phantom_s3_q)};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    line_result_q[1] <= result_s3_q;
-    line_append_q[1] <= phantom_s3_q;
-    line_slot_q[1]   <= slot_s3_q;
-    line_dest_q[1]   <= dest_s3_q;
-    line_data_q[1]   <= element_s3_q;
-    for (int stage = 2; stage <= BACK_DELAY; stage++) begin
-      line_result_q[stage] <= line_result_q[stage-1];
-      line_append_q[stage] <= line_append_q[stage-1];
-      line_slot_q[stage]   <= line_slot_q[stage-1];
-      line_dest_q[stage]   <= line_dest_q[stage-1];
-      line_data_q[stage]   <= line_data_q[stage-1];
-    end
-    if (line_append_q[BACK_DELAY-1]) begin
-      line_data_q[BACK_DELAY] <= appended;
-    end
-  end
-
-  always_comb begin
-    if (back_phase) begin
-      out_push_dest = line_valid_q[BACK_DELAY] ? line_dest_q[BACK_DELAY] : DEST_NONE;
-      out_push_data = line_data_q[BACK_DELAY];
-    end else begin
-      out_push_dest = product_s3_q ? dest_s3_q : DEST_NONE;
-      out_push_data = x_next;
-    end
-  end
-
-  assign result_valid = back_phase && line_valid_q[BACK_DELAY] && line_result_q[BACK_DELAY];
-  assign result_data  = line_data_q[BACK_DELAY];
 
   // SCALAR PATH
   logic d_write;
-  logic [ROW_W-1:0] d_write_tag;
+  logic [ROW_W-1:0] d_write_next_tag;
   logic d_write_side;
   logic update_start;
   logic update_side;
@@ -763,7 +496,7 @@ module ib_sgr_pe
       .w_wr_tag(w_wr_tag),
       .w_wr_value(w_wr_value),
       .d_wr_valid(d_write),
-      .d_wr_tag(d_write_tag),
+      .d_wr_next_tag(d_write_next_tag),
       .d_wr_side(d_write_side),
       .d_wr_data(d_wr_data),
       .upd_start(update_start),
@@ -780,19 +513,26 @@ module ib_sgr_pe
   // STATE WRITES
   // Training rows write the store and loading rows the working copy. The
   // solve rows write nothing.
-  ib_sgr_kind_e d_write_kind;
+  // The row of a d write is looked up a clock ahead, so the write port is
+  // driven from registers. A row's kind and bin hold while it is in flight.
+  ib_sgr_kind_e d_write_kind_q;
+  logic [CBIN_W-1:0] d_write_bin_q;
   ib_sgr_kind_e update_kind;
   logic [1:0] update_target;
   logic [UADDR_W-1:0] update_group;
   logic [1:0] u_wr_target;
   logic [UADDR_W-1:0] u_wr_index;
 
-  assign d_write_kind = rows[d_write_tag].kind;
-  assign d_wr_en = d_write && d_write_kind == KIND_TRAIN;
-  assign d_wr_addr = {row_bins[d_write_tag], d_write_side};
-  assign wc_d_wr_en = d_write && d_write_kind == KIND_LOAD;
-  assign wc_d_wr_addr = {row_bins[d_write_tag][SLOT_WC_W-1:0], d_write_side};
-  assign retire_valid = done_valid && done_side && cfg.final_b;
+  always_ff @(posedge clk) begin
+    d_write_kind_q <= rows[d_write_next_tag].kind;
+    d_write_bin_q  <= row_bins[d_write_next_tag];
+  end
+
+  assign d_wr_en = d_write && d_write_kind_q == KIND_TRAIN;
+  assign d_wr_addr = {d_write_bin_q, d_write_side};
+  assign wc_d_wr_en = d_write && d_write_kind_q == KIND_LOAD;
+  assign wc_d_wr_addr = {d_write_bin_q[SLOT_WC_W-1:0], d_write_side};
+  assign retire_valid = done_valid && done_side && final_q;
 
   assign update_kind = rows[update_tag].kind;
   assign update_target = {update_kind == KIND_LOAD, update_kind == KIND_TRAIN};
@@ -808,10 +548,10 @@ module ib_sgr_pe
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
-      .element_valid(product_s3_q),
-      .element_x(x_next),
-      .element_u(u_s3_q),
-      .start(update_start && !back_phase),
+      .element_valid(element_valid),
+      .element_x(element_x),
+      .element_u(element_u),
+      .start(update_start && !back_q),
       .start_len(update_side ? cfg.len_b : cfg.len_f),
       .start_addr(update_target[1] ? UADDR_W'(row_cbases[update_tag]) + update_group
           : row_ubases[update_tag] + update_group),

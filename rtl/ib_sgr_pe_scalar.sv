@@ -23,7 +23,7 @@ module ib_sgr_pe_scalar
 
     // STATE WRITE OF d AND q
     output logic               d_wr_valid,
-    output logic   [ROW_W-1:0] d_wr_tag,
+    output logic   [ROW_W-1:0] d_wr_next_tag,  // row of the write a clock ahead
     output logic               d_wr_side,
     output ib_dq_t             d_wr_data,
 
@@ -464,7 +464,7 @@ module ib_sgr_pe_scalar
   );
 
   assign d_wr_valid = valid_q[D_WRITE_AT];
-  assign d_wr_tag = tag_q[D_WRITE_AT];
+  assign d_wr_next_tag = tag_q[D_WRITE_AT-1];
   assign d_wr_side = side_q[D_WRITE_AT];
   assign d_wr_data.d = d_new_q[D_WRITE_AT];
   assign d_wr_data.q.man = q_new.man;

@@ -10,6 +10,7 @@ module ib_trn
     input logic                 ctrl_trn_enable,
     input logic     [UPD_W-1:0] ctrl_trn_period,
     input logic                 slv_trn_hold,
+    input logic                 slv_trn_mark,
 
     input logic                 cal_ctn_valid,
     input logic                 cal_ctn_first,
@@ -27,7 +28,7 @@ module ib_trn
     output logic trn_ctrl_skip,
     output logic trn_ctrl_busy,
     output logic trn_ctrl_boundary,
-    output logic trn_slv_early  // a buffer filled before the last boundary still holds rows
+    output logic trn_slv_early  // a buffer filled before the last boundary or mark still holds rows
 );
 
   // BUFFER SIZE
@@ -381,17 +382,33 @@ module ib_trn
   // HOLD FOR THE SOLVER
   // The buffer of the boundary frame is allocated in the clock of the pulse,
   // so the flags are cleared before that allocation sets its own. A boundary
-  // while the hold is up is skipped by control, so it clears nothing.
+  // during a refresh hold is skipped by control and clears nothing. A scan
+  // group or a dump hold asks with a mark, and the first boundary during
+  // such a hold marks as usual, because the refresh it starts takes over
+  // the hold.
+  logic mark_hold_q;  // the hold in force was asked for with a mark
+  logic mark_now;
+
+  assign mark_now = slv_trn_mark || (boundary_q && (!slv_trn_hold || mark_hold_q));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      mark_hold_q <= 1'b0;
       late_q <= '0;
     end else if (ctrl_dp_clear) begin
+      mark_hold_q <= 1'b0;
       late_q <= '0;
     end else begin
+      if (slv_trn_mark) begin
+        mark_hold_q <= 1'b1;
+      end else if (!slv_trn_hold || boundary_q) begin
+        mark_hold_q <= 1'b0;
+      end
+
       for (int buffer = 0; buffer < BUFFERS; buffer++) begin
         if (alloc_en && alloc_buf == 1'(buffer)) begin
           late_q[buffer] <= 1'b1;
-        end else if (boundary_q && !slv_trn_hold) begin
+        end else if (mark_now) begin
           late_q[buffer] <= 1'b0;
         end
       end
@@ -406,10 +423,27 @@ module ib_trn
   assign trn_ctrl_busy = state_q[0] != BUF_FREE || state_q[1] != BUF_FREE || pick_s1_q;
 
   // OFFER
+  // Late buffers are masked with the hold of the clock before, so no path
+  // runs from the solver through here into the array's admission. In the
+  // clock the hold rises the offer is still that of the clock before. This
+  // admits nothing late, because the array takes a bin only after seeing it
+  // on offer for two clocks, and the hold rises either with a mark, which
+  // clears the flags at the same edge, or a few clocks after a boundary,
+  // long before the boundary frame's buffer is full.
+  logic hold_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= slv_trn_hold;
+    end
+  end
+
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_offer
     assign trn_sgr_offer[chain].gen = buf_mode_q[older_q].gen;
     assign trn_sgr_offer[chain].avail =
-        (state_q[older_q] == BUF_FULL && !(slv_trn_hold && late_q[older_q]))
+        (state_q[older_q] == BUF_FULL && !(hold_q && late_q[older_q]))
         ? avail_q[older_q][chain] : '0;
   end
 

@@ -71,7 +71,7 @@ bind ib_sgr_pe ib_sgr_pe_chk u_ib_sgr_pe_chk (
     .pick(pick),
     .pick_b(pick_b),
     .wait_q(wait_q),
-    .u_left_q(u_left_q),
+    .u_left_q(u_read.u_left_q),
     .pop_left_q(pop_left_q),
     .f_pop(f_pop),
     .b_pop(b_pop),

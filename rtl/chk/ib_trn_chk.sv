@@ -16,6 +16,7 @@ module ib_trn_chk
     input logic          [CHAINS-1:0][CBIN_W-1:0] rd_bin,
     input logic                                   skip,
     input logic                                   hold,
+    input logic                                   mark,
     input logic                                   boundary,
     input logic                                   frame,
 
@@ -39,6 +40,11 @@ module ib_trn_chk
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || ctrl_dp_clear);
+
+  // A mark leaves late only the buffer allocated in its own clock.
+  logic [BUFFERS-1:0] alloc_mask;
+
+  assign alloc_mask = alloc_en ? BUFFERS'(1) << alloc_buf : '0;
 
   // ROWS TAKEN FROM THE BUFFER ON OFFER
   logic [CHAINS-1:0][CBIN_MAX-1:0]             taken_q;
@@ -96,6 +102,8 @@ module ib_trn_chk
   assert property (boundary |-> $past(frame));
   a_hold_late :
   assert property (hold && late_q[older_q] |-> offer[0].avail == '0 && offer[1].avail == '0);
+  a_mark_records :
+  assert property (mark |=> (late_q & ~$past(alloc_mask)) == '0);
 
   a_state_code :
   assert property (state_q[0] != 2'd3 && state_q[1] != 2'd3);
@@ -115,7 +123,8 @@ bind ib_trn ib_trn_chk #(
     .rd_en(sgr_trn_rd_en),
     .rd_bin(sgr_trn_rd_bin),
     .skip(trn_ctrl_skip),
-    .hold(slv_trn_hold),
+    .hold(hold_q),
+    .mark(slv_trn_mark),
     .boundary(trn_ctrl_boundary),
     .frame(in_frame),
     .state_q(state_q),

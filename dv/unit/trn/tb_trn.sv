@@ -34,6 +34,7 @@ module tb_trn;
   logic                                   trn_ctrl_skip;
   logic                                   trn_ctrl_busy;
   logic                                   slv_trn_hold = 1'b0;
+  logic                                   slv_trn_mark = 1'b0;
   logic                                   trn_slv_early;
 
   ib_trn u_dut (
@@ -44,6 +45,7 @@ module tb_trn;
       .ctrl_trn_enable(ctrl_trn_enable),
       .ctrl_trn_period(ctrl_trn_period),
       .slv_trn_hold(slv_trn_hold),
+      .slv_trn_mark(slv_trn_mark),
       .cal_ctn_valid(cal_ctn_valid),
       .cal_ctn_first(cal_ctn_first),
       .cal_ctn_blk(cal_ctn_blk),
@@ -169,6 +171,7 @@ module tb_trn;
   // and no element read due, and the next one is offered from then.
   typedef struct {
     int frame;
+    int started;  // clock of the first beat
     bit gen;
     int n_elem;
     int k_log2;
@@ -272,6 +275,7 @@ module tb_trn;
     end else begin
       buffer_t fresh;
       fresh.frame = frame;
+      fresh.started = now;
       fresh.gen = gen;
       fresh.n_elem = n_elem;
       fresh.k_log2 = k_log2;
@@ -465,6 +469,9 @@ module tb_trn;
   localparam int unsigned HOLD_WAIT_MAX = 20_000;  // hold rise to array taken
 
   bit hold_on = 1'b0;
+  bit mark_on = 1'b0;
+  bit mark_hold = 1'b0;  // the hold was raised with a mark
+  int ask_at = 200;  // clock of the next scan group's mark
   int hold_rise_at = 0;  // clock the pending hold rises, 0 when none
   int hold_since = 0;
   int release_at = 0;
@@ -509,10 +516,11 @@ module tb_trn;
   // so this runs after the solver step. The boundary frame's own buffer
   // stays late.
   task automatic solver_boundary();
-    if (!trn_ctrl_boundary || slv_trn_hold) return;
+    if (!trn_ctrl_boundary || (slv_trn_hold && !mark_hold)) return;
     foreach (buffers[i]) begin
       if (buffers[i].frame != last_first_frame) buffers[i].late = 1'b0;
     end
+    if (!slv_trn_mark) mark_hold = 1'b0;
     if (hold_on && hold_rise_at == 0) begin
       hold_rise_at = now + $urandom_range(1, 4);
     end
@@ -544,6 +552,47 @@ module tb_trn;
       if (head_late_full()) released_waiting++;
       slv_trn_hold = 1'b0;
       array_held   = 1'b0;
+    end
+  endtask
+
+  // With +mark, scan groups ask for the array at random times instead. Each
+  // ask raises the hold with a one-clock mark, which records the buffers as a
+  // boundary does. A buffer allocated in the clock the mark is sampled stays
+  // late, which is any frame whose first beat came one clock before it.
+  task automatic scan_step();
+    slv_trn_mark = 1'b0;
+    if (slv_trn_hold && head_late_full()) held_full_clocks++;
+    if (!slv_trn_hold) begin
+      if (now >= ask_at) begin
+        slv_trn_mark = 1'b1;
+        slv_trn_hold = 1'b1;
+        mark_hold = 1'b1;
+        hold_since = now;
+        foreach (buffers[i]) begin
+          if (buffers[i].started <= now - 2) buffers[i].late = 1'b0;
+        end
+      end
+    end else if (!array_held) begin
+      if (!trn_slv_early && !rows_in_flight()) begin
+        foreach (buffers[i]) begin
+          if (!buffers[i].late) begin
+            fail($sformatf(
+                 "array taken while frame %0d from before the mark holds rows", buffers[i].frame));
+          end
+        end
+        array_held = 1'b1;
+        release_at = now + $urandom_range(50, 400);
+        refreshes++;
+      end else if (now - hold_since > HOLD_WAIT_MAX) begin
+        fail("array never taken after the mark");
+        slv_trn_hold = 1'b0;
+      end
+    end else if (now >= release_at) begin
+      if (head_late_full()) released_waiting++;
+      slv_trn_hold = 1'b0;
+      array_held = 1'b0;
+      mark_hold = 1'b0;
+      ask_at = now + $urandom_range(1, 600);
     end
   endtask
 
@@ -598,6 +647,8 @@ module tb_trn;
       sgr_trn_rd_en = '0;
       sel_gen = 1'b0;
       slv_trn_hold = 1'b0;
+      slv_trn_mark = 1'b0;
+      mark_hold = 1'b0;
       array_held = 1'b0;
       hold_rise_at = 0;
     end else if (line.substr(0, 0) == "B") begin
@@ -675,6 +726,7 @@ module tb_trn;
       int period;
       if ($value$plusargs("period=%d", period)) ctrl_trn_period = UPD_W'(period);
       if ($test$plusargs("hold")) hold_on = 1'b1;
+      if ($test$plusargs("mark")) mark_on = 1'b1;
     end
     load_rows();
     stim_fd = $fopen({build, "/stim.txt"}, "r");
@@ -712,6 +764,7 @@ module tb_trn;
         drained++;
         if ((buffers.size() == 0 && reads.size() == 0 && skip_due.size() == 0 && !slv_trn_hold
              && hold_rise_at == 0) || drained > DRAIN_MAX) begin
+          slv_trn_mark = 1'b0;
           break;
         end
       end
@@ -719,6 +772,7 @@ module tb_trn;
         array_step(avail);
       end
       if (hold_on) solver_step();
+      if (mark_on) scan_step();
       solver_boundary();
       drive_line(line);
       update_release();
@@ -733,10 +787,9 @@ module tb_trn;
     $display("%0d rows taken, %0d elements checked", rows_taken, reads_checked);
     $display("%0d update boundaries seen, %0d due", boundaries_seen, boundaries_due);
     if (ctrl_trn_period != '0 && boundaries_due == 0) fail("no update boundary was due");
-    if (hold_on) begin
-      $display(
-          "%0d refreshes, %0d clocks a full late buffer waited, %0d released on the hold's fall",
-          refreshes, held_full_clocks, released_waiting);
+    if (hold_on || mark_on) begin
+      $display("%0d holds, %0d clocks a full late buffer waited, %0d released on the hold's fall",
+               refreshes, held_full_clocks, released_waiting);
       if (refreshes == 0 || held_full_clocks == 0 || released_waiting == 0) begin
         fail("the hold was not exercised against a full late buffer");
       end
