@@ -1,4 +1,4 @@
-// Weight solver sequencer: loads, solves and normalizes every bin on the training array.
+// Solver sequencer: refreshes, scan groups and the dump hold on the training array.
 module ib_slv
   import ib_pkg::*;
   import ib_sgr_pkg::*;
@@ -15,9 +15,17 @@ module ib_slv
     input  logic [ FLOOR_W-1:0] ctrl_slv_floor,
     output logic                slv_ctrl_busy,
     output logic                slv_ctrl_done,
+    input  logic                ctrl_slv_scan_start,
+    input  logic [   DIR_W-1:0] ctrl_slv_scan_last_dir,
+    input  logic                ctrl_slv_scan_stop,
+    input  logic                ctrl_slv_hold,
+    output logic                slv_ctrl_scan_busy,
+    output logic                slv_ctrl_scan_done,
+    output logic                slv_ctrl_held,
 
     // TRAINING DECIMATOR
     output logic slv_trn_hold,
+    output logic slv_trn_mark,
     input  logic trn_slv_early,
 
     // TRAINING ARRAY
@@ -61,7 +69,12 @@ module ib_slv
     output ib_wgt_t                slv_wst_wr_data,
     input  logic                   wst_slv_wr_ready,
     output logic                   slv_wst_done,
-    output logic    [BEAM_MAX-1:0] slv_wst_done_mask
+    output logic    [BEAM_MAX-1:0] slv_wst_done_mask,
+
+    // SCAN UNIT
+    output logic        slv_scn_valid,
+    output ib_scn_res_t slv_scn_res,
+    input  logic        scn_slv_credit
 );
 
   localparam int unsigned GROUPS_MAX = CBIN_MAX / SLOTS_WC;
@@ -72,10 +85,14 @@ module ib_slv
   localparam int unsigned OUT_DEPTH = 256;  // per chain
   localparam int unsigned FLIGHT_W = ROW_W + 2;
   localparam logic [LAMBDA_W:0] L_ONE = (LAMBDA_W + 1)'(1) << LAMBDA_W;
+  // The decimator may register the mark, so early is trusted only this many
+  // clocks after it.
+  localparam int unsigned MARK_SETTLE = 4;
+  localparam int unsigned SETTLE_W = $clog2(MARK_SETTLE + 1);
 
   typedef enum logic [3:0] {
     ST_IDLE,
-    ST_DRAIN,  // pre-boundary rows still train
+    ST_DRAIN,  // earlier rows still train
     ST_SETUP,  // 1/N
     ST_VALUES,  // waiting for s_k and w0 of the group
     ST_LOAD,
@@ -84,8 +101,17 @@ module ib_slv
     ST_BACK,
     ST_BACK_WAIT,
     ST_FINISH,
-    ST_STOP  // abort, waiting for the array to empty
+    ST_STOP,  // abort or scan stop, waiting for the array to empty
+    ST_SCAN,  // scan steps of the group
+    ST_SCAN_WAIT,  // last scan rows and their results, then release
+    ST_HELD  // array held empty for the state dump
   } state_e;
+
+  typedef enum logic [1:0] {
+    JOB_REFRESH,
+    JOB_SCAN,
+    JOB_HOLD
+  } job_e;
 
   function automatic logic [BEAM_W-1:0] first_beam(input logic [BEAM_MAX-1:0] beams);
     first_beam = '0;
@@ -96,6 +122,7 @@ module ib_slv
 
   // REFRESH STATE
   state_e state_q;
+  job_e job_q;
   logic [BEAM_MAX-1:0] beams_q;
   logic [EPS_W-1:0] eps_q;
   logic [FLOOR_W-1:0] floor_q;
@@ -105,12 +132,37 @@ module ib_slv
   logic [GROUP_W-1:0] group_last_q;
   logic [SLOT_WC_W-1:0] slot_last_q;  // last slot of a group
   logic stop;
+  logic scan_stop;
   logic early_q;
   logic [CHAINS-1:0][FLIGHT_W-1:0] flight_q;  // rows taken and not retired
   logic array_empty;
 
-  assign stop = ctrl_slv_abort && state_q != ST_IDLE && state_q != ST_STOP;
+  assign scan_stop = ctrl_slv_scan_stop && job_q == JOB_SCAN;
+  assign stop = (ctrl_slv_abort || scan_stop) && state_q != ST_IDLE && state_q != ST_STOP;
   assign array_empty = flight_q[0] == '0 && flight_q[1] == '0;
+
+  // JOBS AND SCAN WALK
+  logic refresh_want;
+  logic refresh_take;
+  logic refresh_latched;
+  logic hold_want;
+  logic [GROUP_W-1:0] scan_group;
+  logic [DIR_W-1:0] scan_dir;
+  logic [SLOT_WC_W-1:0] scan_slot;
+  logic [DIR_W-1:0] scan_last_dir;
+  logic scan_steps_done;
+  logic scan_last_step;
+  logic credits_ok;
+  logic scan_started_q;  // the step on offer was offered in an earlier clock
+  logic [CHAINS-1:0][DIR_W-1:0] retire_index;
+  logic wait_done;
+  logic scan_group_end;  // the group's last result handed over
+  logic scan_end;
+  logic [SETTLE_W-1:0] drain_settle_q;
+  logic forward_offer_q;  // a take in this clock is a forward row
+  logic [DIR_W-1:0] offer_dir_q;  // direction on offer in the clock before
+
+  assign slv_ctrl_held = state_q == ST_HELD;
 
   // ROW WALK
   // Every chain is offered the same step: the loading row n of each bin of
@@ -134,9 +186,50 @@ module ib_slv
   assign beams_after = beams_q & ~((BEAM_MAX'(2) << beam_q) - BEAM_MAX'(1));
   assign last_beam = beams_after == '0;
   assign next_beam = first_beam(beams_after);
-  assign offer_bin = CBIN_W'({group_q, slot_q});
-  assign step_done = (state_q == ST_LOAD || state_q == ST_FORWARD || state_q == ST_BACK)
-      && ((taken_q | sgr_slv_take) == {CHAINS{1'b1}});
+  assign offer_bin = CBIN_W'({group_q, (state_q == ST_SCAN) ? scan_slot : slot_q});
+  assign step_done = (state_q == ST_LOAD || state_q == ST_FORWARD || state_q == ST_BACK
+      || state_q == ST_SCAN) && ((taken_q | sgr_slv_take) == {CHAINS{1'b1}});
+
+  // JOBS, SCAN WALK AND CREDITS
+  ib_slv_scan #(
+      .GROUP_W(GROUP_W)
+  ) u_scan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .ctrl_slv_start(ctrl_slv_start),
+      .ctrl_slv_abort(ctrl_slv_abort),
+      .ctrl_slv_scan_start(ctrl_slv_scan_start),
+      .ctrl_slv_scan_last_dir(ctrl_slv_scan_last_dir),
+      .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
+      .ctrl_slv_hold(ctrl_slv_hold),
+      .scn_slv_credit(scn_slv_credit),
+      .refresh_running(job_q == JOB_REFRESH && state_q != ST_IDLE),
+      .scan_running(job_q == JOB_SCAN && state_q != ST_IDLE),
+      .refresh_take(refresh_take),
+      .scan_job(job_q == JOB_SCAN),
+      .scan_step(step_done && state_q == ST_SCAN),
+      .scan_group_end(scan_group_end),
+      .scan_end(scan_end),
+      .slot_last(slot_last_q),
+      .refresh_busy(slv_ctrl_busy),
+      .refresh_want(refresh_want),
+      .refresh_latched(refresh_latched),
+      .scan_busy(slv_ctrl_scan_busy),
+      .hold_want(hold_want),
+      .scan_group(scan_group),
+      .scan_dir(scan_dir),
+      .scan_slot(scan_slot),
+      .scan_last_dir(scan_last_dir),
+      .scan_steps_done(scan_steps_done),
+      .scan_last_step(scan_last_step),
+      .credits_ok(credits_ok),
+      .sgr_slv_take(sgr_slv_take),
+      .forward_offer(forward_offer_q),
+      .offer_dir(offer_dir_q),
+      .sgr_slv_retire_row(sgr_slv_retire_row),
+      .retire_index(retire_index)
+  );
 
   // LOADING VALUES AND RECIPROCALS
   // The values of the next group are formed while the backward solves of
@@ -144,6 +237,7 @@ module ib_slv
   logic rn_done;
   logic values_start;
   logic values_done;
+  logic values_quiet;
   logic recip_idle;
   logic setup_issue_q;
   logic [GROUP_W-1:0] values_group;
@@ -157,11 +251,11 @@ module ib_slv
       .clk(clk),
       .rst_n(rst_n),
       .ctrl_dp_clear(ctrl_dp_clear),
-      .idle(state_q == ST_IDLE),
-      .stopping(state_q == ST_STOP),
+      .idle(state_q == ST_IDLE || state_q == ST_DRAIN),
+      .stopping(state_q == ST_STOP || state_q == ST_SCAN_WAIT),
       .hold(slv_sgr_hold),
-      .eps(eps_q),
-      .floor(floor_q),
+      .eps((job_q == JOB_SCAN) ? ctrl_slv_eps : eps_q),
+      .floor((job_q == JOB_SCAN) ? ctrl_slv_floor : floor_q),
       .n_elem(n_elem_q),
       .slot_last(slot_last_q),
       .setup_issue(setup_issue_q),
@@ -169,8 +263,12 @@ module ib_slv
       .values_group(values_group),
       .offer_slot(slot_q),
       .offer_beam(beam_q),
+      .scan(job_q == JOB_SCAN),
+      .group(group_q),
+      .retire_index(retire_index),
       .rn_done(rn_done),
       .values_done(values_done),
+      .values_quiet(values_quiet),
       .recip_idle(recip_idle),
       .offer_w0(offer_w0),
       .offer_r(offer_r),
@@ -182,24 +280,34 @@ module ib_slv
       .sgr_slv_retire_weight(sgr_slv_retire_weight),
       .slv_tst_bin(slv_tst_bin),
       .tst_slv_exp(tst_slv_exp),
-      .tst_slv_trace(tst_slv_trace)
+      .tst_slv_trace(tst_slv_trace),
+      .slv_scn_valid(slv_scn_valid),
+      .slv_scn_res(slv_scn_res)
   );
 
   // ROW DATA AND STEERING
   logic forward_ready;
+  logic fetch_quiet;
 
   ib_slv_fetch u_fetch (
       .clk(clk),
       .rst_n(rst_n),
       .restart(ctrl_dp_clear || state_q == ST_IDLE || state_q == ST_DRAIN || state_q == ST_SETUP),
-      .active(slv_sgr_hold && state_q != ST_STOP && state_q != ST_SETUP && state_q != ST_FINISH),
+      .active(slv_sgr_hold && state_q != ST_STOP && state_q != ST_SETUP && state_q != ST_FINISH
+              && state_q != ST_SCAN_WAIT && state_q != ST_HELD),
+      .quiet(fetch_quiet),
       .beams(beams_q),
       .n_elem(n_elem_q),
       .k_log2(k_log2_q),
       .group_last(group_last_q),
       .slot_last(slot_last_q),
+      .scan(job_q == JOB_SCAN),
+      .scan_group(scan_group),
+      .scan_first_dir(scan_dir),
+      .scan_first_slot(scan_slot),
+      .scan_last_dir(scan_last_dir),
       .forward_ready(forward_ready),
-      .forward_step(step_done && state_q == ST_FORWARD),
+      .forward_step(step_done && (state_q == ST_FORWARD || state_q == ST_SCAN)),
       .take(sgr_slv_take),
       .take_load(state_q == ST_LOAD),
       .take_pivot(pivot_q),
@@ -213,7 +321,13 @@ module ib_slv
   );
 
   // OFFERS
-  logic back_room;
+  // A take answers the offer of the clock before, so the row fields keep the
+  // stopped phase through ST_STOP for the checkers that read them at the take.
+  logic   back_room;
+  state_e row_state;
+  state_e stopped_state_q;
+
+  assign row_state = (state_q == ST_STOP) ? stopped_state_q : state_q;
 
   always_comb begin
     offer = 1'b0;
@@ -221,6 +335,8 @@ module ib_slv
       ST_LOAD: offer = 1'b1;
       ST_FORWARD: offer = forward_ready;
       ST_BACK: offer = back_room;
+      // A refresh waits until the step on offer has been taken by both chains.
+      ST_SCAN: offer = forward_ready && credits_ok && (scan_started_q || !refresh_latched);
       default: offer = 1'b0;
     endcase
   end
@@ -241,11 +357,16 @@ module ib_slv
           exp: '0
       };
       slv_sgr_weight[chain] = offer_w0[chain];
-      if (state_q == ST_FORWARD) begin
+      if (row_state == ST_SCAN) begin
+        slv_sgr_row[chain].kind = KIND_FORWARD;
+        slv_sgr_row[chain].stored = 1'b0;
+        slv_sgr_row[chain].beam = scan_dir[BEAM_W-1:0];
+        slv_sgr_weight[chain] = '{absorbed: 1'b0, value: PF_ZERO};
+      end else if (row_state == ST_FORWARD) begin
         slv_sgr_row[chain].kind = KIND_FORWARD;
         slv_sgr_row[chain].stored = 1'b0;
         slv_sgr_weight[chain] = '{absorbed: 1'b0, value: PF_ZERO};
-      end else if (state_q == ST_BACK) begin
+      end else if (row_state == ST_BACK) begin
         slv_sgr_row[chain].kind = KIND_BACK;
         slv_sgr_row[chain].stored = 1'b0;
         slv_sgr_row[chain].linv = offer_r[chain];
@@ -287,61 +408,146 @@ module ib_slv
   assign back_room = (out_room | taken_q) == {CHAINS{1'b1}};
 
   // SEQUENCE
-  logic [1:0] settle_q;  // clocks in ST_STOP, so a take of the last offer is counted
+  logic [1:0] settle_q;  // clocks in ST_STOP or ST_SCAN_WAIT, so a take of the last offer is counted
+  logic drained;
+
+  assign drained = drain_settle_q == '0 && !early_q && !trn_slv_early && sgr_tst_idle;
+  assign wait_done = settle_q == 2'd3 && array_empty && recip_idle && values_quiet && fetch_quiet
+      && !slv_scn_valid && forward_left_q[0] == '0 && forward_left_q[1] == '0;
+  assign scan_group_end = state_q == ST_SCAN_WAIT && wait_done && !stop && scan_steps_done;
+  assign scan_end = scan_group_end && group_q == group_last_q;
+
+  always_comb begin
+    refresh_take = 1'b0;
+    if (refresh_want && !ctrl_slv_abort) begin
+      case (state_q)
+        ST_IDLE: refresh_take = 1'b1;
+        ST_DRAIN: refresh_take = job_q != JOB_REFRESH;
+        ST_SCAN_WAIT: refresh_take = wait_done && !stop;
+        default: refresh_take = 1'b0;
+      endcase
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ST_IDLE;
+      job_q <= JOB_REFRESH;
       slv_trn_hold <= 1'b0;
+      slv_trn_mark <= 1'b0;
       slv_sgr_hold <= 1'b0;
       slv_sgr_back <= 1'b0;
       slv_ctrl_done <= 1'b0;
+      slv_ctrl_scan_done <= 1'b0;
       slv_wst_done <= 1'b0;
       setup_issue_q <= 1'b0;
       early_q <= 1'b1;
       settle_q <= '0;
+      drain_settle_q <= '0;
+      stopped_state_q <= ST_IDLE;
     end else if (ctrl_dp_clear) begin
       state_q <= ST_IDLE;
+      job_q <= JOB_REFRESH;
       slv_trn_hold <= 1'b0;
+      slv_trn_mark <= 1'b0;
       slv_sgr_hold <= 1'b0;
       slv_sgr_back <= 1'b0;
       slv_ctrl_done <= 1'b0;
+      slv_ctrl_scan_done <= 1'b0;
       slv_wst_done <= 1'b0;
       setup_issue_q <= 1'b0;
       early_q <= 1'b1;
       settle_q <= '0;
+      drain_settle_q <= '0;
+      stopped_state_q <= ST_IDLE;
     end else begin
       slv_ctrl_done <= 1'b0;
+      slv_ctrl_scan_done <= scan_end;
       slv_wst_done <= 1'b0;
+      slv_trn_mark <= 1'b0;
       setup_issue_q <= 1'b0;
       early_q <= trn_slv_early || !sgr_tst_idle;
+      if (drain_settle_q != '0) drain_settle_q <= drain_settle_q - SETTLE_W'(1);
+      if (settle_q != 2'd3) settle_q <= settle_q + 2'd1;
       if (stop) begin
-        state_q  <= ST_STOP;
+        state_q <= ST_STOP;
+        stopped_state_q <= state_q;
         settle_q <= '0;
+      end else if (refresh_take) begin
+        // From a scan group the training hold stays up, so the frames that
+        // waited behind the group train before the refresh takes the array.
+        job_q <= JOB_REFRESH;
+        state_q <= ST_DRAIN;
+        slv_trn_hold <= 1'b1;
+        slv_sgr_hold <= 1'b0;
       end else begin
         case (state_q)
           ST_IDLE: begin
-            if (ctrl_slv_start) begin
+            if (!ctrl_slv_abort && (hold_want || slv_ctrl_scan_busy)) begin
+              job_q <= hold_want ? JOB_HOLD : JOB_SCAN;
               state_q <= ST_DRAIN;
               slv_trn_hold <= 1'b1;
+              slv_trn_mark <= 1'b1;
+              drain_settle_q <= SETTLE_W'(MARK_SETTLE);
             end
           end
           ST_DRAIN: begin
-            if (!early_q && !trn_slv_early && sgr_tst_idle) begin
+            if (job_q == JOB_HOLD && !ctrl_slv_hold) begin
+              slv_trn_hold <= 1'b0;
+              state_q <= ST_IDLE;
+            end else if (drained) begin
               slv_sgr_hold <= 1'b1;
-              setup_issue_q <= 1'b1;
-              state_q <= (beams_q == '0) ? ST_FINISH : ST_SETUP;
+              case (job_q)
+                JOB_HOLD: state_q <= ST_HELD;
+                JOB_SCAN: state_q <= ST_SETUP;
+                default:  state_q <= (beams_q == '0) ? ST_FINISH : ST_SETUP;
+              endcase
+              setup_issue_q <= job_q != JOB_HOLD;
             end
           end
           ST_SETUP: begin
-            if (rn_done) state_q <= ST_VALUES;
+            if (job_q == JOB_SCAN && refresh_latched) begin
+              state_q  <= ST_SCAN_WAIT;
+              settle_q <= '0;
+            end else if (rn_done) begin
+              state_q <= ST_VALUES;
+            end
           end
           ST_VALUES: begin
-            if (values_done) state_q <= ST_LOAD;
+            if (job_q == JOB_SCAN && refresh_latched) begin
+              state_q  <= ST_SCAN_WAIT;
+              settle_q <= '0;
+            end else if (values_done) begin
+              state_q <= ST_LOAD;
+            end
           end
           ST_LOAD: begin
-            if (step_done && last_slot && pivot_q == '0) begin
-              state_q <= ST_FORWARD;
+            if (job_q == JOB_SCAN && refresh_latched) begin
+              state_q  <= ST_SCAN_WAIT;
+              settle_q <= '0;
+            end else if (step_done && last_slot && pivot_q == '0) begin
+              state_q <= (job_q == JOB_SCAN) ? ST_SCAN : ST_FORWARD;
+            end
+          end
+          ST_SCAN: begin
+            if ((step_done && scan_last_step)
+                || (refresh_latched && !scan_started_q && !offer)) begin
+              state_q  <= ST_SCAN_WAIT;
+              settle_q <= '0;
+            end
+          end
+          ST_SCAN_WAIT: begin
+            if (wait_done) begin
+              slv_trn_hold <= 1'b0;
+              slv_sgr_hold <= 1'b0;
+              state_q <= ST_IDLE;
+            end
+          end
+          ST_HELD: begin
+            if (!ctrl_slv_hold) begin
+              slv_trn_hold <= 1'b0;
+              slv_sgr_hold <= 1'b0;
+              state_q <= ST_IDLE;
             end
           end
           ST_FORWARD: begin
@@ -377,8 +583,7 @@ module ib_slv
             end
           end
           ST_STOP: begin
-            if (settle_q != 2'd3) settle_q <= settle_q + 2'd1;
-            if (array_empty && settle_q == 2'd3) begin
+            if (wait_done) begin
               slv_trn_hold <= 1'b0;
               slv_sgr_hold <= 1'b0;
               slv_sgr_back <= 1'b0;
@@ -391,6 +596,14 @@ module ib_slv
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_started_q <= 1'b0;
+    end else begin
+      scan_started_q <= state_q == ST_SCAN && !step_done && (scan_started_q || offer);
+    end
+  end
+
   // WALK COUNTERS
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,14 +613,14 @@ module ib_slv
       beam_q  <= '0;
       taken_q <= '0;
     end else if (ctrl_dp_clear || state_q == ST_IDLE || state_q == ST_DRAIN) begin
-      group_q <= '0;
+      group_q <= (job_q == JOB_SCAN) ? scan_group : '0;
       slot_q  <= '0;
       pivot_q <= sgr_slv_n_elem - NCNT_W'(1);
       beam_q  <= first_beam(beams_q);
       taken_q <= '0;
     end else begin
       taken_q <= step_done ? '0 : taken_q | sgr_slv_take;
-      if (step_done) begin
+      if (step_done && state_q != ST_SCAN) begin
         slot_q <= last_slot ? '0 : slot_q + SLOT_WC_W'(1);
         if (last_slot) begin
           if (state_q == ST_LOAD) begin
@@ -424,17 +637,17 @@ module ib_slv
   end
 
   // VALUES WALK
-  // Group 0 starts after 1/N, every later group with the backward solves of
-  // the group before.
+  // Group 0 of a refresh and every scan group start after 1/N, every later
+  // refresh group with the backward solves of the group before.
   assign values_start = (state_q == ST_SETUP && rn_done)
       || (state_q == ST_FORWARD_WAIT && slv_sgr_back == 1'b0 && forward_left_q[0] == '0
           && forward_left_q[1] == '0 && array_empty && recip_idle
           && group_q != group_last_q && !stop);
-  assign values_group = (state_q == ST_SETUP) ? '0 : group_q + GROUP_W'(1);
+  assign values_group = (state_q == ST_SETUP) ? group_q : group_q + GROUP_W'(1);
 
   // REFRESH PARAMETERS
   always_ff @(posedge clk) begin
-    if (state_q == ST_IDLE && ctrl_slv_start) begin
+    if (ctrl_slv_start && !slv_ctrl_busy) begin
       beams_q <= ctrl_slv_beams;
       eps_q   <= ctrl_slv_eps;
       floor_q <= ctrl_slv_floor;
@@ -453,9 +666,22 @@ module ib_slv
   end
 
   assign slv_wst_done_mask = beams_q;
-  assign slv_ctrl_busy = state_q != ST_IDLE;
 
   // ROWS IN FLIGHT
+
+  // A take answers the offer of the clock before, which may have been a
+  // forward row even when a stop has just ended the offers.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_offer_q <= 1'b0;
+    end else begin
+      forward_offer_q <= state_q == ST_FORWARD || state_q == ST_SCAN;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    offer_dir_q <= scan_dir;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -469,7 +695,7 @@ module ib_slv
         flight_q[chain] <= flight_q[chain] + FLIGHT_W'(sgr_slv_take[chain])
             - FLIGHT_W'(sgr_slv_retire[chain] && slv_sgr_hold);
         forward_left_q[chain] <= forward_left_q[chain]
-            + FLIGHT_W'(sgr_slv_take[chain] && state_q == ST_FORWARD)
+            + FLIGHT_W'(sgr_slv_take[chain] && forward_offer_q)
             - FLIGHT_W'(sgr_slv_retire[chain] && slv_sgr_hold
                         && sgr_slv_retire_row[chain].kind == KIND_FORWARD);
       end

@@ -6,10 +6,11 @@ module ib_slv_fetch
     localparam int unsigned GROUPS_MAX = CBIN_MAX / SLOTS_WC,
     localparam int unsigned GROUP_W = (GROUPS_MAX > 1) ? $clog2(GROUPS_MAX) : 1
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic restart,  // a new refresh, before the first forward row
-    input logic active,   // requests may go out
+    input  logic clk,
+    input  logic rst_n,
+    input  logic restart,  // a new refresh or scan group, before the first forward row
+    input  logic active,   // requests may go out
+    output logic quiet,    // no steering request unanswered
 
     // REFRESH
     input logic [BEAM_MAX-1:0] beams,
@@ -17,6 +18,13 @@ module ib_slv_fetch
     input logic [KLOG_W-1:0] k_log2,
     input logic [GROUP_W-1:0] group_last,
     input logic [SLOT_WC_W-1:0] slot_last,
+
+    // SCAN GROUP
+    input logic scan,
+    input logic [GROUP_W-1:0] scan_group,
+    input logic [DIR_W-1:0] scan_first_dir,  // first step not yet offered
+    input logic [SLOT_WC_W-1:0] scan_first_slot,
+    input logic [DIR_W-1:0] scan_last_dir,
 
     // OFFERS AND TAKES
     output logic              forward_ready,  // the next forward row is in
@@ -37,7 +45,8 @@ module ib_slv_fetch
     input  ib_stg_t     [CHAINS-1:0] stg_slv_a
 );
 
-  localparam int unsigned FETCH_W = GROUP_W + SLOT_WC_W + BEAM_W + 2;
+  localparam int unsigned FETCH_W = GROUP_W + SLOT_WC_W + DIR_W + 1;
+  localparam int unsigned PENDING_W = $clog2(STG_LAT + 2);
 
   function automatic logic [BEAM_W-1:0] first_beam(input logic [BEAM_MAX-1:0] set);
     first_beam = '0;
@@ -57,7 +66,7 @@ module ib_slv_fetch
   logic fetch_active;
   logic [ELEM_W-1:0] fetch_elem_q;
   logic [SLOT_WC_W-1:0] fetch_slot_q;
-  logic [BEAM_W-1:0] fetch_beam_q;
+  logic [DIR_W-1:0] fetch_index_q;  // beam, or direction of a scan
   logic [GROUP_W-1:0] fetch_group_q;
   logic [ELEM_W-1:0] arrive_elem_q;
   logic [FETCH_W-1:0] read_least;
@@ -66,6 +75,9 @@ module ib_slv_fetch
   logic arrive_last_elem;
   logic [BEAM_MAX-1:0] fetch_beams_after;
   logic [BEAM_W:0] beam_count;
+  logic [FETCH_W-1:0] scan_total;
+  logic [DIR_W:0] scan_dirs;
+  logic [BEAM_W-1:0] fetch_beam;
   ib_stg_t [CHAINS-1:0][1:0][ELEM_MAX-1:0] steer_q;
 
   always_comb begin
@@ -80,12 +92,16 @@ module ib_slv_fetch
   assign fetch_active = active && fetched_q < forward_total_q && fetch_room;
   assign fetch_last_elem = fetch_elem_q == ELEM_W'(n_elem - NCNT_W'(1));
   assign arrive_last_elem = arrive_elem_q == ELEM_W'(n_elem - NCNT_W'(1));
-  assign fetch_beams_after = beams & ~((BEAM_MAX'(2) << fetch_beam_q) - BEAM_MAX'(1));
+  assign fetch_beam = fetch_index_q[BEAM_W-1:0];
+  assign fetch_beams_after = beams & ~((BEAM_MAX'(2) << fetch_beam) - BEAM_MAX'(1));
+  assign scan_dirs = (DIR_W + 1)'(scan_last_dir) - (DIR_W + 1)'(scan_first_dir) + (DIR_W + 1)'(1);
+  assign scan_total = FETCH_W'(scan_dirs) * FETCH_W'({1'b0, slot_last} + 1'b1)
+      - FETCH_W'(scan_first_slot);
   assign forward_ready = arrived_q > offered_q;
 
   assign slv_stg_req_valid = fetch_active;
   assign slv_stg_req.k_log2 = k_log2;
-  assign slv_stg_req.row = DROW_W'(fetch_beam_q);
+  assign slv_stg_req.row = scan ? DROW_W'(BEAM_MAX) + DROW_W'(fetch_index_q) : DROW_W'(fetch_beam);
   assign slv_stg_req.elem = fetch_elem_q;
   assign slv_stg_req.bin = CBIN_W'({fetch_group_q, fetch_slot_q});
 
@@ -152,9 +168,20 @@ module ib_slv_fetch
       fetch_elem_q <= '0;
       arrive_elem_q <= '0;
       fetch_slot_q <= '0;
-      fetch_beam_q <= '0;
+      fetch_index_q <= '0;
       fetch_group_q <= '0;
       forward_total_q <= '0;
+    end else if (restart && scan) begin
+      fetched_q <= '0;
+      arrived_q <= '0;
+      offered_q <= '0;
+      read_q <= '0;
+      fetch_elem_q <= '0;
+      arrive_elem_q <= '0;
+      fetch_slot_q <= scan_first_slot;
+      fetch_index_q <= scan_first_dir;
+      fetch_group_q <= scan_group;
+      forward_total_q <= scan_total;
     end else if (restart) begin
       fetched_q <= '0;
       arrived_q <= '0;
@@ -163,7 +190,7 @@ module ib_slv_fetch
       fetch_elem_q <= '0;
       arrive_elem_q <= '0;
       fetch_slot_q <= '0;
-      fetch_beam_q <= first_beam(beams);
+      fetch_index_q <= DIR_W'(first_beam(beams));
       fetch_group_q <= '0;
       forward_total_q <= FETCH_W'(beam_count) * FETCH_W'({group_last, slot_last} + 1'b1);
     end else begin
@@ -173,11 +200,13 @@ module ib_slv_fetch
           fetched_q <= fetched_q + FETCH_W'(1);
           if (fetch_slot_q == slot_last) begin
             fetch_slot_q <= '0;
-            if (fetch_beams_after == '0) begin
-              fetch_beam_q  <= first_beam(beams);
+            if (scan) begin
+              fetch_index_q <= fetch_index_q + DIR_W'(1);
+            end else if (fetch_beams_after == '0) begin
+              fetch_index_q <= DIR_W'(first_beam(beams));
               fetch_group_q <= fetch_group_q + GROUP_W'(1);
             end else begin
-              fetch_beam_q <= first_beam(fetch_beams_after);
+              fetch_index_q <= DIR_W'(first_beam(fetch_beams_after));
             end
           end else begin
             fetch_slot_q <= fetch_slot_q + SLOT_WC_W'(1);
@@ -199,5 +228,19 @@ module ib_slv_fetch
       end
     end
   end
+
+  // Requests still travel through the generator after a restart, so the
+  // sequencer waits for quiet before it starts another job.
+  logic [PENDING_W-1:0] pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_q + PENDING_W'(slv_stg_req_valid) - PENDING_W'(stg_slv_valid);
+    end
+  end
+
+  assign quiet = pending_q == '0 && !slv_stg_req_valid;
 
 endmodule

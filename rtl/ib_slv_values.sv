@@ -10,23 +10,27 @@ module ib_slv_values
     input logic ctrl_dp_clear,
 
     // SEQUENCER
-    input  logic                       idle,
-    input  logic                       stopping,
-    input  logic                       hold,
-    input  logic       [    EPS_W-1:0] eps,
-    input  logic       [  FLOOR_W-1:0] floor,
-    input  logic       [   NCNT_W-1:0] n_elem,
-    input  logic       [SLOT_WC_W-1:0] slot_last,
-    input  logic                       setup_issue,
-    input  logic                       values_start,
-    input  logic       [  GROUP_W-1:0] values_group,
-    input  logic       [SLOT_WC_W-1:0] offer_slot,
-    input  logic       [   BEAM_W-1:0] offer_beam,
-    output logic                       rn_done,
-    output logic                       values_done,
-    output logic                       recip_idle,
-    output ib_sgr_w_t  [   CHAINS-1:0] offer_w0,
-    output ib_sgr_pf_t [   CHAINS-1:0] offer_r,
+    input  logic                                  idle,
+    input  logic                                  stopping,
+    input  logic                                  hold,
+    input  logic       [    EPS_W-1:0]            eps,
+    input  logic       [  FLOOR_W-1:0]            floor,
+    input  logic       [   NCNT_W-1:0]            n_elem,
+    input  logic       [SLOT_WC_W-1:0]            slot_last,
+    input  logic                                  setup_issue,
+    input  logic                                  values_start,
+    input  logic       [  GROUP_W-1:0]            values_group,
+    input  logic       [SLOT_WC_W-1:0]            offer_slot,
+    input  logic       [   BEAM_W-1:0]            offer_beam,
+    input  logic                                  scan,          // forward rows are scan steps
+    input  logic       [  GROUP_W-1:0]            group,
+    input  logic       [   CHAINS-1:0][DIR_W-1:0] retire_index,  // beam, or direction of a scan
+    output logic                                  rn_done,
+    output logic                                  values_done,
+    output logic                                  values_quiet,
+    output logic                                  recip_idle,
+    output ib_sgr_w_t  [   CHAINS-1:0]            offer_w0,
+    output ib_sgr_pf_t [   CHAINS-1:0]            offer_r,
 
     // TRAINING ARRAY
     output ib_sgr_pf_t                           slv_sgr_rcp_value,
@@ -39,7 +43,11 @@ module ib_slv_values
     // STATE STORE
     output logic [CBIN_W-1:0]              slv_tst_bin,
     input  logic [CHAINS-1:0][  EXP_W-1:0] tst_slv_exp,
-    input  logic [CHAINS-1:0][SGR_D_W-1:0] tst_slv_trace
+    input  logic [CHAINS-1:0][SGR_D_W-1:0] tst_slv_trace,
+
+    // SCAN RESULTS
+    output logic        slv_scn_valid,
+    output ib_scn_res_t slv_scn_res
 );
 
   localparam int unsigned ITEM_W = SLOT_WC_W + 1;  // slot and chain of a loading value
@@ -51,7 +59,8 @@ module ib_slv_values
   typedef enum logic [1:0] {
     RCP_N,
     RCP_W0,
-    RCP_R
+    RCP_R,
+    RCP_SCAN
   } rcp_kind_e;
 
   function automatic logic pf_less(input ib_sgr_pf_t a, input ib_sgr_pf_t b);
@@ -120,6 +129,15 @@ module ib_slv_values
     floor_s5_q <= floor_s4_q;
   end
 
+  // e_k as read for the loading, reported with every scan result of the bin
+  logic signed [CHAINS-1:0][SLOTS_WC-1:0][EXP_W-1:0] exp_q;
+
+  always_ff @(posedge clk) begin
+    if (value_valid_q[0]) begin
+      exp_q[value_item_q[0][0]][value_item_q[0][ITEM_W-1:1]] <= value_exp;
+    end
+  end
+
   ib_sgr_pfmul u_trace_eps (
       .clk(clk),
       .rst_n(rst_n),
@@ -147,7 +165,7 @@ module ib_slv_values
   // retire in consecutive clocks, so each chain queues its own.
   typedef struct packed {
     logic [SLOT_WC_W-1:0] slot;
-    logic [BEAM_W-1:0]    beam;
+    logic [DIR_W-1:0]     index;
     ib_sgr_pf_t           s;
   } r_entry_t;
 
@@ -168,7 +186,7 @@ module ib_slv_values
     r_entry_t entry;
 
     assign entry.slot = sgr_slv_retire_bin[chain][SLOT_WC_W-1:0];
-    assign entry.beam = sgr_slv_retire_row[chain].beam;
+    assign entry.index = retire_index[chain];
     assign entry.s = sgr_slv_retire_weight[chain].value;
     assign r_pop[chain] = r_issue && r_chain == 1'(chain);
     assign r_push[chain] = sgr_slv_retire[chain] && hold
@@ -198,11 +216,11 @@ module ib_slv_values
   // item, then s of every (chain, bin, beam) of the group.
   logic [RCP_LAT:0] rcp_valid_q;
   rcp_kind_e rcp_kind_q[RCP_LAT+1];
-  logic [ITEM_W+BEAM_W-1:0] rcp_tag_q[RCP_LAT+1];
+  logic [ITEM_W+DIR_W-1:0] rcp_tag_q[RCP_LAT+1];
   logic rcp_zero_q[RCP_LAT+1];
   logic rcp_issue;
   rcp_kind_e rcp_kind;
-  logic [ITEM_W+BEAM_W-1:0] rcp_tag;
+  logic [ITEM_W+DIR_W-1:0] rcp_tag;
   ib_sgr_pf_t rcp_operand;
 
   always_comb begin
@@ -216,12 +234,12 @@ module ib_slv_values
     end else if (value_valid_q[VALUE_LAT]) begin
       rcp_issue = 1'b1;
       rcp_kind = RCP_W0;
-      rcp_tag = (ITEM_W + BEAM_W)'(value_item_q[VALUE_LAT]);
+      rcp_tag = (ITEM_W + DIR_W)'(value_item_q[VALUE_LAT]);
       rcp_operand = load_value;
     end else if (r_issue) begin
       rcp_issue = 1'b1;
-      rcp_kind = RCP_R;
-      rcp_tag = {r_head[r_chain].slot, r_chain, r_head[r_chain].beam};
+      rcp_kind = scan ? RCP_SCAN : RCP_R;
+      rcp_tag = {r_head[r_chain].slot, r_chain, r_head[r_chain].index};
       rcp_operand = r_head[r_chain].s;
     end
   end
@@ -249,7 +267,8 @@ module ib_slv_values
     end
   end
 
-  assign recip_idle = r_wait == '0 && rcp_valid_q == '0;
+  assign recip_idle   = r_wait == '0 && rcp_valid_q == '0;
+  assign values_quiet = !values_run_q && value_valid_q == '0;
 
   // RECIPROCAL RESULTS
   // The unit's answer is read RCP_LAT clocks after its operand. A zero
@@ -258,13 +277,13 @@ module ib_slv_values
   ib_sgr_pf_t rcp_result;
   logic [SLOT_WC_W-1:0] done_slot;
   logic done_chain;
-  logic [BEAM_W-1:0] done_beam;
+  logic [DIR_W-1:0] done_index;
   ib_sgr_pf_t [CHAINS-1:0][SLOTS_WC-1:0][BEAM_MAX-1:0] r_q;
   ib_sgr_w_t [CHAINS-1:0][SLOTS_WC-1:0] w0_q;
 
   assign rcp_done = rcp_valid_q[RCP_LAT-1];
   assign rcp_result = rcp_zero_q[RCP_LAT-1] ? PF_ZERO : sgr_slv_rcp_value;
-  assign {done_slot, done_chain, done_beam} = rcp_tag_q[RCP_LAT-1];
+  assign {done_slot, done_chain, done_index} = rcp_tag_q[RCP_LAT-1];
   assign rn_done = rcp_done && rcp_kind_q[RCP_LAT-1] == RCP_N;
 
   always_ff @(posedge clk) begin
@@ -278,7 +297,30 @@ module ib_slv_values
       };
     end
     if (rcp_done && rcp_kind_q[RCP_LAT-1] == RCP_R) begin
-      r_q[done_chain][done_slot][done_beam] <= rcp_result;
+      r_q[done_chain][done_slot][done_index[BEAM_W-1:0]] <= rcp_result;
+    end
+  end
+
+  // SCAN RESULTS
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slv_scn_valid <= 1'b0;
+    end else if (ctrl_dp_clear) begin
+      slv_scn_valid <= 1'b0;
+    end else begin
+      slv_scn_valid <= rcp_done && rcp_kind_q[RCP_LAT-1] == RCP_SCAN;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rcp_done && rcp_kind_q[RCP_LAT-1] == RCP_SCAN) begin
+      slv_scn_res <= '{
+          bin: BIN_W'({group, done_slot, done_chain}),
+          dir: done_index,
+          zero: rcp_zero_q[RCP_LAT-1],
+          exp: exp_q[done_chain][done_slot],
+          r: rcp_result
+      };
     end
   end
 

@@ -1,4 +1,4 @@
-// Handshake, hold and abort checks for ib_slv.
+// Handshake, hold, scan credit and abort checks for ib_slv.
 module ib_slv_chk
   import ib_pkg::*;
   import ib_sgr_pkg::*;
@@ -11,27 +11,41 @@ module ib_slv_chk
     input logic rst_n,
     input logic ctrl_dp_clear,
 
-    input logic                               ctrl_slv_start,
-    input logic                               ctrl_slv_abort,
-    input logic                               slv_ctrl_busy,
-    input logic                               slv_ctrl_done,
-    input logic                               slv_trn_hold,
-    input logic                               slv_sgr_hold,
-    input logic                               slv_sgr_back,
-    input logic    [CHAINS-1:0][CBIN_MAX-1:0] slv_sgr_avail,
-    input logic                               slv_stg_req_valid,
-    input logic                               stg_slv_valid,
-    input logic                               slv_wst_wr_valid,
-    input logic    [BEAM_W-1:0]               slv_wst_wr_beam,
-    input logic    [ BIN_W-1:0]               slv_wst_wr_bin,
-    input logic    [ELEM_W-1:0]               slv_wst_wr_elem,
-    input ib_wgt_t                            slv_wst_wr_data,
-    input logic                               wst_slv_wr_ready,
-    input logic                               slv_wst_done,
-    input logic    [CHAINS-1:0]               out_push,
-    input logic    [CHAINS-1:0][  OUT_CW-1:0] out_count,
-    input logic    [CHAINS-1:0]               r_push,
-    input logic    [CHAINS-1:0]               r_room
+    input logic ctrl_slv_start,
+    input logic ctrl_slv_abort,
+    input logic slv_ctrl_busy,
+    input logic slv_ctrl_done,
+    input logic ctrl_slv_scan_start,
+    input logic ctrl_slv_scan_stop,
+    input logic ctrl_slv_hold,
+    input logic slv_ctrl_scan_busy,
+    input logic slv_ctrl_scan_done,
+    input logic slv_ctrl_held,
+    input logic hold_busy,
+    input logic slv_trn_hold,
+    input logic slv_trn_mark,
+    input logic slv_sgr_hold,
+    input logic slv_sgr_back,
+    input logic [CHAINS-1:0][CBIN_MAX-1:0] slv_sgr_avail,
+    input logic slv_stg_req_valid,
+    input logic stg_slv_valid,
+    input logic slv_wst_wr_valid,
+    input logic [BEAM_W-1:0] slv_wst_wr_beam,
+    input logic [BIN_W-1:0] slv_wst_wr_bin,
+    input logic [ELEM_W-1:0] slv_wst_wr_elem,
+    input ib_wgt_t slv_wst_wr_data,
+    input logic wst_slv_wr_ready,
+    input logic slv_wst_done,
+    input logic [CHAINS-1:0] out_push,
+    input logic [CHAINS-1:0][OUT_CW-1:0] out_count,
+    input logic [CHAINS-1:0] r_push,
+    input logic [CHAINS-1:0] r_room,
+    input logic array_empty,
+    input logic slv_scn_valid,
+    input logic scan_offer,
+    input logic scan_step_new,  // first clock a scan step is offered
+    input logic refresh_latched,
+    input logic [$clog2(SCN_CREDITS+1)-1:0] credits
 );
 
   localparam int unsigned ABORT_W = $clog2(ABORT_MAX + 1);
@@ -63,14 +77,51 @@ module ib_slv_chk
   assert property (slv_ctrl_done |-> $past(slv_ctrl_busy) && !slv_ctrl_busy);
 
   // HOLDS
+  logic job_busy;
+
+  assign job_busy = slv_ctrl_busy || slv_ctrl_scan_busy || hold_busy;
+
   a_array_held :
-  assert property (slv_sgr_hold |-> slv_trn_hold && slv_ctrl_busy);
+  assert property (slv_sgr_hold |-> slv_trn_hold && job_busy);
   a_back_held :
-  assert property (slv_sgr_back |-> slv_sgr_hold);
+  assert property (slv_sgr_back |-> slv_sgr_hold && slv_ctrl_busy);
   a_trn_held :
-  assert property (slv_trn_hold |-> slv_ctrl_busy);
+  assert property (slv_trn_hold |-> job_busy);
   a_released_idle :
-  assert property (!slv_ctrl_busy |-> !slv_trn_hold && !slv_sgr_hold && !slv_sgr_back);
+  assert property (!job_busy |-> !slv_trn_hold && !slv_sgr_hold && !slv_sgr_back);
+
+  // Marks come with the hold of a scan group or a dump, never of a refresh.
+  a_mark_pulse :
+  assert property (slv_trn_mark |=> !slv_trn_mark);
+  a_mark_job :
+  assert property (slv_trn_mark |-> slv_trn_hold && !slv_sgr_hold && !slv_ctrl_busy);
+
+  // DUMP HOLD
+  a_held_empty :
+  assert property (slv_ctrl_held |-> slv_sgr_hold && slv_trn_hold && array_empty
+                   && slv_sgr_avail == '0 && !slv_stg_req_valid && !slv_scn_valid);
+  a_held_asked :
+  assert property ($rose(slv_ctrl_held) |-> $past(ctrl_slv_hold) && !refresh_latched);
+  a_held_kept :
+  assert property (slv_ctrl_held && ctrl_slv_hold && !ctrl_slv_abort |=> slv_ctrl_held);
+
+  // SCAN
+  // A step is offered only with a credit for each chain's result, and no new
+  // step starts once a refresh waits.
+  a_scan_credit :
+  assert property (scan_offer |-> 32'(credits) >= CHAINS);
+  a_credit_range :
+  assert property (32'(credits) <= SCN_CREDITS);
+  a_scan_yield :
+  assert property (scan_step_new |-> !refresh_latched);
+  a_scan_done_pulse :
+  assert property (slv_ctrl_scan_done |=> !slv_ctrl_scan_done);
+  a_scan_done_busy :
+  assert property (slv_ctrl_scan_done |-> $past(slv_ctrl_scan_busy) && !slv_ctrl_scan_busy);
+  a_scan_result_busy :
+  assert property (slv_scn_valid |-> slv_ctrl_scan_busy);
+  a_scan_start_idle :
+  assert property (ctrl_slv_scan_start && !slv_ctrl_scan_busy |=> slv_ctrl_scan_busy);
 
   // OFFERS AND STEERING
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_chain
@@ -96,17 +147,36 @@ module ib_slv_chk
   // bound.
   logic aborted_q;
   logic [ABORT_W-1:0] abort_age_q;
+  logic scan_ended_q;  // aborted or stopped
+  logic [ABORT_W-1:0] scan_end_age_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aborted_q   <= 1'b0;
       abort_age_q <= '0;
-    end else if (ctrl_dp_clear || !slv_ctrl_busy) begin
+    end else if (ctrl_dp_clear) begin
       aborted_q   <= 1'b0;
       abort_age_q <= '0;
+    end else if (ctrl_slv_abort && (slv_trn_hold || slv_sgr_hold)) begin
+      aborted_q <= 1'b1;
+    end else if (!slv_trn_hold && !slv_sgr_hold) begin
+      aborted_q   <= 1'b0;
+      abort_age_q <= '0;
+    end else if (aborted_q && abort_age_q != '1) begin
+      abort_age_q <= abort_age_q + ABORT_W'(1);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_ended_q   <= 1'b0;
+      scan_end_age_q <= '0;
+    end else if (ctrl_dp_clear || !slv_ctrl_scan_busy) begin
+      scan_ended_q   <= 1'b0;
+      scan_end_age_q <= '0;
     end else begin
-      if (ctrl_slv_abort) aborted_q <= 1'b1;
-      if (aborted_q && abort_age_q != '1) abort_age_q <= abort_age_q + ABORT_W'(1);
+      if (ctrl_slv_abort || ctrl_slv_scan_stop) scan_ended_q <= 1'b1;
+      if (scan_ended_q && scan_end_age_q != '1) scan_end_age_q <= scan_end_age_q + ABORT_W'(1);
     end
   end
 
@@ -114,8 +184,14 @@ module ib_slv_chk
   assert property (aborted_q |-> !slv_wst_wr_valid && !slv_ctrl_done);
   a_abort_bound :
   assert property (aborted_q |-> abort_age_q < ABORT_W'(ABORT_MAX));
+  a_scan_end_quiet :
+  assert property (scan_ended_q |-> !scan_offer && !slv_ctrl_scan_done);
+  a_scan_end_bound :
+  assert property (scan_ended_q |-> scan_end_age_q < ABORT_W'(ABORT_MAX));
+  a_start_taken :
+  assert property (ctrl_slv_start && !slv_ctrl_busy && !ctrl_slv_abort |=> slv_ctrl_busy);
   a_start_idle :
-  assert property (ctrl_slv_start && !slv_ctrl_busy |=> slv_trn_hold);
+  assert property (ctrl_slv_start && !job_busy && !ctrl_slv_abort |=> slv_trn_hold);
 
 endmodule
 
@@ -130,7 +206,15 @@ bind ib_slv ib_slv_chk #(
     .ctrl_slv_abort(ctrl_slv_abort),
     .slv_ctrl_busy(slv_ctrl_busy),
     .slv_ctrl_done(slv_ctrl_done),
+    .ctrl_slv_scan_start(ctrl_slv_scan_start),
+    .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
+    .ctrl_slv_hold(ctrl_slv_hold),
+    .slv_ctrl_scan_busy(slv_ctrl_scan_busy),
+    .slv_ctrl_scan_done(slv_ctrl_scan_done),
+    .slv_ctrl_held(slv_ctrl_held),
+    .hold_busy(job_q == JOB_HOLD && state_q != ST_IDLE),
     .slv_trn_hold(slv_trn_hold),
+    .slv_trn_mark(slv_trn_mark),
     .slv_sgr_hold(slv_sgr_hold),
     .slv_sgr_back(slv_sgr_back),
     .slv_sgr_avail(slv_sgr_avail),
@@ -146,5 +230,11 @@ bind ib_slv ib_slv_chk #(
     .out_push(u_out.out_push),
     .out_count(u_out.out_count),
     .r_push(u_values.r_push),
-    .r_room(u_values.r_room)
+    .r_room(u_values.r_room),
+    .array_empty(array_empty),
+    .slv_scn_valid(slv_scn_valid),
+    .scan_offer(state_q == ST_SCAN && offer),
+    .scan_step_new(state_q == ST_SCAN && offer && !scan_started_q),
+    .refresh_latched(refresh_latched),
+    .credits(u_scan.credits_q)
 );

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Training stimulus, steering vectors and float64 weights for the weight solver testbench."""
+"""Training stimulus, steering vectors, float64 weights and model scan results for the solver testbench."""
 
 import argparse
 import os
@@ -108,6 +108,110 @@ class Script:
             self.stim.write(f"E {beam} {k} {parts}\n")
 
 
+    # SCAN
+    def scan(self, last_dir, eps, floor):
+        """Start a scan of last_dir + 1 directions; every result comes from the model's forward solve."""
+        dirs = last_dir + 1
+        angles = {d: -90.0 + 180.0 * d / dirs for d in range(dirs)}
+        a = self.steering(angles)
+        for (d, k), values in sorted(a.items()):
+            parts = " ".join(f"{re & 0x3FFFF:x} {im & 0x3FFFF:x}" for re, im in values)
+            self.stim.write(f"D {d} {k} {parts}\n")
+        for k in range(self.k):
+            copy = slv.load(self.state, k, eps, floor)
+            for d in range(dirs):
+                _, s = slv.forward(copy, a[d, k])
+                r = sgr.pf_rcp(s) if s[0] else sgr.ZERO
+                zero = int(s[0] == 0)
+                self.stim.write(f"P {d} {k} {zero} {self.state.e[k]} {r[0]:x} {r[1]}\n")
+        self.stim.write(f"C {last_dir} {eps:x} {floor:x}\n")
+
+    def scan_end(self, complete=True):
+        self.stim.write(f"Y {int(complete)}\n")
+
+    def wait(self, clocks):
+        self.stim.write(f"T {clocks}\n")
+
+    def stop(self):
+        self.stim.write("S\n")
+
+    def abort(self):
+        self.stim.write("A\n")
+
+    def hold(self, clocks, wait=False):
+        self.stim.write(f"H {clocks}\n")
+        if wait:
+            self.stim.write("Q\n")
+
+
+SCANS = {
+    # name: (n, klog, frames, jammers, last_dir)
+    "scan_n16": (16, 6, 20, [(2.0 ** 15, -30.0), (2.0 ** 14, 50.0)], 255),
+    "scan_n4": (4, 4, 6, [(2.0 ** 14, 40.0)], 180),
+    "scan_n5": (5, 5, 4, [(2.0 ** 13, 20.0)], 19),
+}
+
+
+def scan_case(args, angles):
+    """Scans on a trained state that stays fixed, so every result has a model value."""
+    eps, floor = 0x0010, 0x0001
+    if args.case in SCANS:
+        n, klog, frames, jammers, last_dir = SCANS[args.case]
+        script = Script(args.out, args.seed, n, klog)
+        script.scene(frames, range(script.k), jammers)
+        script.scan(last_dir, eps, floor)
+        script.scan_end()
+    elif args.case == "scan_refresh":
+        # refreshes that arrive while a group loads, while it runs and near a group's end
+        script = Script(args.out, args.seed, 8, 5)
+        script.scene(6, range(script.k), [(2.0 ** 14, 10.0), (2.0 ** 13, -40.0)])
+        script.scan(23, eps, floor)
+        script.wait(600)
+        script.refresh([0, 2], eps, floor, angles, exact=True)
+        script.scan_end()
+        script.scan(23, eps, floor)
+        script.wait(2600)
+        script.refresh([1, 3, 5], eps, floor, angles, exact=True)
+        script.wait(1500)
+        script.refresh([0], eps, floor, angles, exact=True)
+        script.scan_end()
+        script.scan(23, eps, floor)
+        script.wait(3700)
+        script.refresh([4], eps, floor, angles, exact=True)
+        script.scan_end()
+    elif args.case == "scan_hold":
+        # a hold while idle, a hold asked for during a group with a refresh behind it
+        script = Script(args.out, args.seed, 4, 5)
+        script.scene(4, range(script.k), [(2.0 ** 14, -20.0)])
+        script.hold(40, wait=True)
+        script.scan(39, eps, floor)
+        script.wait(600)
+        script.hold(300)
+        script.stim.write("G\n")
+        script.wait(20)
+        script.refresh([0, 1], eps, floor, angles, exact=True)
+        script.stim.write("Q\n")
+        script.wait(400)
+        script.hold(100, wait=True)
+        script.scan_end()
+    else:
+        # a stop and an abort in the middle of scans, then a full scan and a refresh
+        script = Script(args.out, args.seed, 6, 4)
+        script.scene(5, range(script.k), [(2.0 ** 14, 35.0)])
+        script.scan(59, eps, floor)
+        script.wait(1500)
+        script.stop()
+        script.scan_end(complete=False)
+        script.scan(59, eps, floor)
+        script.wait(1200)
+        script.abort()
+        script.scan_end(complete=False)
+        script.scan(59, eps, floor)
+        script.scan_end()
+        script.refresh([2], eps, floor, angles, exact=True)
+    script.close()
+
+
 CASES = {
     # name: (n, klog, frames, jammers, beams, eps, floor)
     "n4": (4, 4, 6, [(2.0 ** 14, 40.0)], [0, 1], 0x0010, 0x0001),
@@ -120,12 +224,17 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--case", choices=sorted(CASES) + ["abort", "zero"], required=True)
+    parser.add_argument("--case", required=True,
+                        choices=sorted(CASES) + sorted(SCANS) + ["abort", "zero", "scan_refresh",
+                                                                 "scan_hold", "scan_stop"])
     parser.add_argument("--exact", action="store_true", help="also expect the bit-exact model's weights")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
     angles = {b: -60.0 + 17.0 * b for b in range(8)}
+    if args.case.startswith("scan"):
+        scan_case(args, angles)
+        return
     if args.case == "abort":
         script = Script(args.out, args.seed, 8, 5)
         script.scene(3, range(script.k), [(2.0 ** 14, 10.0)])

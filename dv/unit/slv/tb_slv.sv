@@ -1,4 +1,4 @@
-// Weight solver testbench: training array, state store and solver against float64 weights.
+// Weight solver testbench: training array, state store and solver against float64 weights and model scans.
 module tb_slv;
   import ib_pkg::*;
   import ib_sgr_pkg::*;
@@ -6,6 +6,8 @@ module tb_slv;
   localparam int unsigned WATCHDOG = 2_000_000;
   localparam int unsigned REFRESH_LIMIT = 100_000;
   localparam int unsigned ABORT_BOUND = RETIRE_AT + 2 * ELEM_MAX + 160;  // clocks to release
+  localparam int unsigned SCAN_LIMIT = 2_000_000;
+  localparam int unsigned HOLD_LIMIT = 200_000;
   localparam real GAIN_DB = 0.05;
   localparam real ERROR_SHARE = 0.01;  // of the largest weight, plus LSB_SLACK
   localparam real LSB_SLACK = 2.0;
@@ -58,6 +60,17 @@ module tb_slv;
   logic          [ FLOOR_W-1:0]               ctrl_slv_floor = '0;
   logic                                       slv_ctrl_busy;
   logic                                       slv_ctrl_done;
+  logic                                       ctrl_slv_scan_start = 1'b0;
+  logic          [   DIR_W-1:0]               ctrl_slv_scan_last_dir = '0;
+  logic                                       ctrl_slv_scan_stop = 1'b0;
+  logic                                       ctrl_slv_hold = 1'b0;
+  logic                                       slv_ctrl_scan_busy;
+  logic                                       slv_ctrl_scan_done;
+  logic                                       slv_ctrl_held;
+  logic                                       slv_trn_mark;
+  logic                                       slv_scn_valid;
+  ib_scn_res_t                                slv_scn_res;
+  logic                                       scn_slv_credit = 1'b0;
   logic                                       slv_trn_hold;
   logic                                       trn_slv_early;
   logic                                       slv_sgr_hold;
@@ -193,7 +206,15 @@ module tb_slv;
       .ctrl_slv_floor(ctrl_slv_floor),
       .slv_ctrl_busy(slv_ctrl_busy),
       .slv_ctrl_done(slv_ctrl_done),
+      .ctrl_slv_scan_start(ctrl_slv_scan_start),
+      .ctrl_slv_scan_last_dir(ctrl_slv_scan_last_dir),
+      .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
+      .ctrl_slv_hold(ctrl_slv_hold),
+      .slv_ctrl_scan_busy(slv_ctrl_scan_busy),
+      .slv_ctrl_scan_done(slv_ctrl_scan_done),
+      .slv_ctrl_held(slv_ctrl_held),
       .slv_trn_hold(slv_trn_hold),
+      .slv_trn_mark(slv_trn_mark),
       .trn_slv_early(trn_slv_early),
       .slv_sgr_hold(slv_sgr_hold),
       .slv_sgr_back(slv_sgr_back),
@@ -229,7 +250,10 @@ module tb_slv;
       .slv_wst_wr_data(slv_wst_wr_data),
       .wst_slv_wr_ready(wst_slv_wr_ready),
       .slv_wst_done(slv_wst_done),
-      .slv_wst_done_mask(slv_wst_done_mask)
+      .slv_wst_done_mask(slv_wst_done_mask),
+      .slv_scn_valid(slv_scn_valid),
+      .slv_scn_res(slv_scn_res),
+      .scn_slv_credit(scn_slv_credit)
   );
 
   // RESULTS
@@ -330,7 +354,7 @@ module tb_slv;
   assign trn_slv_early = frames.size() != 0;
 
   // STEERING GENERATOR
-  ib_stg_t steer[BEAM_MAX][K_MAX][ELEM_MAX];
+  ib_stg_t steer[DELAY_ROWS][K_MAX][ELEM_MAX];
   logic [STG_LAT:1] stg_valid_q = '0;
   ib_stg_t [CHAINS-1:0] stg_data_q[STG_LAT+1];
   int stg_requests = 0;
@@ -416,6 +440,201 @@ module tb_slv;
       fail("stored state touched while the solver holds the array");
     end
   end
+
+  // SCAN UNIT
+  // Results are held and freed at random, with stalls of up to 200 clocks, and
+  // every freed result returns one credit.
+  typedef struct packed {
+    logic                    zero;
+    logic signed [EXP_W-1:0] exp;
+    ib_sgr_pf_t              r;
+  } scan_value_t;
+
+  scan_value_t scan_expect[SCAN_DIRS][K_MAX];
+  bit scan_known[SCAN_DIRS][K_MAX];
+  bit scan_got[SCAN_DIRS][K_MAX];
+  int scan_last_dir = 0;
+  int scan_results = 0;
+  int scan_compared = 0;
+  int scan_held = 0;  // results the scan unit has not freed
+  int credit_share = 30;  // percent of clocks a held result is freed
+  int credit_stall = 0;
+  int scan_start_cycle = 0;
+  int scan_done_cycle = 0;
+  int scan_dones = 0;
+  int marks = 0;
+  bit scan_running = 0;
+  logic trn_hold_before = 1'b0;
+  logic sgr_hold_before = 1'b0;
+  logic hold_asked_before = 1'b0;
+
+  always @(posedge clk) begin
+    trn_hold_before   <= slv_trn_hold;
+    sgr_hold_before   <= slv_sgr_hold;
+    hold_asked_before <= ctrl_slv_hold;
+  end
+
+  always @(posedge clk) begin
+    scn_slv_credit <= 1'b0;
+    if (credit_stall > 0) begin
+      credit_stall--;
+    end else if (scan_held > 0 && $urandom_range(999) < 20 && credit_share < 100) begin
+      credit_stall = $urandom_range(200);
+    end else if (scan_held > 0 && $urandom_range(99) < credit_share) begin
+      scn_slv_credit <= 1'b1;
+      scan_held--;
+    end
+    if (rst_n && slv_scn_valid) begin
+      int d;
+      int k;
+      scan_value_t value;
+      d = int'(slv_scn_res.dir);
+      k = int'(slv_scn_res.bin);
+      value = '{zero: slv_scn_res.zero, exp: slv_scn_res.exp, r: slv_scn_res.r};
+      scan_results++;
+      scan_held++;
+      if (scan_held > SCN_CREDITS) fail("scan result without a credit");
+      if (!slv_ctrl_scan_busy || !scan_running) fail("scan result outside a scan");
+      if (d > scan_last_dir || k >= k_count) begin
+        fail($sformatf("scan result of direction %0d bin %0d outside the scan", d, k));
+      end else if (scan_got[d][k]) begin
+        fail($sformatf("second scan result of direction %0d bin %0d", d, k));
+      end else begin
+        scan_got[d][k] = 1;
+        if (scan_known[d][k]) begin
+          scan_compared++;
+          if (value != scan_expect[d][k]) begin
+            fail($sformatf(
+                 "direction %0d bin %0d: zero %0d e %0d r %h 2^%0d, model zero %0d e %0d r %h 2^%0d",
+                 d,
+                 k,
+                 value.zero,
+                 value.exp,
+                 value.r.man,
+                 value.r.exp,
+                 scan_expect[d][k].zero,
+                 scan_expect[d][k].exp,
+                 scan_expect[d][k].r.man,
+                 scan_expect[d][k].r.exp
+                 ));
+          end
+        end
+      end
+    end
+    if (rst_n && slv_ctrl_scan_done) begin
+      scan_dones++;
+      scan_done_cycle = cycle;
+    end
+    if (rst_n && slv_trn_mark) begin
+      marks++;
+      if (slv_ctrl_busy) fail("training mark for a refresh");
+      if (!slv_trn_hold || trn_hold_before) fail("training mark apart from a new hold");
+    end
+    if (rst_n && slv_sgr_hold && !sgr_hold_before && trn_slv_early) begin
+      fail("array taken while earlier frames still train");
+    end
+  end
+
+  // While the dump holds the array nothing runs on it.
+  always @(posedge clk) begin
+    if (rst_n && slv_ctrl_held) begin
+      if (!ctrl_slv_hold && !hold_asked_before) fail("held without a request");
+      if (sgr_slv_take != '0 || slv_sgr_avail != '0 || !sgr_tst_idle || slv_scn_valid) begin
+        fail("array in use while held for a dump");
+      end
+    end
+  end
+
+  task automatic scan_start(input int last_dir, input int eps, input int floor);
+    while (scan_held > 0 || slv_ctrl_scan_busy) @(posedge clk);
+    foreach (scan_got[d, k]) scan_got[d][k] = 0;
+    scan_last_dir = last_dir;
+    scan_dones = 0;
+    @(posedge clk);
+    ctrl_slv_scan_last_dir <= DIR_W'(last_dir);
+    ctrl_slv_eps <= EPS_W'(eps);
+    ctrl_slv_floor <= FLOOR_W'(floor);
+    ctrl_slv_scan_start <= 1'b1;
+    scan_running = 1;
+    scan_start_cycle = cycle;
+    @(posedge clk);
+    ctrl_slv_scan_start <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Waits for the end of the scan. A scan that ran to its end must have
+  // handed over every result exactly once.
+  task automatic scan_wait(input bit complete);
+    int waited = 0;
+    int received = 0;
+    int marks_before;
+    marks_before = marks;
+    while (slv_ctrl_scan_busy) begin
+      @(posedge clk);
+      waited++;
+      if (waited > SCAN_LIMIT) begin
+        fail("scan did not finish");
+        break;
+      end
+    end
+    repeat (4) @(posedge clk);
+    scan_running = 0;
+    foreach (scan_got[d, k]) received += int'(scan_got[d][k]);
+    if (complete) begin
+      if (scan_dones != 1) fail($sformatf("%0d scan done pulses", scan_dones));
+      for (int d = 0; d <= scan_last_dir; d++) begin
+        for (int k = 0; k < k_count; k++) begin
+          if (!scan_got[d][k]) fail($sformatf("no scan result of direction %0d bin %0d", d, k));
+        end
+      end
+      $display("scan of %0d directions: %0d clocks from the start to done, %0d results",
+               scan_last_dir + 1, scan_done_cycle - scan_start_cycle, received);
+    end else begin
+      if (scan_dones != 0) fail("scan done after a stop or an abort");
+      $display("scan ended early with %0d results", received);
+    end
+    $display("%0d scan results compared with the model so far, %0d marks", scan_compared, marks);
+  endtask
+
+  task automatic end_bound(input string what);
+    int start;
+    start = cycle;
+    while (slv_ctrl_scan_busy || slv_ctrl_busy || slv_sgr_hold) begin
+      @(posedge clk);
+      if (cycle - start > ABORT_BOUND) begin
+        fail({what, " did not release the array"});
+        break;
+      end
+    end
+    $display("%s released the array after %0d clocks", what, cycle - start);
+  endtask
+
+  // A dump hold: held must come, stay while asked for and fall after.
+  int holds = 0;
+
+  task automatic hold(input int clocks);
+    int waited = 0;
+    @(posedge clk);
+    ctrl_slv_hold <= 1'b1;
+    while (!slv_ctrl_held) begin
+      @(posedge clk);
+      waited++;
+      if (waited > HOLD_LIMIT) begin
+        fail("hold not granted");
+        break;
+      end
+    end
+    $display("%0d: hold granted after %0d clocks", cycle, waited);
+    repeat (clocks) begin
+      @(posedge clk);
+      if (!slv_ctrl_held) fail("held fell while asked for");
+    end
+    ctrl_slv_hold <= 1'b0;
+    @(posedge clk);
+    @(posedge clk);
+    if (slv_ctrl_held) fail("held after the request fell");
+    holds++;
+  endtask
 
   // STIMULUS
   int  stim_fd;
@@ -573,6 +792,8 @@ module tb_slv;
     ctrl_slv_floor <= FLOOR_W'(floor);
     ctrl_slv_start <= 1'b1;
     start = cycle;
+    $display("%0d: refresh asked for with the solver in %s, scan busy %0d, held %0d", cycle,
+             u_slv.state_q.name(), slv_ctrl_scan_busy, slv_ctrl_held);
     @(posedge clk);
     ctrl_slv_start <= 1'b0;
     if (abort_at > 0) begin
@@ -625,7 +846,10 @@ module tb_slv;
     $display("refresh %0d: %0d writes, last weight %0d clocks after the start, %0d requests",
              refreshes, writes, last_write - start, stg_requests);
     @(posedge clk);
-    if (slv_ctrl_busy || slv_sgr_hold || slv_trn_hold) fail("solver holds on after done");
+    if (slv_ctrl_busy) fail("solver busy after done");
+    if (!slv_ctrl_scan_busy && !ctrl_slv_hold && (slv_sgr_hold || slv_trn_hold)) begin
+      fail("solver holds on after done");
+    end
     check_weights(beams);
   endtask
 
@@ -642,6 +866,7 @@ module tb_slv;
     trace_on = $test$plusargs("trace");
     if (!$value$plusargs("ready=%d", ready_share)) ready_share = 75;
     if (!$value$plusargs("limit=%d", clock_limit)) clock_limit = 0;
+    if (!$value$plusargs("credit=%d", credit_share)) credit_share = 30;
     stim_fd = $fopen({build, "/stim.txt"}, "r");
     if (stim_fd == 0) begin
       $display("TEST FAILED: no stim.txt");
@@ -720,6 +945,77 @@ module tb_slv;
           end
           refresh(BEAM_MAX'(beams), eps, floor, abort_at);
         end
+        "D": begin
+          // steering of a scan direction, delay row BEAM_MAX + d
+          int d;
+          int bin;
+          void'($fscanf(stim_fd, " %d %d", d, bin));
+          for (int n = 0; n < n_elem; n++) begin
+            int re;
+            int im;
+            void'($fscanf(stim_fd, " %h %h", re, im));
+            steer[BEAM_MAX+d][bin][n].re = STG_W'(re);
+            steer[BEAM_MAX+d][bin][n].im = STG_W'(im);
+          end
+        end
+        "P": begin
+          // model result of a scan: zero flag, e_k and r
+          int d;
+          int bin;
+          int zero;
+          int e;
+          int man;
+          int r_exp;
+          void'($fscanf(stim_fd, " %d %d %d %d %h %d", d, bin, zero, e, man, r_exp));
+          scan_known[d][bin] = 1;
+          scan_expect[d][bin] = '{
+              zero: zero[0],
+              exp: EXP_W'(e),
+              r: '{exp: PFX_W'(r_exp), man: PF_M_W'(man)}
+          };
+        end
+        "C": begin
+          int last_dir;
+          void'($fscanf(stim_fd, " %d %h %h", last_dir, eps, floor));
+          scan_start(last_dir, eps, floor);
+        end
+        "Y": begin
+          void'($fscanf(stim_fd, " %d", value));
+          scan_wait(value != 0);
+        end
+        "T": begin
+          void'($fscanf(stim_fd, " %d", value));
+          repeat (value) @(posedge clk);
+        end
+        "S": begin
+          @(posedge clk);
+          ctrl_slv_scan_stop <= 1'b1;
+          @(posedge clk);
+          ctrl_slv_scan_stop <= 1'b0;
+          end_bound("scan stop");
+        end
+        "A": begin
+          @(posedge clk);
+          ctrl_slv_abort <= 1'b1;
+          @(posedge clk);
+          ctrl_slv_abort <= 1'b0;
+          end_bound("abort");
+        end
+        "H": begin
+          void'($fscanf(stim_fd, " %d", value));
+          fork
+            hold(value);
+          join_none
+          @(posedge clk);
+        end
+        "Q": begin
+          wait (ctrl_slv_hold == 1'b0 && !slv_ctrl_held);
+          @(posedge clk);
+        end
+        "G": begin
+          wait (slv_ctrl_held);
+          @(posedge clk);
+        end
         default: begin
           fail({"unknown stimulus command ", command});
         end
@@ -727,7 +1023,7 @@ module tb_slv;
     end
 
     repeat (50) @(posedge clk);
-    if (refreshes == 0) fail("no refresh finished");
+    if (refreshes == 0 && scan_compared == 0) fail("no refresh or scan finished");
     $display("worst refresh: %0d clocks from the start to the last weight", worst_clocks);
     if (failures == 0) begin
       $display("TEST PASSED");
