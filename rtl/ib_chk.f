@@ -17,5 +17,8 @@ rtl/chk/ib_sgr_pe_chk.sv
 rtl/chk/ib_sgr_chk.sv
 rtl/chk/ib_stg_chk.sv
 rtl/chk/ib_axw_chk.sv
+rtl/chk/ib_dmp_chk.sv
 rtl/chk/ib_slv_chk.sv
+rtl/chk/ib_scn_chk.sv
 rtl/chk/ib_top_chk.sv
+rtl/chk/ib_axi_port_chk.sv

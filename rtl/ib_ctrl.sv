@@ -1,4 +1,4 @@
-// Control block: registers, mode changes, weight commits, refreshes, table port and soft reset.
+// Control block: registers, mode changes, weight commits, jobs, table port and soft reset.
 module ib_ctrl
   import ib_pkg::*;
 #(
@@ -88,7 +88,43 @@ module ib_ctrl
     input  logic                slv_ctrl_busy,
     input  logic                slv_ctrl_done,
     output logic [  FCFS_W-1:0] ctrl_stg_fc_fs,
-    input  logic                scn_ctrl_busy,
+
+    // SCAN JOBS
+    output logic                    ctrl_slv_scan_start,
+    output logic        [DIR_W-1:0] ctrl_slv_scan_last_dir,
+    output logic                    ctrl_slv_scan_stop,
+    output logic                    ctrl_slv_hold,
+    input  logic                    slv_ctrl_scan_busy,
+    // The scan ends at the scan unit's done, so the solver's own done is
+    // not needed.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                    slv_ctrl_scan_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                    slv_ctrl_held,
+    output logic                    ctrl_scn_start,
+    output ib_scn_cfg_t             ctrl_scn_cfg,
+    input  logic                    scn_ctrl_busy,
+    input  logic                    scn_ctrl_done,
+    input  logic                    scn_ctrl_error,
+
+    // DUMPS
+    output logic                  ctrl_dmp_wdump_start,
+    output logic     [JOB_AW-1:0] ctrl_dmp_wdump_base,
+    output logic                  ctrl_dmp_sdump_start,
+    output logic     [JOB_AW-1:0] ctrl_dmp_sdump_base,
+    output ib_mode_t              ctrl_dmp_mode,
+    input  logic                  dmp_ctrl_wdump_busy,
+    input  logic                  dmp_ctrl_wdump_done,
+    input  logic                  dmp_ctrl_sdump_busy,
+    input  logic                  dmp_ctrl_sdump_done,
+    input  logic                  dmp_ctrl_dump_error,
+
+    // AXI4 WRITER
+    output logic ctrl_job_clear,
+    output logic ctrl_axw_error_clear,
+    input  logic axw_ctrl_idle,
+    input  logic axw_ctrl_error,
+    input  logic axw_ctrl_error_irq,
 
     output logic irq
 );
@@ -135,6 +171,17 @@ module ib_ctrl
   logic [EPS_W-1:0] regs_eps;
   logic [FLOOR_W-1:0] regs_floor;
   logic [FCFS_W-1:0] regs_fc_fs;
+  logic regs_scan_start;
+  logic regs_scan_sum;
+  logic [DIR_W-1:0] regs_scan_last_dir;
+  logic [SCN_PERIOD_W-1:0] regs_scan_period;
+  logic [JOB_AW-1:0] regs_scan_base;
+  logic regs_wdump_enable;
+  logic regs_sdump_request;
+  logic [JOB_AW-1:0] regs_wdump_base;
+  logic [JOB_AW-1:0] regs_sdump_base;
+  logic regs_reject;
+  logic [3:0] regs_reject_code;
 
   logic core_cmd_done;
   logic core_tbl_refuse;
@@ -154,6 +201,21 @@ module ib_ctrl
   logic job_skip;
   logic job_done;
   logic [CNT_W-1:0] job_refresh_cycles;
+  logic job_boundary;
+  logic job_commit_effect;
+  logic job_commit_wait;
+
+  logic scan_param_hold;
+  logic scan_busy;
+  logic scan_table_busy;
+  logic scan_refuse;
+  logic sdump_busy;
+  logic sdump_refuse;
+  logic wdump_busy;
+  logic scan_done;
+  logic scan_error;
+  logic dump_done;
+  logic [CNT_W-1:0] scan_cycles;
 
   logic [3:0] check_reason_s2;
 
@@ -182,6 +244,21 @@ module ib_ctrl
       .regs_eps(regs_eps),
       .regs_floor(regs_floor),
       .regs_fc_fs(regs_fc_fs),
+      .regs_scan_start(regs_scan_start),
+      .regs_scan_sum(regs_scan_sum),
+      .regs_scan_last_dir(regs_scan_last_dir),
+      .regs_scan_period(regs_scan_period),
+      .regs_scan_base(regs_scan_base),
+      .regs_wdump_enable(regs_wdump_enable),
+      .regs_sdump_request(regs_sdump_request),
+      .regs_wdump_base(regs_wdump_base),
+      .regs_sdump_base(regs_sdump_base),
+      .regs_axw_error_clear(ctrl_axw_error_clear),
+      .core_scan_refuse(scan_refuse),
+      .core_sdump_refuse(sdump_refuse),
+      .core_scan_cycles(scan_cycles),
+      .regs_reject(regs_reject),
+      .regs_reject_code(regs_reject_code),
       .regs_cmd_start(regs_cmd_start),
       .regs_cmd(regs_cmd),
       .core_cmd_done(core_cmd_done),
@@ -199,7 +276,7 @@ module ib_ctrl
       .core_status(core_status),
       .core_reason(core_reason),
       .core_active_mode(core_active_mode),
-      .core_job_status({1'b0, scn_ctrl_busy, job_refresh_busy}),
+      .core_job_status({sdump_busy, wdump_busy, axw_ctrl_error, scan_busy, job_refresh_busy}),
       .core_refresh_cycles(job_refresh_cycles),
       .core_eff_freeze(ctrl_wst_freeze),
       .core_eff_override(ctrl_wst_override),
@@ -218,6 +295,10 @@ module ib_ctrl
       .sgr_ctrl_row(sgr_ctrl_row),
       .job_skip(job_skip),
       .job_done(job_done),
+      .core_scan_done(scan_done),
+      .core_scan_error(scan_error),
+      .core_dump_done(dump_done),
+      .axw_ctrl_error_irq(axw_ctrl_error_irq),
       .irq(irq)
   );
 
@@ -349,6 +430,9 @@ module ib_ctrl
     if (cmd_prepare || cmd_commit) begin
       reason_d = cmd_code;
     end
+    if (regs_reject) begin
+      reason_d = regs_reject_code;
+    end
     if (cmd_accept) begin
       mode_d[!active_gen_q] = mode_entry;
       // A COMMIT written with PREPARE prepares afresh, as after no PREPARE.
@@ -472,7 +556,7 @@ module ib_ctrl
 
   // REFRESH JOBS
   // Every accepted mode command that prepares, and every soft reset, aborts
-  // the refresh whatever its state.
+  // the refresh, the scan and the dumps whatever their state.
   logic abort;
   logic abort_q;
   logic mode_idle;
@@ -506,6 +590,8 @@ module ib_ctrl
       .core_mode_idle(mode_idle),
       .core_abort(abort),
       .core_delay_busy(delay_busy),
+      .core_scan_hold(scan_param_hold),
+      .core_wdump_busy(wdump_busy),
       .core_commit_ack(commit_ack),
       .core_stamp_cnt(stamp_cnt_q),
       .wst_ctrl_commit_seen(wst_ctrl_commit_seen),
@@ -524,7 +610,70 @@ module ib_ctrl
       .job_refresh_busy(job_refresh_busy),
       .job_skip(job_skip),
       .job_done(job_done),
-      .job_refresh_cycles(job_refresh_cycles)
+      .job_refresh_cycles(job_refresh_cycles),
+      .job_boundary(job_boundary),
+      .job_commit_effect(job_commit_effect),
+      .job_commit_wait(job_commit_wait)
+  );
+
+  // SCANS AND DUMPS
+  ib_mode_t active_mode;
+
+  assign active_mode = mode_q[active_gen_q];
+
+  ib_ctrl_scan #(
+      .CNT_W(CNT_W)
+  ) u_scan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .regs_scan_start(regs_scan_start),
+      .regs_scan_sum(regs_scan_sum),
+      .regs_scan_last_dir(regs_scan_last_dir),
+      .regs_scan_period(regs_scan_period),
+      .regs_scan_base(regs_scan_base),
+      .regs_wdump_enable(regs_wdump_enable),
+      .regs_wdump_base(regs_wdump_base),
+      .regs_sdump_request(regs_sdump_request),
+      .regs_sdump_base(regs_sdump_base),
+      .core_k_log2(active_mode.k_log2),
+      .core_train_en(active_mode.train_en),
+      .core_mode_idle(mode_idle),
+      .core_abort(abort),
+      .core_delay_busy(delay_busy),
+      .job_boundary(job_boundary),
+      .job_commit_effect(job_commit_effect),
+      .job_commit_wait(job_commit_wait),
+      .ctrl_slv_scan_start(ctrl_slv_scan_start),
+      .ctrl_slv_scan_last_dir(ctrl_slv_scan_last_dir),
+      .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
+      .ctrl_slv_hold(ctrl_slv_hold),
+      .slv_ctrl_scan_busy(slv_ctrl_scan_busy),
+      .slv_ctrl_held(slv_ctrl_held),
+      .ctrl_scn_start(ctrl_scn_start),
+      .ctrl_scn_cfg(ctrl_scn_cfg),
+      .scn_ctrl_busy(scn_ctrl_busy),
+      .scn_ctrl_done(scn_ctrl_done),
+      .scn_ctrl_error(scn_ctrl_error),
+      .ctrl_dmp_wdump_start(ctrl_dmp_wdump_start),
+      .ctrl_dmp_wdump_base(ctrl_dmp_wdump_base),
+      .ctrl_dmp_sdump_start(ctrl_dmp_sdump_start),
+      .ctrl_dmp_sdump_base(ctrl_dmp_sdump_base),
+      .dmp_ctrl_wdump_busy(dmp_ctrl_wdump_busy),
+      .dmp_ctrl_wdump_done(dmp_ctrl_wdump_done),
+      .dmp_ctrl_sdump_busy(dmp_ctrl_sdump_busy),
+      .dmp_ctrl_sdump_done(dmp_ctrl_sdump_done),
+      .dmp_ctrl_dump_error(dmp_ctrl_dump_error),
+      .scan_param_hold(scan_param_hold),
+      .scan_busy(scan_busy),
+      .scan_table_busy(scan_table_busy),
+      .scan_refuse(scan_refuse),
+      .sdump_busy(sdump_busy),
+      .sdump_refuse(sdump_refuse),
+      .wdump_busy(wdump_busy),
+      .scan_done(scan_done),
+      .scan_error(scan_error),
+      .dump_done(dump_done),
+      .scan_cycles(scan_cycles)
   );
 
   // TABLE PORT
@@ -538,13 +687,13 @@ module ib_ctrl
   assign change_in_flight = (mode_state_q == MODE_REQUEST) || (mode_state_q == MODE_DRAIN);
 
   // The state store answers every state table access itself, an error
-  // included, so control forwards them all.
+  // included, so control forwards them all unless a state dump owns the port.
   always_comb begin
     unique case (regs_tbl_id)
       3'(TBL_AFB_PROTO), 3'(TBL_SFB_PROTO), 3'(TBL_CAL): core_tbl_refuse = change_in_flight;
       3'(TBL_WEIGHT): core_tbl_refuse = layout_wait_q;
-      3'(TBL_DELAY): core_tbl_refuse = job_refresh_busy || scn_ctrl_busy;
-      3'(TBL_STATE): core_tbl_refuse = 1'b0;
+      3'(TBL_DELAY): core_tbl_refuse = job_refresh_busy || scan_table_busy;
+      3'(TBL_STATE): core_tbl_refuse = sdump_busy;
       default: core_tbl_refuse = 1'b1;
     endcase
   end
@@ -592,7 +741,9 @@ module ib_ctrl
 
   // SOFT RESET
   // Quiet is sampled from the second clock of hold on. A quiet flag computed
-  // before the egress saw hold must not end the drain.
+  // before the egress saw hold must not end the drain. The writer is cleared
+  // from the first clock, and the datapath clear also waits for it to finish
+  // every burst it has offered.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       srst_busy_q  <= 1'b0;
@@ -608,7 +759,7 @@ module ib_ctrl
       dp_clear_q   <= 1'b0;
     end else begin
       srst_armed_q <= srst_busy_q;
-      dp_clear_q   <= srst_busy_q && srst_armed_q && egr_ctrl_quiet;
+      dp_clear_q   <= srst_busy_q && srst_armed_q && egr_ctrl_quiet && axw_ctrl_idle;
     end
   end
 
@@ -647,5 +798,7 @@ module ib_ctrl
   assign ctrl_trn_period = regs_update_period;
   assign ctrl_slv_abort = abort_q;
   assign ctrl_wst_abort = abort_q;
+  assign ctrl_job_clear = abort_q || srst_busy_q;
+  assign ctrl_dmp_mode = active_mode;
 
 endmodule

@@ -18,6 +18,8 @@ module ib_ctrl_job
     input logic                core_mode_idle,     // no mode change pending and no soft reset
     input logic                core_abort,         // mode command accepted or soft reset started
     input logic                core_delay_busy,    // a delay table access is in flight
+    input logic                core_scan_hold,     // a scan holds the loading and steering values
+    input logic                core_wdump_busy,    // the last refresh's weight dump has not ended
 
     // COMMIT TRACKING
     input logic                core_commit_ack,
@@ -37,12 +39,15 @@ module ib_ctrl_job
     input  logic                slv_ctrl_done,
 
     // TO THE CONTROL CORE AND REGISTERS
-    output logic             job_commit_req,     // raise a weight commit, as WCOMMIT does
+    output logic             job_commit_req,      // raise a weight commit, as WCOMMIT does
     output logic             job_mask_hold,
     output logic             job_refresh_busy,
     output logic             job_skip,
     output logic             job_done,
-    output logic [CNT_W-1:0] job_refresh_cycles
+    output logic [CNT_W-1:0] job_refresh_cycles,
+    output logic             job_boundary,        // a boundary that control decides on
+    output logic             job_commit_effect,   // the refresh's flips have passed the engine
+    output logic             job_commit_wait      // commit requested, not yet in effect
 );
 
   typedef enum logic [2:0] {
@@ -84,7 +89,7 @@ module ib_ctrl_job
 
   assign solve_set = beam_limit & ~core_eff_freeze & ~core_eff_override;
   assign boundary = trn_ctrl_boundary && core_mode_idle && !core_abort;
-  assign occupied = (job_q != JOB_IDLE) || slv_ctrl_busy;
+  assign occupied = (job_q != JOB_IDLE) || slv_ctrl_busy || core_wdump_busy;
   assign take = boundary && !occupied && (solve_set != '0);
   assign job_skip = boundary && occupied;
   assign running = (job_q == JOB_ARM) || (job_q == JOB_SOLVE);
@@ -164,13 +169,13 @@ module ib_ctrl_job
 
   // HELD PARAMETERS
   // The solver and the steering generator see one set of values for the
-  // whole refresh.
+  // whole refresh or scan.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       eps_q   <= '0;
       floor_q <= '0;
       fc_fs_q <= '0;
-    end else if (!take && !running) begin
+    end else if (!take && !running && !core_scan_hold) begin
       eps_q   <= regs_eps;
       floor_q <= regs_floor;
       fc_fs_q <= regs_fc_fs;
@@ -204,5 +209,8 @@ module ib_ctrl_job
   assign job_refresh_busy = running || slv_ctrl_busy;
   assign job_done = (job_q == JOB_SOLVE) && slv_ctrl_done;
   assign job_refresh_cycles = cycles_q;
+  assign job_boundary = boundary;
+  assign job_commit_effect = (job_q == JOB_FLIP) && (job_d == JOB_IDLE) && !core_abort;
+  assign job_commit_wait = (job_q == JOB_COMMIT) || (job_q == JOB_RIDE) || (job_q == JOB_FLIP);
 
 endmodule

@@ -55,11 +55,30 @@ module ib_ctrl_regs
     input  logic              core_tbl_err,
     input  logic [TBL_DW-1:0] core_tbl_rdata,
 
+    // SCAN AND DUMPS
+    output logic                    regs_scan_start,
+    output logic                    regs_scan_sum,
+    output logic [       DIR_W-1:0] regs_scan_last_dir,
+    output logic [SCN_PERIOD_W-1:0] regs_scan_period,
+    output logic [      JOB_AW-1:0] regs_scan_base,
+    output logic                    regs_wdump_enable,
+    output logic                    regs_sdump_request,
+    output logic [      JOB_AW-1:0] regs_wdump_base,
+    output logic [      JOB_AW-1:0] regs_sdump_base,
+    output logic                    regs_axw_error_clear,
+    input  logic                    core_scan_refuse,
+    input  logic                    core_sdump_refuse,
+    input  logic [       CNT_W-1:0] core_scan_cycles,
+
+    // REFUSED REGISTER WRITES
+    output logic       regs_reject,
+    output logic [3:0] regs_reject_code,
+
     // STATUS FROM THE CORE
     input logic     [         8:0] core_status,
     input logic     [         3:0] core_reason,
     input ib_mode_t                core_active_mode,
-    input logic     [         2:0] core_job_status,
+    input logic     [         4:0] core_job_status,
     input logic     [   CNT_W-1:0] core_refresh_cycles,
     input logic     [BEAM_MAX-1:0] core_eff_freeze,
     input logic     [BEAM_MAX-1:0] core_eff_override,
@@ -80,6 +99,10 @@ module ib_ctrl_regs
     input logic [CHAINS-1:0] sgr_ctrl_row,
     input logic              job_skip,
     input logic              job_done,
+    input logic              core_scan_done,
+    input logic              core_scan_error,
+    input logic              core_dump_done,
+    input logic              axw_ctrl_error_irq,
 
     output logic irq
 );
@@ -115,21 +138,31 @@ module ib_ctrl_regs
   localparam logic [WORD_W-1:0] ADDR_EPS = 6'h22;
   localparam logic [WORD_W-1:0] ADDR_S_FLOOR = 6'h23;
   localparam logic [WORD_W-1:0] ADDR_FC_FS = 6'h24;
+  localparam logic [WORD_W-1:0] ADDR_SCAN_CTRL = 6'h25;
+  localparam logic [WORD_W-1:0] ADDR_SCAN_BASE = 6'h26;
+  localparam logic [WORD_W-1:0] ADDR_DUMP_CTRL = 6'h27;
+  localparam logic [WORD_W-1:0] ADDR_WDUMP_BASE = 6'h28;
   localparam logic [WORD_W-1:0] ADDR_JOB_STATUS = 6'h29;
   localparam logic [WORD_W-1:0] ADDR_REFRESH_SKIP_CNT = 6'h2A;
   localparam logic [WORD_W-1:0] ADDR_TRAIN_SKIP_CNT = 6'h2B;
   localparam logic [WORD_W-1:0] ADDR_TRAIN_ROW_CNT = 6'h2C;
   localparam logic [WORD_W-1:0] ADDR_REFRESH_CNT = 6'h2D;
   localparam logic [WORD_W-1:0] ADDR_REFRESH_CYCLES = 6'h2E;
+  localparam logic [WORD_W-1:0] ADDR_SDUMP_BASE = 6'h2F;
+  localparam logic [WORD_W-1:0] ADDR_SCAN_CNT = 6'h30;
+  localparam logic [WORD_W-1:0] ADDR_SCAN_CYCLES = 6'h31;
 
   localparam logic [31:0] ID_VALUE = 32'h4942_4D56;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [LAMBDA_W-1:0] LAMBDA_RESET = 16'hFF00;
   localparam logic [EPS_W-1:0] EPS_RESET = EPS_W'(16'h0010);
   localparam logic [FLOOR_W-1:0] FLOOR_RESET = FLOOR_W'(1);
+  localparam logic [3:0] REASON_BASE = 4'd12;  // job base not 16-byte aligned
+  localparam logic [3:0] REASON_JOB = 4'd13;  // START or STATE refused
+  localparam int unsigned BASE_LSB = 4;  // job bases hold byte address bits 31:4
 
   // IRQ BITS
-  localparam int unsigned IRQ_W = 13;
+  localparam int unsigned IRQ_W = 15;
   localparam int unsigned IRQ_CFG_REJECT = 0;
   localparam int unsigned IRQ_SYNC_ERR = 1;
   localparam int unsigned IRQ_EGRESS_DROP = 2;
@@ -138,8 +171,12 @@ module ib_ctrl_regs
   localparam int unsigned IRQ_SRST_DONE = 5;
   localparam int unsigned IRQ_REFRESH_DONE = 8;
   localparam int unsigned IRQ_REFRESH_SKIP = 9;
+  localparam int unsigned IRQ_SCAN_DONE = 10;
+  localparam int unsigned IRQ_AXI_ERROR = 11;
   localparam int unsigned IRQ_TRAIN_SKIP = 12;
-  localparam logic [IRQ_W-1:0] IRQ_BUILT = 13'h133F;  // bits 6, 7, 10 and 11 are not built
+  localparam int unsigned IRQ_SCAN_ERROR = 13;
+  localparam int unsigned IRQ_DUMP_DONE = 14;
+  localparam logic [IRQ_W-1:0] IRQ_BUILT = 15'h7F3F;  // bits 6 and 7 are not used
 
   // TABLE ADDRESS FIELDS
   // The older tables count only ELEMENT, BIN and BEAM, so BEAM wraps to zero.
@@ -147,7 +184,7 @@ module ib_ctrl_regs
   localparam logic [TBL_AW-1:0] TBL_FIELD_MASK = TBL_AW'((1 << TBL_FIELD_W) - 1);
 
   // COUNTERS
-  localparam int unsigned CNT_NUM = 7 + LANES;
+  localparam int unsigned CNT_NUM = 8 + LANES;
   localparam int unsigned CNT_SYNC_ERR = 0;
   localparam int unsigned CNT_IN_FRAME = 1;
   localparam int unsigned CNT_OUT_FRAME = 2;
@@ -156,6 +193,7 @@ module ib_ctrl_regs
   localparam int unsigned CNT_TRAIN_ROW = CNT_TRAIN_SKIP + 1;
   localparam int unsigned CNT_REFRESH_SKIP = CNT_TRAIN_ROW + 1;
   localparam int unsigned CNT_REFRESH = CNT_REFRESH_SKIP + 1;
+  localparam int unsigned CNT_SCAN = CNT_REFRESH + 1;
   localparam int unsigned STEP_W = $clog2(CHAINS + 1);  // both chains may retire a row at once
 
   typedef enum logic [1:0] {
@@ -180,6 +218,13 @@ module ib_ctrl_regs
   logic [EPS_W-1:0] eps_q;
   logic [FLOOR_W-1:0] floor_q;
   logic [FCFS_W-1:0] fc_fs_q;
+  logic scan_sum_q;
+  logic [DIR_W-1:0] scan_last_dir_q;
+  logic [SCN_PERIOD_W-1:0] scan_period_q;
+  logic [JOB_AW-1:0] scan_base_q;
+  logic wdump_enable_q;
+  logic [JOB_AW-1:0] wdump_base_q;
+  logic [JOB_AW-1:0] sdump_base_q;
   ib_mode_t shadow_q;
   logic [BEAM_MAX-1:0] freeze_q;
   logic [BEAM_MAX-1:0] override_q;
@@ -201,13 +246,19 @@ module ib_ctrl_regs
   logic dec_table;
   logic is_tbl_data;
   logic is_shadow;
+  logic is_base;
   logic prepared;
+  logic scan_trigger;
+  logic sdump_trigger;
+  logic job_refused;
 
   assign word = apb_paddr[WORD_W+1:2];
   assign in_range = apb_paddr[15:WORD_W+2] == '0;
   assign full_strobe = apb_pstrb == 4'hF;
   assign is_tbl_data = word == ADDR_TBL_DATA;
   assign is_shadow = (word == ADDR_MODE0) || (word == ADDR_MODE1);
+  assign is_base = (word == ADDR_SCAN_BASE) || (word == ADDR_WDUMP_BASE) ||
+      (word == ADDR_SDUMP_BASE);
   assign prepared = core_status[1];
 
   always_comb begin
@@ -218,7 +269,9 @@ module ib_ctrl_regs
       ADDR_IRQ_ENABLE, ADDR_SYNC_ERR_CNT, ADDR_IN_FRAME_CNT, ADDR_OUT_FRAME_CNT, ADDR_DROP_CNT,
       ADDR_DROP_CNT + 6'd1, ADDR_DROP_CNT + 6'd2, ADDR_DROP_CNT + 6'd3, ADDR_LAMBDA,
       ADDR_TRAIN_SKIP_CNT, ADDR_TRAIN_ROW_CNT, ADDR_UPDATE_PERIOD, ADDR_EPS, ADDR_S_FLOOR,
-      ADDR_FC_FS, ADDR_JOB_STATUS, ADDR_REFRESH_SKIP_CNT, ADDR_REFRESH_CNT, ADDR_REFRESH_CYCLES:
+      ADDR_FC_FS, ADDR_JOB_STATUS, ADDR_REFRESH_SKIP_CNT, ADDR_REFRESH_CNT, ADDR_REFRESH_CYCLES,
+      ADDR_SCAN_CTRL, ADDR_SCAN_BASE, ADDR_DUMP_CTRL, ADDR_WDUMP_BASE, ADDR_SDUMP_BASE,
+      ADDR_SCAN_CNT, ADDR_SCAN_CYCLES:
       mapped = in_range;
       default: mapped = 1'b0;
     endcase
@@ -243,9 +296,25 @@ module ib_ctrl_regs
     if (mapped && apb_pwrite && is_shadow && prepared) begin
       dec_err = 1'b1;
     end
+    if (mapped && apb_pwrite && is_base && apb_pstrb[0] && (apb_pwdata[BASE_LSB-1:0] != '0)) begin
+      dec_err = 1'b1;
+    end
     dec_cmd   = mapped && !dec_err && apb_pwrite && (word == ADDR_MODE_CMD);
     dec_table = mapped && !dec_err && is_tbl_data;
   end
+
+  // A refused START or STATE still writes the other fields, so it answers
+  // PSLVERR without blocking the write.
+  assign scan_trigger = mapped && !dec_err && apb_pwrite && (word == ADDR_SCAN_CTRL) &&
+      apb_pstrb[0] && apb_pwdata[0];
+  assign sdump_trigger = mapped && !dec_err && apb_pwrite && (word == ADDR_DUMP_CTRL) &&
+      apb_pstrb[0] && apb_pwdata[1];
+  assign job_refused = (scan_trigger && core_scan_refuse) || (sdump_trigger && core_sdump_refuse);
+
+  assign regs_scan_start = decode && scan_trigger && !core_scan_refuse;
+  assign regs_sdump_request = decode && sdump_trigger && !core_sdump_refuse;
+  assign regs_reject = decode && ((dec_err && mapped && apb_pwrite && is_base) || job_refused);
+  assign regs_reject_code = job_refused ? REASON_JOB : REASON_BASE;
 
   assign regs_cmd_start = decode && dec_cmd;
   assign regs_cmd = apb_pwdata[2:0];
@@ -307,12 +376,23 @@ module ib_ctrl_regs
       ADDR_EPS: read_data[EPS_W-1:0] = eps_q;
       ADDR_S_FLOOR: read_data[FLOOR_W-1:0] = floor_q;
       ADDR_FC_FS: read_data[FCFS_W-1:0] = fc_fs_q;
-      ADDR_JOB_STATUS: read_data[2:0] = core_job_status;
+      ADDR_SCAN_CTRL: begin
+        read_data[1] = scan_sum_q;
+        read_data[15:8] = 8'(scan_last_dir_q);
+        read_data[23:16] = 8'(scan_period_q);
+      end
+      ADDR_SCAN_BASE: read_data[31:BASE_LSB] = scan_base_q;
+      ADDR_DUMP_CTRL: read_data[0] = wdump_enable_q;
+      ADDR_WDUMP_BASE: read_data[31:BASE_LSB] = wdump_base_q;
+      ADDR_SDUMP_BASE: read_data[31:BASE_LSB] = sdump_base_q;
+      ADDR_JOB_STATUS: read_data[4:0] = core_job_status;
       ADDR_REFRESH_SKIP_CNT: read_data = 32'(cnt_q[CNT_REFRESH_SKIP]);
       ADDR_TRAIN_SKIP_CNT: read_data = 32'(cnt_q[CNT_TRAIN_SKIP]);
       ADDR_TRAIN_ROW_CNT: read_data = 32'(cnt_q[CNT_TRAIN_ROW]);
       ADDR_REFRESH_CNT: read_data = 32'(cnt_q[CNT_REFRESH]);
       ADDR_REFRESH_CYCLES: read_data = 32'(core_refresh_cycles);
+      ADDR_SCAN_CNT: read_data = 32'(cnt_q[CNT_SCAN]);
+      ADDR_SCAN_CYCLES: read_data = 32'(core_scan_cycles);
       default: read_data = '0;
     endcase
   end
@@ -348,7 +428,7 @@ module ib_ctrl_regs
             end else begin
               apb_state_q <= APB_RESP;
               pready_q    <= 1'b1;
-              pslverr_q   <= dec_err;
+              pslverr_q   <= dec_err || job_refused;
             end
           end
         end
@@ -395,6 +475,12 @@ module ib_ctrl_regs
   logic write_eps;
   logic write_floor;
   logic write_fc_fs;
+  logic write_scan_ctrl;
+  logic write_scan_base;
+  logic write_dump_ctrl;
+  logic write_wdump_base;
+  logic write_sdump_base;
+  logic write_job_status;
   logic [31:0] write_mask;  // pstrb spread over the data bits
 
   assign write_ctrl = reg_write && (word == ADDR_CTRL);
@@ -411,6 +497,12 @@ module ib_ctrl_regs
   assign write_eps = reg_write && (word == ADDR_EPS);
   assign write_floor = reg_write && (word == ADDR_S_FLOOR);
   assign write_fc_fs = reg_write && (word == ADDR_FC_FS);
+  assign write_scan_ctrl = reg_write && (word == ADDR_SCAN_CTRL);
+  assign write_scan_base = reg_write && (word == ADDR_SCAN_BASE);
+  assign write_dump_ctrl = reg_write && (word == ADDR_DUMP_CTRL);
+  assign write_wdump_base = reg_write && (word == ADDR_WDUMP_BASE);
+  assign write_sdump_base = reg_write && (word == ADDR_SDUMP_BASE);
+  assign write_job_status = reg_write && (word == ADDR_JOB_STATUS);
 
   always_comb begin
     for (int bit_index = 0; bit_index < 32; bit_index++) begin
@@ -443,6 +535,13 @@ module ib_ctrl_regs
       eps_q <= EPS_RESET;
       floor_q <= FLOOR_RESET;
       fc_fs_q <= '0;
+      scan_sum_q <= 1'b0;
+      scan_last_dir_q <= '0;
+      scan_period_q <= '0;
+      scan_base_q <= '0;
+      wdump_enable_q <= 1'b0;
+      wdump_base_q <= '0;
+      sdump_base_q <= '0;
       shadow_q <= '{
           train_en: 1'b0,
           r_decim: PERIOD_W'(1),
@@ -485,6 +584,31 @@ module ib_ctrl_regs
       if (write_fc_fs) begin
         fc_fs_q <= (fc_fs_q & ~write_mask[FCFS_W-1:0]) |
             (apb_pwdata[FCFS_W-1:0] & write_mask[FCFS_W-1:0]);
+      end
+
+      if (write_scan_ctrl) begin
+        if (apb_pstrb[0]) scan_sum_q <= apb_pwdata[1];
+        if (apb_pstrb[1]) scan_last_dir_q <= DIR_W'(apb_pwdata[15:8]);
+        if (apb_pstrb[2]) scan_period_q <= SCN_PERIOD_W'(apb_pwdata[23:16]);
+      end
+
+      if (write_scan_base) begin
+        scan_base_q <= (scan_base_q & ~write_mask[31:BASE_LSB]) |
+            (apb_pwdata[31:BASE_LSB] & write_mask[31:BASE_LSB]);
+      end
+
+      if (write_dump_ctrl && apb_pstrb[0]) begin
+        wdump_enable_q <= apb_pwdata[0];
+      end
+
+      if (write_wdump_base) begin
+        wdump_base_q <= (wdump_base_q & ~write_mask[31:BASE_LSB]) |
+            (apb_pwdata[31:BASE_LSB] & write_mask[31:BASE_LSB]);
+      end
+
+      if (write_sdump_base) begin
+        sdump_base_q <= (sdump_base_q & ~write_mask[31:BASE_LSB]) |
+            (apb_pwdata[31:BASE_LSB] & write_mask[31:BASE_LSB]);
       end
 
       if (write_mode0) begin
@@ -540,6 +664,26 @@ module ib_ctrl_regs
   assign regs_eps = eps_q;
   assign regs_floor = floor_q;
   assign regs_fc_fs = fc_fs_q;
+  assign regs_scan_sum = scan_sum_q;
+  assign regs_scan_last_dir = scan_last_dir_q;
+  assign regs_scan_period = scan_period_q;
+  assign regs_scan_base = scan_base_q;
+  assign regs_wdump_enable = wdump_enable_q;
+  assign regs_wdump_base = wdump_base_q;
+  assign regs_sdump_base = sdump_base_q;
+
+  // The writer keeps the sticky AXI_ERROR flag, and a 1 written to bit 2 clears it.
+  logic axw_error_clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axw_error_clear_q <= 1'b0;
+    end else begin
+      axw_error_clear_q <= write_job_status && apb_pstrb[0] && apb_pwdata[2];
+    end
+  end
+
+  assign regs_axw_error_clear = axw_error_clear_q;
 
   // INTERRUPTS
   logic [IRQ_W-1:0] irq_set;
@@ -547,7 +691,7 @@ module ib_ctrl_regs
 
   always_comb begin
     irq_set = '0;
-    irq_set[IRQ_CFG_REJECT] = core_cfg_reject;
+    irq_set[IRQ_CFG_REJECT] = core_cfg_reject || regs_reject;
     irq_set[IRQ_SYNC_ERR] = ing_ctrl_sync_err;
     irq_set[IRQ_EGRESS_DROP] = |egr_ctrl_drop;
     irq_set[IRQ_MODE_DONE] = core_mode_done;
@@ -556,6 +700,10 @@ module ib_ctrl_regs
     irq_set[IRQ_REFRESH_DONE] = job_done;
     irq_set[IRQ_REFRESH_SKIP] = job_skip;
     irq_set[IRQ_TRAIN_SKIP] = trn_ctrl_skip;
+    irq_set[IRQ_SCAN_DONE] = core_scan_done;
+    irq_set[IRQ_AXI_ERROR] = axw_ctrl_error_irq;
+    irq_set[IRQ_SCAN_ERROR] = core_scan_error;
+    irq_set[IRQ_DUMP_DONE] = core_dump_done;
     irq_clear = write_irq_status ? (apb_pwdata[IRQ_W-1:0] & write_mask[IRQ_W-1:0]) : '0;
   end
 
@@ -590,6 +738,7 @@ module ib_ctrl_regs
     end
     cnt_step[CNT_REFRESH_SKIP] = STEP_W'(job_skip);
     cnt_step[CNT_REFRESH] = STEP_W'(job_done);
+    cnt_step[CNT_SCAN] = STEP_W'(core_scan_done);
 
     cnt_clear[CNT_SYNC_ERR] = reg_write && (word == ADDR_SYNC_ERR_CNT);
     cnt_clear[CNT_IN_FRAME] = reg_write && (word == ADDR_IN_FRAME_CNT);
@@ -601,6 +750,7 @@ module ib_ctrl_regs
     cnt_clear[CNT_TRAIN_ROW] = reg_write && (word == ADDR_TRAIN_ROW_CNT);
     cnt_clear[CNT_REFRESH_SKIP] = reg_write && (word == ADDR_REFRESH_SKIP_CNT);
     cnt_clear[CNT_REFRESH] = reg_write && (word == ADDR_REFRESH_CNT);
+    cnt_clear[CNT_SCAN] = reg_write && (word == ADDR_SCAN_CNT);
   end
 
   // Events in the clearing clock count from zero. The carry out of the sum

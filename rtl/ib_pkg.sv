@@ -222,7 +222,7 @@ package ib_pkg;
   typedef struct packed {
     logic [KLOG_W-1:0] k_log2;
     logic [DIR_W-1:0]  last_dir;  // D - 1
-    logic              sum;  // sum the bins of each direction
+    logic              sum_bins;  // sum the bins of each direction
     logic [JOB_AW-1:0] base;
   } ib_scn_cfg_t;
 

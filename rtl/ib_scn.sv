@@ -509,10 +509,10 @@ module ib_scn
       job_beats_q <= '0;
     end else if (ctrl_scn_start) begin
       last_dir_q <= ctrl_scn_cfg.last_dir;
-      sum_q <= ctrl_scn_cfg.sum;
+      sum_q <= ctrl_scn_cfg.sum_bins;
       group_last_q <= GROUP_W'((1 << (ctrl_scn_cfg.k_log2 - KLOG_W'(GROUP_BIN_W))) - 1);
       job_addr_q <= ctrl_scn_cfg.base;
-      if (ctrl_scn_cfg.sum) begin
+      if (ctrl_scn_cfg.sum_bins) begin
         job_beats_q <= AXW_LEN_W'(ctrl_scn_cfg.last_dir >> WORD_W) + AXW_LEN_W'(1);
       end else begin
         job_beats_q <= (AXW_LEN_W'(ctrl_scn_cfg.last_dir) + AXW_LEN_W'(1)) << WORD_W;

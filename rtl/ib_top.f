@@ -10,13 +10,17 @@ rtl/ib_slv_outq.sv
 rtl/ib_slv_out.sv
 rtl/ib_slv_fetch.sv
 rtl/ib_slv_values.sv
+rtl/ib_slv_scan.sv
 rtl/ib_slv.sv
+rtl/ib_scn_add.sv
+rtl/ib_scn.sv
 rtl/ib_fft_twiddle.sv
 rtl/ib_fft_stage.sv
 rtl/ib_fft.sv
 rtl/ib_ctrl_regs.sv
 rtl/ib_ctrl_check.sv
 rtl/ib_ctrl_job.sv
+rtl/ib_ctrl_scan.sv
 rtl/ib_ctrl.sv
 rtl/ib_ingress.sv
 rtl/ib_afb_wr.sv
@@ -44,6 +48,8 @@ rtl/ib_sgr_queue.sv
 rtl/ib_sgr_pe_scalar.sv
 rtl/ib_sgr_pe_update.sv
 rtl/ib_sgr_pe_y.sv
+rtl/ib_sgr_pe_read.sv
+rtl/ib_sgr_pe_stream.sv
 rtl/ib_sgr_pe.sv
 rtl/ib_sgr_chain.sv
 rtl/ib_sgr_adm.sv
@@ -55,4 +61,7 @@ rtl/ib_tst.sv
 rtl/ib_stg_table.sv
 rtl/ib_stg.sv
 rtl/ib_axw.sv
+rtl/ib_dmp_weight.sv
+rtl/ib_dmp_state.sv
+rtl/ib_dmp.sv
 rtl/ib_top.sv

@@ -1,4 +1,4 @@
-// Ibarra-MVDR top level: ingress to egress, training core and control.
+// Ibarra-MVDR top level: ingress to egress, training core, scan, dumps and control.
 module ib_top
   import ib_pkg::*;
   import ib_axw_pkg::*;
@@ -187,6 +187,7 @@ module ib_top
   logic [FLOOR_W-1:0] ctrl_slv_floor;
   logic slv_ctrl_busy;
   logic slv_ctrl_done;
+  logic slv_trn_mark;
 
   logic slv_sgr_hold;
   logic slv_sgr_back;
@@ -216,6 +217,61 @@ module ib_top
   ib_stg_req_t slv_stg_req;
   logic stg_slv_valid;
   ib_stg_t [CHAINS-1:0] stg_slv_a;
+
+  // SCAN AND DUMP NETS
+  logic ctrl_slv_scan_start;
+  logic [DIR_W-1:0] ctrl_slv_scan_last_dir;
+  logic ctrl_slv_scan_stop;
+  logic ctrl_slv_hold;
+  logic slv_ctrl_scan_busy;
+  logic slv_ctrl_scan_done;
+  logic slv_ctrl_held;
+  logic slv_scn_valid;
+  ib_scn_res_t slv_scn_res;
+  logic scn_slv_credit;
+
+  logic ctrl_scn_start;
+  ib_scn_cfg_t ctrl_scn_cfg;
+  logic scn_ctrl_busy;
+  logic scn_ctrl_done;
+  logic scn_ctrl_error;
+
+  logic ctrl_dmp_wdump_start;
+  logic [JOB_AW-1:0] ctrl_dmp_wdump_base;
+  logic ctrl_dmp_sdump_start;
+  logic [JOB_AW-1:0] ctrl_dmp_sdump_base;
+  ib_mode_t ctrl_dmp_mode;
+  logic dmp_ctrl_wdump_busy;
+  logic dmp_ctrl_wdump_done;
+  logic dmp_ctrl_sdump_busy;
+  logic dmp_ctrl_sdump_done;
+  logic dmp_ctrl_dump_error;
+  ib_tbl_rsp_t dmp_ctrl_tbl_rsp;
+  ib_tbl_req_t dmp_tst_tbl_req;
+
+  logic scn_dmp_req_valid;
+  logic dmp_scn_req_ready;
+  ib_axw_job_t scn_dmp_req;
+  logic scn_dmp_data_valid;
+  logic dmp_scn_data_ready;
+  logic [AXI_DATA_W-1:0] scn_dmp_data;
+  logic dmp_scn_done;
+  logic dmp_scn_error;
+
+  logic job_axw_req_valid;
+  logic axw_job_req_ready;
+  ib_axw_job_t job_axw_req;
+  logic job_axw_data_valid;
+  logic axw_job_data_ready;
+  logic [AXI_DATA_W-1:0] job_axw_data;
+  logic axw_job_done;
+  logic axw_job_error;
+
+  logic ctrl_job_clear;
+  logic ctrl_axw_error_clear;
+  logic axw_ctrl_idle;
+  logic axw_ctrl_error;
+  logic axw_ctrl_error_irq;
 
   logic bwe_wst_rd_en;
   logic [WORD_AW-1:0] bwe_wst_rd_addr;
@@ -285,7 +341,7 @@ module ib_top
       .trn_ctrl_busy(trn_ctrl_busy),
       .sgr_tst_idle(sgr_tst_idle),
       .sgr_ctrl_row(sgr_ctrl_row),
-      .tst_ctrl_tbl_rsp(tst_ctrl_tbl_rsp),
+      .tst_ctrl_tbl_rsp(dmp_ctrl_tbl_rsp),
       .stg_ctrl_tbl_rsp(stg_ctrl_tbl_rsp),
       .ctrl_wst_abort(ctrl_wst_abort),
       .wst_ctrl_locked(wst_ctrl_locked),
@@ -300,7 +356,33 @@ module ib_top
       .slv_ctrl_busy(slv_ctrl_busy),
       .slv_ctrl_done(slv_ctrl_done),
       .ctrl_stg_fc_fs(ctrl_stg_fc_fs),
-      .scn_ctrl_busy(1'b0),
+      .ctrl_slv_scan_start(ctrl_slv_scan_start),
+      .ctrl_slv_scan_last_dir(ctrl_slv_scan_last_dir),
+      .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
+      .ctrl_slv_hold(ctrl_slv_hold),
+      .slv_ctrl_scan_busy(slv_ctrl_scan_busy),
+      .slv_ctrl_scan_done(slv_ctrl_scan_done),
+      .slv_ctrl_held(slv_ctrl_held),
+      .ctrl_scn_start(ctrl_scn_start),
+      .ctrl_scn_cfg(ctrl_scn_cfg),
+      .scn_ctrl_busy(scn_ctrl_busy),
+      .scn_ctrl_done(scn_ctrl_done),
+      .scn_ctrl_error(scn_ctrl_error),
+      .ctrl_dmp_wdump_start(ctrl_dmp_wdump_start),
+      .ctrl_dmp_wdump_base(ctrl_dmp_wdump_base),
+      .ctrl_dmp_sdump_start(ctrl_dmp_sdump_start),
+      .ctrl_dmp_sdump_base(ctrl_dmp_sdump_base),
+      .ctrl_dmp_mode(ctrl_dmp_mode),
+      .dmp_ctrl_wdump_busy(dmp_ctrl_wdump_busy),
+      .dmp_ctrl_wdump_done(dmp_ctrl_wdump_done),
+      .dmp_ctrl_sdump_busy(dmp_ctrl_sdump_busy),
+      .dmp_ctrl_sdump_done(dmp_ctrl_sdump_done),
+      .dmp_ctrl_dump_error(dmp_ctrl_dump_error),
+      .ctrl_job_clear(ctrl_job_clear),
+      .ctrl_axw_error_clear(ctrl_axw_error_clear),
+      .axw_ctrl_idle(axw_ctrl_idle),
+      .axw_ctrl_error(axw_ctrl_error),
+      .axw_ctrl_error_irq(axw_ctrl_error_irq),
       .irq(irq)
   );
 
@@ -409,6 +491,7 @@ module ib_top
       .ctrl_trn_enable(ctrl_trn_enable),
       .ctrl_trn_period(ctrl_trn_period),
       .slv_trn_hold(slv_trn_hold),
+      .slv_trn_mark(slv_trn_mark),
       .cal_ctn_valid(cal_ctn_valid),
       .cal_ctn_first(cal_ctn_first),
       .cal_ctn_blk(cal_ctn_blk),
@@ -483,12 +566,13 @@ module ib_top
   );
 
   // TRIANGULAR STATE STORE
+  // The state store's table port is reached through the dump unit.
   ib_tst u_tst (
       .clk(clk),
       .rst_n(rst_sync_n),
       .ctrl_dp_clear(ctrl_dp_clear),
       .ctrl_mode(ctrl_mode),
-      .ctrl_tbl_req(ctrl_tbl_req),
+      .ctrl_tbl_req(dmp_tst_tbl_req),
       .tst_ctrl_tbl_rsp(tst_ctrl_tbl_rsp),
       .sgr_tst_adm_valid(sgr_tst_adm_valid),
       .sgr_tst_adm_req(sgr_tst_adm_req),
@@ -610,7 +694,15 @@ module ib_top
       .ctrl_slv_floor(ctrl_slv_floor),
       .slv_ctrl_busy(slv_ctrl_busy),
       .slv_ctrl_done(slv_ctrl_done),
+      .ctrl_slv_scan_start(ctrl_slv_scan_start),
+      .ctrl_slv_scan_last_dir(ctrl_slv_scan_last_dir),
+      .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
+      .ctrl_slv_hold(ctrl_slv_hold),
+      .slv_ctrl_scan_busy(slv_ctrl_scan_busy),
+      .slv_ctrl_scan_done(slv_ctrl_scan_done),
+      .slv_ctrl_held(slv_ctrl_held),
       .slv_trn_hold(slv_trn_hold),
+      .slv_trn_mark(slv_trn_mark),
       .trn_slv_early(trn_slv_early),
       .slv_sgr_hold(slv_sgr_hold),
       .slv_sgr_back(slv_sgr_back),
@@ -646,7 +738,10 @@ module ib_top
       .slv_wst_wr_data(slv_wst_wr_data),
       .wst_slv_wr_ready(wst_slv_wr_ready),
       .slv_wst_done(slv_wst_done),
-      .slv_wst_done_mask(slv_wst_done_mask)
+      .slv_wst_done_mask(slv_wst_done_mask),
+      .slv_scn_valid(slv_scn_valid),
+      .slv_scn_res(slv_scn_res),
+      .scn_slv_credit(scn_slv_credit)
   );
 
   // STEERING GENERATOR
@@ -683,32 +778,86 @@ module ib_top
       .egr_ctrl_drop(egr_ctrl_drop)
   );
 
+  // SCAN UNIT
+  ib_scn u_scn (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ctrl_scn_start(ctrl_scn_start),
+      .ctrl_scn_cfg(ctrl_scn_cfg),
+      .ctrl_job_clear(ctrl_job_clear),
+      .ctrl_dp_clear(ctrl_dp_clear),
+      .scn_ctrl_busy(scn_ctrl_busy),
+      .scn_ctrl_done(scn_ctrl_done),
+      .scn_ctrl_error(scn_ctrl_error),
+      .slv_scn_valid(slv_scn_valid),
+      .slv_scn_res(slv_scn_res),
+      .scn_slv_credit(scn_slv_credit),
+      .scn_dmp_req_valid(scn_dmp_req_valid),
+      .dmp_scn_req_ready(dmp_scn_req_ready),
+      .scn_dmp_req(scn_dmp_req),
+      .scn_dmp_data_valid(scn_dmp_data_valid),
+      .dmp_scn_data_ready(dmp_scn_data_ready),
+      .scn_dmp_data(scn_dmp_data),
+      .dmp_scn_done(dmp_scn_done),
+      .dmp_scn_error(dmp_scn_error)
+  );
+
+  // DUMPS AND WRITER ARBITER
+  ib_dmp u_dmp (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .ctrl_job_clear(ctrl_job_clear),
+      .ctrl_dmp_mode(ctrl_dmp_mode),
+      .ctrl_dmp_wdump_start(ctrl_dmp_wdump_start),
+      .ctrl_dmp_wdump_base(ctrl_dmp_wdump_base),
+      .ctrl_dmp_sdump_start(ctrl_dmp_sdump_start),
+      .ctrl_dmp_sdump_base(ctrl_dmp_sdump_base),
+      .dmp_ctrl_wdump_busy(dmp_ctrl_wdump_busy),
+      .dmp_ctrl_wdump_done(dmp_ctrl_wdump_done),
+      .dmp_ctrl_sdump_busy(dmp_ctrl_sdump_busy),
+      .dmp_ctrl_sdump_done(dmp_ctrl_sdump_done),
+      .dmp_ctrl_dump_error(dmp_ctrl_dump_error),
+      .ctrl_tbl_req(ctrl_tbl_req),
+      .dmp_ctrl_tbl_rsp(dmp_ctrl_tbl_rsp),
+      .dmp_tst_tbl_req(dmp_tst_tbl_req),
+      .tst_dmp_tbl_rsp(tst_ctrl_tbl_rsp),
+      .bwe_wst_rd_en(bwe_wst_rd_en),
+      .bwe_wst_rd_addr(bwe_wst_rd_addr),
+      .bwe_wst_rd_beam(bwe_wst_rd_beam),
+      .wst_bwe_rd_data(wst_bwe_rd_data),
+      .wst_bwe_valid(wst_bwe_valid),
+      .scn_dmp_req_valid(scn_dmp_req_valid),
+      .dmp_scn_req_ready(dmp_scn_req_ready),
+      .scn_dmp_req(scn_dmp_req),
+      .scn_dmp_data_valid(scn_dmp_data_valid),
+      .dmp_scn_data_ready(dmp_scn_data_ready),
+      .scn_dmp_data(scn_dmp_data),
+      .dmp_scn_done(dmp_scn_done),
+      .dmp_scn_error(dmp_scn_error),
+      .job_axw_req_valid(job_axw_req_valid),
+      .axw_job_req_ready(axw_job_req_ready),
+      .job_axw_req(job_axw_req),
+      .job_axw_data_valid(job_axw_data_valid),
+      .axw_job_data_ready(axw_job_data_ready),
+      .job_axw_data(job_axw_data),
+      .axw_job_done(axw_job_done),
+      .axw_job_error(axw_job_error)
+  );
+
   // AXI4 WRITE MASTER
-  // No job source is built yet, so the job port is idle.
-  ib_axw_job_t job_axw_req;
-  logic axw_job_req_ready;
-  logic axw_job_data_ready;
-  logic axw_job_done;
-  logic axw_job_error;
-  logic axw_ctrl_idle;
-  logic axw_ctrl_error;
-  logic axw_ctrl_error_irq;
-
-  assign job_axw_req = '0;
-
   ib_axw u_axw (
       .clk(clk),
       .rst_n(rst_sync_n),
-      .job_axw_req_valid(1'b0),
+      .job_axw_req_valid(job_axw_req_valid),
       .job_axw_req(job_axw_req),
       .axw_job_req_ready(axw_job_req_ready),
-      .job_axw_data_valid(1'b0),
-      .job_axw_data('0),
+      .job_axw_data_valid(job_axw_data_valid),
+      .job_axw_data(job_axw_data),
       .axw_job_data_ready(axw_job_data_ready),
       .axw_job_done(axw_job_done),
       .axw_job_error(axw_job_error),
-      .ctrl_axw_clear(ctrl_dp_clear),
-      .ctrl_axw_error_clear(1'b0),
+      .ctrl_axw_clear(ctrl_job_clear),
+      .ctrl_axw_error_clear(ctrl_axw_error_clear),
       .axw_ctrl_idle(axw_ctrl_idle),
       .axw_ctrl_error(axw_ctrl_error),
       .axw_ctrl_error_irq(axw_ctrl_error_irq),

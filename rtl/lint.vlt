@@ -4,10 +4,6 @@
 lint_off -rule UNUSEDPARAM -file "*/rtl/ib_pkg.sv"
 lint_off -rule UNUSEDPARAM -file "rtl/ib_pkg.sv"
 
-// The AXI4 master has no job source until the spectrum scan and dumps exist,
-// so its job and status outputs are read by nothing.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ib_top.sv" -match "*'axw_*"
-
 // The four lane FFTs run in lockstep, so the sideband of lanes 1 to 3 repeats
 // lane 0 and is not read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ib_top.sv" -match "*'fft_cal_*"

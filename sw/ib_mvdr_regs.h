@@ -31,12 +31,19 @@
 #define IB_MVDR_EPS_OFFSET              0x088u
 #define IB_MVDR_S_FLOOR_OFFSET          0x08Cu
 #define IB_MVDR_FC_FS_OFFSET            0x090u
+#define IB_MVDR_SCAN_CTRL_OFFSET        0x094u
+#define IB_MVDR_SCAN_BASE_OFFSET        0x098u
+#define IB_MVDR_DUMP_CTRL_OFFSET        0x09Cu
+#define IB_MVDR_WDUMP_BASE_OFFSET       0x0A0u
 #define IB_MVDR_JOB_STATUS_OFFSET       0x0A4u
 #define IB_MVDR_REFRESH_SKIP_CNT_OFFSET 0x0A8u
 #define IB_MVDR_TRAIN_SKIP_CNT_OFFSET   0x0ACu
 #define IB_MVDR_TRAIN_ROW_CNT_OFFSET    0x0B0u
 #define IB_MVDR_REFRESH_CNT_OFFSET      0x0B4u
 #define IB_MVDR_REFRESH_CYCLES_OFFSET   0x0B8u
+#define IB_MVDR_SDUMP_BASE_OFFSET       0x0BCu
+#define IB_MVDR_SCAN_CNT_OFFSET         0x0C0u
+#define IB_MVDR_SCAN_CYCLES_OFFSET      0x0C4u
 
 /* FIXED VALUES */
 #define IB_MVDR_ID_VALUE      0x49424D56u
@@ -122,6 +129,8 @@
 #define IB_MVDR_REASON_STATE       9u  /* K N (N + 1) / 2 <= 8704 when training */
 #define IB_MVDR_REASON_ROW_RATE    10u /* R P >= 2 ceil((N + 8) / 2) when training */
 #define IB_MVDR_REASON_BUSY        11u
+#define IB_MVDR_REASON_BASE_ALIGN  12u /* job base with bits 3:0 set */
+#define IB_MVDR_REASON_JOB_REFUSED 13u /* START or STATE refused */
 
 /* WCOMMIT AND WSTATUS */
 #define IB_MVDR_WCOMMIT_MASK_SHIFT  0u
@@ -203,8 +212,12 @@
 #define IB_MVDR_IRQ_SRST_DONE    0x00000020u
 #define IB_MVDR_IRQ_REFRESH_DONE 0x00000100u
 #define IB_MVDR_IRQ_REFRESH_SKIP 0x00000200u
+#define IB_MVDR_IRQ_SCAN_DONE    0x00000400u
+#define IB_MVDR_IRQ_AXI_ERROR    0x00000800u
 #define IB_MVDR_IRQ_TRAIN_SKIP   0x00001000u
-#define IB_MVDR_IRQ_ALL          0x0000133Fu
+#define IB_MVDR_IRQ_SCAN_ERROR   0x00002000u
+#define IB_MVDR_IRQ_DUMP_DONE    0x00004000u
+#define IB_MVDR_IRQ_ALL          0x00007F3Fu
 
 /* LAMBDA */
 #define IB_MVDR_LAMBDA_SHIFT 0u
@@ -219,7 +232,33 @@
 /* JOB_STATUS */
 #define IB_MVDR_JOB_STATUS_REFRESH_BUSY_MASK 0x00000001u
 #define IB_MVDR_JOB_STATUS_SCAN_BUSY_MASK    0x00000002u
-#define IB_MVDR_JOB_STATUS_AXI_ERROR_MASK    0x00000004u
+#define IB_MVDR_JOB_STATUS_AXI_ERROR_MASK    0x00000004u /* write 1 to clear */
+#define IB_MVDR_JOB_STATUS_WDUMP_BUSY_MASK   0x00000008u
+#define IB_MVDR_JOB_STATUS_SDUMP_BUSY_MASK   0x00000010u
+
+/* SCAN_CTRL */
+#define IB_MVDR_SCAN_CTRL_START_MASK     0x00000001u
+#define IB_MVDR_SCAN_CTRL_SUM_BINS_MASK  0x00000002u
+#define IB_MVDR_SCAN_CTRL_LAST_DIR_SHIFT 8u
+#define IB_MVDR_SCAN_CTRL_LAST_DIR_MASK  0x0000FF00u /* directions - 1 */
+#define IB_MVDR_SCAN_CTRL_PERIOD_SHIFT   16u
+#define IB_MVDR_SCAN_CTRL_PERIOD_MASK    0x00FF0000u /* boundaries, 0 for host starts only */
+
+#define IB_MVDR_SCAN_CTRL_VALUE(start, sum_bins, last_dir, period)          \
+  (((unsigned)(start) & IB_MVDR_SCAN_CTRL_START_MASK) |                     \
+   (((unsigned)(sum_bins) << 1) & IB_MVDR_SCAN_CTRL_SUM_BINS_MASK) |        \
+   (((unsigned)(last_dir) << IB_MVDR_SCAN_CTRL_LAST_DIR_SHIFT) &            \
+    IB_MVDR_SCAN_CTRL_LAST_DIR_MASK) |                                      \
+   (((unsigned)(period) << IB_MVDR_SCAN_CTRL_PERIOD_SHIFT) &                \
+    IB_MVDR_SCAN_CTRL_PERIOD_MASK))
+
+/* DUMP_CTRL */
+#define IB_MVDR_DUMP_CTRL_WEIGHTS_MASK 0x00000001u
+#define IB_MVDR_DUMP_CTRL_STATE_MASK   0x00000002u
+
+/* JOB BASES: SCAN_BASE, WDUMP_BASE AND SDUMP_BASE, 16-byte aligned */
+#define IB_MVDR_JOB_BASE_MASK  0xFFFFFFF0u
+#define IB_MVDR_JOB_BASE_ALIGN 16u
 
 /* DELAY TABLE ENTRY */
 #define IB_MVDR_TBL_ADDR_ROW_DELAY_SHIFT 4u

@@ -47,11 +47,28 @@ module ib_ctrl_chk
     input logic [  FCFS_W-1:0] ctrl_stg_fc_fs,
     input logic                slv_ctrl_busy,
     input logic                slv_ctrl_done,
-    input logic                scn_ctrl_busy,
+    input logic                scan_table_busy,
     input logic                job_running,
     input logic                job_refresh_busy,
     input logic                job_skip,
-    input logic                job_done
+    input logic                job_done,
+
+    input logic        ctrl_slv_scan_start,
+    input logic        ctrl_slv_scan_stop,
+    input logic        ctrl_slv_hold,
+    input logic        slv_ctrl_scan_busy,
+    input logic        slv_ctrl_held,
+    input logic        ctrl_scn_start,
+    input ib_scn_cfg_t ctrl_scn_cfg,
+    input logic        scn_ctrl_busy,
+    input logic        scn_ctrl_done,
+    input logic        scn_ctrl_error,
+    input logic        scan_param_hold,
+    input logic        ctrl_dmp_wdump_start,
+    input logic        ctrl_dmp_sdump_start,
+    input logic        sdump_busy,
+    input logic        ctrl_job_clear,
+    input logic        axw_ctrl_idle
 );
 
   default clocking cb @(posedge clk);
@@ -155,6 +172,10 @@ module ib_ctrl_chk
   assert property (ctrl_dp_clear |-> ctrl_dp_hold && srst_busy_q);
   a_clear_quiet :
   assert property (ctrl_dp_clear |-> $past(egr_ctrl_quiet && ctrl_dp_hold));
+  a_clear_writer_idle :
+  assert property (ctrl_dp_clear |-> $past(axw_ctrl_idle && ctrl_job_clear));
+  a_job_clear_in_drain :
+  assert property (srst_busy_q |-> ctrl_job_clear);
   a_hold_enable :
   assert property (!regs_enable |-> ctrl_dp_hold);
 
@@ -173,7 +194,7 @@ module ib_ctrl_chk
   a_start_no_delay_access :
   assert property (ctrl_slv_start |-> !tbl_delay);
   a_delay_refused :
-  assert property (tbl_delay && !$past(tbl_active) |-> !$past(job_refresh_busy || scn_ctrl_busy));
+  assert property (tbl_delay && !$past(tbl_active) |-> !$past(job_refresh_busy || scan_table_busy));
   a_abort_pulse :
   assert property (ctrl_slv_abort |=> !ctrl_slv_abort);
   a_skip_at_boundary :
@@ -194,6 +215,46 @@ module ib_ctrl_chk
   ));
   a_solve_masks_held :
   assert property (job_running |-> (ctrl_slv_beams & (ctrl_wst_freeze | ctrl_wst_override)) == '0);
+
+  // SCANS
+  a_scan_start_pulse :
+  assert property (ctrl_scn_start |=> !ctrl_scn_start);
+  a_scan_starts_together :
+  assert property (ctrl_slv_scan_start == ctrl_scn_start);
+  a_scan_start_idle :
+  assert property (ctrl_scn_start |-> !slv_ctrl_scan_busy && !scn_ctrl_busy && !ctrl_job_clear);
+  a_scan_start_no_delay_access :
+  assert property (ctrl_scn_start |-> !tbl_delay);
+  a_scan_cfg_at_start :
+  assert property (!$stable(ctrl_scn_cfg) |-> ctrl_scn_start);
+  a_scan_stop_on_error :
+  assert property (ctrl_slv_scan_stop |-> $past(scn_ctrl_done && scn_ctrl_error));
+  a_scan_inputs_held :
+  assert property ($past(
+      scan_param_hold
+  ) |-> $stable(
+      ctrl_slv_eps
+  ) && $stable(
+      ctrl_slv_floor
+  ) && $stable(
+      ctrl_stg_fc_fs
+  ));
+
+  // DUMPS
+  logic tbl_state;
+
+  assign tbl_state = tbl_active && (ctrl_tbl_req.id == TBL_STATE);
+
+  a_sdump_start_held :
+  assert property (ctrl_dmp_sdump_start |-> ctrl_slv_hold && $past(slv_ctrl_held && ctrl_slv_hold));
+  a_state_refused :
+  assert property (tbl_state && !$past(tbl_active) |-> !$past(sdump_busy));
+  a_wdump_start_pulse :
+  assert property (ctrl_dmp_wdump_start |=> !ctrl_dmp_wdump_start);
+  a_sdump_start_pulse :
+  assert property (ctrl_dmp_sdump_start |=> !ctrl_dmp_sdump_start);
+  a_dump_start_no_clear :
+  assert property (ctrl_dmp_wdump_start || ctrl_dmp_sdump_start |-> !ctrl_job_clear);
 
 endmodule
 
@@ -236,9 +297,25 @@ bind ib_ctrl ib_ctrl_chk u_ib_ctrl_chk (
     .ctrl_stg_fc_fs(ctrl_stg_fc_fs),
     .slv_ctrl_busy(slv_ctrl_busy),
     .slv_ctrl_done(slv_ctrl_done),
-    .scn_ctrl_busy(scn_ctrl_busy),
+    .scan_table_busy(scan_table_busy),
     .job_running(u_job.running),
     .job_refresh_busy(job_refresh_busy),
     .job_skip(job_skip),
-    .job_done(job_done)
+    .job_done(job_done),
+    .ctrl_slv_scan_start(ctrl_slv_scan_start),
+    .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
+    .ctrl_slv_hold(ctrl_slv_hold),
+    .slv_ctrl_scan_busy(slv_ctrl_scan_busy),
+    .slv_ctrl_held(slv_ctrl_held),
+    .ctrl_scn_start(ctrl_scn_start),
+    .ctrl_scn_cfg(ctrl_scn_cfg),
+    .scn_ctrl_busy(scn_ctrl_busy),
+    .scn_ctrl_done(scn_ctrl_done),
+    .scn_ctrl_error(scn_ctrl_error),
+    .scan_param_hold(scan_param_hold),
+    .ctrl_dmp_wdump_start(ctrl_dmp_wdump_start),
+    .ctrl_dmp_sdump_start(ctrl_dmp_sdump_start),
+    .sdump_busy(sdump_busy),
+    .ctrl_job_clear(ctrl_job_clear),
+    .axw_ctrl_idle(axw_ctrl_idle)
 );

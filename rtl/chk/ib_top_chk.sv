@@ -37,6 +37,13 @@ module ib_top_chk
     input logic axi_bready,
     input logic irq,
 
+    input logic ctrl_job_clear,
+    input logic job_axw_req_valid,
+    input logic axw_ctrl_idle,
+    input logic ctrl_slv_hold,
+    input logic ctrl_dmp_sdump_start,
+    input logic dmp_ctrl_sdump_busy,
+
     input ib_mode_t [1:0] ctrl_mode,
     input logic ctrl_dp_clear,
 
@@ -129,9 +136,17 @@ module ib_top_chk
   end
 
   // AXI4 MASTER AND INTERRUPT
-  // The writer has no job source yet, so it never offers a burst.
-  a_axi_idle :
-  assert property (!axi_awvalid && !axi_wvalid);
+  // A source sees the job clear in the clock it rises, so no job is offered
+  // from the next clock on. A soft reset ends only with the writer idle.
+  a_job_clear_quiet :
+  assert property (ctrl_job_clear && $past(ctrl_job_clear) |-> !job_axw_req_valid);
+  a_clear_after_writer :
+  assert property (ctrl_dp_clear |-> $past(axw_ctrl_idle));
+  a_state_dump_held :
+  assert property (ctrl_dmp_sdump_start || dmp_ctrl_sdump_busy |-> ctrl_slv_hold ||
+      ctrl_job_clear || $past(
+      ctrl_job_clear
+  ));
   a_axi_known :
   assert property (live |-> !$isunknown({axi_awvalid, axi_wvalid, axi_bready}));
   a_irq_known :
@@ -368,6 +383,12 @@ bind ib_top ib_top_chk u_ib_top_chk (
     .axi_wvalid(axi_wvalid),
     .axi_bready(axi_bready),
     .irq(irq),
+    .ctrl_job_clear(ctrl_job_clear),
+    .job_axw_req_valid(job_axw_req_valid),
+    .axw_ctrl_idle(axw_ctrl_idle),
+    .ctrl_slv_hold(ctrl_slv_hold),
+    .ctrl_dmp_sdump_start(ctrl_dmp_sdump_start),
+    .dmp_ctrl_sdump_busy(dmp_ctrl_sdump_busy),
     .ctrl_mode(ctrl_mode),
     .ctrl_dp_clear(ctrl_dp_clear),
     .fft_cal_valid(fft_cal_valid[0]),

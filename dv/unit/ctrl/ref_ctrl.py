@@ -4,7 +4,7 @@ import argparse
 import os
 import random
 
-# name, offset, access, reset, writable bits
+# name, offset, access, reset, writable bits (RWT: trigger bits left out, BASE: aligned only)
 REGISTERS = [
     ("ID", 0x000, "RO", 0x49424D56, 0),
     ("VERSION", 0x004, "RO", 0x00010000, 0),
@@ -24,8 +24,8 @@ REGISTERS = [
     ("TBL_SEL", 0x040, "RW", 0, 0x7),
     ("TBL_ADDR", 0x044, "RW", 0, 0x1FFFF),
     ("TBL_DATA", 0x048, "TBL", 0, 0),
-    ("IRQ_STATUS", 0x050, "W1C", 0, 0x133F),
-    ("IRQ_ENABLE", 0x054, "RW", 0, 0x133F),
+    ("IRQ_STATUS", 0x050, "W1C", 0, 0x7F3F),
+    ("IRQ_ENABLE", 0x054, "RW", 0, 0x7F3F),
     ("SYNC_ERR_CNT", 0x060, "RC", 0, 0),
     ("IN_FRAME_CNT", 0x064, "RC", 0, 0),
     ("OUT_FRAME_CNT", 0x068, "RC", 0, 0),
@@ -35,12 +35,19 @@ REGISTERS = [
     ("EPS", 0x088, "RW", 0x0010, 0xFFFF),
     ("S_FLOOR", 0x08C, "RW", 0x0001, 0xFFFF),
     ("FC_FS", 0x090, "RW", 0, 0xFFFFFFFF),
+    ("SCAN_CTRL", 0x094, "RWT", 0, 0x00FFFF02),
+    ("SCAN_BASE", 0x098, "BASE", 0, 0xFFFFFFF0),
+    ("DUMP_CTRL", 0x09C, "RWT", 0, 0x00000001),
+    ("WDUMP_BASE", 0x0A0, "BASE", 0, 0xFFFFFFF0),
     ("JOB_STATUS", 0x0A4, "RO", 0, 0),
     ("REFRESH_SKIP_CNT", 0x0A8, "RC", 0, 0),
     ("TRAIN_SKIP_CNT", 0x0AC, "RC", 0, 0),
     ("TRAIN_ROW_CNT", 0x0B0, "RC", 0, 0),
     ("REFRESH_CNT", 0x0B4, "RC", 0, 0),
     ("REFRESH_CYCLES", 0x0B8, "RO", 0, 0),
+    ("SDUMP_BASE", 0x0BC, "BASE", 0, 0xFFFFFFF0),
+    ("SCAN_CNT", 0x0C0, "RC", 0, 0),
+    ("SCAN_CYCLES", 0x0C4, "RO", 0, 0),
 ]
 
 MODE0_FIELDS = 0x010F071F

@@ -37,6 +37,13 @@ module tb_ctrl;
   localparam logic [15:0] A_TRAIN_ROW_CNT = 16'h0B0;
   localparam logic [15:0] A_REFRESH_CNT = 16'h0B4;
   localparam logic [15:0] A_REFRESH_CYCLES = 16'h0B8;
+  localparam logic [15:0] A_SCAN_CTRL = 16'h094;
+  localparam logic [15:0] A_SCAN_BASE = 16'h098;
+  localparam logic [15:0] A_DUMP_CTRL = 16'h09C;
+  localparam logic [15:0] A_WDUMP_BASE = 16'h0A0;
+  localparam logic [15:0] A_SDUMP_BASE = 16'h0BC;
+  localparam logic [15:0] A_SCAN_CNT = 16'h0C0;
+  localparam logic [15:0] A_SCAN_CYCLES = 16'h0C4;
 
   // FIELDS
   localparam logic [31:0] ST_MODE_BUSY = 32'h001;
@@ -59,6 +66,16 @@ module tb_ctrl;
   localparam logic [31:0] IRQ_REFRESH_DONE = 32'h100;
   localparam logic [31:0] IRQ_REFRESH_SKIP = 32'h200;
   localparam logic [31:0] JOB_REFRESH_BUSY = 32'h1;
+  localparam logic [31:0] JOB_SCAN_BUSY = 32'h2;
+  localparam logic [31:0] JOB_AXI_ERROR = 32'h4;
+  localparam logic [31:0] JOB_WDUMP_BUSY = 32'h8;
+  localparam logic [31:0] JOB_SDUMP_BUSY = 32'h10;
+  localparam logic [31:0] IRQ_SCAN_DONE = 32'h400;
+  localparam logic [31:0] IRQ_AXI_ERROR = 32'h800;
+  localparam logic [31:0] IRQ_SCAN_ERROR = 32'h2000;
+  localparam logic [31:0] IRQ_DUMP_DONE = 32'h4000;
+  localparam logic [3:0] REASON_BASE = 4'd12;
+  localparam logic [3:0] REASON_JOB = 4'd13;
   localparam logic [31:0] CTRL_ENABLE = 32'h1;
   localparam logic [31:0] CTRL_SOFT_RESET = 32'h2;
   localparam logic [31:0] CTRL_TRAIN_EN = 32'h4;
@@ -143,7 +160,33 @@ module tb_ctrl;
   logic slv_ctrl_busy;
   logic slv_ctrl_done;
   logic [FCFS_W-1:0] ctrl_stg_fc_fs;
-  logic scn_ctrl_busy = 1'b0;
+  logic ctrl_slv_scan_start;
+  logic [DIR_W-1:0] ctrl_slv_scan_last_dir;
+  logic ctrl_slv_scan_stop;
+  logic ctrl_slv_hold;
+  logic slv_ctrl_scan_busy;
+  logic slv_ctrl_scan_done;
+  logic slv_ctrl_held;
+  logic ctrl_scn_start;
+  ib_scn_cfg_t ctrl_scn_cfg;
+  logic scn_ctrl_busy;
+  logic scn_ctrl_done;
+  logic scn_ctrl_error;
+  logic ctrl_dmp_wdump_start;
+  logic [JOB_AW-1:0] ctrl_dmp_wdump_base;
+  logic ctrl_dmp_sdump_start;
+  logic [JOB_AW-1:0] ctrl_dmp_sdump_base;
+  ib_mode_t ctrl_dmp_mode;
+  logic dmp_ctrl_wdump_busy;
+  logic dmp_ctrl_wdump_done;
+  logic dmp_ctrl_sdump_busy;
+  logic dmp_ctrl_sdump_done;
+  logic dmp_ctrl_dump_error;
+  logic ctrl_job_clear;
+  logic ctrl_axw_error_clear;
+  logic axw_ctrl_idle;
+  logic axw_ctrl_error;
+  logic axw_ctrl_error_irq;
 
   ib_ctrl dut (
       .clk(clk),
@@ -210,7 +253,33 @@ module tb_ctrl;
       .slv_ctrl_busy(slv_ctrl_busy),
       .slv_ctrl_done(slv_ctrl_done),
       .ctrl_stg_fc_fs(ctrl_stg_fc_fs),
+      .ctrl_slv_scan_start(ctrl_slv_scan_start),
+      .ctrl_slv_scan_last_dir(ctrl_slv_scan_last_dir),
+      .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
+      .ctrl_slv_hold(ctrl_slv_hold),
+      .slv_ctrl_scan_busy(slv_ctrl_scan_busy),
+      .slv_ctrl_scan_done(slv_ctrl_scan_done),
+      .slv_ctrl_held(slv_ctrl_held),
+      .ctrl_scn_start(ctrl_scn_start),
+      .ctrl_scn_cfg(ctrl_scn_cfg),
       .scn_ctrl_busy(scn_ctrl_busy),
+      .scn_ctrl_done(scn_ctrl_done),
+      .scn_ctrl_error(scn_ctrl_error),
+      .ctrl_dmp_wdump_start(ctrl_dmp_wdump_start),
+      .ctrl_dmp_wdump_base(ctrl_dmp_wdump_base),
+      .ctrl_dmp_sdump_start(ctrl_dmp_sdump_start),
+      .ctrl_dmp_sdump_base(ctrl_dmp_sdump_base),
+      .ctrl_dmp_mode(ctrl_dmp_mode),
+      .dmp_ctrl_wdump_busy(dmp_ctrl_wdump_busy),
+      .dmp_ctrl_wdump_done(dmp_ctrl_wdump_done),
+      .dmp_ctrl_sdump_busy(dmp_ctrl_sdump_busy),
+      .dmp_ctrl_sdump_done(dmp_ctrl_sdump_done),
+      .dmp_ctrl_dump_error(dmp_ctrl_dump_error),
+      .ctrl_job_clear(ctrl_job_clear),
+      .ctrl_axw_error_clear(ctrl_axw_error_clear),
+      .axw_ctrl_idle(axw_ctrl_idle),
+      .axw_ctrl_error(axw_ctrl_error),
+      .axw_ctrl_error_irq(axw_ctrl_error_irq),
       .irq(irq)
   );
 
@@ -408,6 +477,251 @@ module tb_ctrl;
           else solver_timer <= solver_timer - 1;
         end
       endcase
+    end
+  end
+
+  // SCAN SOLVER STAND-IN
+  // A scan runs scan_len clocks and ends with the solver's done. A stop or
+  // an abort ends it scan_tail clocks later without done. The hold raises
+  // held hold_delay clocks after the request and drops it release_delay
+  // clocks after the request falls.
+  int scan_len = 200;
+  int scan_tail = 4;
+  int hold_delay = 10;
+  int release_delay = 2;
+  solver_e scan_state = SOLVER_IDLE;
+  int scan_timer = 0;
+  logic scan_done_q = 1'b0;
+  int hold_timer = 0;
+  logic held_q = 1'b0;
+
+  assign slv_ctrl_scan_busy = scan_state != SOLVER_IDLE;
+  assign slv_ctrl_scan_done = scan_done_q;
+  assign slv_ctrl_held = held_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_state  <= SOLVER_IDLE;
+      scan_timer  <= 0;
+      scan_done_q <= 1'b0;
+      hold_timer  <= 0;
+      held_q      <= 1'b0;
+    end else begin
+      scan_done_q <= 1'b0;
+      case (scan_state)
+        SOLVER_IDLE: begin
+          if (ctrl_slv_scan_start) begin
+            scan_state <= SOLVER_RUN;
+            scan_timer <= scan_len;
+          end
+        end
+        SOLVER_RUN: begin
+          if (ctrl_slv_abort || ctrl_slv_scan_stop) begin
+            scan_state <= SOLVER_STOP;
+            scan_timer <= scan_tail;
+          end else if (scan_timer <= 1) begin
+            scan_state  <= SOLVER_IDLE;
+            scan_done_q <= 1'b1;
+          end else begin
+            scan_timer <= scan_timer - 1;
+          end
+        end
+        default: begin
+          if (scan_timer <= 1) scan_state <= SOLVER_IDLE;
+          else scan_timer <= scan_timer - 1;
+        end
+      endcase
+      if (ctrl_slv_hold && !ctrl_slv_abort) begin
+        if (!held_q) begin
+          if (hold_timer >= hold_delay - 1) begin
+            held_q <= 1'b1;
+            hold_timer <= 0;
+          end else begin
+            hold_timer <= hold_timer + 1;
+          end
+        end
+      end else if (held_q) begin
+        if (hold_timer >= release_delay - 1) begin
+          held_q <= 1'b0;
+          hold_timer <= 0;
+        end else begin
+          hold_timer <= hold_timer + 1;
+        end
+      end else begin
+        hold_timer <= 0;
+      end
+    end
+  end
+
+  // SCAN UNIT STAND-IN
+  // The unit ends scn_tail clocks after the solver's last result. With
+  // scn_fail set it fails a job and ends with an error scn_tail clocks after
+  // the start instead. A clear drops the scan at once.
+  int scn_tail = 30;
+  bit scn_fail = 1'b0;
+  int scn_timer = 0;
+  logic scn_busy_q = 1'b0;
+  logic scn_solved_q = 1'b0;
+  logic scn_done_q = 1'b0;
+  logic scn_error_q = 1'b0;
+  ib_scn_cfg_t scn_cfg_seen;
+
+  assign scn_ctrl_busy  = scn_busy_q;
+  assign scn_ctrl_done  = scn_done_q;
+  assign scn_ctrl_error = scn_done_q && scn_error_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scn_busy_q   <= 1'b0;
+      scn_solved_q <= 1'b0;
+      scn_done_q   <= 1'b0;
+      scn_error_q  <= 1'b0;
+      scn_timer    <= 0;
+    end else begin
+      scn_done_q <= 1'b0;
+      if (ctrl_job_clear) begin
+        scn_busy_q   <= 1'b0;
+        scn_solved_q <= 1'b0;
+      end else if (ctrl_scn_start) begin
+        scn_busy_q   <= 1'b1;
+        scn_solved_q <= scn_fail;
+        scn_timer    <= scn_tail;
+        scn_cfg_seen <= ctrl_scn_cfg;
+      end else if (scn_busy_q) begin
+        if (slv_ctrl_scan_done && !scn_solved_q) begin
+          scn_solved_q <= 1'b1;
+          scn_timer <= scn_tail;
+        end else if (scn_solved_q) begin
+          if (scn_timer <= 1) begin
+            scn_busy_q   <= 1'b0;
+            scn_solved_q <= 1'b0;
+            scn_done_q   <= 1'b1;
+            scn_error_q  <= scn_fail;
+          end else begin
+            scn_timer <= scn_timer - 1;
+          end
+        end
+      end
+    end
+  end
+
+  // DUMP STAND-IN
+  // Each dump ends with done after its length, with an error when
+  // dump_fail is set, and a clear drops both at once.
+  int wdump_len = 120;
+  int sdump_len = 90;
+  bit dump_fail = 1'b0;
+  int wdump_timer = 0;
+  int sdump_timer = 0;
+  logic wdump_busy_q = 1'b0;
+  logic sdump_busy_q = 1'b0;
+  logic wdump_done_q = 1'b0;
+  logic sdump_done_q = 1'b0;
+  logic dump_error_q = 1'b0;
+  logic [JOB_AW-1:0] wdump_base_seen = '0;
+  logic [JOB_AW-1:0] sdump_base_seen = '0;
+  ib_mode_t wdump_mode_seen;
+  int wdump_starts = 0;
+  int sdump_starts = 0;
+  int sdump_start_cycle = 0;
+
+  assign dmp_ctrl_wdump_busy = wdump_busy_q;
+  assign dmp_ctrl_sdump_busy = sdump_busy_q;
+  assign dmp_ctrl_wdump_done = wdump_done_q;
+  assign dmp_ctrl_sdump_done = sdump_done_q;
+  assign dmp_ctrl_dump_error = (wdump_done_q || sdump_done_q) && dump_error_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wdump_busy_q <= 1'b0;
+      sdump_busy_q <= 1'b0;
+      wdump_done_q <= 1'b0;
+      sdump_done_q <= 1'b0;
+      dump_error_q <= 1'b0;
+    end else begin
+      wdump_done_q <= 1'b0;
+      sdump_done_q <= 1'b0;
+      if (ctrl_job_clear) begin
+        wdump_busy_q <= 1'b0;
+        sdump_busy_q <= 1'b0;
+      end else begin
+        if (ctrl_dmp_wdump_start) begin
+          wdump_busy_q <= 1'b1;
+          wdump_timer <= wdump_len;
+          wdump_base_seen <= ctrl_dmp_wdump_base;
+          wdump_mode_seen <= ctrl_dmp_mode;
+          wdump_starts <= wdump_starts + 1;
+        end else if (wdump_busy_q) begin
+          if (wdump_timer <= 1) begin
+            wdump_busy_q <= 1'b0;
+            wdump_done_q <= 1'b1;
+            dump_error_q <= dump_fail;
+          end else begin
+            wdump_timer <= wdump_timer - 1;
+          end
+        end
+        if (ctrl_dmp_sdump_start) begin
+          sdump_busy_q <= 1'b1;
+          sdump_timer <= sdump_len;
+          sdump_base_seen <= ctrl_dmp_sdump_base;
+          sdump_starts <= sdump_starts + 1;
+          sdump_start_cycle <= cyc;
+        end else if (sdump_busy_q && !(wdump_busy_q && wdump_timer <= 1)) begin
+          if (sdump_timer <= 1) begin
+            sdump_busy_q <= 1'b0;
+            sdump_done_q <= 1'b1;
+            dump_error_q <= dump_fail;
+          end else begin
+            sdump_timer <= sdump_timer - 1;
+          end
+        end
+      end
+    end
+  end
+
+  // WRITER STAND-IN
+  // After a clear the writer stays busy for axw_drain clocks, as if that
+  // many clocks of offered bursts were still outstanding. An error pulse
+  // sets the sticky flag and gives the interrupt pulse in the next clock.
+  int axw_drain = 0;
+  int axw_left = 0;
+  bit axw_active = 1'b0;  // a job in progress when a clear comes
+  logic axw_clear_prev = 1'b0;
+  logic axw_error_q = 1'b0;
+  logic axw_irq_q = 1'b0;
+  bit axw_error_event = 1'b0;
+  int axw_idle_cycle = 0;
+  int job_clear_rise = 0;
+  int job_clear_pulses = 0;
+  int error_clear_pulses = 0;
+
+  assign axw_ctrl_idle = (axw_left == 0) && !axw_active;
+  assign axw_ctrl_error = axw_error_q;
+  assign axw_ctrl_error_irq = axw_irq_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axw_left <= 0;
+      axw_error_q <= 1'b0;
+      axw_irq_q <= 1'b0;
+      axw_clear_prev <= 1'b0;
+    end else begin
+      axw_clear_prev <= ctrl_job_clear;
+      if (ctrl_job_clear && !axw_clear_prev) begin
+        job_clear_rise <= cyc;
+        job_clear_pulses <= job_clear_pulses + 1;
+      end
+      if (ctrl_job_clear && axw_active) begin
+        axw_left <= axw_drain;
+        axw_active <= 1'b0;
+      end else if (axw_left > 0) begin
+        axw_left <= axw_left - 1;
+        if (axw_left == 1) axw_idle_cycle <= cyc + 1;
+      end
+      if (ctrl_axw_error_clear) error_clear_pulses <= error_clear_pulses + 1;
+      axw_irq_q <= axw_error_event;
+      if (axw_error_event) axw_error_q <= 1'b1;
+      else if (ctrl_axw_error_clear) axw_error_q <= 1'b0;
     end
   end
 
@@ -747,7 +1061,7 @@ module tb_ctrl;
       reg_map.push_back(entry);
     end
     $fclose(fd);
-    if (reg_map.size() != 38) fail($sformatf("regs.txt has %0d entries", reg_map.size()));
+    if (reg_map.size() != 45) fail($sformatf("regs.txt has %0d entries", reg_map.size()));
   endtask
 
   task automatic test_regs();
@@ -796,13 +1110,17 @@ module tb_ctrl;
     rd_check(A_MODE1, 32'h0002_0003);
     wr(A_MODE1, RESET_MODE1);
 
-    // RW registers honour pstrb per byte
+    // RW registers honour pstrb per byte. Job control registers are written
+    // without their trigger bits and bases aligned, and the scan test covers
+    // the rest.
     foreach (reg_map[i]) begin
-      if (reg_map[i].access != "RW") continue;
+      if (reg_map[i].access != "RW" && reg_map[i].access != "RWT" && reg_map[i].access != "BASE")
+        continue;
       expected = reg_map[i].reset;
       for (int round = 0; round < 24; round++) begin
         data = $urandom;
         strb = (round == 0) ? 4'hF : 4'($urandom);
+        if (reg_map[i].access != "RW") data &= reg_map[i].mask;
         apb(1'b1, reg_map[i].offset, data, strb, previous, err, waits);
         check({reg_map[i].name, " write error"}, 32'(err), 0);
         check({reg_map[i].name, " write wait states"}, waits, 0);
@@ -1943,7 +2261,7 @@ module tb_ctrl;
     rd_check(A_IRQ_ENABLE, 0);
     check("irq without byte 1", 32'(irq), 0);
     apb(1'b1, A_IRQ_ENABLE, 32'hFFFF_FFFF, 4'h2, data, err, waits);
-    rd_check(A_IRQ_ENABLE, 32'h1300);
+    rd_check(A_IRQ_ENABLE, 32'h7F00);
     check("irq with TRAIN_SKIP enabled", 32'(irq), 1);
     apb(1'b1, A_IRQ_STATUS, 32'h1000, 4'h1, data, err, waits);
     rd_check(A_IRQ_STATUS, 32'h1000);
@@ -1954,7 +2272,7 @@ module tb_ctrl;
     rd_check(A_IRQ_STATUS, 0);
     check("irq after TRAIN_SKIP clear", 32'(irq), 0);
     wr(A_IRQ_ENABLE, 32'hFFFF_FFFF);
-    rd_check(A_IRQ_ENABLE, 32'h133F);
+    rd_check(A_IRQ_ENABLE, 32'h7F3F);
     wr(A_IRQ_ENABLE, 0);
 
     // State table reads at every ack delay
@@ -2427,6 +2745,530 @@ module tb_ctrl;
     wait_done(base_dones + 4);
   endtask
 
+  // SCAN AND DUMP JOBS
+  int scan_starts = 0;
+  int scan_stops = 0;
+  int scan_start_cycle = 0;
+  int scn_done_cycle = 0;
+  int setup_cycle = 0;
+  int held_rise_cycle = 0;
+  int clear_gap = 0;  // drain clocks with the job clear low
+  logic held_prev = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ctrl_slv_scan_start) begin
+        scan_starts <= scan_starts + 1;
+        scan_start_cycle <= cyc;
+      end
+      if (ctrl_slv_scan_stop) scan_stops <= scan_stops + 1;
+      if (scn_ctrl_done) scn_done_cycle <= cyc;
+      if (apb_psel && !apb_penable) setup_cycle <= cyc;
+      if (slv_ctrl_held && !held_prev) held_rise_cycle <= cyc;
+      if (dut.srst_busy_q && !ctrl_job_clear) clear_gap <= clear_gap + 1;
+    end
+    held_prev <= slv_ctrl_held;
+  end
+
+  // N = 4, K = 16, M = 4, training with R = 12
+  task automatic train_mode();
+    wr(A_CTRL, CTRL_ENABLE);
+    set_mode(32'h0104_0404, 32'h000C_0001);
+    command(CMD_COMMIT, 4'd0);
+    settle();
+  endtask
+
+  task automatic wait_irq(input logic [31:0] bits, input int clocks = 5000);
+    logic [31:0] data;
+    for (int tries = 0; tries < clocks / 4; tries++) begin
+      rd(A_IRQ_STATUS, data);
+      if ((data & bits) != 0) return;
+    end
+    fail($sformatf("interrupt %08h never came", bits));
+  endtask
+
+  task automatic refused(input logic [15:0] addr, input logic [31:0] data, input logic [3:0] code);
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    wr(A_IRQ_STATUS, 32'h1);
+    apb(1'b1, addr, data, 4'hF, rdata, err, waits);
+    check($sformatf("refused write %03h error", addr), 32'(err), 1);
+    check($sformatf("refused write %03h waits", addr), waits, 0);
+    rd_check(A_MODE_STATUS, 32'(code));
+    rd_check(A_IRQ_STATUS, 32'h1, 32'h1);
+    wr(A_IRQ_STATUS, 32'h1);
+  endtask
+
+  task automatic test_scan();
+    logic [31:0] data;
+    logic [15:0] bases[3] = '{A_SCAN_BASE, A_WDUMP_BASE, A_SDUMP_BASE};
+    bit err;
+    int waits;
+    int count;
+    int first;
+    int write_cycle;
+    int cycles;
+
+    // Fields, START reads 0
+    rd_check(A_SCAN_CTRL, 0);
+    wr(A_SCAN_CTRL, 32'hFF12_3402);
+    rd_check(A_SCAN_CTRL, 32'h0012_3402);
+
+    // A misaligned base is refused whole with code 12
+    foreach (bases[i]) begin
+      wr(bases[i], 32'h1234_5670);
+      refused(bases[i], 32'h8765_4328, REASON_BASE);
+      rd_check(bases[i], 32'h1234_5670);
+      apb(1'b1, bases[i], 32'hAB00_0001, 4'h8, data, err, waits);
+      check("base write without byte 0", 32'(err), 0);
+      rd_check(bases[i], 32'hAB34_5670);
+      wr(bases[i], 32'hFFFF_FFFF & ~32'hF);
+      rd_check(bases[i], 32'hFFFF_FFF0);
+    end
+
+    // START refused while the mode in use does not train, other fields taken
+    count = scan_starts;
+    refused(A_SCAN_CTRL, 32'h0005_0703, REASON_JOB);
+    rd_check(A_SCAN_CTRL, 32'h0005_0702);
+    idle(4);
+    check("no start without training", scan_starts, count);
+    rd_check(A_JOB_STATUS, 0);
+
+    // A host START samples its fields and the base
+    train_mode();
+    rd_check(A_MODE_STATUS, 0);
+    wr(A_SCAN_BASE, 32'h8000_1000);
+    wr(A_EPS, 32'h0222);
+    wr(A_S_FLOOR, 32'h0007);
+    wr(A_FC_FS, 32'h0101_0101);
+    scan_len = 300;
+    first = scan_starts;
+    wr(A_SCAN_CTRL, 32'h0000_B403);
+    write_cycle = setup_cycle;
+    idle(3);
+    check("one scan start", scan_starts, first + 1);
+    check("start two clocks after the write", scan_start_cycle - write_cycle, 2);
+    check("cfg k_log2", 32'(scn_cfg_seen.k_log2), 4);
+    check("cfg last_dir", 32'(scn_cfg_seen.last_dir), 32'hB4);
+    check("cfg sum", 32'(scn_cfg_seen.sum_bins), 1);
+    check("cfg base", 32'(scn_cfg_seen.base), 32'h0800_0100);
+    check("solver last_dir", 32'(ctrl_slv_scan_last_dir), 32'hB4);
+    rd_check(A_SCAN_CTRL, 32'h0000_B402);
+    rd_check(A_JOB_STATUS, JOB_SCAN_BUSY);
+
+    // Refused while it runs: START with code 13, and the delay table
+    refused(A_SCAN_CTRL, 32'h0000_1001, REASON_JOB);
+    rd_check(A_SCAN_CTRL, 32'h0000_1000);
+    wr(A_TBL_SEL, TBL_STG);
+    count = tbl_total();
+    apb(1'b1, A_TBL_DATA, 32'h0012_3456, 4'hF, data, err, waits);
+    check("delay write during a scan", 32'(err), 1);
+    check("delay access not forwarded", tbl_total(), count);
+
+    // Loading and steering values held
+    wr(A_EPS, 32'h0333);
+    wr(A_S_FLOOR, 32'h0009);
+    wr(A_FC_FS, 32'h0202_0202);
+    idle(2);
+    check("eps held", 32'(ctrl_slv_eps), 32'h0222);
+    check("floor held", 32'(ctrl_slv_floor), 32'h0007);
+    check("fc_fs held", 32'(ctrl_stg_fc_fs), 32'h0101_0101);
+
+    // The end: count, cycles, interrupt
+    wait_irq(IRQ_SCAN_DONE);
+    rd_check(A_SCAN_CNT, 1);
+    cycles = scn_done_cycle - write_cycle;
+    rd_check(A_SCAN_CYCLES, 32'(cycles));
+    rd_check(A_IRQ_STATUS, IRQ_SCAN_DONE, IRQ_SCAN_DONE | IRQ_SCAN_ERROR);
+    rd_check(A_JOB_STATUS, 0);
+    check("eps follows", 32'(ctrl_slv_eps), 32'h0333);
+    check("floor follows", 32'(ctrl_slv_floor), 32'h0009);
+    check("fc_fs follows", 32'(ctrl_stg_fc_fs), 32'h0202_0202);
+    check("one start in all", scan_starts, first + 1);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // A failed job stops the solver and counts nothing
+    count = scan_starts;
+    scn_fail = 1'b1;
+    scan_tail = 40;
+    wr(A_IRQ_ENABLE, IRQ_SCAN_ERROR);
+    wr(A_SCAN_CTRL, 32'h0000_1001);
+    wait_irq(IRQ_SCAN_ERROR);
+    check("stop after a failed job", scan_stops, 1);
+    check("irq on scan error", 32'(irq), 1);
+    rd_check(A_IRQ_STATUS, IRQ_SCAN_ERROR, IRQ_SCAN_ERROR | IRQ_SCAN_DONE);
+    rd_check(A_SCAN_CNT, 1);
+    rd_check(A_SCAN_CYCLES, 32'(cycles));
+    check("one start for the failed scan", scan_starts, count + 1);
+
+    // The scan is over for the host while the solver still stops. The delay
+    // table stays refused, and a new START waits for the solver.
+    rd_check(A_JOB_STATUS, 0);
+    check("solver still stopping", 32'(slv_ctrl_scan_busy), 1);
+    wr(A_TBL_SEL, TBL_STG);
+    apb(1'b1, A_TBL_DATA, 32'h0012_3456, 4'hF, data, err, waits);
+    check("delay write while the solver stops", 32'(err), 1);
+    scn_fail = 1'b0;
+    wr(A_IRQ_ENABLE, 0);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    wr(A_SCAN_CTRL, 32'h0000_1001);
+    rd_check(A_JOB_STATUS, JOB_SCAN_BUSY);
+    check("no start while the solver stops", scan_starts, count + 1);
+    wait (!slv_ctrl_scan_busy);
+    idle(3);
+    check("start once the solver has stopped", scan_starts, count + 2);
+    wait_irq(IRQ_SCAN_DONE);
+    rd_check(A_SCAN_CNT, 2);
+    scan_tail = 4;
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // Scheduled scans at every third decided boundary
+    scan_len = 30;
+    scn_tail = 5;
+    count = scan_starts;
+    wr(A_SCAN_CTRL, 32'h0003_0200);
+    boundary();
+    boundary();
+    idle(4);
+    check("no scan before the third boundary", scan_starts, count);
+    boundary();
+    idle(4);
+    check("scan at the third boundary", scan_starts, count + 1);
+    check("scheduled start two clocks after the boundary", scan_start_cycle - boundary_cycle, 2);
+    check("scheduled last_dir", 32'(scn_cfg_seen.last_dir), 2);
+    check("scheduled sum", 32'(scn_cfg_seen.sum_bins), 0);
+    wait_irq(IRQ_SCAN_DONE);
+    rd_check(A_SCAN_CNT, 3);
+
+    // A scheduled start finding a scan busy is dropped
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    scan_len = 600;
+    repeat (3) boundary();
+    idle(4);
+    check("second scheduled scan", scan_starts, count + 2);
+    repeat (3) boundary();
+    idle(4);
+    check("dropped while busy", scan_starts, count + 2);
+    wait_irq(IRQ_SCAN_DONE);
+    rd_check(A_SCAN_CNT, 4);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // Boundaries during a mode command are not counted
+    scan_len = 30;
+    wr(A_SCAN_CTRL, 32'h0002_0000);
+    boundary();
+    idle(4);
+    count = scan_starts;
+    command(CMD_PREPARE, 4'd0);
+    refused(A_SCAN_CTRL, 32'h0002_0001, REASON_JOB);
+    repeat (3) boundary();
+    idle(4);
+    check("no scan while prepared", scan_starts, count);
+    command(CMD_COMMIT, 4'd0);
+    refused(A_SCAN_CTRL, 32'h0002_0001, REASON_JOB);
+    settle();
+    boundary();
+    idle(4);
+    check("count kept across the change", scan_starts, count + 1);
+    wait_irq(IRQ_SCAN_DONE);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // A scheduled start waits for a delay access in flight
+    wr(A_SCAN_CTRL, 32'h0001_0000);
+    wr(A_TBL_SEL, TBL_STG);
+    wr(A_TBL_ADDR, 32'h0203);
+    tbl_delay[TBL_STG] = 7;
+    count = scan_starts;
+    fork
+      wr(A_TBL_DATA, 32'h0012_3456);
+      begin
+        wait (ctrl_tbl_req.wr);
+        @(negedge clk);
+        trn_ctrl_boundary = 1'b1;
+        @(negedge clk);
+        trn_ctrl_boundary = 1'b0;
+      end
+    join
+    idle(4);
+    check("scan behind the delay access", scan_starts, count + 1);
+    if (scan_start_cycle - boundary_cycle < 7) fail("scan did not wait for the delay access");
+    check("delay write landed", tbl_last.data, 32'h0012_3456);
+    tbl_delay[TBL_STG] = 1;
+    wait_irq(IRQ_SCAN_DONE);
+    wr(A_SCAN_CTRL, 0);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // Refused while a soft reset drains
+    quiet_delay = 60;
+    wr(A_CTRL, CTRL_ENABLE | CTRL_SOFT_RESET);
+    refused(A_SCAN_CTRL, 32'h0000_0001, REASON_JOB);
+    poll(A_STATUS, 0, ST_SRST_BUSY);
+    quiet_delay = 3;
+    count = scan_starts;
+    wr(A_SCAN_CTRL, 32'h0000_0001);
+    idle(4);
+    check("start after the soft reset", scan_starts, count + 1);
+    rd_check(A_MODE_STATUS, REASON_JOB);
+    wait_irq(IRQ_SCAN_DONE);
+    rd_check(A_SCAN_CNT, 7);
+    wr(A_SCAN_CNT, 0);
+    rd_check(A_SCAN_CNT, 0);
+  endtask
+
+  task automatic test_dump();
+    logic [31:0] data;
+    bit err;
+    int waits;
+    int count;
+    int base_starts;
+    int base_dones;
+
+    // STATE refused while the mode in use does not train, WEIGHTS taken
+    refused(A_DUMP_CTRL, 32'h0000_0003, REASON_JOB);
+    rd_check(A_DUMP_CTRL, 1);
+    wr(A_DUMP_CTRL, 0);
+    check("no hold without training", 32'(ctrl_slv_hold), 0);
+
+    // A state request holds the array and starts the dump once held
+    train_mode();
+    wr(A_SDUMP_BASE, 32'h4000_0010);
+    hold_delay = 20;
+    count = sdump_starts;
+    wr(A_DUMP_CTRL, 32'h2);
+    rd_check(A_DUMP_CTRL, 0);
+    check("hold raised", 32'(ctrl_slv_hold), 1);
+    rd_check(A_JOB_STATUS, JOB_SDUMP_BUSY);
+    check("no dump before held", sdump_starts, count);
+    refused(A_DUMP_CTRL, 32'h0000_0002, REASON_JOB);
+
+    // Host state table refused from the request on
+    wr(A_TBL_SEL, TBL_TST);
+    count = tbl_total();
+    apb(1'b0, A_TBL_DATA, '0, '0, data, err, waits);
+    check("state read during a dump", 32'(err), 1);
+    check("state read during a dump waits", waits, 0);
+    check("state read not forwarded", tbl_total(), count);
+
+    wait (sdump_starts == 1);
+    @(negedge clk);
+    check("dump one clock after held", sdump_start_cycle - held_rise_cycle, 1);
+    check("state base", 32'(sdump_base_seen), 32'h0400_0001);
+    wait_irq(IRQ_DUMP_DONE);
+    check("hold dropped at done", 32'(ctrl_slv_hold), 0);
+    rd_check(A_JOB_STATUS, 0);
+    rd_check(A_TBL_DATA, 0, 0);
+    check("state read forwarded again", tbl_total(), count + 1);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // A request while the solver still shows held waits for it to let go
+    release_delay = 30;
+    hold_delay = 5;
+    wr(A_DUMP_CTRL, 32'h2);
+    wait_irq(IRQ_DUMP_DONE);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    check("held still shown", 32'(slv_ctrl_held), 1);
+    wr(A_DUMP_CTRL, 32'h2);
+    rd_check(A_JOB_STATUS, JOB_SDUMP_BUSY);
+    check("no hold before the release", 32'(ctrl_slv_hold), 0);
+    wait (!slv_ctrl_held);
+    idle(2);
+    check("hold raised after the release", 32'(ctrl_slv_hold), 1);
+    wait (sdump_starts == 3);
+    wait_irq(IRQ_DUMP_DONE);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    release_delay = 2;
+
+    // A failed dump ends without DUMP_DONE
+    dump_fail = 1'b1;
+    wr(A_DUMP_CTRL, 32'h2);
+    wait (sdump_starts == 4);
+    poll(A_JOB_STATUS, 0, JOB_SDUMP_BUSY);
+    idle(4);
+    rd_check(A_IRQ_STATUS, 0, IRQ_DUMP_DONE);
+    check("hold dropped after the failed dump", 32'(ctrl_slv_hold), 0);
+    dump_fail = 1'b0;
+
+    // A weight dump follows a refresh once its commit has taken effect
+    refresh_mode(32'h0004_0404);
+    wr(A_WDUMP_BASE, 32'h0001_2340);
+    wr(A_DUMP_CTRL, 32'h1);
+    solve_len = 100;
+    wdump_len = 600;
+    base_starts = starts;
+    base_dones = dones;
+    count = wdump_starts;
+    ing_hold_req = 1'b1;
+    boundary();
+    wait_done(base_dones + 1);
+    rd_check(A_JOB_STATUS, 0, JOB_WDUMP_BUSY);
+    idle(land_delay + 4);
+    check("commit requested", 32'(ctrl_ing_commit_req), 1);
+    rd_check(A_JOB_STATUS, JOB_WDUMP_BUSY);
+    idle(3 * frame_len);
+    check("no dump before the commit takes effect", wdump_starts, count);
+    ing_hold_req = 1'b0;
+    wait (wdump_starts == count + 1);
+    check("flips passed at the dump", 32'(wst_ctrl_locked & 8'h0C), 0);
+    check("flipped beams", 32'(wst_ctrl_gen & 8'h0C), 32'h0C);
+    check("weight base", 32'(wdump_base_seen), 32'h0000_1234);
+    check("dump mode N", 32'(wdump_mode_seen.n_elem), 4);
+    check("dump mode M", 32'(wdump_mode_seen.m_beams), 4);
+    rd_check(A_JOB_STATUS, JOB_WDUMP_BUSY);
+
+    // Boundaries are skipped while it runs
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    wr(A_REFRESH_SKIP_CNT, 0);
+    boundary();
+    idle(4);
+    check("no refresh under the dump", starts, base_starts + 1);
+    rd_check(A_REFRESH_SKIP_CNT, 1);
+    rd_check(A_IRQ_STATUS, IRQ_REFRESH_SKIP, IRQ_REFRESH_SKIP);
+    wait_irq(IRQ_DUMP_DONE);
+    rd_check(A_JOB_STATUS, 0);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    boundary();
+    idle(4);
+    check("refresh after the dump", starts, base_starts + 2);
+    wait_done(base_dones + 2);
+    wait (wdump_starts == count + 2);
+
+    // With WEIGHTS clear no dump follows
+    wr(A_DUMP_CTRL, 32'h0);
+    wait_irq(IRQ_DUMP_DONE, 8000);
+    boundary();
+    wait_done(base_dones + 3);
+    idle(6 * frame_len + WST_LAT);
+    check("no dump with WEIGHTS clear", wdump_starts, count + 2);
+
+    // No dump for a refresh aborted before its commit
+    wr(A_DUMP_CTRL, 32'h1);
+    ing_hold_req = 1'b1;
+    boundary();
+    wait_done(base_dones + 4);
+    idle(land_delay + 4);
+    soft_reset();
+    ing_hold_req = 1'b0;
+    idle(6 * frame_len + WST_LAT);
+    check("no dump for an aborted refresh", wdump_starts, count + 2);
+  endtask
+
+  task automatic test_jobs_abort();
+    int count;
+    int clears;
+    int base_aborts;
+
+    // PREPARE aborts a scan: solver abort, one clear pulse, SCAN_ERROR
+    train_mode();
+    scan_len = 500;
+    scan_tail = 40;
+    wr(A_SCAN_CTRL, 32'h0000_0001);
+    idle(20);
+    base_aborts = aborts;
+    clears = job_clear_pulses;
+    command(CMD_PREPARE, 4'd0);
+    check("solver abort", aborts, base_aborts + 1);
+    check("one clear pulse", job_clear_pulses, clears + 1);
+    check("clear is one clock", 32'(ctrl_job_clear), 0);
+    check("scan unit dropped", 32'(scn_ctrl_busy), 0);
+    rd_check(A_IRQ_STATUS, IRQ_SCAN_ERROR, IRQ_SCAN_ERROR | IRQ_SCAN_DONE);
+    rd_check(A_JOB_STATUS, 0);
+    check("solver drains after the abort", 32'(slv_ctrl_scan_busy), 1);
+    wait (!slv_ctrl_scan_busy);
+    rd_check(A_SCAN_CNT, 0);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    command(CMD_COMMIT, 4'd0);
+    settle();
+    check("no clear for COMMIT after PREPARE", job_clear_pulses, clears + 1);
+    rd_check(A_IRQ_STATUS, 0, IRQ_SCAN_ERROR);
+
+    // COMMIT without PREPARE aborts a scan and a state dump
+    hold_delay = 400;
+    wr(A_SCAN_CTRL, 32'h0000_0001);
+    wr(A_DUMP_CTRL, 32'h2);
+    idle(10);
+    rd_check(A_JOB_STATUS, JOB_SCAN_BUSY | JOB_SDUMP_BUSY);
+    clears = job_clear_pulses;
+    command(CMD_COMMIT, 4'd0);
+    check("clear on COMMIT", job_clear_pulses, clears + 1);
+    check("hold dropped", 32'(ctrl_slv_hold), 0);
+    rd_check(A_JOB_STATUS, 0, JOB_SCAN_BUSY | JOB_SDUMP_BUSY);
+    rd_check(A_IRQ_STATUS, IRQ_SCAN_ERROR, IRQ_SCAN_ERROR | IRQ_DUMP_DONE);
+    settle();
+    poll(A_JOB_STATUS, 0, 32'h1F);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    hold_delay = 10;
+
+    // A state dump in progress, aborted by PREPARE
+    count = sdump_starts;
+    wr(A_DUMP_CTRL, 32'h2);
+    wait (sdump_starts == count + 1);
+    command(CMD_PREPARE, 4'd0);
+    check("hold dropped by PREPARE", 32'(ctrl_slv_hold), 0);
+    poll(A_JOB_STATUS, 0, JOB_SDUMP_BUSY);
+    idle(sdump_len + 10);
+    rd_check(A_IRQ_STATUS, 0, IRQ_DUMP_DONE);
+    soft_reset();
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // A soft reset holds the clear until the writer is idle
+    wr(A_SCAN_CTRL, 32'h0000_0001);
+    idle(20);
+    axw_active = 1'b1;
+    axw_drain = 50;
+    quiet_delay = 3;
+    clear_gap = 0;
+    clears = clear_pulses;
+    wr(A_CTRL, CTRL_ENABLE | CTRL_SOFT_RESET);
+    idle(20);
+    rd_check(A_STATUS, ST_SRST_BUSY, ST_SRST_BUSY);
+    check("clear held", 32'(ctrl_job_clear), 1);
+    check("no datapath clear yet", clear_pulses, clears);
+    poll(A_STATUS, 0, ST_SRST_BUSY);
+    check("one datapath clear", clear_pulses, clears + 1);
+    check("datapath clear after the writer", clear_cycle - axw_idle_cycle, 1);
+    check("job clear held through the drain", clear_gap, 0);
+    rd_check(A_IRQ_STATUS, IRQ_SCAN_ERROR | 32'h20, IRQ_SCAN_ERROR | IRQ_SCAN_DONE | 32'h20);
+    idle(2);
+    check("job clear released", 32'(ctrl_job_clear), 0);
+    poll(A_JOB_STATUS, 0, JOB_SCAN_BUSY);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // A writer already idle does not delay the clear
+    axw_drain = 0;
+    clears = clear_pulses;
+    wr(A_CTRL, CTRL_ENABLE | CTRL_SOFT_RESET);
+    poll(A_STATUS, 0, ST_SRST_BUSY);
+    check("clear with an idle writer", clear_cycle - hold_rise_cycle, quiet_delay + 1);
+
+    // AXI_ERROR: sticky, interrupt, write 1 to clear
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+    @(negedge clk);
+    axw_error_event = 1'b1;
+    @(negedge clk);
+    axw_error_event = 1'b0;
+    idle(2);
+    rd_check(A_JOB_STATUS, JOB_AXI_ERROR);
+    rd_check(A_IRQ_STATUS, IRQ_AXI_ERROR);
+    count = error_clear_pulses;
+    wr(A_JOB_STATUS, 32'h0000_0000);
+    begin
+      logic [31:0] rdata;
+      bit err;
+      int waits;
+      apb(1'b1, A_JOB_STATUS, 32'h4, 4'hE, rdata, err, waits);
+      check("JOB_STATUS write error", 32'(err), 0);
+    end
+    check("no clear without the bit or its strobe", error_clear_pulses, count);
+    rd_check(A_JOB_STATUS, JOB_AXI_ERROR);
+    wr(A_JOB_STATUS, 32'h4);
+    check("one error clear", error_clear_pulses, count + 1);
+    rd_check(A_JOB_STATUS, 0);
+    rd_check(A_IRQ_STATUS, IRQ_AXI_ERROR);
+    wr(A_IRQ_STATUS, IRQ_AXI_ERROR);
+    rd_check(A_IRQ_STATUS, 0);
+  endtask
+
   // EVERY TEST IN ONE RUN
   task automatic restart();
     ing_run = 1'b1;
@@ -2444,6 +3286,17 @@ module tb_ctrl;
     sgr_ctrl_row = '0;
     trn_ctrl_boundary = 1'b0;
     solve_len = 100;
+    scan_len = 200;
+    scan_tail = 4;
+    hold_delay = 10;
+    release_delay = 2;
+    scn_tail = 30;
+    scn_fail = 1'b0;
+    wdump_len = 120;
+    sdump_len = 90;
+    dump_fail = 1'b0;
+    axw_drain = 0;
+    axw_active = 1'b0;
     idle(4);
     reset_dut();
   endtask
@@ -2468,6 +3321,12 @@ module tb_ctrl;
     test_shadow();
     restart();
     test_refresh();
+    restart();
+    test_scan();
+    restart();
+    test_dump();
+    restart();
+    test_jobs_abort();
   endtask
 
   initial begin
@@ -2486,6 +3345,9 @@ module tb_ctrl;
       "train": test_train();
       "shadow": test_shadow();
       "refresh": test_refresh();
+      "scan": test_scan();
+      "dump": test_dump();
+      "jobs_abort": test_jobs_abort();
       "all": test_all();
       default: fail({"unknown test ", test});
     endcase
