@@ -3,7 +3,9 @@ from dataclasses import dataclass, field, replace
 
 import numpy as np
 
+import dump
 import fixed
+import scan
 import sgr
 import slv
 import stg
@@ -102,6 +104,13 @@ TRAIN_SKIP_CNT = 0x0AC
 TRAIN_ROW_CNT = 0x0B0
 REFRESH_CNT = 0x0B4
 REFRESH_CYCLES = 0x0B8
+SCAN_CTRL = 0x094
+SCAN_BASE = 0x098
+DUMP_CTRL = 0x09C
+WDUMP_BASE = 0x0A0
+SDUMP_BASE = 0x0BC
+SCAN_CNT = 0x0C0
+SCAN_CYCLES = 0x0C4
 
 # IRQ BITS
 IRQ_CFG_REJECT = 1 << 0
@@ -112,14 +121,29 @@ IRQ_COMMIT_DONE = 1 << 4
 IRQ_SRST_DONE = 1 << 5
 IRQ_REFRESH_DONE = 1 << 8
 IRQ_REFRESH_SKIP = 1 << 9
+IRQ_SCAN_DONE = 1 << 10
+IRQ_AXI_ERROR = 1 << 11
 IRQ_TRAIN_SKIP = 1 << 12
-IRQ_BITS = 0x133F  # bits that exist in IRQ_STATUS and IRQ_ENABLE
+IRQ_SCAN_ERROR = 1 << 13
+IRQ_DUMP_DONE = 1 << 14
+IRQ_BITS = 0x7F3F  # bits that exist in IRQ_STATUS and IRQ_ENABLE
 
 # CONTROL AND STATUS BITS
 CTRL_ENABLE = 1 << 0
 CTRL_TRAIN_EN = 1 << 2
 STATUS_TRAIN_BUSY = 1 << 5
 JOB_REFRESH_BUSY = 1 << 0
+JOB_SCAN_BUSY = 1 << 1
+JOB_AXI_ERROR = 1 << 2
+JOB_WDUMP_BUSY = 1 << 3
+JOB_SDUMP_BUSY = 1 << 4
+SCAN_START = 1 << 0
+SCAN_SUM = 1 << 1
+DUMP_WEIGHTS = 1 << 0
+DUMP_STATE = 1 << 1
+REASON_BASE = 12
+REASON_JOB = 13
+BEAT_BYTES = 16
 
 # TABLES
 TBL_AFB = 0
@@ -255,6 +279,17 @@ class Refresh:
     window: int = 0  # frames in which its commit may ride, 0 for the model's switch window
 
 
+@dataclass
+class Job:
+    """A scan or dump between its start and the host's wait for its end: the writer jobs in order
+    (beat address, beats) and the memory image they write."""
+
+    kind: str
+    jobs: list
+    image: dict
+    frame: int = 0  # input frames at the start, for a weight dump
+
+
 class TableError(Exception):
     pass
 
@@ -305,6 +340,25 @@ class IbModel:
         self.last_segment = None
         self.counts_known = True  # False once a boundary's outcome depends on timing
         self.frames_in = 0
+
+        # scan and dump registers
+        self.scan_sum = 0
+        self.scan_last_dir = 0
+        self.scan_period = 0
+        self.scan_base = 0
+        self.dump_weights = 0
+        self.wdump_base = 0
+        self.sdump_base = 0
+        self.scan_cnt = 0
+        self.axi_error = False
+        self.scan = None  # Job of the running scan
+        self.sdump = None
+        self.wdump = None
+        self.refresh_commit = False  # a refresh's commit rides the next flip
+        self.axi_error_beats = None  # (first, last) beat addresses that answer an error
+        self.expect = {}  # beat address: (128-bit data, written for sure)
+        self.traffic_ended = False
+        self.store_swept = False
 
         # mode control
         self.gen = 0
@@ -379,6 +433,27 @@ class IbModel:
         if addr == REFRESH_SKIP_CNT:
             self.refresh_skip_cnt = 0
             return False
+        if addr == SCAN_CTRL:
+            self.scan_sum = (data >> 1) & 1
+            self.scan_last_dir = (data >> 8) & 0xFF
+            self.scan_period = (data >> 16) & 0xFF
+            return self.start_scan() if data & SCAN_START else False
+        if addr in (SCAN_BASE, WDUMP_BASE, SDUMP_BASE):
+            if data & 0xF:
+                self.reject(REASON_BASE)
+                return True
+            setattr(self, {SCAN_BASE: "scan_base", WDUMP_BASE: "wdump_base", SDUMP_BASE: "sdump_base"}[addr], data)
+            return False
+        if addr == DUMP_CTRL:
+            self.dump_weights = data & DUMP_WEIGHTS
+            return self.start_sdump() if data & DUMP_STATE else False
+        if addr == SCAN_CNT:
+            self.scan_cnt = 0
+            return False
+        if addr == JOB_STATUS:
+            if data & JOB_AXI_ERROR:
+                self.axi_error = False
+            return False
         if addr == REFRESH_CNT:
             self.refresh_cnt = 0
             return False
@@ -428,8 +503,8 @@ class IbModel:
         if DROP_CNT <= addr < DROP_CNT + 4 * LANES:
             self.drop_cnt[(addr - DROP_CNT) // 4] = 0
             return False
-        if addr in (ID, VERSION, STATUS, MODE_STATUS, ACTIVE0, ACTIVE1, WSTATUS, EFFECTIVE, JOB_STATUS,
-                    REFRESH_CYCLES):
+        if addr in (ID, VERSION, STATUS, MODE_STATUS, ACTIVE0, ACTIVE1, WSTATUS, EFFECTIVE,
+                    REFRESH_CYCLES, SCAN_CYCLES):
             return False
         return True
 
@@ -505,7 +580,25 @@ class IbModel:
         if addr == FC_FS:
             return self.fc_fs, False
         if addr == JOB_STATUS:
-            return int(self.running is not None), False
+            value = int(self.running is not None) | (JOB_SCAN_BUSY if self.scan else 0)
+            value |= JOB_AXI_ERROR if self.axi_error else 0
+            value |= JOB_WDUMP_BUSY if self.wdump else 0
+            value |= JOB_SDUMP_BUSY if self.sdump else 0
+            return value, False
+        if addr == SCAN_CTRL:
+            return (self.scan_sum << 1) | (self.scan_last_dir << 8) | (self.scan_period << 16), False
+        if addr == SCAN_BASE:
+            return self.scan_base, False
+        if addr == DUMP_CTRL:
+            return self.dump_weights, False
+        if addr == WDUMP_BASE:
+            return self.wdump_base, False
+        if addr == SDUMP_BASE:
+            return self.sdump_base, False
+        if addr == SCAN_CNT:
+            return min(COUNT_MAX, self.scan_cnt), False
+        if addr == SCAN_CYCLES:
+            raise TimingError("SCAN_CYCLES counts clocks, which the model does not have")
         if addr == REFRESH_SKIP_CNT:
             return min(COUNT_MAX, self.refresh_skip_cnt), False
         if addr == REFRESH_CNT:
@@ -549,6 +642,7 @@ class IbModel:
         self.commit_pending = False
         self.last_refresh = None
         self.abort_refresh()
+        self.abort_jobs()
         for beam in range(BEAM_MAX):
             if self.beam_ready[beam]:
                 self.beam_ready[beam] = 0
@@ -556,8 +650,12 @@ class IbModel:
         self.update_effective()
 
     def soft_reset(self):
-        if self.segments:
+        if self.segments and not self.traffic_ended:
             raise NotImplementedError("soft reset under traffic is not modelled")
+        self.abort_refresh()
+        self.abort_jobs()
+        if self.segments:
+            self.store_swept = True
         self.prepared = None
         self.change = None
         self.in_flight = False
@@ -607,7 +705,7 @@ class IbModel:
             return False
         if self.tbl_sel == TBL_DELAY:
             row, element = delay_fields(addr)
-            if self.running is not None or row >= DELAY_ROWS:
+            if self.running is not None or self.scan is not None or row >= DELAY_ROWS:
                 return True
             self.delay[row][element] = sgr.to_signed(data, DELAY_W)
             return False
@@ -635,14 +733,14 @@ class IbModel:
             return 0, False
         if self.tbl_sel == TBL_DELAY:
             row, element = delay_fields(addr)
-            if self.running is not None or row >= DELAY_ROWS:
+            if self.running is not None or self.scan is not None or row >= DELAY_ROWS:
                 return 0, True
             value = self.delay[row][element]
             if value is None:
                 raise TableError(f"read of an unwritten delay entry, row {row} element {element}")
             return sgr.word32(value), False
         if self.tbl_sel == TBL_STATE:
-            if self.array_busy:
+            if self.array_busy or self.sdump is not None:
                 return 0, True
             return self.state_word(addr), False
         return 0, True
@@ -735,7 +833,7 @@ class IbModel:
 
     def train_state(self):
         segment = self.store_segment()
-        if segment is None:
+        if segment is None or self.store_swept:
             return None
         frames = segment.trained()
         done, state = segment.trainer or ([], None)
@@ -773,6 +871,10 @@ class IbModel:
         if flipped:
             self.irq_status |= IRQ_COMMIT_DONE
         self.commit_pending = any(self.beam_ready)
+        if self.refresh_commit and flipped:
+            self.refresh_commit = False
+            if self.dump_weights:
+                self.start_wdump()
         return flipped
 
     def frame(self, samples, tuser=None):
@@ -850,6 +952,9 @@ class IbModel:
         if frame - segment.last_boundary < self.update_period:
             return
         segment.last_boundary = frame
+        if self.wdump is not None:
+            raise TimingError(f"update boundary at frame {frame} may meet the weight dump, which the host "
+                              "has not yet waited for")
 
         # no start and no count while a change is on its way to egress
         if self.prepared is not None or self.in_flight:
@@ -937,8 +1042,106 @@ class IbModel:
                 for element in range(w.shape[1]):
                     self.core_write(beam, bin_index, element, w[bin_index, element])
         self.core_done(refresh.beams)
+        self.refresh_commit = True
         self.refresh_cnt += 1
         self.irq_status |= IRQ_REFRESH_DONE
+
+    # SCAN AND DUMP JOBS
+    # The model runs a job when it starts and settles its outcome when the host program waits for
+    # it, so an error range or an abort in between decides which beats are surely written, which
+    # may be written and which never are.
+
+    def reject_job(self):
+        self.reject(REASON_JOB)
+        return True
+
+    def start_scan(self):
+        mode = self.active
+        if self.scan is not None or self.in_flight or self.prepared is not None or not mode.train:
+            return self.reject_job()
+        dirs = self.scan_last_dir + 1
+        state = self.train_state()
+        if state is None:
+            state = sgr.TrainState(mode.n, mode.k)
+        _, image = scan.model_scan(self, self.scan_last_dir, self.scan_base, bool(self.scan_sum), state)
+        self.scan = Job("scan", scan.jobs(self.scan_base, mode.k, dirs, bool(self.scan_sum)), image)
+        return False
+
+    def start_sdump(self):
+        mode = self.active
+        if self.sdump is not None or self.in_flight or self.prepared is not None or not mode.train:
+            return self.reject_job()
+        state = self.train_state()
+        if state is None:
+            state = sgr.TrainState(mode.n, mode.k)
+        image = dump.state_image(state, self.sdump_base)
+        self.sdump = Job("state dump", [dump.state_job(self.sdump_base, state.n, state.k)], image)
+        return False
+
+    def start_wdump(self):
+        mode = self.active
+        weights = [self.beam_weights(beam, mode) if self.beam_valid[beam] else None for beam in range(mode.m)]
+        image = dump.weight_image(weights, mode.n, mode.k, mode.m, self.wdump_base)
+        self.wdump = Job("weight dump", [dump.weight_job(self.wdump_base, mode.n, mode.k, mode.m)], image,
+                         self.frames_in)
+
+    def expect_beats(self, image, written):
+        for beat, data in image.items():
+            if beat in self.expect:
+                raise ValueError(f"beat {beat:07X} is written twice before the host checks memory")
+            self.expect[beat] = (data, written)
+
+    def settle_job(self, job):
+        """Beats of the jobs before a failing one are written, those of the failing job may be, and
+        later jobs write nothing. Returns True when a job failed."""
+        failed = False
+        for address, beats in job.jobs:
+            part = {beat: data for beat, data in job.image.items() if address <= beat < address + beats}
+            if failed:
+                continue
+            bad = self.axi_error_beats
+            if bad is not None and address <= bad[1] and bad[0] < address + beats:
+                failed = True
+                self.expect_beats(part, False)
+            else:
+                self.expect_beats(part, True)
+        if failed:
+            self.axi_error = True
+            self.irq_status |= IRQ_AXI_ERROR
+        return failed
+
+    def finish_scan(self):
+        if self.scan is None:
+            raise ValueError("no scan runs to wait for")
+        job, self.scan = self.scan, None
+        if self.settle_job(job):
+            self.irq_status |= IRQ_SCAN_ERROR
+        else:
+            self.scan_cnt += 1
+            self.irq_status |= IRQ_SCAN_DONE
+
+    def finish_dump(self, kind):
+        job = self.sdump if kind == "state" else self.wdump
+        if job is None:
+            raise ValueError(f"no {kind} dump runs to wait for")
+        if kind == "state":
+            self.sdump = None
+        else:
+            self.wdump = None
+        if not self.settle_job(job):
+            self.irq_status |= IRQ_DUMP_DONE
+        return job
+
+    def abort_jobs(self):
+        """A mode command or a soft reset drops the scan and the dumps; what they wrote may stay."""
+        for name in ("scan", "sdump", "wdump"):
+            job = getattr(self, name)
+            if job is None:
+                continue
+            setattr(self, name, None)
+            self.expect_beats(job.image, False)
+            if name == "scan":
+                self.irq_status |= IRQ_SCAN_ERROR
 
     # OUTPUT
     def out_frames_total(self):
@@ -1007,3 +1210,4 @@ def split(data):
 
 def join(value):
     return (value[0] & 0xFFFF) | ((value[1] & 0xFFFF) << 16)
+

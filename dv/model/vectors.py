@@ -9,11 +9,13 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import dump  # noqa: E402
 import fixed  # noqa: E402
 import ib_model as im  # noqa: E402
 import mvdr  # noqa: E402
 import proto  # noqa: E402
 import reference  # noqa: E402
+import scan  # noqa: E402
 import sgr  # noqa: E402
 from test_sgr import row_bound  # noqa: E402
 from ib_model import Mode  # noqa: E402
@@ -25,6 +27,10 @@ VARIANTS_MAX = 6
 REFRESH_CLOCKS = 60000  # refresh time bound where a scenario gives none, three times the target
 GAIN_DB = 0.05  # w^H a = 1 within this
 A_OVER_N_LSB = 1.0  # weights of a swept bin against a/N
+JOB_CLOCKS = 400000  # longest wait for a scan or dump where a scenario gives none
+AXI_WAIT = 200000  # clocks to wait for a burst in flight
+SCAN_BUSY_BITS = im.IRQ_SCAN_DONE | im.IRQ_SCAN_ERROR | im.IRQ_AXI_ERROR
+JOB_IRQS = im.IRQ_SCAN_DONE | im.IRQ_SCAN_ERROR | im.IRQ_AXI_ERROR | im.IRQ_DUMP_DONE | im.IRQ_CFG_REJECT
 
 
 # STIMULUS
@@ -141,6 +147,7 @@ class Host:
         self.lines = []
         self.writes = 0
         self.poll_cycles = 0
+        self.images = {}  # name: {beat: (data, written for sure)}
 
     def w(self, addr, data):
         err = self.model.write(addr, data)
@@ -186,6 +193,20 @@ class Host:
     def idle(self, cycles):
         self.lines.append(f"IDLE {cycles}")
         self.poll_cycles += cycles
+
+    def op(self, line, cycles=0):
+        """A testbench operation that the model does not see."""
+        self.lines.append(line)
+        self.poll_cycles += cycles
+
+    def memory_check(self, name):
+        """Compare the memory with every beat the model expects since the last check, then clear it."""
+        if name in self.images:
+            raise ValueError(f"memory image {name} is checked twice")
+        self.images[name] = dict(self.model.expect)
+        self.model.expect.clear()
+        self.lines.append(f"MEMCHECK {name}")
+        self.lines.append("MEMCLEAR")
 
     def time(self, slot):
         self.lines.append(f"TIME {slot}")
@@ -299,6 +320,18 @@ class Scenario:
         self.model.switch_window = self.window
         self.holds = set()  # segments whose skips start at a solver hold
         self.preloaded = set()  # segments whose shadow tables were loaded ahead of their change
+
+        # scan and dump steps
+        self.scan_spec = spec.get("scan_setup", {})
+        self.thesis = None
+        if self.scan_spec.get("thesis"):
+            self.thesis = mvdr.thesis_scenario(self.scan_spec.get("seed", 1))
+            self.fc_fs = self.thesis.fc_fs / float(1 << mvdr.FCFS_FRAC)
+        self.jobs = spec.get("jobs", [])
+        for index, item in enumerate(self.jobs):
+            item.setdefault("name", f"{item['do']}{index}")
+        self.pending_scan = None  # scan step whose wait comes at a later step
+        self.peaks = None
 
     def poll_bound(self, mode):
         return 16 * mode.k * max(mode.p, mode.columns) + 4000
@@ -663,7 +696,7 @@ class Scenario:
         host.poll(im.JOB_STATUS, 0, im.JOB_REFRESH_BUSY, self.refresh_bound(mode))
         for addr in (im.UPDATE_PERIOD, im.EPS, im.S_FLOOR, im.FC_FS, im.EFFECTIVE):
             host.r(addr)
-        host.r(im.JOB_STATUS, 0x7)
+        host.r(im.JOB_STATUS, 0x7 if model.scan is None else 0x5)
         if model.counts_known:
             host.r(im.REFRESH_CNT)
             host.r(im.REFRESH_SKIP_CNT)
@@ -821,6 +854,275 @@ class Scenario:
             checks.append((bin_index, n, bound, (u.conj().T * d) @ u))
         return checks
 
+    # SCAN AND DUMP STEPS
+    def scan_rows(self):
+        """Delay rows 8 and up: the thesis directions, or a half-wavelength line at f_c over a grid of
+        angles."""
+        if self.thesis is not None:
+            return [list(row) + [0] * (im.ELEM_MAX - len(row)) for row in self.thesis.delays]
+        first, last, count = self.scan_spec["angles"]
+        rows = []
+        for angle in np.linspace(first, last, count):
+            delays = mvdr.line_delays(im.ELEM_MAX, angle, 0.5, self.fc_fs)
+            rows.append([int(round(tau * (1 << mvdr.DELAY_FRAC))) for tau in delays])
+        return rows
+
+    def scan_setup(self):
+        """Scan directions, f_c/Fs and the weight dump, written before ENABLE."""
+        host, spec = self.host, self.scan_spec
+        if spec:
+            if not self.refreshing:
+                host.w(im.FC_FS, int(round(self.fc_fs * (1 << mvdr.FCFS_FRAC))) & 0xFFFFFFFF)
+            host.w(im.TBL_SEL, im.TBL_DELAY)
+            for direction, delays in enumerate(self.scan_rows()):
+                host.w(im.TBL_ADDR, im.delay_addr(im.BEAM_MAX + direction, 0))
+                for tau in delays:
+                    host.w(im.TBL_DATA, tau & 0xFFFFFF)
+        if "weight_dump" in self.spec:
+            host.w(im.WDUMP_BASE, self.spec["weight_dump"]["base"])
+            host.w(im.DUMP_CTRL, im.DUMP_WEIGHTS)
+
+    def job_steps(self, frame, local):
+        for item in self.jobs:
+            if item.get("at", "end") != frame:
+                continue
+            kind = item["do"]
+            if kind == "scan":
+                self.scan_step(item, local)
+            elif kind == "scan_wait":
+                self.scan_wait(self.pending_scan)
+            elif kind == "sdump":
+                self.state_dump(item)
+            elif kind == "wdump_wait":
+                self.weight_dump_wait(item)
+            else:
+                raise ValueError(f"job step {kind}")
+
+    def error_range(self, item, base):
+        if "errors" not in item:
+            return
+        first, last, resp = item["errors"]
+        beat = base // im.BEAT_BYTES
+        self.model.axi_error_beats = (beat + first, beat + last)
+        self.host.op(f"AXIERR {beat + first:07X} {beat + last:07X} {resp}")
+
+    def clear_errors(self, item):
+        if "errors" in item:
+            self.model.axi_error_beats = None
+            self.host.op("AXIERR 0 0 0")
+
+    def scan_step(self, item, local):
+        host, model = self.host, self.model
+        base = item.get("base", 0x10000)
+        dirs = item["dirs"]
+        control = im.SCAN_START | (item.get("sum", 0) << 1) | ((dirs - 1) << 8)
+        if item.get("checks"):
+            host.w(im.SCAN_BASE, base | 0x8)
+            host.r(im.MODE_STATUS, 0xF)
+            host.w(im.IRQ_STATUS, im.IRQ_CFG_REJECT)
+        host.w(im.SCAN_BASE, base)
+        host.r(im.SCAN_BASE)
+        self.error_range(item, base)
+        if item.get("irq"):
+            host.w(im.IRQ_ENABLE, im.IRQ_SCAN_DONE | im.IRQ_SCAN_ERROR | im.IRQ_AXI_ERROR | im.IRQ_DUMP_DONE)
+        if item.get("groups"):
+            host.idle(DRAIN_CLOCKS)
+            host.op("ROWMARK")
+            item["start_state"] = copy.deepcopy(model.train_state())
+            item["start_trained"] = len(model.store_segment().trained())
+        host.w(im.SCAN_CTRL, control)
+        if model.scan is None:
+            raise ValueError(f"scan {item['name']} is refused by the model")
+        item["base"] = base
+        if item.get("groups"):
+            model.hold_skips(model.segments[-1], local)
+        if item.get("checks"):
+            host.r(im.JOB_STATUS, im.JOB_SCAN_BUSY)
+            host.r(im.SCAN_CTRL)
+            host.w(im.SCAN_CTRL, control)
+            host.r(im.MODE_STATUS, 0xF)
+            host.w(im.TBL_SEL, im.TBL_DELAY)
+            host.w(im.TBL_ADDR, im.delay_addr(im.BEAM_MAX, 0))
+            host.w(im.TBL_DATA, 0)
+            host.w(im.IRQ_STATUS, im.IRQ_CFG_REJECT)
+        abort = item.get("abort")
+        if abort:
+            self.scan_abort(item, abort)
+        elif item.get("wait", True):
+            self.scan_wait(item)
+        else:
+            self.pending_scan = item
+
+    def scan_abort(self, item, abort):
+        host, model = self.host, self.model
+        limit = item.get("limit", JOB_CLOCKS)
+        host.op(f"WAITAXI {AXI_WAIT}", AXI_WAIT)
+        if abort == "prepare":
+            host.w(im.MODE_CMD, 1)
+            host.r(im.MODE_STATUS, 0xF)
+            host.poll(im.JOB_STATUS, 0, im.JOB_SCAN_BUSY, limit)
+            host.op(f"AXIIDLE {limit}", limit)
+            # A pending PREPARE refuses every later START, so a soft reset
+            # clears it before the next scan.
+            host.w(im.CTRL, model.ctrl | 2)
+            host.op(f"SRSTWAIT {limit}", limit)
+        elif abort == "soft_reset":
+            host.w(im.CTRL, model.ctrl | 2)
+            host.op(f"SRSTWAIT {limit}", limit)
+            host.r(im.JOB_STATUS, 0x1F)
+        elif abort == "reset":
+            host.op(f"HARDRESET {limit}", limit)
+            model.abort_jobs()
+            for addr, mask in ((im.JOB_STATUS, 0x1F), (im.IRQ_STATUS, im.IRQ_BITS), (im.SCAN_CNT, 0xFFFFFFFF),
+                               (im.SCAN_BASE, 0xFFFFFFFF), (im.CTRL, 0x7)):
+                host.lines.append(f"R {addr:04X} 00000000 {mask:08X}")
+            host.op("IDLE 200", 200)
+            host.op("AXIIDLE 100", 100)
+            host.memory_check(item["name"])
+            self.model_reset = True
+            return
+        else:
+            raise ValueError(f"abort {abort}")
+        host.r(im.IRQ_STATUS, im.IRQ_SCAN_DONE | im.IRQ_SCAN_ERROR | im.IRQ_AXI_ERROR)
+        host.w(im.IRQ_STATUS, im.IRQ_SCAN_ERROR | im.IRQ_SRST_DONE)
+        host.r(im.SCAN_CNT)
+        host.memory_check(item["name"])
+
+    def scan_wait(self, item):
+        host, model = self.host, self.model
+        if item is None or model.scan is None:
+            raise ValueError("no scan runs to wait for")
+        self.pending_scan = None
+        limit = item.get("limit", JOB_CLOCKS)
+        host.op(f"POLLANY {im.IRQ_STATUS:04X} {im.IRQ_SCAN_DONE | im.IRQ_SCAN_ERROR:08X} {limit}", limit)
+        job = model.scan
+        model.finish_scan()
+        status = host.r(im.IRQ_STATUS, im.IRQ_SCAN_DONE | im.IRQ_SCAN_ERROR | im.IRQ_AXI_ERROR)
+        done = bool(status & im.IRQ_SCAN_DONE)
+        if done != (item.get("expect", "done") == "done"):
+            raise ValueError(f"scan {item['name']}: the model gives IRQ_STATUS {status:08X}")
+        host.r(im.JOB_STATUS, 0x7)
+        if done:
+            host.op(f"SCANTIME {item.get('cycles', 0)}")
+            host.r(im.SCAN_CNT)
+        else:
+            if item.get("irq"):
+                host.op("IRQPIN 1")
+            host.w(im.JOB_STATUS, im.JOB_AXI_ERROR)
+            host.r(im.JOB_STATUS, 0x7)
+        host.w(im.IRQ_STATUS, im.IRQ_SCAN_DONE | im.IRQ_SCAN_ERROR | im.IRQ_AXI_ERROR)
+        if item.get("irq"):
+            host.op("IRQPIN 0")
+            host.w(im.IRQ_ENABLE, 0)
+        self.clear_errors(item)
+        # Peaks read the memory, so they come before the check clears it.
+        if item.get("peaks"):
+            self.scan_peaks(item, job)
+        if item.get("groups"):
+            self.scan_groups(item, job)
+        else:
+            host.memory_check(item["name"])
+
+    def scan_groups(self, item, job):
+        """Scan under training: each group's image after any count of trained frames in a window.
+        The frames that train during the scan are all zero, so the state depends on the count only."""
+        model, host = self.model, self.host
+        for beat in job.image:
+            model.expect.pop(beat, None)
+        segment = model.segments[-1]
+        mode = segment.mode
+        first = segment.selected[item["start_trained"]][0] if len(segment.selected) > item["start_trained"] else None
+        zero_from = self.spec["segments"][-1].get("signal", {}).get("zero_from")
+        if zero_from is None or (first is not None and first < zero_from):
+            raise ValueError("frames that train during a grouped scan must be zero")
+        groups = mode.k // scan.SCN_GROUP_BINS
+        low = item["start_trained"]
+        high = low + 2 * groups + item.get("slack", 4)
+        state = item["start_state"] or sgr.TrainState(mode.n, mode.k)
+        delays, fc_fs, eps, floor = scan.model_inputs(model, item["dirs"] - 1)
+        zero = [(0, 0)] * mode.n
+        lam = model.lam
+        jobs = scan.jobs(item["base"], mode.k, item["dirs"], bool(item.get("sum", 0)))
+        for count in range(low, high + 1):
+            words = scan.spectrum(state, delays, fc_fs, eps, floor, mode.k)
+            image = scan.image(words, item["base"])
+            for group, (address, beats) in enumerate(jobs):
+                host.images[f"{item['name']}_g{group}_t{count}"] = {
+                    beat: (image[beat], True) for beat in range(address, address + beats)}
+            state = copy.deepcopy(state)
+            for bin_index in range(mode.k):
+                state.train_row(bin_index, zero, lam)
+        host.op(f"SCANGROUPS {item['name']} {groups} {low} {high} {mode.k} 2")
+        host.op("MEMCLEAR")
+
+    def scan_peaks(self, item, job):
+        """Peaks of the thesis spectrum from memory against the float64 spectrum of the same rows."""
+        thesis, model = self.thesis, self.model
+        rows = mvdr.thesis_rows(thesis)
+        want = mvdr.peak_angles(thesis, mvdr.thesis_reference(thesis, rows, model.eps, model.s_floor))
+        words, _ = scan.model_scan(model, item["dirs"] - 1, item["base"])
+        got = mvdr.peak_angles(thesis, scan.as_float(words[:, thesis.bin]))
+        if any(abs(a - b) > 1.0 for a, b in zip(got, want)):
+            raise ValueError(f"model peaks {got} are not within a grid step of float64 {want}")
+        beat = item["base"] // im.BEAT_BYTES
+        self.host.op(f"PEAKS {beat:07X} {thesis.bin} {item['dirs']} {want[0]:.0f} {want[1]:.0f} 1")
+
+    def state_dump(self, item):
+        host, model = self.host, self.model
+        base = item.get("base", 0x40000)
+        limit = item.get("limit", JOB_CLOCKS)
+        host.w(im.SDUMP_BASE, base)
+        self.error_range(item, base)
+        if item.get("irq"):
+            host.w(im.IRQ_ENABLE, im.IRQ_AXI_ERROR | im.IRQ_DUMP_DONE)
+        host.w(im.DUMP_CTRL, model.dump_weights | im.DUMP_STATE)
+        if model.sdump is None:
+            raise ValueError(f"state dump {item['name']} is refused by the model")
+        if item.get("checks"):
+            host.r(im.JOB_STATUS, im.JOB_SDUMP_BUSY)
+            host.r(im.DUMP_CTRL)
+            host.w(im.DUMP_CTRL, model.dump_weights | im.DUMP_STATE)
+            host.r(im.MODE_STATUS, 0xF)
+            host.w(im.TBL_SEL, im.TBL_STATE)
+            host.w(im.TBL_ADDR, 0)
+            host.r_error(im.TBL_DATA)
+            host.w(im.IRQ_STATUS, im.IRQ_CFG_REJECT)
+        model.finish_dump("state")
+        host.poll(im.JOB_STATUS, 0, im.JOB_SDUMP_BUSY, limit)
+        status = host.r(im.IRQ_STATUS, im.IRQ_DUMP_DONE | im.IRQ_AXI_ERROR)
+        if bool(status & im.IRQ_DUMP_DONE) != (item.get("expect", "done") == "done"):
+            raise ValueError(f"state dump {item['name']}: the model gives IRQ_STATUS {status:08X}")
+        host.r(im.JOB_STATUS, 0x1F)
+        if not status & im.IRQ_DUMP_DONE:
+            if item.get("irq"):
+                host.op("IRQPIN 1")
+            host.w(im.JOB_STATUS, im.JOB_AXI_ERROR)
+            host.r(im.JOB_STATUS, 0x1F)
+        host.w(im.IRQ_STATUS, im.IRQ_DUMP_DONE | im.IRQ_AXI_ERROR)
+        if item.get("irq"):
+            host.op("IRQPIN 0")
+            host.w(im.IRQ_ENABLE, 0)
+        self.clear_errors(item)
+        host.memory_check(item["name"])
+
+    def weight_dump_wait(self, item):
+        """The dump reads one frame for every 32 weights at most, so it is waited for at a pause
+        enough frames after the commit."""
+        host, model = self.host, self.model
+        job = model.wdump
+        if job is None:
+            raise ValueError(f"no weight dump runs at {item['name']}")
+        mode = model.active
+        frames = -(-mode.k * mode.n * mode.m // 32) + 2
+        if model.frames_in - job.frame < frames:
+            raise ValueError(f"the weight dump is waited for {model.frames_in - job.frame} frames after its "
+                             f"commit, it may need {frames}")
+        model.finish_dump("weight")
+        host.poll(im.JOB_STATUS, 0, im.JOB_WDUMP_BUSY, item.get("limit", JOB_CLOCKS))
+        host.r(im.IRQ_STATUS, im.IRQ_DUMP_DONE | im.IRQ_AXI_ERROR)
+        host.w(im.IRQ_STATUS, im.IRQ_DUMP_DONE)
+        host.memory_check(item["name"])
+
     def tuser_of(self, frame, mode):
         tuser = np.zeros((mode.hop, mode.columns, im.LANES), dtype=np.int64)
         tuser[0, 0, :] = 1
@@ -856,16 +1158,25 @@ class Scenario:
         paused |= set(prepares)
         if self.refreshing:
             paused |= self.refresh_pauses()
+        paused |= {item["at"] for item in self.jobs if item.get("at", "end") != "end"}
         frame = 0
         for index, (first, mode, seg) in enumerate(self.segments):
-            samples = make_signal(seg.get("signal", {}), seg["frames"] * mode.hop, mode.n, self.rng,
-                                  mode.hop, self.fc_fs)
+            if seg.get("signal", {}).get("kind") == "thesis":
+                samples = np.asarray(self.thesis.samples, dtype=np.int64)
+                if samples.shape != (seg["frames"] * mode.hop, mode.n, 2):
+                    raise ValueError(f"the thesis stimulus has shape {samples.shape}")
+            else:
+                samples = make_signal(seg.get("signal", {}), seg["frames"] * mode.hop, mode.n, self.rng,
+                                      mode.hop, self.fc_fs)
+            if "zero_from" in seg.get("signal", {}):
+                samples[seg["signal"]["zero_from"] * mode.hop:] = 0
             for local in range(seg["frames"]):
                 if frame == 0:
                     self.mode_change(mode, seg, True)
                     if "lambda" in self.spec:
                         host.w(im.LAMBDA, self.spec["lambda"])
                     self.adaptive_setup()
+                    self.scan_setup()
                     host.w(im.CTRL, self.ctrl_value())
                     if self.rates:
                         host.time(0)
@@ -874,6 +1185,7 @@ class Scenario:
                 if frame > 0:
                     self.train_steps(frame, self.segments[index - 1 if local == 0 else index][1])
                     self.refresh_steps(frame, local, seg, mode)
+                    self.job_steps(frame, local)
                 if local == 0 and index > 0:
                     self.model.set_skips(self.segments[index - 1][2].get("skips", 0))
                     if self.refreshing and not seg.get("during_refresh"):
@@ -956,6 +1268,10 @@ class Scenario:
         if "float_check" in self.spec:
             self.floats = self.float_reference()
             host.lines.append("FCHECK")
+        self.model.traffic_ended = True
+        self.job_steps("end", None)
+        if self.model.expect:
+            raise ValueError("the scenario leaves expected memory beats unchecked")
         self.rx, self.tx = rx, tx
 
     def closing_train_reads(self, skip_range):
@@ -1025,6 +1341,10 @@ class Scenario:
         if self.refreshing:
             self.write_refreshes(os.path.join(out, "refresh.txt"))
             self.write_switches(out)
+        for name, image in self.host.images.items():
+            with open(os.path.join(out, f"mem_{name}.txt"), "w") as handle:
+                for beat, (data, written) in sorted(image.items()):
+                    handle.write(f"{beat:07X} {data:032X} {int(written)}\n")
         with open(os.path.join(out, "meta.txt"), "w") as handle:
             handle.write(f"frames {self.frames}\n")
             handle.write(f"cycles_max {self.cycles_max()}\n")

@@ -40,6 +40,13 @@ package ib_top_tb_pkg;
   localparam logic [15:0] REG_TRAIN_ROW_CNT = 16'h0B0;
   localparam logic [15:0] REG_REFRESH_CNT = 16'h0B4;
   localparam logic [15:0] REG_REFRESH_CYCLES = 16'h0B8;
+  localparam logic [15:0] REG_SCAN_CTRL = 16'h094;
+  localparam logic [15:0] REG_SCAN_BASE = 16'h098;
+  localparam logic [15:0] REG_DUMP_CTRL = 16'h09C;
+  localparam logic [15:0] REG_WDUMP_BASE = 16'h0A0;
+  localparam logic [15:0] REG_SDUMP_BASE = 16'h0BC;
+  localparam logic [15:0] REG_SCAN_CNT = 16'h0C0;
+  localparam logic [15:0] REG_SCAN_CYCLES = 16'h0C4;
 
   localparam int TBL_DELAY_SEL = 4;
   localparam int TBL_STATE_SEL = 5;
@@ -58,7 +65,15 @@ package ib_top_tb_pkg;
   localparam int IRQ_REFRESH_DONE = 8;
   localparam int IRQ_REFRESH_SKIP = 9;
   localparam int IRQ_TRAIN_SKIP = 12;
+  localparam int IRQ_SCAN_DONE = 10;
+  localparam int IRQ_AXI_ERROR = 11;
+  localparam int IRQ_SCAN_ERROR = 13;
+  localparam int IRQ_DUMP_DONE = 14;
   localparam int JOB_REFRESH_BUSY = 0;
+  localparam int JOB_SCAN_BUSY = 1;
+  localparam int JOB_AXI_ERROR = 2;
+  localparam int SCAN_START = 0;
+  localparam int SCAN_GROUP_BINS = 16;
 
   // ERROR LOG
   class tb_log;
@@ -98,6 +113,20 @@ package ib_top_tb_pkg;
     OP_POWER,
     OP_DB,
     OP_FIG,
+    OP_POLLANY,
+    OP_SCANTIME,
+    OP_ROWMARK,
+    OP_SCANGROUPS,
+    OP_MEMCHECK,
+    OP_MEMCLEAR,
+    OP_AXIERR,
+    OP_AXIREADY,
+    OP_WAITAXI,
+    OP_SRSTWAIT,
+    OP_HARDRESET,
+    OP_IRQPIN,
+    OP_AXIIDLE,
+    OP_PEAKS,
     OP_AT,
     OP_IDLE,
     OP_END

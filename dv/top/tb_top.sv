@@ -27,6 +27,9 @@ module tb_top;
   logic         axi_wlast;
   logic         axi_wvalid;
   logic         axi_wready;
+  logic [  3:0] axi_bid;
+  logic [  1:0] axi_bresp;
+  logic         axi_bvalid;
   logic         axi_bready;
 
   ib_top u_dut (
@@ -66,17 +69,36 @@ module tb_top;
       .axi_wlast(axi_wlast),
       .axi_wvalid(axi_wvalid),
       .axi_wready(axi_wready),
-      .axi_bid(4'd0),
-      .axi_bresp(2'd0),
-      .axi_bvalid(1'b0),
+      .axi_bid(axi_bid),
+      .axi_bresp(axi_bresp),
+      .axi_bvalid(axi_bvalid),
       .axi_bready(axi_bready),
       .irq(bus.irq)
   );
 
-  always @(posedge clk) begin
-    axi_awready <= 1'($urandom);
-    axi_wready  <= 1'($urandom);
-  end
+  ib_axi_mem u_mem (
+      .clk(clk),
+      .rst_n(bus.rst_n),
+      .axi_awid(axi_awid),
+      .axi_awaddr(axi_awaddr),
+      .axi_awlen(axi_awlen),
+      .axi_awsize(axi_awsize),
+      .axi_awburst(axi_awburst),
+      .axi_awlock(axi_awlock),
+      .axi_awcache(axi_awcache),
+      .axi_awprot(axi_awprot),
+      .axi_awvalid(axi_awvalid),
+      .axi_awready(axi_awready),
+      .axi_wdata(axi_wdata),
+      .axi_wstrb(axi_wstrb),
+      .axi_wlast(axi_wlast),
+      .axi_wvalid(axi_wvalid),
+      .axi_wready(axi_wready),
+      .axi_bid(axi_bid),
+      .axi_bresp(axi_bresp),
+      .axi_bvalid(axi_bvalid),
+      .axi_bready(axi_bready)
+  );
 
   // TEST STATE
   typedef struct {
@@ -146,6 +168,14 @@ module tb_top;
   int watch_min;
   int watch_frame;  // boundary frame of the first refresh, or -1
   int free_from_frame;
+  int axi_bdelay;
+
+  // SCAN AND MEMORY CHECKS
+  longint scan_started = -1;  // clock of the last SCAN_CTRL write with START
+  bit covered[longint];  // beats a memory check has accounted for
+  int memory_checks;
+  logic [31:0] row_mark;  // TRAIN_ROW_CNT just before a scan
+  int group_trained[int];  // trained frames each scan group saw
 
   // WATCHDOG
   longint cycles;
@@ -313,6 +343,76 @@ module tb_top;
           op.kind = OP_FIG;
           void'($sscanf(line, "%s %s %f %f %f", word, op.label, op.value, op.low, op.span));
         end
+        "POLLANY": begin
+          op.kind = OP_POLLANY;
+          void'($sscanf(line, "%s %h %h %d", word, op.addr, op.mask, op.count));
+        end
+        "SCANTIME": begin
+          op.kind = OP_SCANTIME;
+          void'($sscanf(line, "%s %d", word, op.count));
+        end
+        "ROWMARK": op.kind = OP_ROWMARK;
+        "SCANGROUPS": begin
+          op.kind = OP_SCANGROUPS;
+          void'($sscanf(
+              line,
+              "%s %s %d %d %d %d %d",
+              word,
+              op.label,
+              op.count,
+              op.first,
+              op.data,
+              op.high,
+              op.mask
+          ));
+        end
+        "MEMCHECK": begin
+          op.kind = OP_MEMCHECK;
+          void'($sscanf(line, "%s %s", word, op.label));
+        end
+        "MEMCLEAR": op.kind = OP_MEMCLEAR;
+        "AXIERR": begin
+          op.kind = OP_AXIERR;
+          void'($sscanf(line, "%s %h %h %d", word, op.data, op.high, op.count));
+        end
+        "AXIREADY": begin
+          op.kind = OP_AXIREADY;
+          void'($sscanf(line, "%s %d", word, op.count));
+        end
+        "WAITAXI": begin
+          op.kind = OP_WAITAXI;
+          void'($sscanf(line, "%s %d", word, op.count));
+        end
+        "SRSTWAIT": begin
+          op.kind = OP_SRSTWAIT;
+          void'($sscanf(line, "%s %d", word, op.count));
+        end
+        "HARDRESET": begin
+          op.kind = OP_HARDRESET;
+          void'($sscanf(line, "%s %d", word, op.count));
+        end
+        "AXIIDLE": begin
+          op.kind = OP_AXIIDLE;
+          void'($sscanf(line, "%s %d", word, op.count));
+        end
+        "PEAKS": begin
+          op.kind = OP_PEAKS;
+          void'($sscanf(
+              line,
+              "%s %h %d %d %d %d %d",
+              word,
+              op.data,
+              op.first,
+              op.count,
+              op.mask,
+              op.high,
+              op.addr
+          ));
+        end
+        "IRQPIN": begin
+          op.kind = OP_IRQPIN;
+          void'($sscanf(line, "%s %d", word, op.count));
+        end
         "AT": begin
           op.kind = OP_AT;
           void'($sscanf(line, "%s %d", word, op.count));
@@ -394,6 +494,30 @@ module tb_top;
         OP_DB: compare_db(op.first, op.count, op.value, op.span, op.label);
         OP_FIG: check_figure(op.label, op.value, op.low, op.span);
         OP_TIME: marks[op.count] = cycles;
+        OP_POLLANY: poll_any(op.addr, op.mask, op.count);
+        OP_SCANTIME: scan_time(op.count);
+        OP_ROWMARK: host.read(REG_TRAIN_ROW_CNT, row_mark);
+        OP_SCANGROUPS: scan_groups(op.label, op.count, op.first, op.data, op.high, op.mask);
+        OP_MEMCHECK: memory_check(op.label);
+        OP_MEMCLEAR: memory_clear();
+        OP_AXIERR: begin
+          u_mem.set_errors(op.count == 0 ? -1 : longint'(op.data), longint'(op.high), 2'(op.count));
+          tb_log::note(
+              $sformatf(
+              "AXI4 memory answers resp %0d on beats %07h to %07h", op.count, op.data, op.high));
+        end
+        OP_AXIREADY: u_mem.always_ready = op.count != 0;
+        OP_WAITAXI: wait_burst(op.count);
+        OP_SRSTWAIT: soft_reset_drain(op.count);
+        OP_HARDRESET: hard_reset_in_burst(op.count);
+        OP_AXIIDLE: wait_axi_idle(op.count);
+        OP_PEAKS: scan_peaks(op.data, op.first, op.count, op.mask, op.high, op.addr);
+        OP_IRQPIN: begin
+          @(negedge clk);
+          if (bus.irq !== 1'(op.count))
+            tb_log::error($sformatf("irq %b, expected %0d %s", bus.irq, op.count, where));
+          @(posedge clk);
+        end
         OP_IDLE: repeat (op.count) @(posedge clk);
         default: ;
       endcase
@@ -411,6 +535,7 @@ module tb_top;
   // collected for the float64 check.
   function automatic void mirror_write(logic [15:0] addr, logic [31:0] data);
     if (addr == REG_CTRL) ctrl_shadow = data & ~(32'h1 << CTRL_SOFT_RESET);
+    if (addr == REG_SCAN_CTRL && data[SCAN_START]) scan_started = cycles;
     if (addr == REG_TBL_SEL) tbl_sel_shadow = data[2:0];
     if (addr == REG_TBL_ADDR) tbl_addr_shadow = data[STATE_ADDR_W-1:0];
     if (addr == REG_TBL_DATA) tbl_addr_shadow++;
@@ -987,6 +1112,319 @@ module tb_top;
       tb_log::error($sformatf("%s %0.4f outside %0.4f to %0.4f", label, value, low, high));
   endfunction
 
+  // SCANS
+  task automatic poll_any(logic [15:0] addr, logic [31:0] mask, int max_cycles);
+    logic [31:0] seen;
+    longint start = cycles;
+    do begin
+      host.read(addr, seen);
+      if (cycles - start > max_cycles) begin
+        tb_log::error($sformatf(
+                      "poll %03h for any of %08h gave up after %0d clocks, last %08h",
+                      addr,
+                      mask,
+                      max_cycles,
+                      seen
+                      ));
+        return;
+      end
+    end while ((seen & mask) == '0);
+  endtask
+
+  // The START write takes effect at the edge that ends its setup phase, two
+  // clocks before the testbench notes it.
+  task automatic scan_time(int limit);
+    logic [31:0] counted;
+    longint elapsed = cycles - scan_started + 2;
+    host.read(REG_SCAN_CYCLES, counted);
+    $display("SCAN TIME: SCAN_CYCLES %0d, %0d clocks since the START write%s", counted, elapsed,
+             limit > 0 ? $sformatf(", limit %0d", limit) : "");
+    if (scan_started < 0) tb_log::error("SCAN_CYCLES read before any START");
+    if (counted == 0 || longint'(counted) > elapsed)
+      tb_log::error($sformatf(
+                    "SCAN_CYCLES %0d outside 1 to the testbench count %0d", counted, elapsed));
+    if (limit > 0 && counted > limit)
+      tb_log::error($sformatf("scan took %0d clocks, limit %0d", counted, limit));
+  endtask
+
+  // MEMORY CHECKS
+  // A memory file holds one beat a line: beat address, data and whether the
+  // beat must have been written (1) or may have been (0).
+  function automatic int load_image(string path, ref logic [127:0] data[longint],
+                                    ref bit required[longint]);
+    int fd;
+    string line;
+    longint beat;
+    logic [127:0] value;
+    int must;
+    int count = 0;
+    fd = $fopen(path, "r");
+    if (fd == 0) return -1;
+    while ($fgets(
+        line, fd
+    )) begin
+      if ($sscanf(line, "%h %h %d", beat, value, must) != 3) continue;
+      data[beat] = value;
+      required[beat] = must != 0;
+      count++;
+    end
+    $fclose(fd);
+    return count;
+  endfunction
+
+  task automatic memory_check(string name);
+    logic [127:0] want[longint];
+    bit required[longint];
+    int missing = 0;
+    int wrong = 0;
+    int optional_seen = 0;
+    int must = 0;
+    string path = $sformatf("%s/mem_%s.txt", build_dir, name);
+    if (load_image(path, want, required) < 0) begin
+      tb_log::error($sformatf("%s missing", path));
+      return;
+    end
+    foreach (want[beat]) begin
+      covered[beat] = 1'b1;
+      if (required[beat]) must++;
+      if (!u_mem.store.exists(beat)) begin
+        if (required[beat]) begin
+          missing++;
+          if (missing <= 4)
+            tb_log::error($sformatf("memory %s: beat %07h never written", name, beat));
+        end
+        continue;
+      end
+      if (!required[beat]) optional_seen++;
+      if (u_mem.store[beat] != want[beat]) begin
+        wrong++;
+        if (wrong <= 8)
+          tb_log::error($sformatf(
+                        "memory %s: beat %07h is %032h, expected %032h",
+                        name,
+                        beat,
+                        u_mem.store[beat],
+                        want[beat]
+                        ));
+      end
+      if (u_mem.writes[beat] != 1)
+        tb_log::error($sformatf(
+                      "memory %s: beat %07h written %0d times", name, beat, u_mem.writes[beat]));
+    end
+    memory_checks++;
+    $display(
+        "MEMORY %s: %0d beats required, %0d optional of which %0d written, %0d missing, %0d wrong",
+        name, must, want.size() - must, optional_seen, missing, wrong);
+  endtask
+
+  // Every beat written since the last clear must belong to a checked image.
+  task automatic memory_clear();
+    int stray = 0;
+    foreach (u_mem.store[beat])
+      if (!covered.exists(beat)) begin
+        stray++;
+        if (stray <= 4)
+          tb_log::error(
+              $sformatf(
+              "beat %07h written outside every expected image: %032h", beat, u_mem.store[beat]));
+      end
+    if (stray > 4)
+      tb_log::error($sformatf("%0d beats written outside every expected image", stray));
+    u_mem.clear();
+    covered.delete();
+  endtask
+
+  // Group g of a scan matches the image it gives after some number of trained
+  // frames. The counts must not fall from group to group, and each group may
+  // see at most step frames more than the one before it (or than had trained
+  // when the scan started).
+  task automatic scan_groups(string name, int groups, int low, int high, int bin_count,
+                             int step_max);
+    int previous = (int'(row_mark) + bin_count - 1) / bin_count;
+    for (int group = 0; group < groups; group++) begin
+      int chosen = -1;
+      for (int count = low; count <= high && chosen < 0; count++) begin
+        logic [127:0] want[longint];
+        bit required[longint];
+        bit same = 1'b1;
+        string path = $sformatf("%s/mem_%s_g%0d_t%0d.txt", build_dir, name, group, count);
+        if (load_image(path, want, required) < 0) begin
+          tb_log::error($sformatf("%s missing", path));
+          return;
+        end
+        foreach (want[beat]) begin
+          covered[beat] = 1'b1;
+          if (!u_mem.store.exists(
+                  beat
+              ) || u_mem.store[beat] != want[beat] || u_mem.writes[beat] != 1)
+            same = 1'b0;
+        end
+        if (same) chosen = count;
+      end
+      if (chosen < 0) begin
+        tb_log::error($sformatf(
+                      "scan %s group %0d matches no state after %0d to %0d trained frames",
+                      name,
+                      group,
+                      low,
+                      high
+                      ));
+        continue;
+      end
+      $display("SCAN GROUP %s %0d: state after %0d trained frames, %0d more than before", name,
+               group, chosen, chosen - previous);
+      if (chosen < previous - (group == 0 ? 1 : 0) || chosen - previous > step_max)
+        tb_log::error($sformatf(
+                      "scan %s group %0d saw %0d trained frames after %0d, at most %0d more",
+                      name,
+                      group,
+                      chosen,
+                      previous,
+                      step_max
+                      ));
+      previous = chosen;
+      group_trained[group] = chosen;
+    end
+  endtask
+
+  task automatic finish_memory();
+    memory_clear();
+    if (u_mem.bursts > 0)
+      $display(
+          "AXI4: %0d bursts, %0d beats, %0d error responses, at most %0d outstanding",
+          u_mem.bursts,
+          u_mem.beats_taken,
+          u_mem.error_bursts,
+          u_mem.outstanding_max
+      );
+    if (u_mem.errors > 0)
+      tb_log::error($sformatf("AXI4 memory found %0d protocol errors", u_mem.errors));
+  endtask
+
+  task automatic wait_axi_idle(int max_cycles);
+    longint start = cycles;
+    while (!u_mem.idle()) begin
+      if (cycles - start > max_cycles) begin
+        tb_log::error($sformatf("AXI4 bursts still open after %0d clocks", max_cycles));
+        return;
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  // The two largest local maxima of one bin's spectrum in memory, one
+  // direction a grid step, against the float64 peaks.
+  task automatic scan_peaks(longint first_beat, int bin, int directions, int want_low,
+                            int want_high, int tolerance);
+    real value[$];
+    int  found[$];
+    int  low;
+    int  high;
+    for (int direction = 0; direction < directions; direction++) begin
+      longint beat = first_beat + longint'(direction * SCAN_GROUP_BINS / 4 + bin / 4);
+      logic [127:0] data = u_mem.store.exists(beat) ? u_mem.store[beat] : '0;
+      value.push_back(real'($bitstoshortreal(data[32*(bin%4)+:32])));
+    end
+    for (int index = 0; index < directions; index++) begin
+      real left = index > 0 ? value[index-1] : -1.0e300;
+      real right = index + 1 < directions ? value[index+1] : -1.0e300;
+      if (value[index] > left && value[index] >= right) found.push_back(index);
+    end
+    found.sort() with (-value[item]);
+    if (found.size() < 2) begin
+      tb_log::error($sformatf("scan spectrum of bin %0d has %0d peaks", bin, found.size()));
+      return;
+    end
+    low  = found[0] < found[1] ? found[0] : found[1];
+    high = found[0] < found[1] ? found[1] : found[0];
+    $display(
+        "SCAN PEAKS: %0d and %0d degrees in the block's spectrum, %0d and %0d in float64, tolerance %0d",
+        low, high, want_low, want_high, tolerance);
+    if (low - want_low > tolerance || want_low - low > tolerance || high - want_high > tolerance ||
+        want_high - high > tolerance)
+      tb_log::error($sformatf(
+                    "scan peaks %0d and %0d, float64 %0d and %0d", low, high, want_low, want_high));
+  endtask
+
+  // AXI4 PORT UNDER RESET
+  // Waits for a burst whose data has started and not ended, or at least one
+  // whose address is out.
+  task automatic wait_burst(int max_cycles);
+    longint start = cycles;
+    forever begin
+      foreach (u_mem.open_bursts[index])
+      if (u_mem.open_bursts[index].sent > 0 &&
+          u_mem.open_bursts[index].sent < u_mem.open_bursts[index].beats) begin
+        tb_log::note($sformatf(
+                     "AXI4 burst at %07h in flight, %0d of %0d beats sent",
+                     u_mem.open_bursts[index].beat,
+                     u_mem.open_bursts[index].sent,
+                     u_mem.open_bursts[index].beats
+                     ));
+        return;
+      end
+      if (cycles - start > max_cycles) break;
+      @(posedge clk);
+    end
+    if (u_mem.busy()) tb_log::note("AXI4 burst open, no beat in flight");
+    else tb_log::error($sformatf("no AXI4 burst within %0d clocks", max_cycles));
+  endtask
+
+  // Back-to-back reads of STATUS put an access in the first clock after the
+  // clear. The writer must have finished every burst it offered by then.
+  task automatic soft_reset_drain(int max_cycles);
+    logic [31:0] status;
+    longint start = cycles;
+    int bursts;
+    do begin
+      host.read(REG_STATUS, status);
+      if (cycles - start > max_cycles) begin
+        tb_log::error($sformatf("SRST_BUSY still high after %0d clocks", max_cycles));
+        return;
+      end
+    end while (status[STATUS_SRST_BUSY]);
+    if (!u_mem.idle())
+      tb_log::error($sformatf("%0d AXI4 bursts open when SRST_BUSY fell", u_mem.open_bursts.size()
+                    ));
+    tb_log::note($sformatf("soft reset done %0d clocks after its write", cycles - start));
+    bursts = u_mem.bursts;
+    repeat (200) @(posedge clk);
+    if (u_mem.bursts != bursts) tb_log::error("AXI4 burst offered after the soft reset");
+  endtask
+
+  task automatic hard_reset_in_burst(int max_cycles);
+    logic [31:0] rdata;
+    bit err;
+    wait_burst(max_cycles);
+    tb_log::note("rst_n asserted with the AXI4 port busy");
+    assert_reset();
+    repeat (3) begin
+      @(negedge clk);
+      check_quiet("in reset");
+      if (axi_awvalid || axi_wvalid || axi_bready)
+        tb_log::error(
+            $sformatf(
+            "AXI4 awvalid %b wvalid %b bready %b in reset", axi_awvalid, axi_wvalid, axi_bready));
+    end
+    bus.rst_n = 1'b1;
+    @(negedge clk);
+    check_quiet("in the second synchronizer clock");
+    if (axi_awvalid || axi_wvalid || axi_bready)
+      tb_log::error("AXI4 valid or bready high in the second synchronizer clock");
+    @(posedge clk);
+    fork
+      begin
+        repeat (2) @(negedge clk);
+        if (!axi_bready) tb_log::error("bready low in the second clock after reset");
+      end
+    join_none
+    host.setup(1'b0, REG_ID, 32'h0, 4'b0000);
+    host.complete(rdata, err);
+    if (rdata != 32'h4942_4D56 || err)
+      tb_log::error($sformatf("ID read in the first clock after reset: %08h pslverr %0d", rdata, err
+                    ));
+  endtask
+
   function automatic int next_pause();
     return next_op < ops.size() && ops[next_op].kind == OP_AT ? ops[next_op].count : NEVER;
   endfunction
@@ -1523,7 +1961,7 @@ module tb_top;
         16'h058,
         16'h05C,
         16'h06C,
-        16'h0BC,
+        16'h0C8,
         16'h100,
         16'hFFFC
     };
@@ -1822,6 +2260,9 @@ module tb_top;
     if (!$value$plusargs("free_from_frame=%d", free_from_frame)) free_from_frame = -1;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 0;
     if (!$value$plusargs("stall_window=%d", stall_window)) stall_window = 4000;
+    u_mem.always_ready = $test$plusargs("axi_ready");
+    if ($value$plusargs("axi_bdelay=%d", axi_bdelay)) u_mem.b_delay_max = axi_bdelay;
+    u_mem.seed = seed;
     void'($urandom(seed));
     watchdog_cycles = 200000;
 
@@ -1862,6 +2303,7 @@ module tb_top;
     else if (test_name == "refresh_regs") run_refresh_regs();
     else run_vectors();
 
+    finish_memory();
     if (tb_log::errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", tb_log::errors);
     $finish;

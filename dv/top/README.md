@@ -91,3 +91,68 @@ refresh time under traffic and leaves the outputs to the paused variant.
 `+refresh_busy` with `+test=soft_reset` or `+test=reset` resets the block while
 JOB_STATUS.REFRESH_BUSY reads 1 instead of a third of the way through the
 output, and after a soft reset REFRESH_BUSY must read 0 once the clear is done.
+
+## AXI4 memory and port checks
+
+`ib_axi_mem` is the write slave behind the block's AXI4 master. It keeps every
+beat written, with a count of writes per beat, and draws AWREADY and WREADY at
+random each clock (`+axi_ready` holds them high). A response follows the last
+beat of its burst after 0 to `+axi_bdelay` clocks (40 by default), from a
+generator seeded with `+seed`. Bursts whose beats meet the range set by
+`AXIERR` answer SLVERR (2) or DECERR (3) and store nothing. The memory reports
+an error for an AWLEN above 15, an AWSIZE other than 16 bytes, a burst that is
+not INCR or leaves its 256-byte chunk (and so its 4 KB page), a nonzero ID, a
+WSTRB that is not all ones, WLAST off the last beat, a beat before its burst's
+awvalid has risen and more than four bursts outstanding. The bound checker
+`rtl/chk/ib_axi_port_chk.sv` holds the same rules as concurrent assertions on
+the ports of `ib_top`, together with the handshakes and the reset window.
+
+At the end of every test each beat written must belong to an image that a
+`MEMCHECK` has compared, so a test that writes nothing it expects fails on any
+write.
+
+## Scan and dump operations
+
+| Operation | Meaning |
+| --- | --- |
+| `POLLANY a m c` | Read until any bit of mask m is set, for at most c clocks |
+| `SCANTIME lim` | Read SCAN_CYCLES, which must be 1 to the clocks since the START write (and at most lim when lim > 0), and print it on a line starting `SCAN TIME` |
+| `MEMCHECK name` | Compare the memory with `mem_<name>.txt` (beat address, 128-bit data, 1 when the beat must be written and 0 when it may be). Every beat present must match and be written once |
+| `MEMCLEAR` | Fail on any beat written outside the images checked since the last clear, then empty the memory |
+| `AXIERR first last resp` | Answer resp on bursts that meet beats first to last; resp 0 clears the range |
+| `AXIREADY 0/1` | Random or constant AWREADY and WREADY |
+| `WAITAXI c` | Wait until a burst has sent some but not all of its beats, for at most c clocks |
+| `AXIIDLE c` | Wait until no burst is open |
+| `SRSTWAIT c` | Back-to-back STATUS reads until SRST_BUSY falls. No burst may be open then, and none may start in the next 200 clocks |
+| `HARDRESET c` | `WAITAXI c`, then rst_n in mid-burst. awvalid, wvalid and bready must stay low through reset and the two synchronizer clocks, bready must be high in the clock after the first, and an ID read starts in the first |
+| `IRQPIN v` | irq must read v |
+| `ROWMARK` | Note TRAIN_ROW_CNT before a scan that runs under training |
+| `SCANGROUPS name G lo hi K step` | Group g of the scan must match `mem_<name>_g<g>_t<t>.txt` for some t from lo to hi trained frames. t may not fall from group to group and may rise by at most step, also from the frames trained when the scan started (TRAIN_ROW_CNT / K) |
+| `PEAKS beat bin D a b tol` | The two largest local maxima of bin's spectrum in memory (direction d at angle d) must lie within tol of a and b, printed on a line starting `SCAN PEAKS` |
+
+## Scan and dump scenarios
+
+| Key | Meaning |
+| --- | --- |
+| `scan_setup` | `angles` (first, last, count): delay rows 8 and up for a half-wavelength line at f_c. `thesis` takes the stimulus and directions of `mvdr.thesis_scenario(seed)` (signal kind `thesis`) |
+| `weight_dump` | WDUMP_BASE `base` and DUMP_CTRL.WEIGHTS, written before ENABLE |
+| `jobs` | Steps at a paused frame (`at`) or after the closing reads (`at` absent or `end`), in order |
+| `signal.zero_from` | Input samples are zero from this frame of the segment on |
+
+A job step has a `do` kind and a `name` that names its memory image.
+
+- `scan`: `dirs` (D), `sum`, `base`, `limit` (clocks). `errors` (first, last, resp) puts an error range on beats relative to the base, and `expect` is then `error`. `checks` adds a refused base, a second START and a delay table write while the scan runs. `irq` enables the job interrupts and checks the pin. `abort` is `prepare`, `soft_reset` or `reset`, given once a burst is in flight. `wait: false` leaves the wait to a later `scan_wait` step. `groups` checks a scan under training with `SCANGROUPS`, and `peaks` the thesis peaks.
+- `sdump`: `base`, `errors`, `expect`, `checks` (a second request and a state read while it runs), `irq`.
+- `wdump_wait`: waits for the weight dump of the last refresh and checks it against the weights the engine reads after the commit.
+
+The model settles a job when the host waits for it. Beats of jobs before a
+failing one must be written, those of the failing job may be, and later jobs
+write nothing. An aborted job may have written any of its beats. A soft reset
+sweeps the state store, so a scan after it sees the swept state.
+
+`top_scan_train_max` starts its scan while frames train at the legal maximum
+rate (N = 16, K = 64, P = 4, R = 6), with the input zero from frame 40. Every
+frame that trains after the start is zero, so a group's state depends only on
+how many frames trained before it, and the model writes each group's image for
+a window of counts. `top_scan_refresh` clears TRAIN_EN before its scan, so the
+refresh at the boundary of frame 25 and the scan both see one state.
