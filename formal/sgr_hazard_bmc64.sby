@@ -6,7 +6,7 @@ depth 64
 smtbmc bitwuzla
 
 [script]
-read_slang -G BOUND_CHECK=0 --top ib_sgr_fv ib_pkg.sv ib_sgr_pkg.sv ib_ram_1r1w.sv ib_sgr_rcp.sv ib_sgr_pfmul.sv ib_sgr_queue.sv ib_sgr_pe_scalar.sv ib_sgr_pe_update.sv ib_sgr_pe_y.sv ib_sgr_pe.sv ib_sgr_adm.sv ib_sgr_chain.sv ib_sgr_fv.sv
+read_slang -G BOUND_CHECK=0 --top ib_sgr_fv ib_pkg.sv ib_sgr_pkg.sv ib_ram_1r1w.sv ib_sgr_rcp.sv ib_sgr_pfmul.sv ib_sgr_queue.sv ib_sgr_pe_scalar.sv ib_sgr_pe_update.sv ib_sgr_pe_y.sv ib_sgr_pe_read.sv ib_sgr_pe_stream.sv ib_sgr_pe.sv ib_sgr_adm.sv ib_sgr_chain.sv ib_sgr_fv.sv
 prep -top ib_sgr_fv
 flatten
 memory_map
@@ -23,6 +23,8 @@ opt_clean
 ../rtl/ib_sgr_pe_scalar.sv
 ../rtl/ib_sgr_pe_update.sv
 ../rtl/ib_sgr_pe_y.sv
+../rtl/ib_sgr_pe_read.sv
+../rtl/ib_sgr_pe_stream.sv
 ../rtl/ib_sgr_pe.sv
 ../rtl/ib_sgr_adm.sv
 ../rtl/ib_sgr_chain.sv
