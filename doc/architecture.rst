@@ -476,19 +476,36 @@ next frame, so with a fixed U the boundaries are frames U, 2U and
 so on. U = 0 gives none. ``trn_ctrl_boundary`` pulses in the clock after
 that beat.
 
-Each buffer records whether it was filled at or after the last boundary.
-While ``slv_trn_hold`` is high such a buffer is not offered, so the array
-trains exactly the frames selected before the boundary, and rows of later
-frames wait. A boundary during the hold is skipped by control and leaves the
-records as they are. ``trn_slv_early`` is high while a buffer filled before
+Each buffer records whether it was filled at or after the last boundary or
+mark. While ``slv_trn_hold`` is high such a buffer is not offered, so the
+array trains exactly the frames selected before the boundary, and rows of
+later frames wait. ``trn_slv_early`` is high while a buffer filled before
 the boundary still holds rows, which tells the solver when the array is
 done with them.
+
+A scan group or a dump hold has no boundary of its own. The solver raises the
+hold for it with a one-clock ``slv_trn_mark``, which records the buffers as a
+boundary does but is not counted as one and gives no ``trn_ctrl_boundary``
+pulse. A boundary during a refresh hold is skipped by control and leaves the
+records as they are. The first boundary during a hold that began with a mark
+records the buffers as usual, so the frames that waited behind a scan group
+train before the refresh that the boundary starts. Later boundaries in the
+same hold leave the records alone.
+
+The decimator masks its offer with the hold registered one clock, so no path
+runs from the solver through the decimator into the array. In the clock the
+hold rises the offer still follows the previous clock. This admits nothing
+late, because the array takes a bin only after seeing it on offer in two
+consecutive clocks, and a mark clears the records at the same edge that
+registers the hold.
 
 The test ``trn_hold`` drives the hold as the solver does. It raises the hold
 a few clocks after each boundary, takes the array once early is low and no
 row is in flight, and releases it 50 to 400 clocks later. It checks that a
 buffer filled after the boundary is not offered while the hold is up, and
 that every buffer filled before it has been read when the array is taken.
+The test ``trn_mark`` does the same for scan groups, which ask with a mark
+at random times between boundaries.
 
 PE float
 ~~~~~~~~
@@ -607,11 +624,18 @@ deadlock.
 A PE decides on a visit four clocks before it pops the visit's head. At the
 decision it reserves room in the destination queue and reads d and q and the
 first u word, so every read is back by the time the head is popped, and it
-announces the visit to the destination two clocks later. The first x' of a
-visit enters the next queue two clocks after the head, and the next visit
-pops it in the clock after, so a row advances three clocks per visit. The
-forward queue of PE i holds 16 - i elements and the backward queue i + 1,
-which is one visit of the longest mode. Each queue also keeps the row tags of
+announces the visit to the destination two clocks later. The reservation
+leaves the PE through a register and reaches the destination's room a clock
+after the decision. Every queue has a single producer in a mode, so the
+producer adds its own pending reservation to the room it asks for, and the
+schedule is the same as with an immediate reservation. The PE also works
+from registered copies of the solver's hold and phase, which change only
+while the array is empty. Every PE output therefore depends only on
+registers of its own PE, and no path runs from one PE through another.
+The first x' of a visit enters the next queue two clocks after the head, and
+the next visit pops it in the clock after, so a row advances three clocks per
+visit. The forward queue of PE i holds 16 - i elements and the backward queue
+i + 1, which is one visit of the longest mode. Each queue also keeps the row tags of
 its announced visits.
 
 A chain keeps up to eight rows in flight in a row table, indexed by row tag,
@@ -1001,7 +1025,8 @@ group, ``ib_slv``:
 
 ``ib_slv`` keeps the sequence, and ``ib_slv_values`` the loading values and
 the reciprocals. ``ib_slv_fetch`` supplies the row data, and ``ib_slv_out`` collects the
-results and drives the store port. Weights leave through a queue of 256
+results and drives the store port. ``ib_slv_scan`` holds the job requests, the scan walk
+and its credits. Weights leave through a queue of 256
 entries per chain (``ib_slv_outq``), which holds what the port has not taken
 by the end of a group's backward phase. The rest drains while the next group loads. A backward row is offered
 only when both queues can take its N weights.
@@ -1045,6 +1070,48 @@ fall once the array is empty. The checker bounds this at 400 clocks, and
 ``slv_abort`` measured 55. ``ctrl_dp_clear`` clears the solver and the array
 at once. The stored state is never written while the solver holds the array.
 
+The sequencer's progress is checked in ``formal/ib_refresh_fv.sv`` against an
+abstract array and abstract neighbours. We let the environment stall as long
+as these rules allow:
+
+- a chain admits an offered row at its own pace (N + ``SOLVE_GAP`` clocks)
+  within ``TAKE_GAP`` clocks once a row tag is free, and reads it as
+  ``ib_sgr_adm`` does;
+- rows retire in take order, at most ``RETIRE_GAP`` clocks apart while rows
+  are in flight, and a backward row returns its N results before it retires;
+- the weight store holds its ready low for less than ``READY_GAP`` clocks, the
+  training drain ends within ``DRAIN_MAX`` clocks of the hold, steering
+  answers come ``STG_LAT`` clocks after the request, and the scan unit
+  returns each credit within ``CREDIT_GAP`` clocks.
+
+The runs use N = 2, K = 16 and one beam in the reduced build, with
+``TAKE_GAP`` 2, ``RETIRE_GAP`` 6, ``READY_GAP`` 2, ``DRAIN_MAX`` 4 and
+``CREDIT_GAP`` 4. A walk state (loading, forward, backward, scan) must step
+within 16 clocks, every other state must end within 48, and a busy solver
+must see an event (a take, retire, result, write, scan result or credit,
+steering request, loading value, reciprocal operand or state change) at least
+every 12 clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof (``make formal``)
+     - Property
+     - Result
+   * - ``slv_gap_bmc48``
+     - Step, wait and event gaps with scans and refreshes started freely, at
+       most one refresh per scan
+     - Passes at depth 48 (8 minutes). That covers the drain, 1/N and the
+       loading values of a first group and at most its first loading rows, so
+       no scan step or preemption is reached
+   * - ``refresh_done_bmc324``
+     - A refresh started in the first clock ends with done within 320 clocks,
+       with the step and wait gaps
+     - Undecided at step 108 after 21 minutes, a failure
+   * - ``slv_cover140``
+     - A full refresh and a scan reach done
+     - Undecided at step 54 after 7 minutes, a failure
+
 Solver interfaces
 ^^^^^^^^^^^^^^^^^
 
@@ -1061,9 +1128,11 @@ Solver interfaces
      - Start and abort are one-clock pulses. A start while busy is ignored.
        Done is a one-clock pulse after the last write was accepted.
    * - slv and trn
-     - ``slv_trn_hold``; ``trn_slv_early``
-     - While the hold is high, no buffer filled at or after the last boundary
-       is offered. Early is high while a buffer filled before it holds rows.
+     - ``slv_trn_hold``, ``slv_trn_mark``; ``trn_slv_early``
+     - From the clock after the hold rises until the clock after it falls, no
+       buffer filled at or after the last boundary or mark is offered. The
+       mark is one clock, given with the rise of the hold for a scan group or
+       a dump hold. Early is high while a buffer filled before it holds rows.
    * - slv and sgr
      - ``slv_sgr_hold``, ``slv_sgr_back``, ``slv_sgr_avail``,
        ``slv_sgr_row``, ``slv_sgr_weight``, ``slv_sgr_rd_data``,
@@ -1071,7 +1140,10 @@ Solver interfaces
        ``sgr_slv_retire*``, ``sgr_slv_result_*``, ``sgr_slv_rcp_value``,
        ``sgr_slv_n_elem``, ``sgr_slv_k_log2``
      - While held, the array takes its rows, row data and reciprocal operands
-       from the solver instead of the training buffer. Data of a row read
+       from the solver instead of the training buffer. A take or a row read
+       goes to the solver when the hold was high in the clock before it,
+       which is the clock the row was admitted. The array admits no row in
+       the clock the hold changes. Data of a row read
        returns ``TRN_RD_LAT`` clocks after the read, and a reciprocal
        ``RCP_LAT`` clocks after its operand. Results come out of PE 0, N
        elements a backward row, last element first.
@@ -1448,8 +1520,9 @@ always high and a fixed response latency.
      - 0.537
      - 4
 
-The writer has no source in this release and is not yet exercised at the top
-level.
+At the top the writer takes its jobs from the arbiter in ``ib_dmp``, and its
+clear is control's ``ctrl_job_clear`` (section Dumps and the writer's
+arbiter).
 
 
 Spectrum scan
@@ -1511,18 +1584,132 @@ one back for every ``scn_slv_credit`` pulse.
    * - ``scn_slv_credit``
      - One clock per result the scan unit has freed.
 
+Scan groups in the solver
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A scan group runs through the refresh sequence up to the loading rows and
+then offers forward rows only:
+
+1. It raises ``slv_trn_hold`` with a one-clock ``slv_trn_mark`` and takes the
+   array once ``trn_slv_early`` is low and the array is idle. Early is read
+   only from the fourth clock after the mark, because the decimator may
+   register the mark.
+2. It forms 1/N and the loading values of its 16 bins. The e_k read for a
+   bin is kept with its w0 and goes out with every result of the bin.
+3. It offers the loading rows as a refresh does.
+4. It offers the steps (d, slot) for d = 0 to D - 1 and slot 0 to 7, with
+   delay row ``BEAM_MAX + d`` and ``d mod BEAM_MAX`` in the beam field. A
+   step is offered once its steering values are in and two credits are
+   left.
+5. The s of every forward row goes through the r queue and the reciprocal
+   unit as in a refresh, and the result leaves the clock after the answer.
+   The group ends once the array is empty, the r queues and the reciprocal
+   unit are idle and the last result has left. Both holds then fall for at
+   least one clock.
+
+A retire names its direction modulo ``BEAM_MAX``. A chain has at most eight
+rows in flight and a direction has eight steps, so the rows of a chain in
+flight span two directions at most, and the solver takes the latest
+direction taken by that chain that matches.
+
+A refresh that arrives during a group is latched. The group completes the
+step on offer, because a chain may already have taken it, offers no further
+step and waits for its rows and results as at its end. The array hold then
+falls while the training hold stays up, so the refresh drains the frames
+that waited and runs as usual. The scan walk keeps the next step, and after
+the refresh's done the group is drained, loaded again and resumes there. A
+refresh that arrives while the group drains, forms its values or loads
+stops it at once, and the loading is repeated later.
+
+A hold goes ahead of the next group but never interrupts one. A stop or an
+abort ends the offers at once, and the solver waits for the rows in flight,
+whose results are still handed over. An abort also blocks the hold request
+until it falls, so a level left high does not take the array again. The
+credit counter saturates at ``SCN_CREDITS``, so a credit that comes back
+after the next start cannot overfill it.
+
+The testbench ``dv/unit/slv`` runs scans on the array and state store of the
+refresh tests. It compares every result with the forward solve and
+reciprocal of ``dv/model/slv.py`` on the same trained state, checks that
+each (direction, bin) is handed over exactly once, and frees results at
+random with stalls of up to 200 clocks, failing if more than
+``SCN_CREDITS`` are held. Every result of every test below agreed.
+
+.. list-table:: Scan tests (``make test``)
+   :header-rows: 1
+
+   * - Test
+     - Mode and scan
+     - Result
+   * - ``slv_scan_time_n16``
+     - N = 16, K = 64, D = 256, every result freed in the next clock
+     - 188,814 clocks from the start to done, 16,384 results
+   * - ``slv_scan_time_n4``
+     - N = 4, K = 16, D = 181, as above
+     - 14,230 clocks, 2,896 results
+   * - ``slv_scan_n5``
+     - N = 5, K = 32, D = 20
+     - 640 results
+   * - ``slv_scan_refresh``
+     - N = 8, K = 32, three scans of D = 24 with four refreshes arriving
+       while a group loads and among its steps
+     - 2,304 results, and every refresh weight equal to the model's
+   * - ``slv_scan_hold``
+     - N = 4, K = 32, D = 40, holds while idle, during a group with a
+       refresh asked for while held, and during the last group
+     - 1,280 results, no row while held
+   * - ``slv_scan_stop``
+     - N = 6, K = 16, D = 60, a stop and an abort mid-scan, then a full
+       scan and a refresh
+     - array released 63 and 58 clocks after the stop and the abort
+
+A group costs its loading plus about N + 6 clocks per step, the row pacing
+of the array. At N = 16 each of the four groups takes about 47,200 clocks,
+of which 2,650 are loading.
+
 Scan unit
 ~~~~~~~~~
 
 ``ib_scn`` converts each result to binary32 as ``interface.rst`` states and
-keeps the results of up to ``SCN_CREDITS`` = 32 items, two directions of a
-group, until their beats or sums are formed. With SUM_BINS = 0 it opens one
-writer job per group and sends the group's beats in direction order. With
-SUM_BINS = 1 it adds each direction's 16 results of a group in bin order to
-that direction's running sum, held in a 256 x 32-bit ``ib_ram_1r1w``, and
-after the last group sends the sums as one job. The additions of one
-direction depend on each other, so the adder throttles the scan through its
-credits when groups are short (small N).
+keeps up to ``SCN_CREDITS`` = 32 results, two directions of a group, until
+their beats or sums are formed. Results are registered on entry and
+converted in the next clock, where they are written to a buffer of four
+8 x 32-bit ``ib_ram_1r1w`` lanes. The slot of a result is its side and its
+bin mod 16, and the lane is the bin mod 4, so one read of every lane gives a
+beat.
+
+The side of a direction is its place g D + d in scan order, mod 2. The
+solver offers steps in scan order with at most 32 results not yet freed,
+and the unit frees results in scan order, so a result always finds its slot
+free. At odd D the side of a direction changes from one group to the next,
+and the unit counts 16 D results a group to follow it.
+
+With SUM_BINS = 0 the unit asks for a group's job once the first beat of the
+group is complete, so the writer is not held while the solver loads the
+group. It then reads the beats in direction order as their four words
+arrive. One output register paces the beats at one every two clocks. The
+next group's job is asked for after the writer's done.
+
+With SUM_BINS = 1 the results go one at a time, in scan order, through a
+three-stage adder (align, add, round and pack) whose operands are +0,
+positive normals or +Inf. The first bin of a direction adds to +0 in group 0 and to the
+stored sum in later groups, except at D = 1, where the running sum is still
+at the adder output. Every other addition takes the previous sum from the
+adder output and waits three clocks for it. The unit therefore takes one
+result every three clocks. That is more than the solver gives (two results
+every N + 2 clocks) except at N = 2 and 3, where the credits slow the solver
+down. The last bin of a direction writes its sum to a 256 x 32-bit
+``ib_ram_1r1w``. Once the last addition is stored, the unit asks for the
+sums' job and reads one sum a clock, four to a beat, which takes five clocks
+a beat (320 clocks at D = 256).
+
+The unit gives a credit back for every result it frees (four for a beat,
+one for an addition) and for every result it drops while idle, one pulse a
+clock from a counter. Busy stays high until the last credit owed is out, so
+no credit of one scan can reach the solver after the next start. After a
+job fails or a clear, the results still in the buffer are dropped without
+their credits, because the solver is stopped or aborted at the same time
+and reloads its credits at its next start.
 
 .. list-table:: Scan unit ports
    :header-rows: 1
@@ -1531,15 +1718,44 @@ credits when groups are short (small N).
      - Rules
    * - ``ctrl_scn_start``, ``ctrl_scn_cfg`` (``ib_scn_cfg_t``)
      - One-clock start with K, D - 1, SUM_BINS and the base beat address.
+       Given only while busy is low, and never in a clock with a result.
    * - ``scn_ctrl_busy``, ``scn_ctrl_done``, ``scn_ctrl_error``
-     - Busy from the start until the last job is complete. Done is one clock
-       at the end, with error set if any job of the scan failed.
-   * - ``ctrl_job_clear``
-     - Drops the scan's state and its job. While idle the unit drops every
-       result it receives and returns its credit.
-   * - ``scn_job_*``
+     - Busy from the start until the last job is complete and every credit
+       owed has been given back. Done is one clock, the clock after the
+       writer's done of the last job, or of a failed job with error set.
+   * - ``ctrl_job_clear``, ``ctrl_dp_clear``
+     - Either drops the scan and its job at once, without done. While idle
+       the unit drops every result it receives and returns its credit.
+   * - ``scn_dmp_*``, ``dmp_scn_*``
      - A writer job port with the rules of ``ib_axw`` (section AXI4 writer),
        through the arbiter in ``ib_dmp``.
+
+The unit testbench (``dv/unit/scn``) drives results in random legal orders
+from a solver model that keeps the credits, with random writer backpressure
+and done delays from a job-port model. Every job and beat is checked against
+``dv/model/scan.py``, and the bound checker ``ib_scn_chk`` holds the
+handshakes, the credit balance and the buffer rules.
+
+.. list-table:: Scan unit tests (``make test``)
+   :header-rows: 1
+
+   * - Test
+     - Scans
+   * - ``scn_bins_d1``, ``scn_bins_d4``, ``scn_bins_d181``, ``scn_bins_d256``
+     - SUM_BINS = 0 at D = 1, 4, 181 and 256, K = 16 to 128, results at every
+       clamp edge and zero flags
+   * - ``scn_bins_slow``
+     - SUM_BINS = 0 with the writer ready one clock in ten
+   * - ``scn_sum_d1``, ``scn_sum_d4``, ``scn_sum_d181``, ``scn_sum_d256``
+     - SUM_BINS = 1 at the same D against numpy.float32 sums, with sums that
+       round at ties, overflow to +Inf or take +0 and zero-flag results
+   * - ``scn_clear``
+     - Results while idle, clears in a group's job, among the additions, in
+       the sums' job and at the start, then clean scans
+   * - ``scn_error``
+     - A failed job of each kind, then clean scans
+   * - ``scn_reduced``
+     - Both kinds and a failed job in the reduced build
 
 Dumps and the writer's arbiter
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1557,4 +1773,79 @@ The arbiter gives the writer to one source at a time (scan, weight dump,
 state dump) from its job request until its done, so a job never mixes with
 another. ``ctrl_job_clear`` drops every source's job and the arbiter's grant
 together with the writer's clear.
+
+The weight dump holds one word (32 weights, eight beats) in flops. We take a
+read's address and the valid flags of its slots' beams in the read clock, as
+the engine does, and carry them ``WST_RD_LAT`` clocks to meet the data, so a
+beam that is not valid dumps as zero exactly where the engine multiplies with
+zero. The word is copied when its address is the next one due and the buffer
+is empty or sends its last beat in that clock. The buffer then shifts down a
+beat per take, so the job data comes straight from flops. With the writer
+taking a beat a clock, every frame yields at least one word, because frames
+start at least K/2 >= 8 clocks apart and a word drains in eight.
+
+A state dump read is held through its ack and the port then rests a clock,
+so with the store's answer after four clocks an entry takes 24 clocks. The
+largest dump (8,832 beats) therefore takes about 212,000 clocks (0.44 ms),
+counted from the handshake rather than measured. A beat is held in one
+128-bit register, and the next entry is read once it has been taken.
+
+We keep every path from an input of ``ib_dmp`` to an output behind a flop:
+
+- Control's table request and the store's answer to control pass a flop
+  each, so a host state table access is answered six clocks after control's
+  request instead of four. A control access already forwarded when a dump
+  starts is answered before the dump's first read.
+- A read cut by ``ctrl_job_clear`` still runs to its ack, which is dropped.
+  ``dmp_ctrl_sdump_busy`` stays high until then and the port stays with the
+  dump, so no stale ack reaches control.
+- The owner's job request is copied into a register and offered to the
+  writer from there. Scan beats pass a two-beat queue, which keeps one beat a
+  clock. The dump sources already hold their beats in flops.
+- Done and error reach the owner one clock after the writer's done. A done
+  in the clock of a clear belongs to a dropped job and is not passed on.
+
+Waiting sources are served in turn, starting after the source of the last
+job.
+
+.. list-table:: Dump and arbiter ports
+   :header-rows: 1
+
+   * - Signal
+     - Rules
+   * - ``ctrl_dmp_wdump_start``, ``ctrl_dmp_wdump_base``, ``ctrl_dmp_mode``
+     - One clock, given only while ``dmp_ctrl_wdump_busy`` is low. N, K and
+       M of the mode size the job. Reads in the start clock are not used.
+   * - ``ctrl_dmp_sdump_start``, ``ctrl_dmp_sdump_base``
+     - One clock, given only while ``dmp_ctrl_sdump_busy`` is low and
+       ``slv_ctrl_held`` is high. N and K of ``ctrl_dmp_mode`` size the job.
+   * - ``dmp_ctrl_wdump_busy``, ``dmp_ctrl_sdump_busy``
+     - High from the clock after the start through the clock of the done.
+       After a clear the state dump stays busy until its table read in
+       flight is answered.
+   * - ``dmp_ctrl_wdump_done``, ``dmp_ctrl_sdump_done``,
+       ``dmp_ctrl_dump_error``
+     - One clock each. Error is valid with either done and set when the
+       writer failed the job.
+   * - ``ctrl_tbl_req``, ``dmp_ctrl_tbl_rsp``, ``dmp_tst_tbl_req``,
+       ``tst_dmp_tbl_rsp``
+     - Control's accesses and the answers pass one flop each while no dump
+       holds the port. A dump read never gets err, which the checker asserts.
+   * - ``scn_dmp_*``, ``dmp_scn_*``
+     - The ``ib_axw`` job port rules. The request is taken by the arbiter,
+       before the writer sees it.
+   * - ``job_axw_*``, ``axw_job_*``
+     - The ``ib_axw`` job port, one job at a time.
+   * - ``ctrl_job_clear``
+     - Drops both dumps, the grant, the copied request and the queued scan
+       beats in the clock it is seen.
+
+The unit testbench (``dv/unit/dmp``) runs the dumps against a weight store
+model whose beams flip bank and valid flag at random between frames, a state
+store model that answers after 1 to 7 clocks, a writer model with random
+backpressure and failed jobs, and a scan source. It checks every dumped word
+against an engine read after the start, in word order, and every state beat
+against the table contents, with clears at random points in ``dmp_clear``.
+The bound checker ``ib_dmp_chk`` holds the job port handshakes, one owner per
+job, the beat count of every job and the table port rules.
 

@@ -26,7 +26,10 @@ where that test does not exist yet. Test names are those of ``make test``.
        = y, s = z^H D^-1 z.
      - ``top_refresh_sinr`` (look 10 degrees, interferers at 35 and -50
        degrees, SINR against float64 on the output), ``slv_n16`` and
-       ``slv_exact_n16`` (weights against a float64 solve and the model)
+       ``slv_exact_n16`` (weights against a float64 solve and the model),
+       ``top_scan_bins_n16`` (sources at 10, 35 and -50 degrees, bit-exact with
+       the model, whose spectrum ``test_spectrum_against_float64`` checks
+       against float64 Capon)
    * - DR2
      - N = 2, K = 128, M = 8, P = 2, update period of one frame. Refresh r+1
        writes bins 0 and 1 into the pending bank of refresh r while its commit
@@ -133,8 +136,8 @@ where that test does not exist yet. Test names are those of ``make test``.
      - Budget restated for the busiest PE (about 9,500 cycles); scans yield to
        a refresh at the next item.
      - ``top_refresh_target`` and ``top_refresh_target_traffic`` (19,007
-       clocks with a training frame in progress); the scan is not built, so the
-       case with a scan running is planned
+       clocks with a training frame in progress), ``top_scan_refresh`` (18,327
+       clocks with a scan group running at the boundary), ``slv_scan_refresh``
    * - DR15
      - At P = 1 an output lane is busy every clock, so a FIFO only delays a
        loss.
@@ -176,8 +179,10 @@ where that test does not exist yet. Test names are those of ``make test``.
      - high
      - Soft reset holds every offered egress beat until taken before clearing.
        The AXI4 writer will complete accepted bursts and collect responses.
-     - ``egress_p1``, ``egress_p2``, ``top_soft_reset``; ``axw_clear`` and
-       ``axw_reset`` (the writer alone, which has no job source at the top yet)
+     - ``egress_p1``, ``egress_p2``, ``top_soft_reset``, ``axw_clear``,
+       ``axw_reset``, ``ctrl_jobs_abort``, ``top_scan_srst`` and
+       ``top_axi_reset`` (soft reset and reset with bursts in flight, the
+       port checker ``ib_axi_port_chk`` and the memory model count every beat)
    * - R5
      - A soft reset in mid-snapshot leaves a free-running source at slot 2,
        which the cleared ingress takes as slot 0, permuting elements for good.
@@ -191,5 +196,7 @@ where that test does not exist yet. Test names are those of ``make test``.
      - medium
      - A scan that yielded gets its next bin after at most two training frames,
        with a refresh still first; this is part of the job-progress bound.
-     - ``top_train_rate_k64`` (the training load alone); planned: scheduler
-       progress proof
+     - ``top_train_rate_k64`` (the training load alone), ``top_scan_train_max``
+       (a scan at N = 16, K = 64, P = 4, R = 6, every group within two
+       training frames), ``slv_scan_hold``; the scheduler's progress proof is
+       listed in ``known_issues.rst``

@@ -401,7 +401,8 @@ Writes to read-only registers are ignored. RW registers honour pstrb per byte;
      - MODE_STATUS
      - RO
      - 0
-     - [3:0] REASON of the last rejected command (0 when the last was taken).
+     - [3:0] REASON of the last rejected command or refused job register write
+       (0 when the last mode command was taken).
    * - 0x020
      - ACTIVE0
      - RO
@@ -527,7 +528,7 @@ Writes to read-only registers are ignored. RW registers honour pstrb per byte;
      - RO, WC
      - 0
      - Update boundaries skipped because a refresh was running or not yet
-       committed.
+       committed, or its weight dump had not ended.
    * - 0x0AC
      - TRAIN_SKIP_CNT
      - RO, WC
@@ -825,13 +826,20 @@ boundaries it decides on (see Refreshes, so not those during a mode change
 or soft reset) and starts a scan at every PERIOD-th one. A start that finds a
 scan running is dropped. A host START is refused with PSLVERR, code 13 in
 ``MODE_STATUS.REASON`` and ``IRQ_STATUS.CFG_REJECT`` while a scan runs, while
-a mode change is in flight or a soft reset drains, or when the mode in use has
-TRAIN = 0. The other fields of that write are still taken.
+a mode command is pending (from an accepted PREPARE or COMMIT until the change
+ends) or a soft reset drains, or when the mode in use has TRAIN = 0. The other
+fields of that write are still taken, and an accepted START leaves
+``MODE_STATUS`` as it was.
 
 At its start the scan samples SUM_BINS, LAST_DIR and ``SCAN_BASE``. From the
 start until the scan ends, ``EPS``, ``S_FLOOR`` and ``FC_FS`` are held for it
 as they are for a refresh, and a delay table access returns PSLVERR.
 ``JOB_STATUS.SCAN_BUSY`` is high from the start until the scan ends.
+
+A scan that ends with an error or an abort leaves the solver retiring the
+rows in flight. Until they have retired the delay table still returns
+PSLVERR, and a START taken in that time (SCAN_BUSY reads 1 again) waits for
+them before the first group asks for the array.
 
 Order and arbitration
 ~~~~~~~~~~~~~~~~~~~~~
@@ -912,8 +920,9 @@ refresh had not committed, so no refresh changes the weights under it. A
 host commit during a dump flips its beams between two captured words, so
 the dump shows the new weights of those beams from some word on. A mode
 command or a soft reset aborts the dump, and a dump is not started for a
-refresh whose commit did not take effect. ``JOB_STATUS.WDUMP_BUSY`` is high
-from the commit until the dump ends, and ``IRQ_STATUS.DUMP_DONE`` is set when
+refresh whose commit did not take effect. While WEIGHTS is set,
+``JOB_STATUS.WDUMP_BUSY`` is high from the moment control requests the
+refresh's commit until the dump ends, and ``IRQ_STATUS.DUMP_DONE`` is set when
 it ends without an error.
 
 State dump
@@ -921,7 +930,7 @@ State dump
 
 Writing ``DUMP_CTRL`` with STATE set requests a dump of the training state.
 It is refused with PSLVERR and code 13 while a state dump is requested or
-runs, while a mode change is in flight or a soft reset drains, or when the
+runs, while a mode command is pending or a soft reset drains, or when the
 mode in use has TRAIN = 0. The other fields of that write are still taken.
 
 The dump takes the array as a scan group does (after the waiting training
@@ -988,11 +997,13 @@ Scan and dump registers
      - RO
      - 0
      - Clocks from the start of the last scan that ended without an error to
-       its end, saturating.
+       its end, saturating. The setup clock of the START write, or the
+       boundary clock, counts as 0.
 
-A write to ``SCAN_BASE``, ``WDUMP_BASE`` or ``SDUMP_BASE`` with bits 3:0 not
-zero is refused by the configuration checker: it returns PSLVERR, changes
-nothing, sets code 12 in ``MODE_STATUS.REASON`` and ``IRQ_STATUS.CFG_REJECT``.
+A write to ``SCAN_BASE``, ``WDUMP_BASE`` or ``SDUMP_BASE`` with pstrb[0] set
+and bits 3:0 not zero is refused by the configuration checker: it returns
+PSLVERR, changes nothing, sets code 12 in ``MODE_STATUS.REASON`` and
+``IRQ_STATUS.CFG_REJECT``.
 A base is sampled when its job is formed, so a write while a scan or dump
 runs applies to the next one.
 

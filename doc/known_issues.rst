@@ -14,23 +14,24 @@ Features not built
 
    * - Item
      - Reason
-   * - Spectrum scan, weight and state dumps, and their registers
-     - Not built. The AXI4 writer ``ib_axw`` is built and tested on its own
-       (``axw_*``) and sits at the top with its job port idle, so the AXI4
-       ports carry no burst yet. ``JOB_STATUS.SCAN_BUSY`` and ``AXI_ERROR`` read
-       0 and IRQ bits 10, 11 and 13 cannot be enabled.
    * - Loading rows entered at their pivot visit
      - Loading rows stream through every visit of the chain, including the
        ones they leave unchanged. Entering at the pivot would cut the loading
        share of a refresh by about half (the architecture's estimate of 9,500
        clocks of array time). The refresh target is met without it, with 5%
        to spare.
-   * - Progress proof of a whole refresh
+   * - Progress proof of a whole refresh and of a scan
      - The solver's rows have a bounded proof at N <= 4 (``solve_retire_bmc72``:
        a retire at least every 64 clocks while rows are in flight, so every
-       row within 512 clocks). The sequencer around them is covered by
-       simulation only (``slv_abort``, ``slv_time`` and the checker's abort
-       bound). ``solve_retire_bmc72`` took 51 minutes on a loaded host.
+       row within 512 clocks). The sequencer around them, with scans and a
+       refresh that preempts a scan, has a bounded proof of its step and wait
+       gaps over the first 48 clocks only (``slv_gap_bmc48``), which is
+       shorter than one refresh. The whole-refresh bound
+       (``refresh_done_bmc324``, done within 320 clocks at N = 2, K = 16, one
+       beam) and the cover of a finished refresh and scan (``slv_cover140``)
+       were still undecided after 21 and 7 minutes and are failures until a
+       run completes. Unbounded runs with ``abc pdr`` on the solver before the
+       scan did not converge within 20 minutes.
 
 Failing tests
 -------------
@@ -64,8 +65,6 @@ Targets not measured or not met
 
    * - Target
      - Status
-   * - Capon peaks within one grid step of float64
-     - Not measured, because the scan is not built.
    * - Training row interval at N = 16 and K = 128
      - Not measurable. K = 128 at N = 16 needs 17,408 state entries and rule 9
        refuses it, so the row interval is measured at K = 16 and K = 64.
@@ -77,14 +76,15 @@ Targets not measured or not met
    * - Timing at 480 MHz, slow corner, before placement (``make synth``,
        unit by unit)
      - The main path meets timing at the unit port budgets, and the
-       feedthrough between ``ib_bwe`` and ``ib_wst`` is gone. Not met by
-       ``ib_trn`` (-262 ps) and ``ib_sgr`` (-704 ps), where the solver's hold
-       input runs straight to the offer and the takes, and by ``ib_sgr_pe``
-       (-1,179 ps), where inputs from the chain run straight to the outputs.
-       The fix is to raise the hold a clock earlier and register it on the
-       receiving side, and to register the chain inputs of the PE. These
-       figures were taken on the solver before its last edits; ``ib_slv`` was
-       not synthesized. See ``doc/synthesis.rst`` for every unit.
+       feedthroughs between ``ib_bwe`` and ``ib_wst``, from the solver's hold
+       into ``ib_trn`` and ``ib_sgr``, and through the PEs are gone.
+       ``ib_trn`` meets (46 ps, ``make synth-ib_trn``). Not met by ``ib_sgr``
+       (-72 ps, ``make synth-ib_sgr``), where the admission's bin choice
+       searches the offer in the clock it arrives, and by ``ib_sgr_pe``
+       (-854 ps, ``make synth-ib_sgr_pe``), where arithmetic sits between the
+       last register and an output or between an input and the first
+       register. ``ib_slv`` was not synthesized. See ``doc/synthesis.rst``
+       for every unit.
    * - Whole-block synthesis, layout, fast corner
      - Not run. The block is about 5.6 million cells and 620 macros, too
        large for one run here, so ``make synth`` works unit by unit.

@@ -17,7 +17,7 @@ clocked near 480 MHz on ASAP7.
                            steering generator -> SGR training array (2 x 8 PEs) <-> state store
                                                  (training, loading, solves)
 
-                           AXI4 writer -> 128-bit AXI4 (no job source yet)
+               spectrum scan, weight and state dumps -> AXI4 writer -> 128-bit AXI4
 ```
 
 ## Features
@@ -46,14 +46,18 @@ clocked near 480 MHz on ASAP7.
   frozen nor overridden on the same PEs, and commits them hitlessly at a frame
   sync. A steering generator forms exp(-j 2 pi f tau) for arbitrary geometry
   from a delay table of 8 beam sets and 256 scan directions.
-- An AXI4 write master (INCR bursts of up to 16 beats that never cross 4 KB,
-  four bursts outstanding, soft reset completes every offered burst).
+- Capon spectrum scan over up to 256 directions of the delay table, per bin
+  or summed across bins, from the loaded working copies on the same array
+  (P = 2^e_k / s in IEEE-754 binary32). Scans start from the host or every
+  given number of update periods, yield to a refresh at the next item and to
+  training between groups of 16 bins.
+- Weight dumps after every refresh (the weights the engine reads) and state
+  dumps of D, U, block exponent and trace on request.
+- An AXI4 write master for scan results and dumps (INCR bursts of up to 16
+  beats that never cross 4 KB, four bursts outstanding, sticky error status
+  and interrupt, and a soft reset that completes every offered burst).
 - APB4 registers with a configuration checker, indirect table port and
   interrupts. The register header is `sw/ib_mvdr_regs.h`.
-
-The spectrum scan and the weight and state dumps are specified in
-`doc/architecture.rst` but not built, so the AXI4 writer has no job source
-yet; `doc/known_issues.rst` lists them.
 
 ## Use
 
@@ -109,12 +113,15 @@ creates with NumPy, SciPy and pytest.
 | Solved weights against the bit-exact model | bit-exact | bit-exact at N = 5, 16 and an all-zero factor | `make test` (`slv_exact_*`) |
 | Steering generator against float64 | stated bounds 1.27e-5 rad and 1.39e-5 | 1.19e-5 rad phase and 1.32e-5 magnitude error at worst | `make test` (`stg_accuracy`) |
 | Solver rows (loading, frozen, backward) progress on the array, N <= 4, two PEs a chain | proved | a retire at least every 64 clocks while rows are in flight, so every row within 512 clocks; bounded proof at depth 72 | `make formal` (`solve_retire_bmc72`) |
+| Solver sequencer progress (refresh, scan, refresh preempting a scan), N = 2, K = 16, one beam, abstract array | every scheduled job finishes within a stated bound | step, wait and event gaps hold over the first 48 clocks; the bound of 320 clocks per refresh (`refresh_done_bmc324`) and the cover (`slv_cover140`) are undecided, so not met | `make formal` (`slv_gap_bmc48`) |
 | Atomic weight commit: one bank per beam and frame, no write into a bank a frame may read, locks, flips only at commit frames | proved | bounded proofs pass at depth 24 to 32 at reduced size | `make formal` (`commit_*`) |
+| Capon peaks of the block's spectrum read from memory against the float64 spectrum of the same snapshots (four-element line array, sources at 60 and 120 degrees, 10 dB SNR, 120 snapshots, 181 directions) | within one grid step | 60 and 120 degrees against 60 and 120 (0 steps) | `make test` (`top_scan_thesis`) |
+| Scan results against the bit-exact model, N = 16 K = 64, 256 directions, per bin and summed | bit-exact | bit-exact; 187,376 clocks per bin and 187,685 summed (`SCAN_CYCLES`) | `make test` (`top_scan_bins_n16`, `top_scan_sum_n16`) |
+| Weight refresh with a scan running at the boundary, N = 16 K = 64 M = 4 | last weight within 20,000 clocks of the update boundary | 18,327 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,045), scan results bit-exact after it | `make test` (`top_scan_refresh`) |
 | AXI4 writer throughput | one beat a clock | 1.000 beats a clock at up to 40 clocks of response latency | `make test` (`axw_rate`) |
 | Line and branch coverage of the RTL over all tests | 90% each | 99.6% lines, 89.0% branches (missed) | `make coverage` |
 
-The Capon scan target needs the scan and has not been measured. The coverage
-figure predates the training core and was not measured again. Synthesis and timing are
+The coverage figure predates the training core and was not measured again. Synthesis and timing are
 reported in `doc/synthesis.rst`.
 
 ## Tools
