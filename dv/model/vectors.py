@@ -1033,8 +1033,12 @@ class Scenario:
         mode = segment.mode
         first = segment.selected[item["start_trained"]][0] if len(segment.selected) > item["start_trained"] else None
         zero_from = self.spec["segments"][-1].get("signal", {}).get("zero_from")
-        if zero_from is None or (first is not None and first < zero_from):
-            raise ValueError("frames that train during a grouped scan must be zero")
+        # An analysis frame still sees 8 K - K/2 samples of earlier input, so
+        # it is zero only that many hops after the input is.
+        history = (8 * mode.k - mode.hop) // mode.hop
+        if zero_from is None or (first is not None and first < zero_from + history):
+            raise ValueError(f"frames that train during a grouped scan must be zero, but frame {first} "
+                             f"holds input from before frame {zero_from}")
         groups = mode.k // scan.SCN_GROUP_BINS
         low = item["start_trained"]
         high = low + 2 * groups + item.get("slack", 4)

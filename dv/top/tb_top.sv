@@ -1243,10 +1243,12 @@ module tb_top;
     int previous = (int'(row_mark) + bin_count - 1) / bin_count;
     for (int group = 0; group < groups; group++) begin
       int chosen = -1;
+      int closest = -1;
+      int closest_diff = 0;
       for (int count = low; count <= high && chosen < 0; count++) begin
         logic [127:0] want[longint];
         bit required[longint];
-        bit same = 1'b1;
+        int diff = 0;
         string path = $sformatf("%s/mem_%s_g%0d_t%0d.txt", build_dir, name, group, count);
         if (load_image(path, want, required) < 0) begin
           tb_log::error($sformatf("%s missing", path));
@@ -1257,17 +1259,23 @@ module tb_top;
           if (!u_mem.store.exists(
                   beat
               ) || u_mem.store[beat] != want[beat] || u_mem.writes[beat] != 1)
-            same = 1'b0;
+            diff++;
         end
-        if (same) chosen = count;
+        if (diff == 0) chosen = count;
+        if (closest < 0 || diff < closest_diff) begin
+          closest = count;
+          closest_diff = diff;
+        end
       end
       if (chosen < 0) begin
         tb_log::error($sformatf(
-                      "scan %s group %0d matches no state after %0d to %0d trained frames",
+                      "scan %s group %0d matches no state after %0d to %0d trained frames (closest %0d, %0d beats differ)",
                       name,
                       group,
                       low,
-                      high
+                      high,
+                      closest,
+                      closest_diff
                       ));
         continue;
       end

@@ -151,8 +151,10 @@ write nothing. An aborted job may have written any of its beats. A soft reset
 sweeps the state store, so a scan after it sees the swept state.
 
 `top_scan_train_max` starts its scan while frames train at the legal maximum
-rate (N = 16, K = 64, P = 4, R = 6), with the input zero from frame 40. Every
-frame that trains after the start is zero, so a group's state depends only on
+rate (N = 16, K = 64, P = 4, R = 6), with the input zero from frame 32. An
+analysis frame still holds 15 frames of earlier input through the prototype,
+which makes frames 47 and later zero, and every frame that trains after the
+start (48 on) is one of them. A group's state then depends only on
 how many frames trained before it, and the model writes each group's image for
 a window of counts. `top_scan_refresh` clears TRAIN_EN before its scan, so the
 refresh at the boundary of frame 25 and the scan both see one state.
