@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test elab model-test study study-sgr study-slv mutants formal coverage clean
+.PHONY: all ci venv lint test elab model-test study study-sgr study-slv mutants formal formal-known coverage clean
 
 all: ci
 
@@ -52,9 +52,13 @@ model-test: $(PYTHON)
 PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
   sgr_hazard_bmc64 sgr_retire_bmc72 sgr_cover50 mutant_eq_bmc1 \
   commit_bank_bmc32 commit_write_bmc24 commit_lock_bmc32 commit_flip_bmc32 commit_cover24 \
-  solve_retire_bmc72 solve_cover64
+  solve_retire_bmc72 solve_cover64 slv_gap_bmc48 refresh_cover208
+# Known failing (undecided) proofs, listed in doc/known_issues.rst
+PROOFS_KNOWN := refresh_done_bmc324 slv_cover140 refresh_cut_bmc404 slv_walk_prove
 
 formal: $(addprefix $(BUILD)/formal/,$(addsuffix /PASS,$(PROOFS)))
+
+formal-known: $(addprefix $(BUILD)/formal/,$(addsuffix /PASS,$(PROOFS_KNOWN)))
 
 $(BUILD)/formal/%/PASS: formal/%.sby $(wildcard formal/*_fv.sv) $(TOP_F)
 	mkdir -p $(BUILD)/formal

@@ -1092,6 +1092,32 @@ must see an event (a take, retire, result, write, scan result or credit,
 steering request, loading value, reciprocal operand or state change) at least
 every 12 clocks.
 
+Once yosys has removed the logic that drives no property, the only data left
+in the model is the r queue of ``ib_slv_values``. The newer refresh files cut
+its words to free values, map the flops to single bits so that unused bits are
+dropped, and run ABC's ``scorr`` ahead of the engine. The flops go from 925
+bits to 465, and ``scorr`` leaves about 370 latches and 3,200 AND gates of
+6,663. For the cover we let every neighbour answer at once, which shows that
+the cut model still finishes a refresh at N = 2 and K = 16.
+
+The bound itself is still open. With the walk checks, ``bmc3`` slows down near
+step 100, because every gap has to be shown again at every step. Without them,
+every step before the bound is decided at once, and all of the effort goes
+into the last step, where the solver must show that no legal schedule keeps
+the refresh busy. That step was not decided at 320 clocks (9 minutes) or at
+400 clocks (11 minutes). ``abc pdr`` on the 320-clock bound itself was still
+at frame 104 when it was stopped after 9 minutes. We also tried the unbounded
+forms of the gaps with refreshes started freely and no scan
+(``slv_walk_prove``). ``abc pdr`` timed out again and again on the step and
+wait gaps in frames 27 and 49 and was stopped after 5 minutes. k-induction of
+the same gaps with ``smtbmc yices`` at depth 52 passed its base case in one
+minute, and the induction step failed after 17 minutes on a state that cannot
+be reached. In it a chain of the abstract array holds eight rows with its
+retire gap counter at ``RETIRE_GAP``, where no retire is forced any more, and
+the solver runs at N = 7 while the array model has N = 0. Invariants on the
+harness counters, on the mode the solver sampled and on its rows in flight
+against the array's are needed before the induction can close.
+
 .. list-table::
    :header-rows: 1
 
@@ -1111,6 +1137,15 @@ every 12 clocks.
    * - ``slv_cover140``
      - A full refresh and a scan reach done
      - Undecided at step 54 after 7 minutes, a failure
+   * - ``refresh_cover208``
+     - A refresh started in the first clock reaches done with N = 2, K = 16
+       and the solve set full, on the cut model with the neighbours
+       answering at once
+     - Passes, reached at step 204 (5 minutes)
+   * - ``refresh_cut_bmc404``
+     - A refresh started in the first clock ends with done within 400 clocks,
+       on the cut model with ``abc bmc3`` after ``scorr``
+     - Undecided at step 403 after 11 minutes, a failure
 
 Solver interfaces
 ^^^^^^^^^^^^^^^^^

@@ -31,7 +31,16 @@ Features not built
        beam) and the cover of a finished refresh and scan (``slv_cover140``)
        were still undecided after 21 and 7 minutes and are failures until a
        run completes. Unbounded runs with ``abc pdr`` on the solver before the
-       scan did not converge within 20 minutes.
+       scan did not converge within 20 minutes. On a model with its data cut,
+       a refresh is covered (``refresh_cover208``), but the bound is still
+       undecided with ``abc bmc3`` at 400 clocks (``refresh_cut_bmc404``), and
+       neither ``abc pdr`` nor k-induction proved the step and wait gaps
+       (``slv_walk_prove``). The induction fails on unreachable states of the
+       harness counters, which still need invariants. These are two attempts
+       at the proof. The undecided proofs run with ``make formal-known`` and
+       fail there, and every refresh and scan in simulation ends within its
+       test's clock limit (``slv_time``, ``slv_scan_time_*``,
+       ``top_refresh_target``, ``top_scan_*``).
 
 Failing tests
 -------------
@@ -83,14 +92,29 @@ Targets not measured or not met
        searches the offer in the clock it arrives, and by ``ib_sgr_pe``
        (-854 ps, ``make synth-ib_sgr_pe``), where arithmetic sits between the
        last register and an output or between an input and the first
-       register. ``ib_slv`` was not synthesized. See ``doc/synthesis.rst``
-       for every unit.
+       register. These are the figures of the second attempt (the first gave
+       -704 and -1,179 ps), and the best ``ib_sgr`` run of that attempt gave
+       -33 ps. The remaining paths need the admission's search split over two
+       clocks and the x' subtract moved into the receiving queue. ``ib_slv``
+       was not synthesized. See ``doc/synthesis.rst`` for every unit.
    * - Whole-block synthesis, layout, fast corner
      - Not run. The block is about 5.6 million cells and 620 macros, too
        large for one run here, so ``make synth`` works unit by unit.
 
 Weaknesses
 ----------
+
+- When control releases a dump hold and a refresh is already latched, the
+  solver lets the training hold fall for at least one clock before the
+  refresh raises it again, so a frame selected after that refresh's boundary
+  can start to train before the refresh takes the array. The refresh then
+  solves on one frame more than the boundary rule gives. No test combines a
+  state dump with a refresh boundary.
+- A scan holds the array for a whole group of 16 bins (about 47,000 clocks
+  at N = 16, K = 64, 256 directions), so training at its legal maximum rate
+  gets two frames between groups and skips the rest (27 skipped frames in
+  ``top_scan_train_max``). A state dump holds it for up to about 212,000
+  clocks.
 
 - Backward solve rows queue up in a chain at N = 4: in the solver proof's
   covers they are admitted one per 6 clocks but retire about one per 11, so

@@ -22,34 +22,35 @@ module ib_refresh_fv
     parameter bit BOUND_CHECK = 1'b1,
     parameter bit GAP_CHECK = 1'b0,
     parameter bit WALK_CHECK = 1'b0,
-    parameter bit PREEMPT_COVER = 1'b0
+    parameter bit PREEMPT_COVER = 1'b0,
+    parameter bit FAST = 1'b0  // neighbours answer at once, for covers only
 ) (
     input logic clk,
 
     // FREE CHOICES
-    input logic        [       1:0]             free_n,
-    input logic                                 free_k,
-    input logic                                 free_start,
-    input logic                                 free_scan_start,
-    input logic        [     DIR_W-1:0]         free_last_dir,
-    input logic                                 free_credit,
-    input logic        [  BEAM_MAX-1:0]         free_beams,
-    input logic        [     EPS_W-1:0]         free_eps,
-    input logic        [   FLOOR_W-1:0]         free_floor,
-    input logic                                 free_early,
-    input logic                                 free_idle,
-    input logic        [    CHAINS-1:0]         free_admit,
-    input logic        [    CHAINS-1:0]         free_retire,
-    input logic        [    CHAINS-1:0]         free_result,
-    input logic                                 free_ready,
-    input ib_sgr_pf_t                           free_rcp,
-    input logic        [    CHAINS-1:0][CBIN_W-1:0] free_retire_bin,
-    input ib_sgr_row_t [    CHAINS-1:0]         free_retire_row,
-    input ib_sgr_w_t   [    CHAINS-1:0]         free_retire_weight,
-    input ib_sgr_x_t   [    CHAINS-1:0]         free_result_data,
-    input logic        [    CHAINS-1:0][ EXP_W-1:0] free_exp,
-    input logic        [    CHAINS-1:0][SGR_D_W-1:0] free_trace,
-    input ib_stg_t     [    CHAINS-1:0]         free_steer
+    input logic        [         1:0]              free_n,
+    input logic                                    free_k,
+    input logic                                    free_start,
+    input logic                                    free_scan_start,
+    input logic        [   DIR_W-1:0]              free_last_dir,
+    input logic                                    free_credit,
+    input logic        [BEAM_MAX-1:0]              free_beams,
+    input logic        [   EPS_W-1:0]              free_eps,
+    input logic        [ FLOOR_W-1:0]              free_floor,
+    input logic                                    free_early,
+    input logic                                    free_idle,
+    input logic        [  CHAINS-1:0]              free_admit,
+    input logic        [  CHAINS-1:0]              free_retire,
+    input logic        [  CHAINS-1:0]              free_result,
+    input logic                                    free_ready,
+    input ib_sgr_pf_t                              free_rcp,
+    input logic        [  CHAINS-1:0][ CBIN_W-1:0] free_retire_bin,
+    input ib_sgr_row_t [  CHAINS-1:0]              free_retire_row,
+    input ib_sgr_w_t   [  CHAINS-1:0]              free_retire_weight,
+    input ib_sgr_x_t   [  CHAINS-1:0]              free_result_data,
+    input logic        [  CHAINS-1:0][  EXP_W-1:0] free_exp,
+    input logic        [  CHAINS-1:0][SGR_D_W-1:0] free_trace,
+    input ib_stg_t     [  CHAINS-1:0]              free_steer
 );
 
   localparam int unsigned FLIGHT_W = ROW_W + 1;
@@ -215,6 +216,25 @@ module ib_refresh_fv
       .scn_slv_credit(scn_slv_credit)
   );
 
+  // ENVIRONMENT CHOICES
+  // A cover run may let the neighbours answer at once. The witness is then
+  // found in minutes, and the solver itself is unchanged.
+  logic [CHAINS-1:0] env_admit;
+  logic [CHAINS-1:0] env_retire;
+  logic [CHAINS-1:0] env_result;
+  logic env_ready;
+  logic env_early;
+  logic env_idle;
+  logic env_credit;
+
+  assign env_admit  = FAST ? '1 : free_admit;
+  assign env_retire = FAST ? '1 : free_retire;
+  assign env_result = FAST ? '1 : free_result;
+  assign env_ready  = FAST || free_ready;
+  assign env_early  = !FAST && free_early;
+  assign env_idle   = FAST || free_idle;
+  assign env_credit = FAST || free_credit;
+
   // SCAN UNIT
   // Every result handed over gets its credit back within CREDIT_GAP clocks,
   // and no credit comes without a result.
@@ -225,7 +245,7 @@ module ib_refresh_fv
   logic [CREDIT_WAIT_W-1:0] credit_wait_q;
 
   assign scn_slv_credit = owed_q != '0
-      && (free_credit || credit_wait_q == CREDIT_WAIT_W'(CREDIT_GAP - 1));
+      && (env_credit || credit_wait_q == CREDIT_WAIT_W'(CREDIT_GAP - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -255,8 +275,8 @@ module ib_refresh_fv
   end
 
   assign drained = drain_q == DRAIN_W'(DRAIN_MAX);
-  assign trn_slv_early = free_early && !drained;
-  assign sgr_tst_idle = free_idle || drained;
+  assign trn_slv_early = env_early && !drained;
+  assign sgr_tst_idle = env_idle || drained;
 
   // STEERING
   // Every request is answered exactly STG_LAT clocks later.
@@ -283,7 +303,7 @@ module ib_refresh_fv
     end
   end
 
-  assign wst_slv_wr_ready = free_ready || ready_wait_q == READY_W'(READY_GAP - 1);
+  assign wst_slv_wr_ready = env_ready || ready_wait_q == READY_W'(READY_GAP - 1);
 
   // ARRAY
   // Each chain admits a row on offer at its own pace within TAKE_GAP clocks
@@ -316,7 +336,7 @@ module ib_refresh_fv
 
     assign admissible = slv_sgr_hold && slv_sgr_avail[chain] != '0 && pace_q == '0
         && flight_q != FLIGHT_W'(ROWS);
-    assign admit = admissible && (free_admit[chain] || wait_q == WAIT_W'(TAKE_GAP - 1));
+    assign admit = admissible && (env_admit[chain] || wait_q == WAIT_W'(TAKE_GAP - 1));
     assign head_kind = kinds_q[head_q];
 
     always_ff @(posedge clk) begin
@@ -348,10 +368,9 @@ module ib_refresh_fv
         && (head_kind != KIND_BACK || results_q >= RESULT_W'(n_q));
     // Retires are forced at the end of the gap, and results in the N_MAX + 1
     // clocks before it, so the array model needs no assumption.
-    assign retire = retire_allowed[chain]
-        && (free_retire[chain] || gap_q == GAP_W'(RETIRE_GAP - 1));
+    assign retire = retire_allowed[chain] && (env_retire[chain] || gap_q == GAP_W'(RETIRE_GAP - 1));
     assign result = slv_sgr_back && results_q < RESULT_W'(back_q) * RESULT_W'(n_q)
-        && (free_result[chain] || 32'(gap_q) + N_MAX + 1 >= RETIRE_GAP);
+        && (env_result[chain] || 32'(gap_q) + N_MAX + 1 >= RETIRE_GAP);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -525,14 +544,14 @@ module ib_refresh_fv
   end
 
   always_ff @(posedge clk) begin
-    c_refresh_done : cover (rst_n && slv_ctrl_done && n_q == NCNT_W'(N_MAX)
+    c_refresh_done :
+    cover (rst_n && slv_ctrl_done && n_q == NCNT_W'(N_MAX)
         && k_log2_q == KLOG_W'(KLOG_TOP) && slv_wst_done_mask == BEAM_MAX'((1 << BEAMS_FV) - 1));
     if (SCAN) begin
       c_scan_done : cover (rst_n && slv_ctrl_scan_done && n_q == NCNT_W'(N_MAX));
     end
     if (SCAN && PREEMPT_COVER) begin
-      c_preempt_done : cover (rst_n && slv_ctrl_done && preempted_q
-          && slv_wst_done_mask != '0);
+      c_preempt_done : cover (rst_n && slv_ctrl_done && preempted_q && slv_wst_done_mask != '0);
     end
   end
 
