@@ -101,6 +101,17 @@ Targets not measured or not met
      - Not run. The block is about 5.6 million cells and 620 macros, too
        large for one run here, so ``make synth`` works unit by unit.
 
+CI
+--
+
+Every unit now runs at the top level, so CI should also run ``make formal``
+and ``make coverage``. Neither is in ``.ci/run`` yet. The proofs take well
+over an hour together (``solve_retire_bmc72`` alone took 51 minutes, and
+this round stopped it at step 68 of 72 after 48 minutes on a loaded host, so
+it was not rerun to completion after the PE split), and coverage has not been
+measured since the training core was added. Both stay outside CI until they
+fit its time and pass.
+
 Weaknesses
 ----------
 

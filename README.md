@@ -71,9 +71,11 @@ This is the command CI runs. `lint` runs Verilator -Wall and slang on
 `model-test` runs the reference model's own checks against NumPy, `elab` has
 Yosys read the whole design and check it for latches, loops and bad drivers,
 and `mutants` runs the deliberate faults of `dv/mutants.tsv` against their
-tests. `make formal` (the SymbiYosys proofs), `make coverage`, `make study`,
-`make study-sgr`, `make study-slv` and `make synth` run outside CI; `formal` joins CI once every
-unit runs at the top level. A reduced-size build for layout is selected with
+tests. `make formal` (the SymbiYosys proofs), `make formal-known` (the
+undecided proofs of `doc/known_issues.rst`), `make coverage`, `make study`,
+`make study-sgr`, `make study-slv` and `make synth` run outside CI. Every
+unit now runs at the top level, but `formal` and `coverage` have not yet
+joined CI (see `doc/known_issues.rst`). A reduced-size build for layout is selected with
 `+define+IB_REDUCED` (8 elements, 32 bins, 4 beams); the product build is the
 full-size one. The Python tools run from a venv that `make`
 creates with NumPy, SciPy and pytest.
@@ -103,7 +105,7 @@ creates with NumPy, SciPy and pytest.
 | Training row interval, N = 16 | one row per 12 clocks | 10.9 clocks per row at K = 16 and 11.0 at K = 64 in the array testbench; 8.7 and 10.6 clocks per row while draining at the top level, with no skipped frame at R P = 2 T_row (K = 128 is refused at N = 16 by rule 9) | `make test` (`sgr_rate`, `top_train_rate_k16`, `top_train_rate_k64`) |
 | Trained state against the bit-exact model, N = 16 K = 64, N = 2 K = 128, N = 5 K = 16 and corner cases | bit-exact | bit-exact | `make test` (`top_train_*`, `sgr_*`) |
 | SINR loss of weights solved in float64 from the trained fixed-point factor, two interferers at 50 dB INR | within 0.5 dB | 0.04 dB | `make study-sgr` |
-| Mutants killed | 30, at most 2 waived | 50 of 53 killed, 1 waived and 2 proved equivalent (rows of rewritten lines left the table and were redrawn) | `make mutants`, `make formal` |
+| Mutants killed | 30, at most 2 waived | 60 of 63 killed, 1 waived and 2 proved equivalent (rows of rewritten lines left the table and were redrawn) | `make mutants`, `make formal` |
 | Stream conservation, calibration through corner turn | proved | bounded proofs pass at depth 48 (order) and 36 (data) | `make formal` |
 | No row hazard in the bin interleave; every admitted row retires within 48 clocks (N <= 4, two PEs a chain) | proved | bounded proofs pass at depth 64 (hazard) and 72 (retire bound) | `make formal` |
 | Weight refresh, N = 16 K = 64 M = 4, a training frame in progress at the boundary | last weight within 20,000 clocks of the update boundary | 19,007 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,725), also under traffic | `make test` (`top_refresh_target`, `top_refresh_target_traffic`) |
@@ -113,7 +115,7 @@ creates with NumPy, SciPy and pytest.
 | Solved weights against the bit-exact model | bit-exact | bit-exact at N = 5, 16 and an all-zero factor | `make test` (`slv_exact_*`) |
 | Steering generator against float64 | stated bounds 1.27e-5 rad and 1.39e-5 | 1.19e-5 rad phase and 1.32e-5 magnitude error at worst | `make test` (`stg_accuracy`) |
 | Solver rows (loading, frozen, backward) progress on the array, N <= 4, two PEs a chain | proved | a retire at least every 64 clocks while rows are in flight, so every row within 512 clocks; bounded proof at depth 72 | `make formal` (`solve_retire_bmc72`) |
-| Solver sequencer progress (refresh, scan, refresh preempting a scan), N = 2, K = 16, one beam, abstract array | every scheduled job finishes within a stated bound | step, wait and event gaps hold over the first 48 clocks; the bound of 320 clocks per refresh (`refresh_done_bmc324`) and the cover (`slv_cover140`) are undecided, so not met | `make formal` (`slv_gap_bmc48`) |
+| Solver sequencer progress (refresh, scan, refresh preempting a scan), N = 2, K = 16, one beam, abstract array | every scheduled job finishes within a stated bound | not met: step, wait and event gaps hold over the first 48 clocks and a refresh is covered on a model with its data cut; the whole-refresh bound (`refresh_done_bmc324`, `refresh_cut_bmc404`) and the unbounded gaps (`slv_walk_prove`) are undecided | `make formal` (`slv_gap_bmc48`, `refresh_cover208`), `make formal-known` |
 | Atomic weight commit: one bank per beam and frame, no write into a bank a frame may read, locks, flips only at commit frames | proved | bounded proofs pass at depth 24 to 32 at reduced size | `make formal` (`commit_*`) |
 | Capon peaks of the block's spectrum read from memory against the float64 spectrum of the same snapshots (four-element line array, sources at 60 and 120 degrees, 10 dB SNR, 120 snapshots, 181 directions) | within one grid step | 60 and 120 degrees against 60 and 120 (0 steps) | `make test` (`top_scan_thesis`) |
 | Scan results against the bit-exact model, N = 16 K = 64, 256 directions, per bin and summed | bit-exact | bit-exact; 187,376 clocks per bin and 187,685 summed (`SCAN_CYCLES`) | `make test` (`top_scan_bins_n16`, `top_scan_sum_n16`) |
