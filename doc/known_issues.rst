@@ -112,6 +112,12 @@ it was not rerun to completion after the PE split), and coverage has not been
 measured since the training core was added. Both stay outside CI until they
 fit its time and pass.
 
+The CI run itself (lint, test, model-test, elab and mutants) took 27 minutes
+18 seconds on a clean clone while a proof ran beside it, over the 20 minutes
+it kept before the scan joined the top level. The new top-level scans account
+for most of the growth (``top_scan_sum_n16`` alone simulates two scans of
+about 187,000 clocks at N = 16, K = 64).
+
 Weaknesses
 ----------
 
