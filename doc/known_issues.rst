@@ -106,9 +106,10 @@ CI
 
 Every unit now runs at the top level, so CI should also run ``make formal``
 and ``make coverage``. Neither is in ``.ci/run`` yet. The proofs take well
-over an hour together (``solve_retire_bmc72`` alone took 51 minutes, and
-this round stopped it at step 68 of 72 after 48 minutes on a loaded host, so
-it was not rerun to completion after the PE split), and coverage has not been
+over an hour together (``solve_retire_bmc72`` alone took 51 minutes before
+the PE split; after it, two reruns on a loaded host found no failure through
+steps 68 and 70 of 72 but stopped at 48 and 75 minutes, so that proof has
+not been completed on the split PE), and coverage has not been
 measured since the training core was added. Both stay outside CI until they
 fit its time and pass.
 
