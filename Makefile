@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test elab model-test study study-sgr study-slv mutants formal formal-known coverage clean
+.PHONY: all ci venv lint test elab model-test study study-sgr study-slv study-loop mutants formal formal-known coverage clean
 
 all: ci
 
@@ -43,6 +43,9 @@ study-sgr: $(PYTHON)
 
 study-slv: $(PYTHON)
 	$(PYTHON) dv/model/study_slv.py
+
+study-loop: $(PYTHON)
+	$(PYTHON) dv/model/study_loop.py
 
 model-test: $(PYTHON)
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model

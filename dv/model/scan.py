@@ -55,16 +55,22 @@ def steering_rows(delays, fc_fs, bins):
 
 # ONE BIN
 def forward_result(copy, steering):
-    """(r, zero) of one forward solve: r = rcp(s) as a PE float, zero when s is zero."""
+    """(r, zero) of one forward solve: r = rcp(s) as a PE float, zero when s is zero.
+
+    A mantissa narrower than binary32 is widened with zeros.
+    """
+    wd = copy.widths
     _, s = slv.forward(copy, steering)
     if s[0] == 0:
         return sgr.ZERO, True
-    return sgr.pf_rcp(s), False
+    man, exp = sgr.pf_narrow(sgr.rcp(s, wd), wd.man, wd.p)
+    pad = F32_MAN_W + 1 - wd.man
+    return (man << pad if pad >= 0 else man >> -pad, exp - pad), False
 
 
-def bin_results(state, k, steering, eps, floor):
+def bin_results(state, k, steering, eps, floor, widths=None):
     """Results (r, zero, e_k) of bin k for every direction; steering (D, K, N, 2) from steering_rows."""
-    copy = slv.load(state, k, eps, floor)
+    copy = slv.load(state, k, eps, floor, widths)
     exp = state.e[k]
     out = []
     for direction in range(steering.shape[0]):

@@ -26,20 +26,43 @@ K_MAX = 128
 ZERO = (0, 0)
 
 
+X_LOAD_LOG = 20  # loading row element 2^20 in LSBs of 2^-18
+SLV_V_W = 24
+SLV_V_FRAC = 20
+
+
 @dataclass(frozen=True)
 class Widths:
-    """Array and store widths. A narrowed word keeps its range, so its LSB moves up."""
+    """Widths of the adaptive loop. A narrowed word keeps its range, so its LSB moves up.
 
-    x: int = SGR_X_W        # stream parts, range +-32
+    rcp, norm, s and p narrow one PE float word below the mantissa by truncation.
+    """
+
+    x: int = SGR_X_W        # training stream parts, range +-32
     u: int = SGR_U_W        # u parts, range +-8
     u_frac: int = SGR_U_FRAC
     d: int = SGR_D_W        # d and trace
     head: int = SGR_HEAD    # renormalization target bit length
     man: int = PF_M_W       # PE float mantissa
+    rcp: int = PF_M_W       # correct bits of the reciprocal
+    load: int = X_LOAD_LOG  # loading row element 2^load
+    solve: int = SGR_X_W    # loading and forward solve stream parts, range +-32
+    v: int = SLV_V_W        # backward solve parts, range +-8
+    norm: int = PF_M_W      # 1/s and q_j/s of the backward solve
+    s: int = PF_M_W         # s of the forward solve
+    p: int = PF_M_W         # scan result 1/s
 
     @property
     def x_frac(self):
         return DP_FRAC + self.x - SGR_X_W
+
+    @property
+    def solve_drop(self):
+        return SGR_X_W - self.solve
+
+    @property
+    def v_drop(self):
+        return SLV_V_W - self.v
 
 
 SPEC = Widths()
@@ -105,13 +128,28 @@ def pf_add(a, b, man=PF_M_W):
     return (total, a[1])
 
 
-def pf_rcp(a, man=PF_M_W):
+def pf_rcp(a, man=PF_M_W, bits=None):
     if a[0] == 0:
         raise ZeroDivisionError("PE float reciprocal of zero")
     quotient = (1 << (2 * man - 1)) // a[0]
     if quotient == 1 << man:
         return (1 << (man - 1), 2 - 2 * man - a[1])
-    return (quotient, 1 - 2 * man - a[1])
+    return (pf_cut(quotient, man, bits), 1 - 2 * man - a[1])
+
+
+def pf_cut(mantissa, man, bits):
+    """Mantissa truncated to its top bits, the rest zero."""
+    if bits is None or bits >= man:
+        return mantissa
+    return mantissa >> (man - bits) << (man - bits)
+
+
+def pf_narrow(a, man, bits):
+    return (pf_cut(a[0], man, bits), a[1])
+
+
+def rcp(a, widths):
+    return pf_rcp(a, widths.man, widths.rcp)
 
 
 def pf_sh(a, s):
@@ -184,7 +222,7 @@ class TrainState:
         offset = 2 * (wd.x_frac - DP_FRAC)  # stream energy to 2^-36 units
 
         shift, exp = self.admit(k, row_energy(x), lam)
-        linv = pf_sh(pf_rcp(pf_of(lam, man), man), LAMBDA_W)
+        linv = pf_sh(rcp(pf_of(lam, man), wd), LAMBDA_W)
         stream = [(sat(rnd(re, DP_FRAC - wd.x_frac), wd.x), sat(rnd(im, DP_FRAC - wd.x_frac), wd.x))
                   for re, im in x]
         weight = (1 << (man - 1), 1 - man)
@@ -194,10 +232,10 @@ class TrainState:
             # shift and row weight
             d = d_row[j]
             ds = min(rnd(d, shift), d_max)
-            q = pf_sh(pf_rcp(pf_of(d, man), man), shift) if d else ZERO
+            q = pf_sh(rcp(pf_of(d, man), wd), shift) if d else ZERO
             head = stream[j]
             power = head[0] * head[0] + head[1] * head[1]
-            gam = pf_rcp(weight, man) if weight is not None else ZERO
+            gam = rcp(weight, wd) if weight is not None else ZERO
 
             # diagonal
             gain = 0
@@ -206,7 +244,7 @@ class TrainState:
             d_new = min(rnd(lam * ds, LAMBDA_W) + gain, d_max)
             kap = ZERO
             if gam[0] and d_new:
-                kap = pf_sh(pf_mul(gam, pf_rcp(pf_of(d_new, man), man), man), -exp)
+                kap = pf_sh(pf_mul(gam, rcp(pf_of(d_new, man), wd), man), -exp)
 
             # next row weight
             if weight is not None and power:
@@ -237,7 +275,7 @@ class TrainState:
                     u_row[i] = (sat(u[0] + du_re, wd.u), sat(u[1] + du_im, wd.u))
 
             d_row[j] = d_new
-            q_row[j] = pf_rcp(pf_of(d_new, man), man) if d_new else ZERO
+            q_row[j] = rcp(pf_of(d_new, man), wd) if d_new else ZERO
         return shift, exp
 
     # READOUT

@@ -1,16 +1,13 @@
 from dataclasses import dataclass
 
-from sgr import (PF_W_INF, SGR_D_W, SGR_U_FRAC, SGR_U_W, SGR_X_W, ZERO, cmul, pf_add, pf_int, pf_mul,
-                 pf_of, pf_rcp, pf_sh, rnd, sat)
+from sgr import (PF_W_INF, SGR_X_W, SLV_V_FRAC, SLV_V_W, SPEC, ZERO, Widths, cmul, pf_add, pf_int,
+                 pf_mul, pf_narrow, pf_of, pf_sh, rcp, rnd, sat)
 
 # SOLVER CONSTANTS
-X_LOAD = 1 << 20  # loading row element, real
-LOAD_WEIGHT_SHIFT = 40  # w0 = 2^40 / s_k, so g |X_LOAD|^2 = s_k
+X_LOAD = 1 << SPEC.load  # loading row element, real
+LOAD_WEIGHT_SHIFT = 2 * SPEC.load  # w0 = X_LOAD^2 / s_k, so g |X_LOAD|^2 = s_k
 LOAD_LAMBDA = 1 << 16
-LOAD_LINV = (1 << 23, -23)
 EPS_FRAC = 16
-SLV_V_W = 24
-SLV_V_FRAC = 20
 Y_SHIFT = 38  # two stream LSBs of 2^-18, plus the 2^20 of v, less the 2^36 of d
 STEER_SCALE = 4  # 2^-16 steering LSB to the 2^-18 stream LSB
 WGT_W = 16
@@ -25,14 +22,22 @@ class WorkingCopy:
     q: list
     u: list
     load: tuple  # s_k as a PE float
+    widths: Widths = SPEC
+
+
+def grid(value, shift, drop):
+    """value 2^-shift rounded to a word whose LSB sits drop bits above the specified one."""
+    return rnd(value, shift + drop) << drop
 
 
 # LOADING
-def loading(trace, exp, eps, floor, elements):
+def loading(trace, exp, eps, floor, elements, widths=SPEC):
     """s_k = max(eps T / N, s_floor 2^-e) as a PE float, zero the smallest."""
-    rn = pf_rcp(pf_of(elements))
-    sl = pf_sh(pf_mul(pf_mul(pf_of(trace), pf_of(eps)), rn), -EPS_FRAC) if trace and eps else ZERO
-    sf = pf_sh(pf_of(floor), -exp) if floor else ZERO
+    man = widths.man
+    rn = rcp(pf_of(elements, man), widths)
+    sl = (pf_sh(pf_mul(pf_mul(pf_of(trace, man), pf_of(eps, man), man), rn, man), -EPS_FRAC)
+          if trace and eps else ZERO)
+    sf = pf_sh(pf_of(floor, man), -exp) if floor else ZERO
     if sl[0] == 0:
         return sf
     if sf[0] == 0:
@@ -42,67 +47,71 @@ def loading(trace, exp, eps, floor, elements):
 
 def sgr_row(copy, stream, weight):
     """One SGR row with no shift, exponent 0 and L = 2^16 on the working copy; weight None is absorbed."""
+    wd = copy.widths
+    man, drop = wd.man, wd.solve_drop
     n = len(stream)
-    d_max = (1 << SGR_D_W) - 1
-    u_top = 1 << SGR_U_W
+    d_max = (1 << wd.d) - 1
+    u_top = 1 << wd.u
+    linv = (1 << (man - 1), 1 - man)
     stream = list(stream)
     for j in range(n):
         # shift and row weight
         d = copy.d[j]
-        q = pf_rcp(pf_of(d)) if d else ZERO
+        q = rcp(pf_of(d, man), wd) if d else ZERO
         head = stream[j]
         power = head[0] * head[0] + head[1] * head[1]
-        gam = pf_rcp(weight) if weight is not None else ZERO
+        gam = rcp(weight, wd) if weight is not None else ZERO
 
         # diagonal
-        gain = pf_int(pf_mul(gam, pf_of(power))) if gam[0] and power else 0
+        gain = pf_int(pf_mul(gam, pf_of(power, man), man)) if gam[0] and power else 0
         d_new = min(d + gain, d_max)
-        kap = pf_mul(gam, pf_rcp(pf_of(d_new))) if gam[0] and d_new else ZERO
+        kap = pf_mul(gam, rcp(pf_of(d_new, man), wd), man) if gam[0] and d_new else ZERO
 
         # next row weight
         if weight is not None and power:
             if d == 0:
                 weight = None
             else:
-                weight = pf_add(weight, pf_mul(pf_mul(pf_of(power), q), LOAD_LINV))
-                if weight[1] + 23 >= PF_W_INF:
+                weight = pf_add(weight, pf_mul(pf_mul(pf_of(power, man), q, man), linv, man), man)
+                if weight[1] + man - 1 >= PF_W_INF:
                     weight = None
 
         # stream and u
         bits = max(abs(head[0]), abs(head[1])).bit_length()
         kx = (rnd(head[0] * kap[0], bits), rnd(-head[1] * kap[0], bits))
-        scale = kap[1] + bits + SGR_U_FRAC
+        scale = kap[1] + bits + wd.u_frac
         row = copy.u[j]
         for i in range(j + 1, n):
             u = row[i]
             product = cmul(head, u)
             x = stream[i]
-            x_new = (sat(x[0] - rnd(product[0], SGR_U_FRAC), SGR_X_W),
-                     sat(x[1] - rnd(product[1], SGR_U_FRAC), SGR_X_W))
+            x_new = (sat(x[0] - grid(product[0], wd.u_frac, drop), SGR_X_W),
+                     sat(x[1] - grid(product[1], wd.u_frac, drop), SGR_X_W))
             stream[i] = x_new
             if kx[0] or kx[1]:
                 step = cmul(kx, x_new)
                 du_re = max(-u_top, min(u_top, rnd(step[0], -scale)))
                 du_im = max(-u_top, min(u_top, rnd(step[1], -scale)))
-                row[i] = (sat(u[0] + du_re, SGR_U_W), sat(u[1] + du_im, SGR_U_W))
+                row[i] = (sat(u[0] + du_re, wd.u), sat(u[1] + du_im, wd.u))
 
         copy.d[j] = d_new
-        copy.q[j] = pf_rcp(pf_of(d_new)) if d_new else ZERO
+        copy.q[j] = rcp(pf_of(d_new, man), wd) if d_new else ZERO
     return stream
 
 
-def load(state, k, eps, floor):
+def load(state, k, eps, floor, widths=None):
     """Working copy of bin k with the N loading rows applied, row N-1 first."""
+    wd = state.widths if widths is None else widths
     n = state.n
-    s_k = loading(state.t[k], state.e[k], eps, floor, n)
-    copy = WorkingCopy(list(state.d[k]), list(state.q[k]), [list(row) for row in state.u[k]], s_k)
+    s_k = loading(state.t[k], state.e[k], eps, floor, n, wd)
+    copy = WorkingCopy(list(state.d[k]), list(state.q[k]), [list(row) for row in state.u[k]], s_k, wd)
 
     # Rows run from the last pivot down, so a loading row can only be absorbed at its own
     # pivot. In the other order a later zero pivot sets u = x'_i / x'_j and saturates u.
     for row in range(n - 1, -1, -1):
         stream = [ZERO] * n
-        stream[row] = (X_LOAD, 0)
-        weight = pf_sh(pf_rcp(s_k), LOAD_WEIGHT_SHIFT) if s_k[0] else None
+        stream[row] = (1 << wd.load, 0)
+        weight = pf_sh(rcp(s_k, wd), 2 * wd.load) if s_k[0] else None
         sgr_row(copy, stream, weight)
     return copy
 
@@ -110,8 +119,10 @@ def load(state, k, eps, floor):
 # FORWARD SOLVE
 def forward(copy, steering):
     """z with U^T z = a and s = sum |z_j|^2 q_j; steering a list (N) of (re, im), LSB 2^-16."""
+    wd = copy.widths
+    man, drop = wd.man, wd.solve_drop
     n = len(steering)
-    stream = [(STEER_SCALE * re, STEER_SCALE * im) for re, im in steering]
+    stream = [(grid(STEER_SCALE * re, 0, drop), grid(STEER_SCALE * im, 0, drop)) for re, im in steering]
     z = []
     s = ZERO
     for j in range(n):
@@ -121,39 +132,39 @@ def forward(copy, steering):
         for i in range(j + 1, n):
             product = cmul(head, row[i])
             x = stream[i]
-            stream[i] = (sat(x[0] - rnd(product[0], SGR_U_FRAC), SGR_X_W),
-                         sat(x[1] - rnd(product[1], SGR_U_FRAC), SGR_X_W))
+            stream[i] = (sat(x[0] - grid(product[0], wd.u_frac, drop), SGR_X_W),
+                         sat(x[1] - grid(product[1], wd.u_frac, drop), SGR_X_W))
         power = head[0] * head[0] + head[1] * head[1]
-        term = pf_mul(pf_of(power), copy.q[j]) if power and copy.q[j][0] else ZERO
-        s = pf_add(s, term)
+        term = pf_mul(pf_of(power, man), copy.q[j], man) if power and copy.q[j][0] else ZERO
+        s = pf_narrow(pf_add(s, term, man), man, wd.s)
     return z, s
 
 
 # BACKWARD SOLVE AND NORMALIZATION
-def scale_part(part, qr):
+def scale_part(part, qr, drop=0):
     if qr[0] == 0:
         return 0
-    product = part * qr[0]
-    shift = qr[1] + Y_SHIFT
-    return sat(rnd(product, -shift) if shift < 0 else product << shift, SLV_V_W)
+    return sat(grid(part * qr[0], -(qr[1] + Y_SHIFT), drop), SLV_V_W)
 
 
 def backward(copy, z, s):
     """v with conj(U) v = D^-1 z 2^38 / s, LSB 2^-20."""
+    wd = copy.widths
+    man, drop = wd.man, wd.v_drop
     n = len(z)
-    r = pf_rcp(s) if s[0] else ZERO
+    r = pf_narrow(rcp(s, wd), man, wd.norm) if s[0] else ZERO
     v = [ZERO] * n
     for j in range(n - 1, -1, -1):
-        qr = pf_mul(copy.q[j], r)
-        acc_re, acc_im = scale_part(z[j][0], qr), scale_part(z[j][1], qr)
+        qr = pf_narrow(pf_mul(copy.q[j], r, man), man, wd.norm)
+        acc_re, acc_im = scale_part(z[j][0], qr, drop), scale_part(z[j][1], qr, drop)
 
         # The stream multiplier rounds each product before the sum.
         row = copy.u[j]
         for i in range(j + 1, n):
             u_re, u_im = row[i]
             v_re, v_im = v[i]
-            acc_re -= rnd(u_re * v_re + u_im * v_im, SGR_U_FRAC)
-            acc_im -= rnd(u_re * v_im - u_im * v_re, SGR_U_FRAC)
+            acc_re -= grid(u_re * v_re + u_im * v_im, wd.u_frac, drop)
+            acc_im -= grid(u_re * v_im - u_im * v_re, wd.u_frac, drop)
         v[j] = (sat(acc_re, SLV_V_W), sat(acc_im, SLV_V_W))
     return v
 
@@ -170,9 +181,9 @@ def solve(copy, steering):
 
 
 # REFRESH
-def solve_bins(state, steering, eps, floor):
+def solve_bins(state, steering, eps, floor, widths=None):
     """Weights of one beam for every bin of a trained state: steering (K) of (N) values."""
-    return [solve(load(state, k, eps, floor), steering[k]) for k in range(state.k)]
+    return [solve(load(state, k, eps, floor, widths), steering[k]) for k in range(state.k)]
 
 
 def refresh_weights(state, steering_by_beam, eps, floor):
