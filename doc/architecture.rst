@@ -867,14 +867,14 @@ units. It is formed in PE floats, and 1/N comes from the reciprocal unit:
   width, so nothing saturates here.
 
 The loading is added to a working copy of the factor as N sparse rows
-``x = X_LOAD e_n``, n = N-1 down to 0 in that order, with ``X_LOAD = 2^20``
+``x = X_LOAD e_n``, n = N-1 down to 0 in that order, with ``X_LOAD = 2^16``
 (real, imaginary part zero). Each is an ordinary SGR row, steps 1 to 8 of
 "SGR update", with these parameters:
 
 - no shift and no exponent, ``s = 0`` and ``e = 0``, so the row works in the
   bin's scaled units;
 - no forgetting, ``L = 2^16``, so ``lam(v) = v`` and ``linv = (2^23, -23)``;
-- the entry weight ``w0 = sh(rcp(s_k), 40)``, which is ``1/g`` for ``g |X_LOAD|^2
+- the entry weight ``w0 = sh(rcp(s_k), 32)``, which is ``1/g`` for ``g |X_LOAD|^2
   = s_k``. w0 is not tested against 2^PF_W_INF at entry; step 7 applies
   to the weights the visits form as in training. When s_k is zero the row
   enters absorbed, so it copies the factor unchanged.
@@ -889,10 +889,15 @@ leave the +-8 range of u in a bin with fewer rows than N. Loading from the
 last pivot down, every pivot after row n's own has been loaded already, so a
 loading row can only be absorbed at its own pivot, where it sets u to zero.
 
-We chose ``X_LOAD = 2^20`` because ``x'_i = -rnd(2^20 u_ni, 20) = -u_ni``
-exactly, so the stream after the pivot carries u without loss. The weight
-2^-40 s_k keeps the gain term ``c = int(mul(gam, pf(2^40)))`` equal to s_k up
-to the reciprocal and truncation errors.
+After its pivot, loading row n carries ``X_LOAD`` times row n of U^-1. In a
+bin with fewer rows than N those entries can reach far beyond the +-8 of u,
+because the trained u entries are ratios of a few samples. We therefore put
+``X_LOAD = 2^16`` (4 in stream units) seven bits below the top of the stream,
+which carries entries of U^-1 up to 128. The first product
+``rnd(2^16 u_ni, SGR_U_FRAC)`` rounds u to 2^-16, which costs no measurable
+weight error. The weight 2^-32 s_k keeps the gain term
+``c = int(mul(gam, pf(2^32)))`` equal to s_k up to the reciprocal and
+truncation errors.
 
 Forward solve
 ^^^^^^^^^^^^^
@@ -946,7 +951,7 @@ Special bins
 ^^^^^^^^^^^^
 
 - A swept or all-zero bin (T = 0, D = 0, U = I) has ``s_k = sf``. The loading
-  makes ``d_j = int(mul(rcp(w0), pf(2^40)))``, close to s_k, and leaves U = I,
+  makes ``d_j = int(mul(rcp(w0), pf(2^32)))``, close to s_k, and leaves U = I,
   so ``w = a/N`` up to rounding as long as ``s_k >= 1``.
 - A bin with fewer rows than N has zero pivots in the stored factor. The
   loading row meets them as in training (d = 0 absorbs the row), so the

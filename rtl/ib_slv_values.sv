@@ -52,7 +52,7 @@ module ib_slv_values
 
   localparam int unsigned ITEM_W = SLOT_WC_W + 1;  // slot and chain of a loading value
   localparam int unsigned VALUE_LAT = 4;  // store answer to s_k
-  localparam int unsigned W_SHIFT = 40;  // w0 = 2^40 / s_k
+  localparam int unsigned W_SHIFT = 2 * X_LOAD_LOG;  // w0 = X_LOAD^2 / s_k
   localparam int unsigned EPS_FRAC = 16;
   localparam int unsigned R_DEPTH = 4;
 

@@ -26,7 +26,7 @@ K_MAX = 128
 ZERO = (0, 0)
 
 
-X_LOAD_LOG = 20  # loading row element 2^20 in LSBs of 2^-18
+X_LOAD_LOG = 16  # loading row element 2^16 in LSBs of 2^-18
 SLV_V_W = 24
 SLV_V_FRAC = 20
 

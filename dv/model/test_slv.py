@@ -76,8 +76,8 @@ def test_constants_match_architecture():
     section = text[text.index("Weight solver ~~~"):text.index("Steering generator ~~~")]
     assert "``SLV_V_W = 24`` and ``SLV_V_FRAC = 20``" in section
     assert (slv.SLV_V_W, slv.SLV_V_FRAC) == (24, 20)
-    assert "``X_LOAD = 2^20``" in section and slv.X_LOAD == 1 << 20
-    assert "``w0 = sh(rcp(s_k), 40)``" in section and slv.LOAD_WEIGHT_SHIFT == 40
+    assert "``X_LOAD = 2^16``" in section and slv.X_LOAD == 1 << 16
+    assert "``w0 = sh(rcp(s_k), 32)``" in section and slv.LOAD_WEIGHT_SHIFT == 32
     assert "``t = qr_j.x + 38``" in section and slv.Y_SHIFT == 38
     assert "``w_n = sat(rnd(v_n, SLV_V_FRAC - 14), WGT_W)``" in section
     assert "n = N-1 down to 0 in that order" in section
@@ -109,11 +109,21 @@ def test_loading_zero_cases():
     assert slv.loading(1 << 30, 5, 0, 1, 4) == (1 << 23, -28)
 
 
-def test_loading_row_carries_u_exactly():
-    rng = np.random.default_rng(2)
-    limit = 1 << (sgr.SGR_U_W - 1)
-    for value in rng.integers(-limit, limit, 2000):
-        assert sgr.rnd(slv.X_LOAD * int(value), sgr.SGR_U_FRAC) == int(value)
+@pytest.mark.parametrize("elements,rows", [(8, 1), (8, 3), (8, 5), (8, 7), (16, 3), (16, 9), (16, 15)])
+def test_loading_stream_stays_in_range(elements, rows):
+    """The loading rows of a bin with fewer rows than N carry rows of U^-1, far above X_LOAD."""
+    state = trained(elements, 16, rows, 100 * elements + rows)
+    peak = 0
+    for k in range(16):
+        copy = slv.WorkingCopy(list(state.d[k]), list(state.q[k]), [list(r) for r in state.u[k]],
+                               slv.loading(state.t[k], state.e[k], 0x10, 1, elements))
+        weight = sgr.pf_sh(sgr.pf_rcp(copy.load), slv.LOAD_WEIGHT_SHIFT)
+        for n in range(elements - 1, -1, -1):
+            stream = [sgr.ZERO] * elements
+            stream[n] = (slv.X_LOAD, 0)
+            out = slv.sgr_row(copy, stream, weight)
+            peak = max([peak] + [max(abs(re), abs(im)) for re, im in out])
+    assert peak < (1 << (sgr.SGR_X_W - 1)) - 1
 
 
 @pytest.mark.parametrize("elements", [2, 5, 11, 16])
@@ -193,12 +203,14 @@ def test_fewer_scene_rows_than_elements(rows, eps):
     check_in_range(state, steering_ints(8, 16), eps)
 
 
-# With three random rows at N = 8 the loading stream of one bin saturates at
-# SGR_X_W, so its weights miss the float64 solve; listed in doc/known_issues.rst.
-@pytest.mark.parametrize("rows", [1, pytest.param(3, marks=pytest.mark.xfail(
-    reason="loading stream saturates at SGR_X_W", strict=True)), 7])
+@pytest.mark.parametrize("rows", [1, 3, 5, 7])
 def test_fewer_random_rows_than_elements(rows):
     check_in_range(trained(8, 16, rows, rows), steering_ints(8, 16), 0x10)
+
+
+@pytest.mark.parametrize("rows", [3, 9, 15])
+def test_fewer_random_rows_at_sixteen_elements(rows):
+    check_in_range(trained(16, 16, rows, rows), steering_ints(16, 16), 0x10)
 
 
 # ACCURACY AGAINST FLOAT64
