@@ -512,7 +512,8 @@ PE float
 
 Scalars of the update whose range the block exponent does not bound are held
 as a PE float ``(m, x)`` of value ``m 2^x``, with m zero or in ``[2^23, 2^24)``
-and x a signed exponent of ``PF_E_W`` bits. All operations truncate.
+and x a signed exponent of ``PFX_W`` bits (``PF_E_W`` bits for a q in the
+state store). All operations truncate.
 
 - ``pf(a)`` for an integer a > 0: with b the bit length of a, ``m = a >>
   (b - 24)`` and ``x = b - 24`` (a left shift when b < 24). ``pf(0) = (0, 0)``.

@@ -707,13 +707,13 @@ access to the state store, also while a mode change is in flight.
      - 0
    * - i = j
      - d_j[31:0]
-     - d_j[39:32]
+     - d_j[37:32]
      - q.m
      - q.x, sign-extended
    * - j = 1, i = 0
      - e, sign-extended
      - T[31:0]
-     - T[39:32]
+     - T[37:32]
      - 0
 
 Any other entry reads 0, and so does every entry with i or j >= N or k >= K. A

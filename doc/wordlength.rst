@@ -298,149 +298,205 @@ The self-tests hold the bit-exact FFT to these bounds against NumPy, in LSBs of
      - 1.6 sqrt(K)
      - 0.4 sqrt(K)
 
-Training array
---------------
+Adaptive loop
+-------------
 
-We repeated the method of Edman, Part III, chapter 4 (up to section 4.6,
-"Minimum wordlength design") on the SGR array and the state store. The rows
-are the calibrated sub-band snapshots X' that the bit-exact front end of
-``fixed.py`` makes for the beamforming scene above (eight elements, K = 64),
-over 216 frames of which the first 16 are left out. Every bin trains on its 200
-rows with LAMBDA = 0xFF00. One block is narrowed while the others stay at their
-specified widths, and every narrowed word keeps its range, so the LSB moves up:
+We repeated the method of Edman, Part III, section 4.6 ("Minimum wordlength
+design") over the whole adaptive loop: the training array and state store, the
+loading, the two solves, the normalization and the scan. One block is narrowed
+while every other block stays at its width in the package, and a narrowed word
+keeps its range, so its LSB moves up:
 
-- the stream x and x' keeps +-32,
-- u keeps +-8 (``SGR_U_FRAC`` is the width less 4),
+- the row stream keeps +-32 and u keeps +-8 (``SGR_U_FRAC`` is the width less 4),
 - d and the trace keep their renormalization target two bits below the top
   (``SGR_HEAD`` is the width less 2),
-- the PE float keeps its exponent and loses mantissa bits.
+- v keeps +-8 (``SLV_V_FRAC`` is the width less 4),
+- the PE float keeps its exponent and loses mantissa bits,
+- the reciprocal, 1/s and q_j/s, s and the scan result 1/s are PE floats whose
+  mantissa is cut to the given number of bits,
+- the loading row element ``X_LOAD`` is a power of two in LSBs of 2^-18.
 
-The figure of merit is the SINR loss of MVDR weights solved in float64 from the
-trained factor (D, U and e read from the model state) against float64 MVDR
-weights from the same snapshots and the same lambda (``weighted_factor``). The
-SINR is measured on float64 sub-band parts of the desired signal and of the
-interference plus noise, summed over bins and frames. The target is again
-0.5 dB. We also give the factor error ``|U^H D U 2^e - conj(Phi)| / |Phi|``
-(Frobenius norm), as the median over the 64 bins.
+A width passes when all of these hold:
 
-.. list-table:: Chosen widths of the training array
+- output SINR within 0.5 dB of float64 MVDR weights of the same snapshots, in
+  the beamforming scene of ``mvdr.Scene`` (look at 10 degrees with 0 dB SNR,
+  interferers at 35 and -50 degrees with 50 dB INR, 184 rows a bin,
+  LAMBDA = 0xFF00, EPS = 0x0010, S_FLOOR = 1);
+- residual interference within 1 dB of the float64 weights in the same scene;
+- ``|w^H a|`` within 0.05 dB in every bin;
+- the two Capon peaks of the four-element scenario (``mvdr.thesis_scenario``,
+  seeds 1 to 3, the source bin only) within one grid step (one degree) of the
+  float64 spectrum;
+- the solver accuracy cases of ``test_slv.py``, which must keep passing: the
+  weights within one LSB of a float64 solve of the same stored factor and
+  loading, for random factors and for bins with fewer rows than N.
+
+The sweeps run the scene at K = 16 for N = 2, 4, 8 and 16 and the random
+factors at EPS = 0x0010 only. The chosen widths were then checked on every mode
+that the state store trains for N in {2, 4, 8, 16} and K from 16 to 128, with
+all three EPS values of the accuracy cases.
+
+.. list-table:: Widths of the adaptive loop
    :header-rows: 1
 
    * - Block
-     - Name in ib_pkg
-     - Width
+     - Name
+     - Old
      - Narrowest passing
-     - Margin (bits)
-   * - Stream x, x'
+     - Chosen
+     - Reason for more than two bits over the narrowest
+   * - Row stream x, x' (training)
      - ``SGR_X_W``
      - 24
-     - 20
-     - 4
+     - 23
+     - 24
+     -
+   * - Loading and forward solve stream
+     - ``SGR_X_W``
+     - 24
+     - 23
+     - 24
+     -
    * - u
      - ``SGR_U_W``, ``SGR_U_FRAC``
      - 24, 20
-     - 16, 12
-     - 8
+     - 23, 19
+     - 24, 20
+     -
    * - d and trace
      - ``SGR_D_W``, ``SGR_HEAD``
      - 40, 38
-     - 26, 24
-     - 14
+     - 37, 35
+     - 38, 36
+     -
    * - PE float mantissa
      - ``PF_M_W``
      - 24
+     - 17
+     - 18 (not yet in the RTL)
+     - The RTL keeps 24 bits for now, see below.
+   * - Stored q exponent
+     - ``PF_E_W``
+     - 10
+     - 7
+     - 8
+     -
+   * - Internal PE float exponent
+     - ``PFX_W``
+     - 12
+     - 8 (seen)
+     - 12
+     - No bound was derived, and the scenes do not reach absorbed weights
+       near 2^PF_W_INF or the exponent limits of e_k.
+   * - Reciprocal, correct bits
+     - ``ib_sgr_rcp``
+     - 24
+     - 16
+     - 24
+     - Exact ``floor(2^47 / m)`` is what the model and the RTL agree on bit
+       for bit.
+   * - Loading row element
+     - ``X_LOAD_LOG``
+     - 20
+     - 15
+     - 16
+     -
+   * - Backward solve v
+     - ``SLV_V_W``, ``SLV_V_FRAC``
+     - 24, 20
+     - 22, 18
+     - 24, 20
+     -
+   * - 1/s and q_j/s
+     - PE float
+     - 24
+     - 17
+     - 24
+     - Formed by the PE float multiplier and reciprocal, so a narrower word
+       saves nothing.
+   * - s of the forward solve
+     - PE float
+     - 24
+     - 19 or less
+     - 24
+     - Formed by the PE float adder, as above.
+   * - Scan result 1/s
+     - PE float
+     - 24
      - 6 or less
-     - 18 or more
+     - 24
+     - Written out as binary32, so a narrower word saves nothing.
 
-The float64 weights reach 7.16 dB SINR, and the specified widths lose 0.04 dB
-with a median factor error of 1.2e-5.
+The four targets alone allow far narrower words. With only them as the
+measure, the stream passes down to 18 bits, u to 17, d to 25, the mantissa to
+11, the reciprocal to 9 correct bits, v to 18, 1/s and q_j/s to 9 and s to 11,
+and the loading row element and the solve stream pass at the lowest widths we
+tried (2^6 and 14 bits). The final rounding of the weights to Q2.14 costs more
+than any of these blocks. The solver accuracy cases set every limit in the
+table, and they are the tests that carry the corner case of fewer training rows
+than N.
 
-Each cell below gives the SINR loss in dB and the median factor error. The
-column heading is the number of bits removed from the specified width.
+Notes on the blocks:
 
-.. list-table::
+- A loading row n carries ``X_LOAD`` times row n of U^-1 after its pivot. In a
+  bin with fewer rows than N these entries grow past the +-8 of u, because the
+  trained u entries are ratios of a few samples. Over 112 bins with 1 to N-1
+  random rows at N = 8 and 16 the largest was 13.4, so the old ``X_LOAD =
+  2^20`` (8 below the top of the stream) saturated the stream and missed the
+  float64 solve by 6,372 LSB. At 2^16 the stream has room for rows of U^-1 up
+  to 128, and 2^15 is the least that keeps the weights within one LSB.
+- d must resolve the loaded pivots of a bin with fewer rows than N. They sit
+  near EPS T / N, 15 bits below the trace at EPS = 0x0010 and N = 8, which
+  leaves about 20 bits for them at d = 37.
+- At 37 bits of d, an 18-bit mantissa and an 8-bit exponent, the stored d and
+  q word of the state store would be 64 bits, one macro column. The RTL keeps
+  the 24-bit mantissa for now because the reciprocal unit, the split
+  multipliers of the PEs and the binary32 packing of the scan are built for
+  24 bits. The d word is therefore 70 bits and the state store still takes
+  112 macros (two 128 x 64 macros for d and five for u in each of the 16 PEs).
+  With ``PF_M_W = 18`` it would take 96.
+- The stored q exponent runs from 1 - PF_M_W - SGR_D_W to 1 - PF_M_W, so -61
+  to -23 at the chosen widths, which 7 bits hold.
+
+At the chosen widths every mode passes:
+
+.. list-table:: Check of the chosen widths (``make study-loop``)
    :header-rows: 1
 
-   * - Block
-     - 0
-     - 2
-     - 4
-     - 6
-     - 8
-     - 10
-     - 12
-     - 14
-     - 16
-     - 18
-   * - x
-     - 0.04, 1.2e-5
-     - 0.02, 6.7e-5
-     - -0.14, 2.6e-4
-     - 2.06, 1.0e-3
-     -
-     -
-     -
-     -
-     -
-     -
-   * - u
-     - 0.04, 1.2e-5
-     - 0.04, 2.3e-5
-     - 0.04, 7.9e-5
-     - 0.07, 3.1e-4
-     - 0.48, 1.2e-3
-     - 3.56, 4.6e-3
-     -
-     -
-     -
-     -
-   * - d
-     - 0.04, 1.2e-5
-     - 0.04, 1.2e-5
-     - 0.04, 1.2e-5
-     - 0.04, 1.2e-5
-     - 0.04, 1.2e-5
-     - 0.05, 1.2e-5
-     - 0.15, 1.3e-5
-     - 0.26, 2.6e-5
-     - 13.0, 2.6e-5
-     - 23.6, 9.0e-5
-   * - Mantissa
-     - 0.04, 1.2e-5
-     - 0.04, 1.2e-5
-     - 0.04, 1.2e-5
-     - 0.04, 1.3e-5
-     - 0.03, 1.7e-5
-     - 0.04, 4.9e-5
-     - 0.04, 1.8e-4
-     - 0.03, 6.5e-4
-     - 0.02, 2.3e-3
-     - -0.01, 8.9e-3
+   * - N
+     - K
+     - SINR loss (dB)
+     - Residual difference (dB)
+     - Largest ``|w^H a|`` (dB)
+   * - 2
+     - 16 to 128
+     - 0.000
+     - 0.000
+     - 0.0008
+   * - 4
+     - 16 to 128
+     - 0.002
+     - 0.002
+     - 0.0008
+   * - 8
+     - 16, 32, 64, 128
+     - 0.029, 0.047, 0.022, 0.054
+     - 0.124, 0.086, 0.054, 0.157
+     - 0.0013
+   * - 16
+     - 16, 32, 64
+     - 0.099, 0.128, 0.112
+     - 0.222, 0.307, 0.291
+     - 0.0021
 
-The odd widths fill in the edges. The stream fails at 19 bits (0.50 dB) and
-u passes at 17 bits (0.15 dB) but fails at 15 (1.56 dB). A negative loss means
-the fixed-point weights happened to do better than float64 on this one scene.
+The Capon peaks of seeds 1 to 3 fall on the float64 peaks in every run, and
+the solver accuracy cases stay within 0.71 LSB.
 
-The stream is the tightest block. A sub-band noise sample of this scene is
-about 15 LSB of 2^-18 beside interferers 50 dB above it, and after the first
-visits the stream carries only that residual. d holds down to 26 bits and then
-breaks off (13 dB at 24 bits). The mantissa does not fail at any width we
-tried, although its factor error grows about fourfold per two bits below 16 bits, so
-the SINR of this scene is not the measure that limits it.
-
-With every block at its narrowest passing width the loss is 0.57 dB, which
-fails. One bit above that everywhere gives 0.13 dB and two bits 0.18 dB. The
-specified widths are at least four bits above the narrowest everywhere.
-
-Note that the scene does not reach the saturation limits. The ranges of the
-stream (+-32) and of u (+-8) are set by the rules of the SGR update, not by
-this study. The median factor error hides eleven bins whose first rows set a u
-entry beyond +-8 (a ratio ``x_i / x_j`` of two samples), where the factor error
-after 200 rows is still up to 3.6e-3 at every width. That start-up error decays
-as lambda^t and costs no measurable SINR here.
-
-``make study-sgr`` (``dv/model/study_sgr.py``) prints every number of this
-section in about five minutes.
+``make study-loop`` (``dv/model/study_loop.py``) prints the sweeps, the
+narrowest widths and the check. The sweeps take several hours of CPU, and
+``--check-only`` runs only the check. The figures of the table above came from
+one run of the target sweeps with d at 40 bits and from the accuracy cases at
+the package widths of this section.
 
 Reproducing
 -----------

@@ -201,12 +201,17 @@ module ib_tst_tbl
   end
 
   // WORD FORMAT
-  ib_dq_t              d_word;
-  ib_u_t               u_word;
-  logic   [TBL_DW-1:0] rsp_data;
+  // d and the trace are read as two words whatever their width.
+  ib_dq_t                d_word;
+  ib_u_t                 u_word;
+  logic   [2*TBL_DW-1:0] d_wide;
+  logic   [2*TBL_DW-1:0] trace_wide;
+  logic   [  TBL_DW-1:0] rsp_data;
 
-  assign d_word = bank_d_data[pe_s3_q];
-  assign u_word = bank_u_data[pe_s3_q];
+  assign d_word     = bank_d_data[pe_s3_q];
+  assign u_word     = bank_u_data[pe_s3_q];
+  assign d_wide     = (2 * TBL_DW)'(d_word.d);
+  assign trace_wide = (2 * TBL_DW)'(trace_s3_q);
 
   always_comb begin
     rsp_data = '0;
@@ -220,8 +225,8 @@ module ib_tst_tbl
       end
       ENTRY_D: begin
         unique case (word_s3_q)
-          2'd0: rsp_data = d_word.d[TBL_DW-1:0];
-          2'd1: rsp_data = TBL_DW'(d_word.d[SGR_D_W-1:TBL_DW]);
+          2'd0: rsp_data = d_wide[TBL_DW-1:0];
+          2'd1: rsp_data = d_wide[2*TBL_DW-1:TBL_DW];
           2'd2: rsp_data = TBL_DW'(d_word.q.man);
           default: rsp_data = TBL_DW'(d_word.q.exp);
         endcase
@@ -229,8 +234,8 @@ module ib_tst_tbl
       ENTRY_TRACE: begin
         unique case (word_s3_q)
           2'd0: rsp_data = TBL_DW'(exp_s3_q);
-          2'd1: rsp_data = trace_s3_q[TBL_DW-1:0];
-          2'd2: rsp_data = TBL_DW'(trace_s3_q[SGR_D_W-1:TBL_DW]);
+          2'd1: rsp_data = trace_wide[TBL_DW-1:0];
+          2'd2: rsp_data = trace_wide[2*TBL_DW-1:TBL_DW];
           default: rsp_data = '0;
         endcase
       end

@@ -8,7 +8,7 @@ X_LOAD = 1 << SPEC.load  # loading row element, real
 LOAD_WEIGHT_SHIFT = 2 * SPEC.load  # w0 = X_LOAD^2 / s_k, so g |X_LOAD|^2 = s_k
 LOAD_LAMBDA = 1 << 16
 EPS_FRAC = 16
-Y_SHIFT = 38  # two stream LSBs of 2^-18, plus the 2^20 of v, less the 2^36 of d
+Y_SHIFT = SLV_V_FRAC + 18  # v LSB and one stream LSB over the d LSB
 STEER_SCALE = 4  # 2^-16 steering LSB to the 2^-18 stream LSB
 WGT_W = 16
 WGT_FRAC = 14

@@ -24,14 +24,10 @@ TRAINING = ("x", "u", "d", "man", "rcp")
 # BLOCKS, FROM THE PACKAGE WIDTH DOWN
 LOWEST = {"x": 14, "u": 12, "d": 20, "man": 6, "rcp": 6, "load": 6, "solve": 12, "v": 14, "norm": 6,
           "s": 6, "p": 6}
-COARSE = {"d": 4, "man": 4, "rcp": 4}  # steps of the upper widths, then steps of one bit
 
 
 def sweep_widths(block):
-    width, low = getattr(sgr.SPEC, block), LOWEST[block]
-    step = COARSE.get(block, 1)
-    upper = list(range(width, low + 2 * step, -step))
-    return upper + list(range(min([width + 1] + upper) - 1, low - 1, -1))
+    return list(range(getattr(sgr.SPEC, block), LOWEST[block] - 1, -1))
 
 
 SWEEPS = {block: sweep_widths(block) for block in ("d", "man", "rcp", "u", "x", "load", "solve", "v", "norm",
@@ -40,7 +36,7 @@ SWEEP_MODES = [(n, 16) for n in (2, 4, 8, 16)]
 CHECK_MODES = [(n, k) for n in (2, 4, 8, 16) for k in (16, 32, 64, 128) if trains(n, k)]
 CAPON_SEEDS = (1, 2, 3)
 FEW_ROWS = [(8, rows) for rows in (1, 3, 5, 7)] + [(16, rows) for rows in (3, 9, 15)]
-FEW_SWEEPS = {"load": range(sgr.SPEC.load + 4, 9, -1), "solve": range(sgr.SPEC.solve, 15, -1)}
+RANDOM_FACTORS = [(2, 16), (5, 32), (11, 16), (16, 16)]
 WEIGHT_ERROR_LSB = 1.0
 
 
@@ -122,8 +118,9 @@ class Study:
     def __init__(self, modes, frames):
         self.beamforming = {mode: Beamforming(*mode, frames) for mode in modes}
         self.capon = [Capon(seed) for seed in CAPON_SEEDS]
+        self.errors = {}
 
-    def measure(self, widths):
+    def measure(self, widths, every_eps=False):
         worst = [-np.inf, 0.0, 0.0, 0.0]
         for beam in self.beamforming.values():
             try:
@@ -134,46 +131,61 @@ class Study:
             worst[1] = max(worst[1], abs(residual))
             worst[2] = max(worst[2], gain)
         worst[3] = max(capon.measure(widths) for capon in self.capon)
-        return tuple(worst)
+        # The scan result does not reach the weights.
+        key = (replace(widths, p=sgr.SPEC.p), every_eps)
+        if key not in self.errors:
+            self.errors[key] = accuracy(*key)
+        return tuple(worst) + (self.errors[key],)
 
 
-# RANK-DEFICIENT LOADING
-def few_rows_error(widths):
-    """Largest weight error in LSBs against float64 of the loaded covariance, over bins of random
-    Gaussian rows fewer than N whose weights fit the weight format."""
-    from test_slv import WEIGHT_LSB, as_complex, float_weights, steering_ints, trained
+# SOLVER ACCURACY
+def weight_error(state, steering, eps, widths):
+    """Largest weight error in LSBs against float64 of the loaded stored factor, over the bins
+    whose weights fit the weight format."""
+    from test_slv import WEIGHT_LSB, as_complex, float_weights
+    want = float_weights(state, steering, eps, FLOOR)
+    got = as_complex(slv.solve_bins(state, steering, eps, FLOOR, widths), slv.WGT_FRAC)
+    fits = np.max(np.abs(np.stack([want.real, want.imag])), axis=(0, 2)) < 2 - WEIGHT_LSB
+    errors = np.max(np.abs(got - want), axis=1) / WEIGHT_LSB
+    return float(np.max(np.where(fits, errors, 0)))
+
+
+def accuracy(widths, every_eps=True):
+    """Largest weight error of the solver accuracy cases of test_slv.py: random factors of 3N rows,
+    and bins with fewer random or scene rows than N. The sweeps take the random factors at one EPS."""
+    from test_sgr import gaussian_row
+    from test_slv import steering_ints
+    epsilons = (0x0001, 0x0010, 0x0400) if every_eps else (0x0010,)
+    cases = [(n, k, 3 * n, n * 31 + eps, eps, -40.0) for n, k in RANDOM_FACTORS for eps in epsilons]
+    cases += [(n, 16, rows, rows, EPS, 10.0) for n, rows in FEW_ROWS]
     worst = 0.0
-    for elements, rows in FEW_ROWS:
-        state = trained(elements, 16, rows, rows)
-        state.widths = widths
-        steering = steering_ints(elements, 16)
-        want = float_weights(state, steering, EPS, FLOOR)
-        got = as_complex(slv.solve_bins(state, steering, EPS, FLOOR, widths), slv.WGT_FRAC)
-        fits = np.max(np.abs(np.stack([want.real, want.imag])), axis=(0, 2)) < 2 - WEIGHT_LSB
-        errors = np.max(np.abs(got - want), axis=1) / WEIGHT_LSB
-        worst = max(worst, float(np.max(np.where(fits, errors, 0))))
+    for elements, bins, rows, seed, eps, angle in cases:
+        rng = np.random.default_rng(seed)
+        state = sgr.TrainState(elements, bins, widths)
+        for k in range(bins):
+            for _ in range(rows):
+                state.train_row(k, gaussian_row(rng, elements, 3000.0), LAMBDA)
+        worst = max(worst, weight_error(state, steering_ints(elements, bins, angle), eps, widths))
+    for rows in (1, 3, 5, 7):
+        scene = mvdr.Scene(8, 16, frames=16 + rows)
+        state = sgr.TrainState(8, 16, widths)
+        for frame in range(rows):
+            for k in range(16):
+                state.train_row(k, scene.bin_ints(k, frame), LAMBDA)
+        for eps in (0x0010, 0x0400):
+            worst = max(worst, weight_error(state, steering_ints(8, 16), eps, widths))
     return worst
 
 
-def sweep_few(block):
-    out = []
-    for width in FEW_SWEEPS[block]:
-        error = few_rows_error(widths_of(block, width, sgr.SPEC))
-        out.append((width, error))
-        print(f"{block} {width:<8d} few rows: weight error {error:6.2f} LSB  "
-              f"{'pass' if error <= WEIGHT_ERROR_LSB else 'FAIL'}", flush=True)
-    return block, out
-
-
 def passes(result):
-    loss, residual, gain, peak = result
-    return loss <= SINR_LOSS_DB and abs(residual) <= RESIDUAL_DB and gain <= GAIN_DB and peak <= PEAK_DEG
+    loss, residual, gain, peak, error = result
+    return (loss <= SINR_LOSS_DB and abs(residual) <= RESIDUAL_DB and gain <= GAIN_DB and peak <= PEAK_DEG
+            and error <= WEIGHT_ERROR_LSB)
 
 
 def show(label, result):
-    loss, residual, gain, peak = result
     verdict = "pass" if passes(result) else "FAIL"
-    return f"{label:12s} {loss:8.3f} {residual:8.3f} {gain:9.4f} {peak:6.1f}  {verdict}"
+    return f"{label:12s} {result[0]:8.3f} {result[1]:8.3f} {result[2]:9.4f} {result[3]:6.1f} {result[4]:7.2f}  {verdict}"
 
 
 # WORKERS
@@ -250,11 +262,11 @@ def main():
     parser.add_argument("--check-only", action="store_true", help="only the package widths on every mode")
     args = parser.parse_args()
 
-    header = f"{'':12s} {'SINR loss':>8s} {'resid':>8s} {'|w^H a|':>9s} {'peak':>6s}"
+    header = f"{'':12s} {'SINR loss':>8s} {'resid':>8s} {'|w^H a|':>9s} {'peak':>6s} {'error':>7s}"
     print(f"LAMBDA {LAMBDA:#06x}, EPS {EPS:#06x}, S_FLOOR {FLOOR:#06x}, {args.frames - 16} rows a bin, "
           f"Capon seeds {CAPON_SEEDS}")
     print(f"limits: SINR loss {SINR_LOSS_DB} dB, residual {RESIDUAL_DB} dB, |w^H a| {GAIN_DB} dB, "
-          f"peaks {PEAK_DEG} deg")
+          f"peaks {PEAK_DEG} deg, solver weight error {WEIGHT_ERROR_LSB} LSB")
     failed = False
     if not args.check_only:
         print(f"sweep modes (N, K): {SWEEP_MODES}")
@@ -262,11 +274,6 @@ def main():
         with multiprocessing.Pool(args.jobs, start, (SWEEP_MODES, args.frames)) as pool:
             found = dict(pool.map(sweep_block, args.blocks, chunksize=1))
         print("narrowest passing:", {block: narrowest(found[block]) for block in args.blocks})
-        with multiprocessing.Pool(args.jobs) as pool:
-            few = dict(pool.map(sweep_few, FEW_SWEEPS, chunksize=1))
-        print("narrowest passing with fewer rows than N:",
-              {block: narrowest([(w, (0, 0, 0, 0) if e <= WEIGHT_ERROR_LSB else (np.inf,) * 4)
-                                 for w, e in few[block]]) for block in few})
         study = Study(SWEEP_MODES[:0], args.frames)
         study.beamforming = {mode: Beamforming(*mode, args.frames) for mode in SWEEP_MODES}
         low, high = exponent_range(study)
@@ -275,13 +282,10 @@ def main():
     print(f"package widths {sgr.SPEC}")
     print("check modes (N, K): every mode the state store trains, N in {2, 4, 8, 16}")
     print(f"{'N':>3s} {'K':>4s} {header}")
-    error = few_rows_error(sgr.SPEC)
-    print(f"fewer rows than N: weight error {error:.2f} LSB (limit {WEIGHT_ERROR_LSB})")
-    failed = error > WEIGHT_ERROR_LSB
     start(CHECK_MODES[:0], args.frames)
     for mode in CHECK_MODES:
         STUDY.beamforming = {mode: Beamforming(*mode, args.frames)}
-        result = STUDY.measure(sgr.SPEC)
+        result = STUDY.measure(sgr.SPEC, every_eps=True)
         print(f"{mode[0]:3d} {mode[1]:4d} {show('', result)}", flush=True)
         failed |= not passes(result)
     return 1 if failed else 0

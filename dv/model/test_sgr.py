@@ -119,7 +119,7 @@ def test_state_words():
     rng = np.random.default_rng(5)
     state = sgr.TrainState(4, 16)
     for _ in range(3):
-        state.train_row(5, gaussian_row(rng, 4, 1000.0), 0xFF00)
+        state.train_row(5, gaussian_row(rng, 4, 100.0), 0xFF00)
     d, u, e, t = state.factor(5)
     assert e < 0
     assert state.words(5, 1, 0) == [e & 0xFFFFFFFF, t & 0xFFFFFFFF, t >> 32, 0]

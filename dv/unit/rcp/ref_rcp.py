@@ -3,11 +3,21 @@
 
 import argparse
 import os
+import re
 
 import numpy as np
 
-MAN_W = 24
-EXP_W = 12  # exponent width at the unit's ports
+RTL = os.path.join(os.path.dirname(os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))),
+                   "rtl")
+
+
+def package(name, constant):
+    text = open(os.path.join(RTL, name)).read()
+    return int(re.search(r"localparam int unsigned %s = (\d+);" % constant, text).group(1))
+
+
+MAN_W = package("ib_pkg.sv", "PF_M_W")
+EXP_W = package("ib_sgr_pkg.sv", "PFX_W")  # exponent width at the unit's ports
 TOP = 1 << (MAN_W - 1)
 MASK64 = (1 << 64) - 1
 

@@ -10,10 +10,11 @@ import numpy as np
 sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "..", "model"))
 
 import scan  # noqa: E402
+import sgr  # noqa: E402
 
-EXP_MIN, EXP_MAX = -32, 31  # block exponent e_k
+EXP_MIN, EXP_MAX = sgr.EXP_MIN, sgr.EXP_MAX  # block exponent e_k
 REXP_MIN, REXP_MAX = -2048, 2047  # reciprocal exponent, 12-bit signed
-MAN_TOP = 1 << 23
+MAN_TOP = 1 << (sgr.PF_M_W - 1)
 OFFSET = scan.F32_MAN_W + scan.F32_BIAS  # biased exponent = r exponent + e_k + OFFSET
 
 # Actions after the start of a scan: (code, argument)

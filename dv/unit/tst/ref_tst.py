@@ -16,11 +16,12 @@ CBIN_MAX = 64
 K_MAX = 128
 DEPTH_D = 128
 DEPTH_U = 640
-DQ_W = 74
-U_W = 48
 ADM_LAT = 3
-PF_M_W = 24
-PF_E_W = 10
+D_W = sgr.SGR_D_W
+PF_M_W = sgr.PF_M_W
+PF_E_W = sgr.PF_E_W
+PART_W = sgr.SGR_U_W
+NRG_W = sgr.NRG_W
 
 
 def mask(width):
@@ -28,19 +29,19 @@ def mask(width):
 
 
 def dq_word(d, man, exp):
-    return ((exp & mask(PF_E_W)) << (PF_M_W + 40)) | (man << 40) | d
+    return ((exp & mask(PF_E_W)) << (PF_M_W + D_W)) | (man << D_W) | d
 
 
 def dq_fields(word):
-    return word & mask(40), (word >> 40) & mask(PF_M_W), sgr.to_signed(word >> 64, PF_E_W)
+    return word & mask(D_W), (word >> D_W) & mask(PF_M_W), sgr.to_signed(word >> (D_W + PF_M_W), PF_E_W)
 
 
 def u_word(re, im):
-    return ((im & mask(24)) << 24) | (re & mask(24))
+    return ((im & mask(PART_W)) << PART_W) | (re & mask(PART_W))
 
 
 def u_fields(word):
-    return sgr.to_signed(word, 24), sgr.to_signed(word >> 24, 24)
+    return sgr.to_signed(word, PART_W), sgr.to_signed(word >> PART_W, PART_W)
 
 
 def layout(n):
@@ -208,7 +209,7 @@ class Schedule:
         self.lines.append(f"G {gen}")
 
 
-def log_energy(rng, top=44):
+def log_energy(rng, top=NRG_W):
     if rng.random() < 0.08:
         return 0
     bits = rng.randint(1, top)
@@ -256,10 +257,10 @@ def case_adm(sch, rng):
     # each time, an all-zero bin never moves, and a silent bin decays.
     runs = [
         (0, 3, lambda i: 1, 0xFF00),
-        (1, 3, lambda i: (1 << 44) - 1, 0xFFFF),
+        (1, 3, lambda i: (1 << NRG_W) - 1, 0xFFFF),
         (0, 7, lambda i: 0, 0xFF00),
         (1, 9, lambda i: (1 << 30) if i < 4 else 0, 0x8000),
-        (0, 11, lambda i: rng.randrange(1 << 44) >> rng.randint(0, 40), 0xFFF0),
+        (0, 11, lambda i: rng.randrange(1 << NRG_W) >> rng.randint(0, NRG_W - 4), 0xFFF0),
     ]
     for row in range(60):
         for chain, cbin, energy, lam in runs:
@@ -267,11 +268,12 @@ def case_adm(sch, rng):
             sch.idle_clocks(ADM_LAT)
             sch.clock(retires=[(chain, cbin)])
 
-    # EXP_MAX cannot be reached from 44-bit energies, so the table of two
+    # EXP_MAX cannot be reached from the largest row energy, so the table of two
     # bins is loaded directly once each has retired a row.
-    for chain, cbin, exp, trace in [(0, 20, 30, (1 << 39) + 12345), (1, 21, 31, (1 << 40) - 1),
-                                    (0, 22, 29, (1 << 39) + 7), (1, 23, -32, 5)]:
-        for energy in [(1 << 44) - 1, 1 << 20]:
+    top = 1 << (D_W - 1)
+    for chain, cbin, exp, trace in [(0, 20, 30, top + 12345), (1, 21, 31, 2 * top - 1),
+                                    (0, 22, 29, top + 7), (1, 23, -32, 5)]:
+        for energy in [(1 << NRG_W) - 1, 1 << 20]:
             sch.clock([sch.adm_token(chain, cbin, 1, 0xFF00)])
             sch.idle_clocks(ADM_LAT)
             sch.clock(retires=[(chain, cbin)])
@@ -319,7 +321,7 @@ def fill_rows(sch, rng, bins, writes_of, lam=0xFF00):
         for chain in range(CHAINS):
             if queue[chain]:
                 cbin = queue[chain].pop(0)
-                tokens.append(sch.adm_token(chain, cbin, log_energy(rng, 40), lam))
+                tokens.append(sch.adm_token(chain, cbin, log_energy(rng, D_W), lam))
         sch.clock(tokens)
     sch.idle_clocks(ADM_LAT)
     writes = writes_of()
@@ -339,12 +341,14 @@ def fill_rows(sch, rng, bins, writes_of, lam=0xFF00):
 
 
 def random_dq(rng):
-    d = rng.randrange(1 << 40) >> rng.randint(0, 39)
-    return dq_word(d, rng.randrange(1 << 23, 1 << 24) if d else 0, rng.randint(-512, 511))
+    d = rng.randrange(1 << D_W) >> rng.randint(0, D_W - 1)
+    man = rng.randrange(1 << (PF_M_W - 1), 1 << PF_M_W) if d else 0
+    return dq_word(d, man, rng.randint(-(1 << (PF_E_W - 1)), (1 << (PF_E_W - 1)) - 1))
 
 
 def random_u(rng):
-    return u_word(rng.randrange(-(1 << 23), 1 << 23), rng.randrange(-(1 << 23), 1 << 23))
+    top = 1 << (PART_W - 1)
+    return u_word(rng.randrange(-top, top), rng.randrange(-top, top))
 
 
 def case_banks(sch, rng):

@@ -12,6 +12,7 @@ The model is bit-exact with the main path of `doc/architecture.rst` at transacti
 | `study.py` | Wordlength study of `doc/wordlength.rst` |
 | `sgr.py` | Training array and state store: PE float, SGR update, renormalization, state-table words, with the array widths as parameters |
 | `study_sgr.py` | Wordlength study of the training array (`make study-sgr`) |
+| `study_loop.py` | Wordlength study of the whole adaptive loop against the four targets and the solver accuracy tests (`make study-loop`) |
 | `test_model.py` | Self-tests (`python -m pytest -q dv/model`) |
 | `test_sgr.py` | Self-tests of the training model and its accuracy bounds |
 | `scan.py` | Spectrum scan: forward solves of the delay rows 8 and up, binary32 results, bin sums and the memory image |
