@@ -348,19 +348,19 @@ all three EPS values of the accuracy cases.
    * - Row stream x, x' (training)
      - ``SGR_X_W``
      - 24
-     - 23
+     - 18
      - 24
-     -
+     - The same stream carries the loading rows and the forward solve.
    * - Loading and forward solve stream
      - ``SGR_X_W``
      - 24
-     - 23
+     - 24
      - 24
      -
    * - u
      - ``SGR_U_W``, ``SGR_U_FRAC``
      - 24, 20
-     - 23, 19
+     - 22, 18
      - 24, 20
      -
    * - d and trace
@@ -391,10 +391,9 @@ all three EPS values of the accuracy cases.
    * - Reciprocal, correct bits
      - ``ib_sgr_rcp``
      - 24
-     - 16
+     - 22
      - 24
-     - Exact ``floor(2^47 / m)`` is what the model and the RTL agree on bit
-       for bit.
+     -
    * - Loading row element
      - ``X_LOAD_LOG``
      - 20
@@ -404,7 +403,7 @@ all three EPS values of the accuracy cases.
    * - Backward solve v
      - ``SLV_V_W``, ``SLV_V_FRAC``
      - 24, 20
-     - 22, 18
+     - 23, 19
      - 24, 20
      -
    * - 1/s and q_j/s
@@ -417,7 +416,7 @@ all three EPS values of the accuracy cases.
    * - s of the forward solve
      - PE float
      - 24
-     - 19 or less
+     - 17
      - 24
      - Formed by the PE float adder, as above.
    * - Scan result 1/s
@@ -438,18 +437,20 @@ than N.
 
 Notes on the blocks:
 
-- A loading row n carries ``X_LOAD`` times row n of U^-1 after its pivot. In a
-  bin with fewer rows than N these entries grow past the +-8 of u, because the
-  trained u entries are ratios of a few samples. Over 112 bins with 1 to N-1
-  random rows at N = 8 and 16 the largest was 13.4, so the old ``X_LOAD =
-  2^20`` (8 below the top of the stream) saturated the stream and missed the
-  float64 solve by 6,372 LSB. At 2^16 the stream has room for rows of U^-1 up
-  to 128, and 2^15 is the least that keeps the weights within one LSB.
+- A loading row n carries ``X_LOAD`` times row n of U^-1 after its pivot. In
+  a bin with fewer rows than N these entries grow past the +-8 of u, because
+  the trained u entries are ratios of a few samples. Over 352 bins with 1 to
+  N-1 random Gaussian rows at N = 8 and 16 the largest was 13.5, so the old
+  ``X_LOAD = 2^20`` (8 below the top of the stream) saturated the stream, and
+  with three rows at N = 8 the weights missed the float64 solve by 6,372 LSB.
+  At 2^16 the stream has room for rows of U^-1 up to 128, and 2^15 is the
+  least that keeps the weights within one LSB.
 - d must resolve the loaded pivots of a bin with fewer rows than N. They sit
-  near EPS T / N, 15 bits below the trace at EPS = 0x0010 and N = 8, which
-  leaves about 20 bits for them at d = 37.
-- At 37 bits of d, an 18-bit mantissa and an 8-bit exponent, the stored d and
-  q word of the state store would be 64 bits, one macro column. The RTL keeps
+  near EPS T / N, 15 bits below the trace at EPS = 0x0010 and N = 8. The
+  renormalization keeps T within 8 bits of the target, so at d = 37 they keep
+  12 to 20 bits.
+- At the chosen 38 bits of d, an 18-bit mantissa and an 8-bit exponent, the
+  stored d and q word of the state store would be 64 bits, one macro column. The RTL keeps
   the 24-bit mantissa for now because the reciprocal unit, the split
   multipliers of the PEs and the binary32 packing of the scan are built for
   24 bits. The d word is therefore 70 bits and the state store still takes
@@ -493,10 +494,11 @@ The Capon peaks of seeds 1 to 3 fall on the float64 peaks in every run, and
 the solver accuracy cases stay within 0.71 LSB.
 
 ``make study-loop`` (``dv/model/study_loop.py``) prints the sweeps, the
-narrowest widths and the check. The sweeps take several hours of CPU, and
-``--check-only`` runs only the check. The figures of the table above came from
-one run of the target sweeps with d at 40 bits and from the accuracy cases at
-the package widths of this section.
+narrowest widths and the check, and ``--check-only`` runs only the check. The
+narrowest widths above combine two runs: the four targets were swept with d at
+40 bits and ``X_LOAD = 2^16``, and the solver accuracy cases (with all three
+EPS values) at the package widths of this section. The check table is one run
+of ``make study-loop`` with ``--check-only``.
 
 Reproducing
 -----------
