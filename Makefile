@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test elab model-test study study-sgr study-slv mutants formal formal-known coverage clean
+.PHONY: all ci venv lint test regress elab model-test study study-sgr study-slv mutants formal formal-known coverage clean
 
 all: ci
 
@@ -27,6 +27,11 @@ lint:
 # SIMULATION
 test: $(PYTHON)
 	$(PYTHON) dv/run.py --python $(PYTHON) --build $(BUILD)/tests
+
+# Top-level runs of COUNT newly drawn seeds, two at a time
+COUNT ?= 4
+regress: $(PYTHON)
+	$(PYTHON) dv/regress.py --count $(COUNT) --python $(PYTHON) --build $(BUILD)/tests
 
 coverage: $(PYTHON)
 	$(PYTHON) dv/run.py --coverage --python $(PYTHON) --build $(BUILD)/coverage

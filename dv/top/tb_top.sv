@@ -1694,12 +1694,51 @@ module tb_top;
     return 1'b1;
   endfunction
 
+  // DRAWN BENCH SETTINGS
+  // A scenario drawn by random_scenario.py sets these knobs in meta.txt.
+  task automatic drawn_bench();
+    if (meta.exists("gap_pct"))
+      for (int lane = 0; lane < LANES; lane++) source[lane].gap_pct = int'(meta["gap_pct"]);
+    if (meta.exists("stall_pct")) begin
+      stall_pct   = int'(meta["stall_pct"]);
+      stall_given = 1'b1;
+    end
+    if (meta.exists("axi_ready")) u_mem.always_ready = meta["axi_ready"] != 0;
+    if (meta.exists("axi_bdelay")) u_mem.b_delay_max = int'(meta["axi_bdelay"]);
+    if (meta.exists("train_busy")) train_busy = 1'b1;
+    if (meta.exists("reset_test"))
+      case (meta["reset_test"])
+        1: test_name = "reset";
+        2: test_name = "soft_reset";
+        default: test_name = "disable";
+      endcase
+    if (meta.exists("stall_longest"))
+      for (int lane = 0; lane < LANES; lane++) begin
+        automatic int index = lane;
+        fork
+          stall_bursts(index, int'(meta["stall_longest"]), int'(meta["stall_space"]),
+                       meta.exists("stall_count") ? int'(meta["stall_count"]) : 0);
+        join_none
+      end
+  endtask
+
+  // Stalls of one output lane, each within the egress allowance
+  task automatic stall_bursts(int lane, int longest, int space, int count);
+    for (int stall = 0; count == 0 || stall < count; stall++) begin
+      repeat ($urandom_range(space, 3 * space)) @(posedge clk);
+      sink[lane].force_low = 1'b1;
+      repeat ($urandom_range(1, longest)) @(posedge clk);
+      sink[lane].force_low = 1'b0;
+    end
+  endtask
+
   // VECTOR RUN
   task automatic run_vectors();
     logic [31:0] rdata;
     int frame;
 
     if (!load_vectors()) return;
+    drawn_bench();
     if (free_from_frame >= 0) release_after_frame(free_from_frame);
     if (meta.exists("cycles_max")) watchdog_cycles = meta["cycles_max"] * 3 + 20000;
     if (sink_random && !stall_given) stall_pct = 40;

@@ -1,0 +1,480 @@
+#!/usr/bin/env python3
+import argparse
+import copy
+import json
+import os
+import random
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import dump  # noqa: E402
+import ib_model as im  # noqa: E402
+import scan  # noqa: E402
+import vectors  # noqa: E402
+from ib_model import Mode  # noqa: E402
+
+TRIES = 60
+CLOCK_BUDGET = 120000  # estimated clocks of one drawn run
+SCAN_BASE_MIN = 0x10000
+MEMORY_TOP = 0x800000
+WEIGHT_KINDS = ["unity", "random", "steer", "loud"]
+ELEMENTS = [2, 2, 3, 4, 4, 4, 5, 6, 7, 8, 8, 9, 11, 12, 13, 16]
+SINK_STALL_LONGEST = 20  # clocks of one stall between frames of a P >= 2 run
+SINK_STALL_SPACE = 900  # fewest clocks between stalls, so a mode change flush sees at most 60
+SINK_ONCE_LONGEST = 50  # the one stall of a run that has a P = 1 mode
+
+
+def t_row(n):
+    return (n + 9) // 2
+
+
+# MODES
+def draw_mode(rng, train, avoid=None):
+    """A legal mode, small enough to simulate. Training modes keep R x P at three times the
+    array's row interval or more, so no frame is skipped in steady state."""
+    while True:
+        n = rng.choice(ELEMENTS)
+        klog = rng.choice([4, 4, 5, 5, 6, 7])
+        m = rng.randint(1, 8)
+        columns = (n + 3) // 4
+        p = rng.choice([columns, columns, columns + 1, 2 * columns, 4, 8])
+        p = max(p, columns)
+        r = 1
+        if train:
+            r = max(1, -(-3 * 2 * t_row(n) // p))
+            r += rng.choice([0, 0, 1, 3, 8])
+        mode = Mode(n=n, klog=klog, m=m, p=p, r=r, train=int(train))
+        if im.legality(mode) or mode == avoid:
+            continue
+        if (1 << klog) * n > 1024 or (train and n > 12 and klog > 5):
+            continue
+        return mode
+
+
+def frame_clocks(mode):
+    return mode.hop * max(mode.p, mode.columns)
+
+
+def refresh_clocks(mode):
+    """Rough array time of one refresh: loading rows and the solves of every beam."""
+    cells = mode.n * (mode.n + 1) * (mode.n + 2) // 6 + mode.m * mode.n * (mode.n + 1)
+    return mode.k * cells // 6 + 1000
+
+
+def scan_clocks(mode, dirs):
+    return dirs * mode.k * (mode.n + 6) // 2 + 2000
+
+
+# DRAW
+class Draw:
+    def __init__(self, rng):
+        self.rng = rng
+        self.spec = {}
+        self.bench = {}
+        self.notes = []
+        self.clocks = 0
+
+    def segments(self):
+        rng = self.rng
+        train = rng.random() < 0.65
+        count = rng.choice([1, 1, 2, 2, 3])
+        segments = []
+        previous = None
+        for index in range(count):
+            mode = draw_mode(rng, train, previous)
+            last = index == count - 1
+            frames = rng.randint(20 if last else 16, 44)
+            seg = {"n": mode.n, "k": mode.k, "m": mode.m, "p": mode.p, "frames": frames,
+                   "weights": self.weight_kind(mode), "cal": rng.choice(["unity", "random"]),
+                   "signal": self.signal()}
+            if train:
+                seg["r"] = mode.r
+                seg["train"] = 1
+            if rng.random() < 0.3:
+                seg["commit"] = sorted(rng.sample(range(mode.m), rng.randint(1, mode.m)))
+            if rng.random() < 0.15:
+                seg["cal_set"] = [self.cal_set(mode)]
+            if index and rng.random() < 0.25:
+                # The previous change must have ended at egress first.
+                seg["prepare_at"] = segments[-1][0] + rng.randint(im.SYN_FRAMES, segments[-1][2]["frames"] - 1)
+            first = segments[-1][0] + segments[-1][2]["frames"] if segments else 0
+            segments.append((first, mode, seg))
+            previous = mode
+            self.clocks += frames * frame_clocks(mode)
+        self.spec["segments"] = [seg for _, _, seg in segments]
+        self.layout = segments
+        self.train = train
+        self.frames = sum(seg["frames"] for _, _, seg in segments)
+        self.notes.append("modes " + ", ".join(
+            f"N{mode.n} K{mode.k} M{mode.m} P{mode.p}" + (f" R{mode.r}" if train else "") + f" x{seg['frames']}"
+            for _, mode, seg in segments))
+
+    def weight_kind(self, mode):
+        rng = self.rng
+        if rng.random() < 0.3:
+            return [rng.choice(WEIGHT_KINDS) for _ in range(mode.m)]
+        return rng.choice(WEIGHT_KINDS)
+
+    def signal(self):
+        rng = self.rng
+        kind = rng.choice(["noise", "noise", "mix", "ramp"])
+        signal = {"kind": kind, "rms": round(rng.uniform(0.02, 0.3), 3)}
+        if kind == "mix" or rng.random() < 0.3:
+            signal["tones"] = [{"freq": round(rng.uniform(-0.5, 0.5), 4), "amp": round(rng.uniform(0.05, 0.4), 3),
+                                "angle": rng.randint(-80, 80)} for _ in range(rng.randint(1, 2))]
+        if rng.random() < 0.2:
+            signal["common"] = round(rng.uniform(0.05, 0.3), 3)
+        return signal
+
+    def cal_set(self, mode):
+        rng = self.rng
+        if rng.random() < 0.5:
+            return {"value": [0, 0], "elements": [rng.randrange(mode.n)]}
+        return {"value": [0, 0], "bins": sorted(rng.sample(range(mode.k), rng.randint(1, 3)))}
+
+    def paused_frames(self):
+        """Frames whose pause the draw may add host steps to: not a mode start."""
+        starts = {first for first, _, _ in self.layout}
+        return [frame for frame in range(1, self.frames) if frame not in starts]
+
+    def segment_of(self, frame):
+        for first, mode, seg in reversed(self.layout):
+            if frame >= first:
+                return first, mode, seg
+        raise ValueError(frame)
+
+    def commits(self):
+        rng = self.rng
+        commits = []
+        # A prepared change holds every commit until the mode starts.
+        prepared = set()
+        for first, _, seg in self.layout:
+            if "prepare_at" in seg:
+                prepared |= set(range(seg["prepare_at"], first + 1))
+        frames = [frame for frame in self.paused_frames() if frame not in prepared]
+        for frame in rng.sample(frames, min(len(frames), rng.randint(0, 3))):
+            _, mode, _ = self.segment_of(frame)
+            allowed = [beam for beam in range(mode.m) if self.host_owned(beam)]
+            if not allowed:
+                continue
+            beams = sorted(rng.sample(allowed, rng.randint(1, len(allowed))))
+            commits.append({"frame": frame, "beams": beams, "weights": rng.choice(WEIGHT_KINDS)})
+        if commits:
+            self.spec["commits"] = sorted(commits, key=lambda item: item["frame"])
+            self.notes.append(f"{len(commits)} host commits")
+
+    def host_owned(self, beam):
+        """A beam the host may write and commit at any pause: overridden and never frozen."""
+        refresh = self.spec.get("refresh")
+        if refresh is None:
+            return True
+        masks = [refresh] + self.spec.get("mask_at", [])
+        return all(item["override"] >> beam & 1 and not item["freeze"] >> beam & 1 for item in masks)
+
+    def host_commits(self):
+        """Later modes of a refreshing run load only the beams the host owns."""
+        if "refresh" not in self.spec:
+            return
+        for _, mode, seg in self.layout[1:]:
+            owned = [beam for beam in seg.get("commit", range(mode.m)) if self.host_owned(beam)]
+            seg["commit"] = owned
+
+    def training(self):
+        rng = self.rng
+        if not self.train:
+            return
+        if rng.random() < 0.3:
+            self.spec["lambda"] = rng.choice([0xFFFF, 0xFF00, 0xF000, 0xC000])
+        if rng.random() < 0.2:
+            frame = rng.choice(self.paused_frames())
+            self.spec["lambda_at"] = [{"frame": frame, "value": rng.choice([0xFFF0, 0xFE00, 0xE000])}]
+            self.notes.append("LAMBDA change")
+
+    def refresh(self):
+        """Update boundaries, each waited for at the frame after it so that its commit frame is fixed."""
+        rng = self.rng
+        if not self.train or rng.random() < 0.35:
+            return
+        period = rng.randint(4, 24)
+        m_max = max(mode.m for _, mode, _ in self.layout)
+        beams = [{"angle": rng.randint(-70, 70)} if rng.random() < 0.7 else
+                 {"delays": [round(rng.uniform(-1.5, 1.5), 3) for _ in range(im.ELEM_MAX)]}
+                 for _ in range(m_max)]
+        # One beam of every mode stays solvable, so every boundary starts a refresh.
+        self.free_beam = rng.randrange(min(mode.m for _, mode, _ in self.layout))
+        override = self.held_mask(0.2)
+        freeze = self.held_mask(0.15)
+        self.held = override | freeze
+        refresh = {"update_period": period, "fc_fs": round(rng.uniform(-8, 8), 3), "beams": beams,
+                   "override": override, "freeze": freeze, "wait": []}
+        if rng.random() < 0.4:
+            refresh["eps"] = rng.choice([0x0000, 0x0004, 0x0100, 0x1000])
+        if rng.random() < 0.4:
+            refresh["s_floor"] = rng.choice([0x0000, 0x0001, 0x0040, 0x0800])
+        settle = []
+        boundaries = []
+        for index, (first, mode, seg) in enumerate(self.layout):
+            # Frames before 16 of a mode only count as prepared, and the pause before frame 16
+            # pins the end of the change at egress.
+            start = im.SYN_FRAMES
+            settle.append(first + start)
+            start -= 1
+            for local in range(period, seg["frames"], period):
+                if local <= start:
+                    continue
+                boundaries.append((first + local, mode))
+        if boundaries and boundaries[-1][0] == self.frames - 1:
+            # A refresh of the last frame would have no frame left for its commit.
+            self.layout[-1][2]["frames"] += 1
+            self.frames += 1
+        for frame, mode in boundaries:
+            refresh["wait"].append(frame + 1)
+            self.clocks += refresh_clocks(mode)
+        if settle:
+            refresh["settle_at"] = settle
+        self.spec["refresh"] = refresh
+        self.boundaries = boundaries
+        self.notes.append(f"refresh every {period} frames, {len(refresh['wait'])} waited, "
+                          f"override {override:02X} freeze {freeze:02X}")
+        self.refresh_steps(refresh, boundaries)
+
+    def held_mask(self, chance):
+        return sum(1 << beam for beam in range(8) if beam != self.free_beam and self.rng.random() < chance)
+
+    def refresh_steps(self, refresh, boundaries):
+        rng = self.rng
+        waits = refresh["wait"]
+        masks = []
+        writes = []
+        table = []
+        for wait in waits:
+            _, mode, _ = self.segment_of(wait - 1)
+            long_enough = refresh_clocks(mode) > 3 * frame_clocks(mode) + 2500
+            kinds = ["done"] + (["busy"] if long_enough else [])
+            if rng.random() < 0.25:
+                masks.append({"frame": wait, "when": rng.choice(kinds),
+                              "freeze": self.held_mask(0.2), "override": self.held_mask(0.3)})
+                self.held |= masks[-1]["freeze"] | masks[-1]["override"]
+            if rng.random() < 0.25:
+                writes.append({"frame": wait, "when": rng.choice(kinds), "beam": rng.randrange(mode.m),
+                               "bin": rng.randrange(mode.k), "element": rng.randrange(mode.n)})
+            if long_enough and rng.random() < 0.2:
+                table.append(wait)
+        if masks:
+            self.spec["mask_at"] = masks
+        if writes:
+            self.spec["host_writes"] = writes
+        if table:
+            self.spec["busy_table"] = table
+        if masks or writes or table:
+            self.notes.append(f"{len(masks)} mask changes, {len(writes)} weight writes, "
+                              f"{len(table)} delay writes at refreshes")
+        if rng.random() < 0.4 and waits:
+            # Every dump is waited for before the next boundary, which must not meet it.
+            steps = []
+            later = [frame for frame, _ in boundaries[1:]] + [self.frames]
+            for wait, following in zip(waits, later):
+                _, mode, _ = self.segment_of(wait)
+                need = -(-mode.k * mode.n * mode.m // 32) + 2
+                if wait + need > following or self.segment_of(wait + need - 1)[1] != mode:
+                    break
+                steps.append({"do": "wdump_wait", "at": wait + need if wait + need < self.frames else "end"})
+            else:
+                self.spec["weight_dump"] = {"base": self.base()}
+                self.spec.setdefault("jobs", []).extend(steps)
+                self.notes.append("weight dumps")
+
+    def base(self):
+        return self.rng.randrange(SCAN_BASE_MIN, MEMORY_TOP) & ~0xF
+
+    def error_range(self, item, beats):
+        """SLVERR or DECERR on a few beats inside the job."""
+        rng = self.rng
+        first = rng.randrange(beats)
+        last = min(beats - 1, first + rng.choice([0, 0, 3, 15, 40]))
+        item["errors"] = [first, last, rng.choice([2, 3])]
+        item["expect"] = "error"
+
+    def mid_jobs(self):
+        """A scan or state dump at a pause in the traffic. TRAIN_EN is cleared there, which waits for
+        the array to settle, and set again at a later pause."""
+        rng = self.rng
+        if not self.train or "weight_dump" in self.spec or rng.random() < 0.6:
+            return
+        starts = [first for first, _, _ in self.layout]
+        frames = [frame for frame in self.paused_frames()
+                  if frame - max(first for first in starts if first <= frame) > im.SYN_FRAMES]
+        if not frames:
+            return
+        frame = rng.choice(frames)
+        _, mode, _ = self.segment_of(frame)
+        toggles = [{"frame": frame, "value": 0}]
+        if frame + 2 < self.frames:
+            toggles.append({"frame": rng.randint(frame + 1, self.frames - 1), "value": 1})
+        self.spec["train_en_at"] = toggles
+        if rng.random() < 0.3:
+            self.spec["state_reads"] = [{"frame": frame, "bins": sorted(rng.sample(range(mode.k), 2))}]
+        self.scan_directions()
+        item = self.job(mode)
+        item["at"] = frame
+        self.spec.setdefault("jobs", []).append(item)
+        self.notes.append(f"at frame {frame}: {self.describe(item)}"
+                          + (", state reads" if "state_reads" in self.spec else ""))
+
+    def scan_directions(self):
+        if "scan_setup" not in self.spec:
+            rng = self.rng
+            self.dirs_max = rng.choice([8, 16, 32, 64])
+            self.spec["scan_setup"] = {"angles": [rng.randint(-80, 0), rng.randint(1, 80), self.dirs_max]}
+
+    def job(self, mode, abort=False):
+        rng = self.rng
+        if rng.random() < 0.7:
+            dirs = rng.randint(1, self.dirs_max)
+            summed = rng.random() < 0.4
+            item = {"do": "scan", "dirs": dirs, "sum": int(summed), "base": self.base()}
+            self.clocks += scan_clocks(mode, dirs)
+            beats = sum(count for _, count in scan.jobs(item["base"], mode.k, dirs, summed))
+        else:
+            item = {"do": "sdump", "base": self.base()}
+            beats = dump.state_job(item["base"], mode.n, mode.k)[1]
+            self.clocks += beats * 2 + mode.k * mode.n * mode.n
+        draw = rng.random()
+        if draw < 0.3:
+            self.error_range(item, beats)
+        elif abort and item["do"] == "scan" and draw < 0.45:
+            item["abort"] = rng.choice(["soft_reset", "soft_reset", "prepare", "reset"])
+        if rng.random() < 0.3:
+            item["irq"] = True
+        if rng.random() < 0.3:
+            item["checks"] = True
+        return item
+
+    @staticmethod
+    def describe(item):
+        if item["do"] == "scan":
+            label = f"scan {item['dirs']}{' summed' if item['sum'] else ''}"
+        else:
+            label = "state dump"
+        if "errors" in item:
+            label += f" {'SLVERR' if item['errors'][2] == 2 else 'DECERR'} on beats {item['errors'][0]}-{item['errors'][1]}"
+        if "abort" in item:
+            label += f" aborted by {item['abort']}"
+        return label
+
+    def end_jobs(self):
+        """Scans and state dumps after the traffic, from the settled state of the last mode."""
+        rng = self.rng
+        _, mode, _ = self.layout[-1]
+        if not self.train or rng.random() < 0.3:
+            return
+        self.scan_directions()
+        jobs = self.spec.setdefault("jobs", [])
+        described = []
+        for _ in range(rng.randint(1, 4)):
+            item = self.job(mode, abort=True)
+            jobs.append(item)
+            described.append(self.describe(item))
+            if item.get("abort") == "reset":
+                break
+        self.notes.append("after the traffic: " + ", ".join(described))
+
+    def bench_settings(self):
+        """Input gaps, sink stalls within the egress allowance, AXI readiness and response delay,
+        and a reset in mid-traffic where the scenario has no pause."""
+        rng = self.rng
+        modes = [mode for _, mode, _ in self.layout]
+        if rng.random() < 0.3:
+            self.bench["gap_pct"] = rng.choice([5, 10, 30])
+        stall = rng.random()
+        if stall < 0.5:
+            if all(mode.p >= 4 for mode in modes) and len(modes) == 1:
+                self.spec["sink"] = "random"
+                self.bench["stall_pct"] = rng.choice([10, 25, 40])
+            elif all(mode.p >= 2 for mode in modes):
+                self.bench["stall_longest"] = rng.randint(1, SINK_STALL_LONGEST)
+                self.bench["stall_space"] = SINK_STALL_SPACE
+            else:
+                self.bench["stall_longest"] = rng.randint(1, SINK_ONCE_LONGEST)
+                self.bench["stall_space"] = SINK_STALL_SPACE
+                self.bench["stall_count"] = 1
+        if rng.random() < 0.25:
+            self.bench["axi_ready"] = 1
+        self.bench["axi_bdelay"] = rng.choice([0, 5, 40, 40, 100])
+        pauses = (len(self.layout) > 1 or "commits" in self.spec or "refresh" in self.spec
+                  or "lambda_at" in self.spec or "train_en_at" in self.spec)
+        if not pauses and not self.bench.get("stall_longest") and rng.random() < 0.4:
+            kind = rng.choice(["reset", "soft_reset", "disable"])
+            if self.train and kind != "reset":
+                # The block's skip count decides the state after a restart.
+                self.spec["train_skips"] = {"min": 0, "max": 4}
+            if self.train:
+                self.bench["train_busy"] = 1
+            self.bench["reset_test"] = {"reset": 1, "soft_reset": 2, "disable": 3}[kind]
+            self.notes.append(f"{kind} in mid-traffic")
+        self.notes.append("bench " + " ".join(f"{key}={value}" for key, value in sorted(self.bench.items())))
+
+
+def draw(rng):
+    scenario = Draw(rng)
+    scenario.segments()
+    scenario.training()
+    scenario.refresh()
+    scenario.host_commits()
+    scenario.commits()
+    scenario.mid_jobs()
+    scenario.end_jobs()
+    scenario.bench_settings()
+    scenario.spec["seed"] = rng.randrange(1 << 30)
+    return scenario
+
+
+def generate(seed, out, budget=CLOCK_BUDGET):
+    rng = random.Random(seed)
+    refused = []
+    for attempt in range(TRIES):
+        candidate = draw(rng)
+        if candidate.clocks > budget:
+            refused.append(f"{candidate.clocks} clocks")
+            continue
+        spec = copy.deepcopy(candidate.spec)
+        try:
+            scenario = vectors.Scenario(copy.deepcopy(spec))
+            scenario.run()
+        except (ValueError, im.TableError, im.TimingError, NotImplementedError) as error:
+            refused.append(f"{type(error).__name__}: {error}")
+            continue
+        clocks = candidate.clocks + 4 * scenario.host.writes
+        if clocks > budget:
+            refused.append(f"{clocks} clocks with the host program")
+            continue
+        candidate.clocks = clocks
+        os.makedirs(out, exist_ok=True)
+        scenario.write(out)
+        with open(os.path.join(out, "scenario.json"), "w") as handle:
+            json.dump(spec, handle, indent=1)
+        with open(os.path.join(out, "meta.txt"), "a") as handle:
+            for key, value in sorted(candidate.bench.items()):
+                handle.write(f"{key} {value}\n")
+        print(f"RANDOM SEED {seed} draw {attempt} ({len(refused)} refused), about {candidate.clocks} clocks")
+        for note in candidate.notes:
+            print(f"  {note}")
+        return 0
+    print(f"RANDOM SEED {seed}: no drawn scenario was accepted in {TRIES} draws")
+    for reason in refused[-5:]:
+        print(f"  {reason}")
+    return 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--budget", type=int, default=CLOCK_BUDGET)
+    args = parser.parse_args()
+    return generate(args.seed, args.out, args.budget)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
