@@ -5,6 +5,7 @@ import json
 import os
 import random
 import sys
+from dataclasses import replace
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
@@ -74,11 +75,12 @@ class Draw:
         self.bench = {}
         self.notes = []
         self.clocks = 0
+        self.reset_run = rng.random() < 0.2  # no pause, so a reset can come in mid-traffic
 
     def segments(self):
         rng = self.rng
         train = rng.random() < 0.65
-        count = rng.choice([1, 1, 2, 2, 3])
+        count = 1 if self.reset_run else rng.choice([1, 1, 2, 2, 3])
         segments = []
         previous = None
         for index in range(count):
@@ -138,6 +140,14 @@ class Draw:
         starts = {first for first, _, _ in self.layout}
         return [frame for frame in range(1, self.frames) if frame not in starts]
 
+    def prepared_frames(self):
+        """Frames from a PREPARE ahead of a mode to its start, which hold commits, jobs and boundaries."""
+        prepared = set()
+        for first, _, seg in self.layout:
+            if "prepare_at" in seg:
+                prepared |= set(range(seg["prepare_at"], first + 1))
+        return prepared
+
     def segment_of(self, frame):
         for first, mode, seg in reversed(self.layout):
             if frame >= first:
@@ -153,12 +163,19 @@ class Draw:
             if "prepare_at" in seg:
                 prepared |= set(range(seg["prepare_at"], first + 1))
         frames = [frame for frame in self.paused_frames() if frame not in prepared]
+        if self.reset_run:
+            frames = []
         for frame in rng.sample(frames, min(len(frames), rng.randint(0, 3))):
-            _, mode, _ = self.segment_of(frame)
+            first, mode, seg = self.segment_of(frame)
             allowed = [beam for beam in range(mode.m) if self.host_owned(beam)]
             if not allowed:
                 continue
             beams = sorted(rng.sample(allowed, rng.randint(1, len(allowed))))
+            if first != self.layout[-1][0] and rng.random() < 0.6:
+                # The valid beams stay in one bank for the next PREPARE.
+                beams = [beam for beam in seg.get("commit", range(mode.m)) if beam in allowed]
+                if not beams:
+                    continue
             commits.append({"frame": frame, "beams": beams, "weights": rng.choice(WEIGHT_KINDS)})
         if commits:
             self.spec["commits"] = sorted(commits, key=lambda item: item["frame"])
@@ -186,7 +203,7 @@ class Draw:
             return
         if rng.random() < 0.3:
             self.spec["lambda"] = rng.choice([0xFFFF, 0xFF00, 0xF000, 0xC000])
-        if rng.random() < 0.2:
+        if rng.random() < 0.2 and not self.reset_run:
             frame = rng.choice(self.paused_frames())
             self.spec["lambda_at"] = [{"frame": frame, "value": rng.choice([0xFFF0, 0xFE00, 0xE000])}]
             self.notes.append("LAMBDA change")
@@ -212,6 +229,10 @@ class Draw:
             refresh["eps"] = rng.choice([0x0000, 0x0004, 0x0100, 0x1000])
         if rng.random() < 0.4:
             refresh["s_floor"] = rng.choice([0x0000, 0x0001, 0x0040, 0x0800])
+        if len(self.layout) == 1 and (rng.random() < 0.4 or self.reset_run) and self.refresh_traffic(refresh):
+            return
+        if self.reset_run:
+            return
         settle = []
         boundaries = []
         for index, (first, mode, seg) in enumerate(self.layout):
@@ -221,7 +242,7 @@ class Draw:
             settle.append(first + start)
             start -= 1
             for local in range(period, seg["frames"], period):
-                if local <= start:
+                if local <= start or first + local in self.prepared_frames():
                     continue
                 boundaries.append((first + local, mode))
         if boundaries and boundaries[-1][0] == self.frames - 1:
@@ -238,6 +259,35 @@ class Draw:
         self.notes.append(f"refresh every {period} frames, {len(refresh['wait'])} waited, "
                           f"override {override:02X} freeze {freeze:02X}")
         self.refresh_steps(refresh, boundaries)
+
+    def refresh_traffic(self, refresh):
+        """Refreshes while the traffic runs on, so the commit may ride any frame of a window. The
+        input is slowed so that the window stays short, and R keeps to one selected frame per
+        refresh, so no frame is skipped."""
+        rng = self.rng
+        first, mode, seg = self.layout[0]
+        if mode.k > 32 or mode.n > 8:
+            return False
+        p = max(rng.choice([16, 32, 64]), mode.columns)
+        clocks = mode.hop * p
+        window = -(-2 * refresh_clocks(mode) // clocks) + 2
+        r = max(mode.r, -(-2 * refresh_clocks(mode) // clocks))
+        mode = replace(mode, p=p, r=r)
+        if im.legality(mode):
+            return False
+        period = window + im.SYN_FRAMES - 1 + rng.randint(0, 6)
+        count = rng.randint(1, 2)
+        seg.update({"p": p, "r": r, "frames": period * count + window + im.SYN_FRAMES + rng.randint(0, 4)})
+        self.layout[0] = (first, mode, seg)
+        self.frames = seg["frames"]
+        self.clocks = seg["frames"] * clocks
+        refresh.pop("wait")
+        refresh.update({"update_period": period, "window": window, "counts": {"min_refreshes": count}})
+        self.spec["refresh"] = refresh
+        self.notes[0] = f"mode N{mode.n} K{mode.k} M{mode.m} P{p} R{r} x{seg['frames']}"
+        self.notes.append(f"refresh under traffic every {period} frames, window {window}, "
+                          f"override {refresh['override']:02X} freeze {refresh['freeze']:02X}")
+        return True
 
     def held_mask(self, chance):
         return sum(1 << beam for beam in range(8) if beam != self.free_beam and self.rng.random() < chance)
@@ -300,11 +350,12 @@ class Draw:
         """A scan or state dump at a pause in the traffic. TRAIN_EN is cleared there, which waits for
         the array to settle, and set again at a later pause."""
         rng = self.rng
-        if not self.train or "weight_dump" in self.spec or rng.random() < 0.6:
+        if not self.train or "weight_dump" in self.spec or rng.random() < 0.6 or self.reset_run:
             return
         starts = [first for first, _, _ in self.layout]
         frames = [frame for frame in self.paused_frames()
-                  if frame - max(first for first in starts if first <= frame) > im.SYN_FRAMES]
+                  if frame - max(first for first in starts if first <= frame) > im.SYN_FRAMES
+                  and frame not in self.prepared_frames()]
         if not frames:
             return
         frame = rng.choice(frames)
@@ -380,6 +431,89 @@ class Draw:
                 break
         self.notes.append("after the traffic: " + ", ".join(described))
 
+    def illegal_mode(self):
+        """A mode that breaks one of rules 1 to 8, as MODE0 and MODE1 fields can hold it."""
+        rng = self.rng
+        while True:
+            mode = Mode(n=rng.randint(0, 31), klog=rng.randint(0, 7), m=rng.randint(0, 15),
+                        p=rng.choice([0, 1, 2, 3, 4, 4096, 4097, 8191]))
+            if im.legality(mode):
+                return mode
+
+    def commands(self):
+        """Refused mode commands before the first mode and at pauses, with the model's reason."""
+        rng = self.rng
+        if rng.random() < 0.3:
+            checks = []
+            for _ in range(rng.randint(1, 4)):
+                mode = self.illegal_mode()
+                checks.append({"n": mode.n, "klog": mode.klog, "m": mode.m, "p": mode.p, "r": 1, "train": 0,
+                               "cmd": rng.choice([1, 2, 3]), "code": im.legality(mode)})
+            self.spec["illegal"] = checks
+            self.notes.append(f"{len(checks)} refused commands before the first mode")
+        if rng.random() < 0.3 and not self.reset_run:
+            prepared = set()
+            for first, _, seg in self.layout:
+                if "prepare_at" in seg:
+                    prepared |= set(range(seg["prepare_at"], first + 1))
+            frames = [frame for frame in self.paused_frames() if frame not in prepared]
+            rejects = []
+            for frame in rng.sample(frames, min(len(frames), rng.randint(1, 3))):
+                mode = self.illegal_mode()
+                rejects.append({"frame": frame, "n": mode.n, "klog": mode.klog, "m": mode.m, "p": mode.p,
+                                "cmd": 2, "code": im.legality(mode)})
+            self.spec["rejects"] = rejects
+            self.notes.append(f"{len(rejects)} refused commits at pauses")
+
+    def tables(self):
+        """Mode changes that keep the tables, shadow writes while a change is in flight and weight
+        writes outside the mode."""
+        rng = self.rng
+        kept = 0
+        for (_, before, _), (first, mode, seg) in zip(self.layout, self.layout[1:]):
+            if mode.k == before.k and mode.n <= before.n and "prepare_at" not in seg and rng.random() < 0.4:
+                seg["swap"] = False
+                kept += 1
+        busy = []
+        for first, _, seg in self.layout[1:]:
+            if rng.random() < 0.3:
+                busy.append(first + rng.randint(1, im.SYN_FRAMES - 2))
+        if busy:
+            self.spec["shadow_busy"] = busy
+        _, mode, _ = self.layout[0]
+        if rng.random() < 0.2:
+            self.spec["bad_writes"] = [{"beam": rng.randint(mode.m, 7) if mode.m < 8 else 0,
+                                        "bin": rng.randrange(im.K_MAX), "element": rng.randrange(im.ELEM_MAX)}]
+        if kept or busy or "bad_writes" in self.spec:
+            self.notes.append(f"{kept} changes keep the tables, {len(busy)} shadow writes in flight, "
+                              f"{len(self.spec.get('bad_writes', []))} weight writes outside the mode")
+
+    def ingress(self):
+        """Junk beats ahead of the first frame sync and flipped tuser bits."""
+        rng = self.rng
+        _, mode, _ = self.layout[0]
+        if rng.random() < 0.3:
+            self.spec["lead"] = [rng.randint(0, 6) for _ in range(im.LANES)]
+        if rng.random() < 0.25:
+            faults = {}
+            for _ in range(rng.randint(1, 6)):
+                frame = rng.randrange(1, self.frames)
+                first, mode, _ = self.segment_of(frame)
+                if frame == first:
+                    continue
+                snapshot = rng.randrange(mode.hop)
+                column = rng.randrange(mode.columns)
+                used = [lane for lane in range(im.LANES) if 4 * column + lane < mode.n]
+                lanes = sorted(rng.sample(used, rng.randint(1, len(used))))
+                faults.setdefault((frame, snapshot, column), set()).update(lanes)
+            self.spec["sync_faults"] = [{"frame": frame, "snapshot": snapshot, "column": column,
+                                         "lanes": sorted(lanes)}
+                                        for (frame, snapshot, column), lanes in sorted(faults.items())]
+            if not faults:
+                return
+            self.spec["sync_errors"] = len(faults)
+            self.notes.append(f"{len(faults)} sync faults")
+
     def bench_settings(self):
         """Input gaps, sink stalls within the egress allowance, AXI readiness and response delay,
         and a reset in mid-traffic where the scenario has no pause."""
@@ -392,6 +526,8 @@ class Draw:
             if all(mode.p >= 4 for mode in modes) and len(modes) == 1:
                 self.spec["sink"] = "random"
                 self.bench["stall_pct"] = rng.choice([10, 25, 40])
+            elif self.reset_run:
+                pass
             elif all(mode.p >= 2 for mode in modes):
                 self.bench["stall_longest"] = rng.randint(1, SINK_STALL_LONGEST)
                 self.bench["stall_space"] = SINK_STALL_SPACE
@@ -402,13 +538,18 @@ class Draw:
         if rng.random() < 0.25:
             self.bench["axi_ready"] = 1
         self.bench["axi_bdelay"] = rng.choice([0, 5, 40, 40, 100])
-        pauses = (len(self.layout) > 1 or "commits" in self.spec or "refresh" in self.spec
-                  or "lambda_at" in self.spec or "train_en_at" in self.spec)
-        if not pauses and not self.bench.get("stall_longest") and rng.random() < 0.4:
+        keys = ("commits", "lambda_at", "train_en_at", "rejects", "shadow_busy", "mask_at", "host_writes")
+        pauses = (len(self.layout) > 1 or any(key in self.spec for key in keys)
+                  or "wait" in self.spec.get("refresh", {}))
+        if not pauses and not self.bench.get("stall_longest") and self.reset_run:
+            # Kept only when the host program has no pause, see generate.
             kind = rng.choice(["reset", "soft_reset", "disable"])
-            if self.train and kind != "reset":
+            if "window" in self.spec.get("refresh", {}):
+                self.bench["refresh_busy"] = 1
+            _, mode, seg = self.layout[0]
+            if self.train and "refresh" not in self.spec:
                 # The block's skip count decides the state after a restart.
-                self.spec["train_skips"] = {"min": 0, "max": 4}
+                self.spec["train_skips"] = {"min": 0, "max": max(0, min(4, seg["frames"] // mode.r - 2))}
             if self.train:
                 self.bench["train_busy"] = 1
             self.bench["reset_test"] = {"reset": 1, "soft_reset": 2, "disable": 3}[kind]
@@ -425,9 +566,36 @@ def draw(rng):
     scenario.commits()
     scenario.mid_jobs()
     scenario.end_jobs()
+    scenario.commands()
+    scenario.tables()
+    scenario.ingress()
     scenario.bench_settings()
     scenario.spec["seed"] = rng.randrange(1 << 30)
     return scenario
+
+
+def watch_banks(model):
+    """Refuse a PREPARE that finds valid beams in both banks. The block then copies a frame before
+    LAYOUT_READY rises, and the host program polls it while the source is paused."""
+    gen = [0] * im.BEAM_MAX
+    flip_ready = model.flip_ready
+    prepare = model.prepare
+
+    def flip_tracked():
+        flipped = flip_ready()
+        for beam in range(im.BEAM_MAX):
+            gen[beam] ^= flipped >> beam & 1
+        return flipped
+
+    def prepare_checked(mode):
+        banks = {gen[beam] for beam in range(im.BEAM_MAX) if model.beam_valid[beam]}
+        if len(banks) > 1:
+            raise ValueError("PREPARE with valid beams in both banks")
+        gen[:] = [banks.pop() if banks else 0] * im.BEAM_MAX
+        prepare(mode)
+
+    model.flip_ready = flip_tracked
+    model.prepare = prepare_checked
 
 
 def generate(seed, out, budget=CLOCK_BUDGET):
@@ -441,9 +609,13 @@ def generate(seed, out, budget=CLOCK_BUDGET):
         spec = copy.deepcopy(candidate.spec)
         try:
             scenario = vectors.Scenario(copy.deepcopy(spec))
+            watch_banks(scenario.model)
             scenario.run()
         except (ValueError, im.TableError, im.TimingError, NotImplementedError) as error:
             refused.append(f"{type(error).__name__}: {error}")
+            continue
+        if "reset_test" in candidate.bench and any(line.startswith("AT ") for line in scenario.host.lines):
+            refused.append("reset in mid-traffic with a paused source")
             continue
         clocks = candidate.clocks + 4 * scenario.host.writes
         if clocks > budget:

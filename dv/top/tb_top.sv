@@ -1706,6 +1706,7 @@ module tb_top;
     if (meta.exists("axi_ready")) u_mem.always_ready = meta["axi_ready"] != 0;
     if (meta.exists("axi_bdelay")) u_mem.b_delay_max = int'(meta["axi_bdelay"]);
     if (meta.exists("train_busy")) train_busy = 1'b1;
+    if (meta.exists("refresh_busy")) refresh_busy = 1'b1;
     if (meta.exists("reset_test"))
       case (meta["reset_test"])
         1: test_name = "reset";
