@@ -543,7 +543,7 @@ class Draw:
                   or "wait" in self.spec.get("refresh", {}))
         if not pauses and not self.bench.get("stall_longest") and self.reset_run:
             # Kept only when the host program has no pause, see generate.
-            kind = rng.choice(["reset", "soft_reset", "disable"])
+            kind = rng.choice(["reset", "soft_reset", "disable", "overflow"])
             if "window" in self.spec.get("refresh", {}):
                 self.bench["refresh_busy"] = 1
             _, mode, seg = self.layout[0]
@@ -552,7 +552,14 @@ class Draw:
                 self.spec["train_skips"] = {"min": 0, "max": max(0, min(4, seg["frames"] // mode.r - 2))}
             if self.train:
                 self.bench["train_busy"] = 1
-            self.bench["reset_test"] = {"reset": 1, "soft_reset": 2, "disable": 3}[kind]
+            self.bench["reset_test"] = {"reset": 1, "soft_reset": 2, "disable": 3, "overflow": 4}[kind]
+            if kind == "overflow":
+                # Enough output beats arrive in the window to overflow a lane's FIFO.
+                self.bench["stall_window"] = 200 * max(mode.p, mode.columns) + rng.randint(200, 800)
+                self.bench.pop("stall_pct", None)
+                self.spec["sink"] = "full"
+                self.bench.pop("refresh_busy", None)
+                self.bench.pop("train_busy", None)
             self.notes.append(f"{kind} in mid-traffic")
         self.notes.append("bench " + " ".join(f"{key}={value}" for key, value in sorted(self.bench.items())))
 

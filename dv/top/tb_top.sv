@@ -1707,11 +1707,13 @@ module tb_top;
     if (meta.exists("axi_bdelay")) u_mem.b_delay_max = int'(meta["axi_bdelay"]);
     if (meta.exists("train_busy")) train_busy = 1'b1;
     if (meta.exists("refresh_busy")) refresh_busy = 1'b1;
+    if (meta.exists("stall_window")) stall_window = int'(meta["stall_window"]);
     if (meta.exists("reset_test"))
       case (meta["reset_test"])
         1: test_name = "reset";
         2: test_name = "soft_reset";
-        default: test_name = "disable";
+        3: test_name = "disable";
+        default: test_name = "overflow";
       endcase
     if (meta.exists("stall_longest"))
       for (int lane = 0; lane < LANES; lane++) begin
