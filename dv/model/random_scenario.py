@@ -311,6 +311,13 @@ class Draw:
                                "bin": rng.randrange(mode.k), "element": rng.randrange(mode.n)})
             if long_enough and rng.random() < 0.2:
                 table.append(wait)
+        if rng.random() < 0.3:
+            delays = []
+            for frame in sorted(rng.sample(waits, min(len(waits), rng.randint(1, 3)))):
+                delays.append({"frame": frame, "row": rng.randrange(im.BEAM_MAX), "element": rng.randrange(im.ELEM_MAX),
+                               "value": rng.randrange(-(1 << 17), 1 << 17)})
+            self.spec["delay_writes"] = delays
+            self.notes.append(f"{len(delays)} steering delay writes after refreshes")
         if masks:
             self.spec["mask_at"] = masks
         if writes:
@@ -581,6 +588,26 @@ def draw(rng):
     return scenario
 
 
+class RandomScenario(vectors.Scenario):
+    """The vector writer's scenario with delay table writes at pauses between refreshes
+    (delay_writes: frame, row, element, value)."""
+
+    def refresh_pauses(self):
+        return super().refresh_pauses() | {item["frame"] for item in self.spec.get("delay_writes", [])}
+
+    def refresh_steps(self, frame, local, seg, mode):
+        super().refresh_steps(frame, local, seg, mode)
+        host = self.host
+        for item in self.spec.get("delay_writes", []):
+            if item["frame"] != frame:
+                continue
+            host.w(im.TBL_SEL, im.TBL_DELAY)
+            host.w(im.TBL_ADDR, im.delay_addr(item["row"], item["element"]))
+            host.w(im.TBL_DATA, item["value"] & 0xFFFFFF)
+            host.w(im.TBL_ADDR, im.delay_addr(item["row"], item["element"]))
+            host.r(im.TBL_DATA)
+
+
 def watch_banks(model):
     """Refuse a PREPARE that finds valid beams in both banks. The block then copies a frame before
     LAYOUT_READY rises, and the host program polls it while the source is paused."""
@@ -615,7 +642,7 @@ def generate(seed, out, budget=CLOCK_BUDGET):
             continue
         spec = copy.deepcopy(candidate.spec)
         try:
-            scenario = vectors.Scenario(copy.deepcopy(spec))
+            scenario = RandomScenario(copy.deepcopy(spec))
             watch_banks(scenario.model)
             scenario.run()
         except (ValueError, im.TableError, im.TimingError, NotImplementedError) as error:
@@ -629,13 +656,8 @@ def generate(seed, out, budget=CLOCK_BUDGET):
             refused.append(f"{clocks} clocks with the host program")
             continue
         candidate.clocks = clocks
-        os.makedirs(out, exist_ok=True)
-        scenario.write(out)
-        with open(os.path.join(out, "scenario.json"), "w") as handle:
-            json.dump(spec, handle, indent=1)
-        with open(os.path.join(out, "meta.txt"), "a") as handle:
-            for key, value in sorted(candidate.bench.items()):
-                handle.write(f"{key} {value}\n")
+        spec["bench"] = candidate.bench
+        write(scenario, spec, out)
         print(f"RANDOM SEED {seed} draw {attempt} ({len(refused)} refused), about {candidate.clocks} clocks")
         for note in candidate.notes:
             print(f"  {note}")
@@ -646,12 +668,40 @@ def generate(seed, out, budget=CLOCK_BUDGET):
     return 1
 
 
+def write(scenario, spec, out):
+    """Vectors, the scenario with its bench settings, and the settings as meta.txt lines."""
+    os.makedirs(out, exist_ok=True)
+    scenario.write(out)
+    with open(os.path.join(out, "scenario.json"), "w") as handle:
+        json.dump(spec, handle, indent=1)
+    with open(os.path.join(out, "meta.txt"), "a") as handle:
+        for key, value in sorted(spec.get("bench", {}).items()):
+            handle.write(f"{key} {value}\n")
+
+
+def replay(path, out):
+    """A scenario drawn earlier, kept in dv/tests/cases so that a generator change leaves it alone."""
+    with open(path) as handle:
+        spec = json.load(handle)
+    scenario = RandomScenario(copy.deepcopy(spec))
+    scenario.run()
+    write(scenario, spec, out)
+    print(f"RANDOM SCENARIO {os.path.basename(path)}, bench "
+          + " ".join(f"{key}={value}" for key, value in sorted(spec.get("bench", {}).items())))
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--seed", type=int, required=True)
+    parser.add_argument("--seed", type=int)
+    parser.add_argument("--replay", help="a scenario.json written by an earlier draw")
     parser.add_argument("--out", required=True)
     parser.add_argument("--budget", type=int, default=CLOCK_BUDGET)
     args = parser.parse_args()
+    if args.replay:
+        return replay(args.replay, args.out)
+    if args.seed is None:
+        parser.error("--seed or --replay is required")
     return generate(args.seed, args.out, args.budget)
 
 

@@ -158,3 +158,62 @@ start (48 on) is one of them. A group's state then depends only on
 how many frames trained before it, and the model writes each group's image for
 a window of counts. `top_scan_refresh` clears TRAIN_EN before its scan, so the
 refresh at the boundary of frame 25 and the scan both see one state.
+
+## Random scenarios
+
+`dv/model/random_scenario.py --seed S --out DIR` draws a whole scenario from one
+seed with Python's `random`, checks it on the model and writes the vectors, the
+drawn `scenario.json` and a summary of what it drew. A draw that the vector
+writer refuses (a boundary whose outcome depends on timing, a pause that can
+never end, a weight that was never written) is dropped and the next one drawn
+from the same generator, so the seed still fixes the run. The testbench takes
+its own random draws from `+seed`, which the tests set to the same seed.
+
+The draw covers:
+
+- one to three legal modes of N, K, M, P and R, each at least 16 frames long,
+  with unity, random, steered or near-full-scale weights per beam, unity or
+  random calibration, muted elements or zeroed bins, PREPARE ahead of the
+  change, and changes that keep the tables;
+- host weight commits of beam subsets at pauses, refused commands before the
+  first mode and at pauses, shadow table writes while a change is in flight,
+  weight writes outside the mode, junk beats ahead of the first sync and
+  flipped tuser bits;
+- training with LAMBDA set at the start or changed at a pause, and state reads
+  at a pause;
+- update boundaries with random periods, freeze and override masks, EPS,
+  S_FLOOR and steering rows, each boundary waited for at the frame after it,
+  with mask changes, weight writes and delay table accesses timed into or after
+  the refresh, and weight dumps after each commit;
+- refreshes under traffic in one slow mode, with the commit checked over a
+  window of frames;
+- scans (per bin or summed, 1 to 64 directions) and state dumps at a pause with
+  TRAIN_EN cleared, or after the traffic, with SLVERR or DECERR on a range of
+  beats, the interrupt pin, refused second requests, and aborts by PREPARE,
+  soft reset or reset;
+- input gaps, sink stalls within the allowance of the slowest mode (or random
+  stalls at P >= 4), AXI ready always high or random, and response delays of 0
+  to 100 clocks;
+- a reset, soft reset, ENABLE clear or egress overflow in mid-traffic, in runs
+  without a pause.
+
+The bench settings reach the testbench as extra `meta.txt` lines:
+
+| Key | Meaning |
+| --- | --- |
+| `gap_pct` | Input gap percentage of every lane |
+| `stall_pct` | Random sink stall percentage |
+| `stall_longest`, `stall_space`, `stall_count` | Sink stalls of 1 to `stall_longest` clocks per lane, 1 to 3 times `stall_space` clocks apart, at most `stall_count` of them |
+| `axi_ready`, `axi_bdelay` | As `+axi_ready` and `+axi_bdelay` |
+| `reset_test` | 1 reset, 2 soft reset, 3 ENABLE clear, 4 overflow, as `+test=` |
+| `train_busy`, `refresh_busy`, `stall_window` | As the plusargs of the same names |
+
+The `scenario.json` of a run also holds the bench settings under `bench`, and
+`random_scenario.py --replay FILE --out DIR` writes the same run again.
+
+`make regress COUNT=n` draws n new seeds and runs them two at a time, printing
+each seed and its verdict. The `top_rand_<seed>` tests of `dv/top/manifest.toml`
+draw fixed seeds. A change to the generator changes what every seed draws, so
+a seed that fails is kept as `dv/tests/cases/rand_<seed>.json` and replayed by
+a `top_rand_<seed>` test with `known_issue = true`, which a later generator
+change leaves alone.
