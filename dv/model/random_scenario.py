@@ -97,7 +97,7 @@ class Draw:
                 seg["commit"] = sorted(rng.sample(range(mode.m), rng.randint(1, mode.m)))
             if rng.random() < 0.15:
                 seg["cal_set"] = [self.cal_set(mode)]
-            if index and rng.random() < 0.25:
+            if index and segments[-1][2]["frames"] > im.SYN_FRAMES + 1 and rng.random() < 0.25:
                 # The previous change must have ended at egress first.
                 seg["prepare_at"] = segments[-1][0] + rng.randint(im.SYN_FRAMES, segments[-1][2]["frames"] - 1)
             first = segments[-1][0] + segments[-1][2]["frames"] if segments else 0
@@ -365,6 +365,8 @@ class Draw:
                   and frame not in self.prepared_frames()]
         if not frames:
             return
+        if "wait" in self.spec.get("refresh", {}) and rng.random() < 0.5 and self.preempted_scan(frames):
+            return
         frame = rng.choice(frames)
         _, mode, _ = self.segment_of(frame)
         toggles = [{"frame": frame, "value": 0}]
@@ -380,10 +382,41 @@ class Draw:
         self.notes.append(f"at frame {frame}: {self.describe(item)}"
                           + (", state reads" if "state_reads" in self.spec else ""))
 
-    def scan_directions(self):
+    def preempted_scan(self, frames):
+        """A scan started a few frames ahead of a boundary and long enough to be running there, so
+        that the refresh takes the array in mid-scan. TRAIN_EN is cleared at the start, so the scan
+        and the refresh see one state."""
+        rng = self.rng
+        for boundary, mode in rng.sample(self.boundaries, len(self.boundaries)):
+            first, _, seg = self.segment_of(boundary)
+            start = boundary - rng.randint(1, 3)
+            end = boundary + 2
+            if start not in frames or end >= first + seg["frames"]:
+                continue
+            if any(start < other < end for other, _ in self.boundaries if other != boundary):
+                continue
+            needed = 3 * (boundary - start + 1) * frame_clocks(mode) + 2000
+            dirs = -(-2 * needed // (mode.k * (mode.n + 6)))
+            if dirs > 64:
+                continue
+            self.scan_directions(64)
+            dirs = rng.randint(dirs, 64)
+            item = {"do": "scan", "dirs": dirs, "sum": rng.randint(0, 1), "base": self.base(), "at": start,
+                    "wait": False}
+            self.clocks += scan_clocks(mode, dirs)
+            self.spec.setdefault("jobs", []).extend([item, {"do": "scan_wait", "at": end}])
+            toggles = [{"frame": start, "value": 0}]
+            if end + 1 < self.frames:
+                toggles.append({"frame": rng.randint(end + 1, self.frames - 1), "value": 1})
+            self.spec["train_en_at"] = toggles
+            self.notes.append(f"at frame {start}: {self.describe(item)} into the boundary of frame {boundary}")
+            return True
+        return False
+
+    def scan_directions(self, count=None):
         if "scan_setup" not in self.spec:
             rng = self.rng
-            self.dirs_max = rng.choice([8, 16, 32, 64])
+            self.dirs_max = count or rng.choice([8, 16, 32, 64])
             self.spec["scan_setup"] = {"angles": [rng.randint(-80, 0), rng.randint(1, 80), self.dirs_max]}
 
     def job(self, mode, abort=False):
