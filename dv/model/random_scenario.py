@@ -590,7 +590,8 @@ class Draw:
             if self.train and "refresh" not in self.spec:
                 # The block's skip count decides the state after a restart.
                 self.spec["train_skips"] = {"min": 0, "max": max(0, min(4, seg["frames"] // mode.r - 2))}
-            if self.train:
+            if self.train and "refresh_busy" not in self.bench:
+                # A wait for a retired row could let the refresh end before the reset.
                 self.bench["train_busy"] = 1
             self.bench["reset_test"] = {"reset": 1, "soft_reset": 2, "disable": 3, "overflow": 4}[kind]
             if kind == "overflow":

@@ -1465,8 +1465,11 @@ module tb_top;
   // RESET
   // rst_n is asserted a quarter period after a falling edge and released on a
   // falling edge, so the two synchronizer edges follow at known times.
+  // Reset falls a quarter clock after a rising edge. The sources sample tready
+  // at the falling edge, and one that saw it high just before reset would count
+  // a beat that the block never took.
   task automatic assert_reset();
-    @(negedge clk);
+    @(posedge clk);
     #(PERIOD / 4.0);
     bus.rst_n = 1'b0;
   endtask
