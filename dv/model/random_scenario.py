@@ -63,6 +63,11 @@ def refresh_clocks(mode):
     return mode.k * cells // 6 + 1000
 
 
+def dump_frames(mode):
+    """Frames a weight dump may take, one for every 32 weights."""
+    return -(-mode.k * mode.n * mode.m // 32) + 2
+
+
 def scan_clocks(mode, dirs):
     return dirs * mode.k * (mode.n + 6) // 2 + 2000
 
@@ -214,6 +219,10 @@ class Draw:
         if not self.train or rng.random() < 0.35:
             return
         period = rng.randint(4, 24)
+        self.dump_weights = rng.random() < 0.5
+        if self.dump_weights:
+            # Each weight dump is waited for before the next boundary.
+            period = max(period, max(dump_frames(mode) for _, mode, _ in self.layout) + 2)
         m_max = max(mode.m for _, mode, _ in self.layout)
         beams = [{"angle": rng.randint(-70, 70)} if rng.random() < 0.7 else
                  {"delays": [round(rng.uniform(-1.5, 1.5), 3) for _ in range(im.ELEM_MAX)]}
@@ -233,18 +242,26 @@ class Draw:
             return
         if self.reset_run:
             return
+        changes = {}
+        if rng.random() < 0.3:
+            for frame in rng.sample(self.paused_frames(), 2):
+                changes[frame] = rng.choice([0, period, rng.randint(period, 2 * period)])
+            refresh["period_at"] = [{"frame": frame, "value": value} for frame, value in sorted(changes.items())]
         settle = []
         boundaries = []
-        for index, (first, mode, seg) in enumerate(self.layout):
-            # Frames before 16 of a mode only count as prepared, and the pause before frame 16
-            # pins the end of the change at egress.
-            start = im.SYN_FRAMES
-            settle.append(first + start)
-            start -= 1
-            for local in range(period, seg["frames"], period):
-                if local <= start or first + local in self.prepared_frames():
+        now = period
+        for first, mode, seg in self.layout:
+            # Boundaries before frame 16 of a mode only count as prepared, and the pause before
+            # frame 16 pins the end of the change at egress.
+            settle.append(first + im.SYN_FRAMES)
+            last = 0
+            for local in range(seg["frames"]):
+                now = changes.get(first + local, now)
+                if not now or local - last < now:
                     continue
-                boundaries.append((first + local, mode))
+                last = local
+                if local >= im.SYN_FRAMES and first + local not in self.prepared_frames():
+                    boundaries.append((first + local, mode))
         if boundaries and boundaries[-1][0] == self.frames - 1:
             # A refresh of the last frame would have no frame left for its commit.
             self.layout[-1][2]["frames"] += 1
@@ -257,7 +274,8 @@ class Draw:
         self.spec["refresh"] = refresh
         self.boundaries = boundaries
         self.notes.append(f"refresh every {period} frames, {len(refresh['wait'])} waited, "
-                          f"override {override:02X} freeze {freeze:02X}")
+                          f"override {override:02X} freeze {freeze:02X}"
+                          + (f", period changes {changes}" if changes else ""))
         self.refresh_steps(refresh, boundaries)
 
     def refresh_traffic(self, refresh):
@@ -327,13 +345,13 @@ class Draw:
         if masks or writes or table:
             self.notes.append(f"{len(masks)} mask changes, {len(writes)} weight writes, "
                               f"{len(table)} delay writes at refreshes")
-        if rng.random() < 0.4 and waits:
+        if self.dump_weights and waits:
             # Every dump is waited for before the next boundary, which must not meet it.
             steps = []
             later = [frame for frame, _ in boundaries[1:]] + [self.frames]
             for wait, following in zip(waits, later):
                 _, mode, _ = self.segment_of(wait)
-                need = -(-mode.k * mode.n * mode.m // 32) + 2
+                need = dump_frames(mode)
                 if wait + need > following or self.segment_of(wait + need - 1)[1] != mode:
                     break
                 steps.append({"do": "wdump_wait", "at": wait + need if wait + need < self.frames else "end"})
