@@ -90,6 +90,10 @@ class Draw:
         previous = None
         for index in range(count):
             mode = draw_mode(rng, train, previous)
+            if train and self.reset_run:
+                # Training at the legal maximum keeps the array busy when the reset comes. The
+                # skip count after the restart is read from the block.
+                mode = replace(mode, r=max(1, -(-2 * t_row(mode.n) // mode.p)))
             last = index == count - 1
             frames = rng.randint(20 if last else 16, 44)
             seg = {"n": mode.n, "k": mode.k, "m": mode.m, "p": mode.p, "frames": frames,
@@ -608,8 +612,10 @@ class Draw:
             if self.train and "refresh" not in self.spec:
                 # The block's skip count decides the state after a restart.
                 self.spec["train_skips"] = {"min": 0, "max": max(0, min(4, seg["frames"] // mode.r - 2))}
-            if self.train and "refresh_busy" not in self.bench:
-                # A wait for a retired row could let the refresh end before the reset.
+            # The testbench waits at most about 1,000 clocks for a retired row, and a wait for
+            # one could let a refresh end before the reset.
+            gap = mode.r * frame_clocks(mode) - mode.k * t_row(mode.n) // 2
+            if self.train and "refresh_busy" not in self.bench and gap < 600:
                 self.bench["train_busy"] = 1
             self.bench["reset_test"] = {"reset": 1, "soft_reset": 2, "disable": 3, "overflow": 4}[kind]
             if kind == "overflow":
