@@ -14,7 +14,7 @@ TOP_FILES = ["dv/top/ib_top_if.sv", "dv/top/ib_top_tb_pkg.sv", "dv/top/ib_axi_me
 
 def entry(seed):
     return {
-        "name": f"top_rand_{seed}",
+        "name": f"regress_{seed}",
         "top": "tb_top",
         "filelists": ["rtl/ib_top.f", "rtl/ib_chk.f"],
         "files": TOP_FILES,
@@ -44,7 +44,7 @@ def main():
         for job in concurrent.futures.as_completed(jobs):
             _, verdict = job.result()
             failed += verdict != "PASS"
-            log = os.path.join(build, f"top_rand_{jobs[job]}", "run.log")
+            log = os.path.join(build, f"regress_{jobs[job]}", "run.log")
             print(f"SEED {jobs[job]:<11d} {verdict:28s} {log}", flush=True)
     print(f"{len(seeds) - failed} passed, {failed} failed")
     return 1 if failed else 0

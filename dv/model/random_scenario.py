@@ -424,7 +424,7 @@ class Draw:
             self.scan_directions(64)
             dirs = rng.randint(dirs, 64)
             item = {"do": "scan", "dirs": dirs, "sum": rng.randint(0, 1), "base": self.base(), "at": start,
-                    "wait": False}
+                    "wait": False, "limit": 20 * scan_clocks(mode, dirs) + 50000 + 2 * refresh_clocks(mode)}
             self.clocks += scan_clocks(mode, dirs)
             self.spec.setdefault("jobs", []).extend([item, {"do": "scan_wait", "at": end}])
             toggles = [{"frame": start, "value": 0}]
@@ -446,7 +446,8 @@ class Draw:
         if rng.random() < 0.7:
             dirs = rng.randint(1, self.dirs_max)
             summed = rng.random() < 0.4
-            item = {"do": "scan", "dirs": dirs, "sum": int(summed), "base": self.base()}
+            item = {"do": "scan", "dirs": dirs, "sum": int(summed), "base": self.base(),
+                    "limit": 20 * scan_clocks(mode, dirs) + 50000}
             self.clocks += scan_clocks(mode, dirs)
             beats = sum(count for _, count in scan.jobs(item["base"], mode.k, dirs, summed))
         else:
@@ -556,7 +557,8 @@ class Draw:
         _, mode, _ = self.layout[0]
         if rng.random() < 0.3:
             self.spec["lead"] = [rng.randint(0, 6) for _ in range(im.LANES)]
-        if rng.random() < 0.25:
+        # A soft reset replays the frames before it, and SYNC_ERR_CNT keeps their errors.
+        if rng.random() < 0.25 and not self.reset_run:
             faults = {}
             for _ in range(rng.randint(1, 6)):
                 frame = rng.randrange(1, self.frames)
