@@ -9,6 +9,7 @@ The model is bit-exact with the main path of `doc/architecture.rst` at transacti
 | `reference.py` | The same chain in float64, MVDR weights, and the lambda-weighted factor of the training rows |
 | `proto.py` | Prototype design, writes `dv/tests/cases/proto_k<K>.txt` |
 | `vectors.py` | Scenario to `host.txt`, `rx<l>.txt`, `tx<e>.txt`, `meta.txt` and, for a float64 check, `float.txt` |
+| `random_scenario.py` | A scenario drawn from one seed and checked on the model, then written by `vectors.py` (see `dv/top/README.md`) |
 | `study.py` | Wordlength study of `doc/wordlength.rst` |
 | `sgr.py` | Training array and state store: PE float, SGR update, renormalization, state-table words, with the array widths as parameters |
 | `study_sgr.py` | Wordlength study of the training array (`make study-sgr`) |
