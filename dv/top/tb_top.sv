@@ -1463,11 +1463,10 @@ module tb_top;
   endfunction
 
   // RESET
-  // rst_n is asserted a quarter period after a falling edge and released on a
-  // falling edge, so the two synchronizer edges follow at known times.
-  // Reset falls a quarter clock after a rising edge. The sources sample tready
-  // at the falling edge, and one that saw it high just before reset would count
-  // a beat that the block never took.
+  // rst_n is asserted a quarter period after a rising edge and released on a
+  // falling edge, so the two synchronizer edges follow at known times. The
+  // sources sample tready at the falling edge, so one that saw it high just
+  // before a reset asserted later would count a beat that the block never took.
   task automatic assert_reset();
     @(posedge clk);
     #(PERIOD / 4.0);
