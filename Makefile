@@ -73,3 +73,4 @@ clean:
 	rm -rf $(BUILD)
 
 include syn/synth.mk
+include syn/pnr.mk

@@ -29,3 +29,9 @@ export MACRO_PLACE_HALO = 2 2
 
 # Adders are left to ABC rather than mapped to the full-adder cells.
 export ADDER_MAP_FILE :=
+
+# LAYOUT
+# Set by make pnr. Per-unit floorplans are passed on its command line.
+export IB_TIME_RESET ?= 0
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60

@@ -44,11 +44,20 @@ if {[llength $chip_outputs] > 0} {
 }
 
 # RESET
-# Before placement the reset nets are not buffered, so their recovery and
-# removal checks mean nothing yet. Cut the reset port and the asynchronous
-# flop pins and time them after clock tree synthesis.
-set_false_path -from [get_ports rst_n]
+# A unit's rst_n comes from the synchronizer flop in ib_top, so it carries
+# the unit budgets above like any data input, and recovery and removal are
+# checked on every asynchronous flop pin. Only a layout run does this. The
+# flow buffers the reset nets when it repairs the placed design, ahead of the
+# timing repair after clock tree synthesis, so the checks then see a real
+# reset tree. The synthesis timing run has no placement and cuts the pins.
+set time_reset [expr {[info exists ::env(IB_TIME_RESET)] && $::env(IB_TIME_RESET)}]
 set async_pins [get_pins -quiet {*/RESETN */SETN}]
-if {[llength $async_pins] > 0} {
+if {!$time_reset && [llength $async_pins] > 0} {
   set_false_path -to $async_pins
+}
+
+# The chip's rst_n is asynchronous and is read only by the synchronizer,
+# which releases it on the clock, so it is never timed at ib_top.
+if {!$time_reset || $::env(IB_UNIT) eq "ib_top"} {
+  set_false_path -from [get_ports rst_n]
 }
