@@ -103,7 +103,10 @@ placement:
 
 - ``rst_n`` is a false path.
 - Paths to the asynchronous set and reset pins of the flops are false paths.
-  Recovery and removal are timed after clock tree synthesis.
+
+A layout run (``make pnr``) sets ``IB_TIME_RESET``, which drops both
+exceptions so that recovery and removal are timed on the placed design (see
+``doc/layout.rst``).
 
 RAM macros
 ----------

@@ -9,6 +9,20 @@ set clk_port [get_ports clk]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
 set data_outputs [all_outputs]
 
+# Port delays are measured from the clock as it reaches one of our own flops.
+# Every flop of the block hangs on one balanced tree, and the SoC register
+# slices at the chip ports must be balanced with it, so the flop that drives
+# an input or captures an output sees the clock then too, not at the clock
+# port. Without this a propagated clock moves every capture flop later by the
+# insertion delay but not the port, and about 150 ps of false hold violation
+# appears on every input. Before clock tree synthesis the clock is ideal and
+# nothing changes.
+set clock_reference [lindex [get_pins -quiet */CLK] 0]
+set port_reference {}
+if {$clock_reference ne ""} {
+  set port_reference [list -reference_pin $clock_reference]
+}
+
 # UNIT BOUNDARY
 # A unit run sees the nets between units as ports. The output and input
 # budgets add up to one period, so units that meet them also meet on the
@@ -16,15 +30,15 @@ set data_outputs [all_outputs]
 # to the output, enough for a flop, a little logic and the route to the next
 # unit, and the receiving unit gets the other 1,250 ps (60%) from its input
 # to its first flop.
-set_input_delay -max 833 -clock clk $data_inputs
-set_output_delay -max 1250 -clock clk $data_outputs
+set_input_delay -max 833 -clock clk {*}$port_reference $data_inputs
+set_output_delay -max 1250 -clock clk {*}$port_reference $data_outputs
 
 # The earliest input change is the clock to output of a driving flop, 34 ps
 # for DFFHQNx1 at the fast corner, taken as 30 ps.
-set_input_delay -min 30 -clock clk $data_inputs
+set_input_delay -min 30 -clock clk {*}$port_reference $data_inputs
 
 # The receiving flop needs up to about 10 ps of hold at the fast corner.
-set_output_delay -min -10 -clock clk $data_outputs
+set_output_delay -min -10 -clock clk {*}$port_reference $data_outputs
 
 # CHIP PORTS
 # APB, the stream lanes, the AXI4 master and irq meet the SoC fabric. Its
@@ -35,12 +49,12 @@ set chip_ports {apb_* rx_* tx_* axi_* irq}
 set chip_inputs [get_ports -quiet -filter "direction == input" $chip_ports]
 set chip_outputs [get_ports -quiet -filter "direction == output" $chip_ports]
 if {[llength $chip_inputs] > 0} {
-  set_input_delay -max 625 -clock clk $chip_inputs
-  set_input_delay -min 30 -clock clk $chip_inputs
+  set_input_delay -max 625 -clock clk {*}$port_reference $chip_inputs
+  set_input_delay -min 30 -clock clk {*}$port_reference $chip_inputs
 }
 if {[llength $chip_outputs] > 0} {
-  set_output_delay -max 625 -clock clk $chip_outputs
-  set_output_delay -min -10 -clock clk $chip_outputs
+  set_output_delay -max 625 -clock clk {*}$port_reference $chip_outputs
+  set_output_delay -min -10 -clock clk {*}$port_reference $chip_outputs
 }
 
 # RESET
