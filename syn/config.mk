@@ -35,3 +35,8 @@ export ADDER_MAP_FILE :=
 export IB_TIME_RESET ?= 0
 export CORE_UTILIZATION ?= 40
 export PLACE_DENSITY ?= 0.60
+
+# Hold is repaired 20 ps past zero after clock tree synthesis and global
+# routing. With no margin, ib_axw came out of detailed routing 2 ps short at
+# the inputs into its register file.
+export HOLD_SLACK_MARGIN ?= 20

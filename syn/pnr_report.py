@@ -1,12 +1,4 @@
 #!/usr/bin/env python3
-"""Print the layout figures of each unit from the flow's reports.
-
-Usage: pnr_report.py BUILD UNIT...
-
-Fails on a missing report, metric or section, on a line it cannot read, on
-negative slack after routing and on a router DRC violation.
-"""
-
 import json
 import re
 import sys
@@ -15,7 +7,6 @@ from pathlib import Path
 STAGES = {"cts": "4_1_cts", "finish": "6_report"}
 CORNER = re.compile(r"^Corner: (\w+)$")
 SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)$")
-ANTENNA = re.compile(r"^\[INFO ANT-0002\] Found (\d+) net violations\.$")
 
 
 class ReportError(Exception):
@@ -68,17 +59,6 @@ def worst_corner(path, title):
     return worst[1]
 
 
-def antenna_count(path):
-    try:
-        lines = path.read_text().splitlines()
-    except OSError as error:
-        raise ReportError(f"{path}: {error}") from error
-    counts = [ANTENNA.match(line) for line in lines if "ANT-0002" in line]
-    if len(counts) != 1 or counts[0] is None:
-        raise ReportError(f"{path}: no single antenna summary line")
-    return int(counts[0].group(1))
-
-
 def unit_figures(build, unit):
     logs = build / unit / "logs/asap7" / unit / "base"
     reports = build / unit / "reports/asap7" / unit / "base"
@@ -92,7 +72,7 @@ def unit_figures(build, unit):
             for kind in ("ws", "tns"):
                 name = f"{stage}__timing__{check}__{kind}"
                 figures[f"{stage} {check} {kind}"] = metric(metrics, name, path)
-        report = reports / f"{'4_cts' if stage == 'cts' else '6_finish'}.rpt"
+        report = reports / f"{'4_cts_final' if stage == 'cts' else '6_finish'}.rpt"
         for check, delay in (("setup", "max"), ("hold", "min")):
             title = f"report_checks -path_delay {delay}"
             figures[f"{stage} {check} corner"] = worst_corner(report, title)
@@ -109,13 +89,13 @@ def unit_figures(build, unit):
     path = logs / "5_2_route.json"
     metrics = read_metrics(path)
     figures["drc"] = metric(metrics, "detailedroute__route__drc_errors", path)
-    figures["antenna"] = antenna_count(reports / "drt_antennas.log")
+    figures["antenna"] = metric(metrics, "detailedroute__antenna__violating__nets", path)
     return figures
 
 
 def main():
     if len(sys.argv) < 3:
-        sys.exit(__doc__.strip().splitlines()[2])
+        sys.exit("usage: pnr_report.py BUILD UNIT...")
     build = Path(sys.argv[1])
     failed = False
     header = ("unit", "cells", "macros", "area um2", "util %",
@@ -133,9 +113,9 @@ def main():
                f"{f['area']:.0f}", f"{100 * f['util']:.1f}"]
         for stage in STAGES:
             for check in ("setup", "hold"):
-                row.append(f"{f[f'{stage} {check} ws']:.0f}/{f[f'{stage} {check} tns']:.0f}"
+                row.append(f"{f[f'{stage} {check} ws']:.1f}/{f[f'{stage} {check} tns']:.0f}"
                            f" ({f[f'{stage} {check} corner']})")
-        row += [f"{f['drc']:.0f}", f"{f['antenna']}"]
+        row += [f"{f['drc']:.0f}", f"{f['antenna']:.0f}"]
         problems = []
         if f["finish setup ws"] < 0 or f["finish hold ws"] < 0:
             problems.append("negative slack")
