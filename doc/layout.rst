@@ -46,6 +46,12 @@ corners. The core is sized for 40% utilization and placed at a density of
 itself, each with a halo of 2 um on every side (``MACRO_PLACE_HALO = 2 2``).
 Each run uses four threads so that two runs can share the host.
 
+The flow repairs hold after clock tree synthesis and again after global
+routing. We ask it for 20 ps of hold slack rather than zero
+(``HOLD_SLACK_MARGIN``), because detailed routing can still move a path by a
+few ps, and the inputs into a register file sit close to zero once the
+repair stops. This only adds buffers and eases no check.
+
 The port budgets are those of ``doc/synthesis.rst``. Once the clock is
 propagated, every flop sits at the end of the clock tree while an input
 delay is still counted from the clock port. Before this was changed, the
@@ -75,9 +81,112 @@ and stays a false path.
 Results
 -------
 
-The flow reports each timing figure as the worst over both corners, so a
-setup figure is at most the slow-corner one and a hold figure at most the
-fast-corner one. The corner that holds the worst path is given with each
-figure. Cells are standard cells after routing, before fill, including tap
-cells and the hold and clock buffers. Area is the instance area, macros
-included.
+The figures after clock tree synthesis come from the flow's report of that
+step, with wires estimated from the placement. The routed figures come from
+its final report, which times the detailed routes with parasitics extracted
+by OpenRCX. The flow reports each timing figure as the worst over both
+corners, so a setup figure is at most the slow-corner one and a hold figure
+at most the fast-corner one. In every run below the worst setup path lies at
+WC and the worst hold path at BC. Cells are the standard cells after routing
+without fill, so tap cells, ties and the clock, hold and repair buffers are
+counted. Area is the instance area including the macros, and utilization is
+that area over the core area.
+
+Every row was run with ``make pnr UNIT=<unit>`` on a clean copy of the tree
+at the commit given. Slack and TNS are in ps, WNS first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Area (um2)
+     - Utilization
+     - Macros
+     - Setup after CTS
+     - Hold after CTS
+     - Setup routed
+     - Hold routed
+     - DRC
+     - Antenna
+     - Tree
+   * - ``ib_axw``
+     - 3,084
+     - 668
+     - 44.5%
+     - 3
+     - 498 / 0
+     - 20 / 0
+     - 505 / 0
+     - 12 / 0
+     - 0
+     - 0
+     - 2026-12-21, ``f40589a``
+
+``ib_axw`` took three runs. In the first (``5e61653``) the port delays were
+still counted from the clock port, every input into the register file and
+most inputs into flops missed hold by up to 150 ps after clock tree
+synthesis, and the hold repair stopped at its buffer limit after 587
+buffers. The second (``7b1d0aa``) measured the port delays from a flop and
+met hold after clock tree synthesis, but came out of routing 1.8 ps short
+(TNS -19 ps over 33 endpoints), on inputs into the register file, whose
+Liberty view asks for 50 ps of hold. The third added the hold margin of
+20 ps.
+
+Units not laid out
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (synthesis)
+     - Reason
+   * - ``ib_stg``
+     - 24,564
+     - Left for a later session. Its sine table is being rewritten, and as it
+       stands Yosys reads each copy of the table as a memory over the flow's
+       4,096-bit limit, so synthesis needs ``SYNTH_MEMORY_MAX_BITS=16384``.
+   * - ``ib_trn``
+     - 53,997
+     - Not run for lack of time. At about 30,000 cells an hour it needs
+       about two hours of routing and most of the host's memory.
+   * - ``ib_sgr`` (without PEs)
+     - 37,863
+     - A layout needs the 16 PEs, which are not black boxes to the router.
+   * - ``ib_sgr_pe`` (one of 16)
+     - 166,350
+     - Over about 60,000 cells. Follows once the training array's area
+       work lands.
+   * - ``ib_fft`` (one of 4)
+     - 72,771
+     - Over about 60,000 cells. Follows once the training array's area
+       work lands.
+   * - ``ib_cal``
+     - 92,451
+     - Over about 60,000 cells.
+   * - ``ib_tst``
+     - 93,228
+     - Over about 60,000 cells.
+   * - ``ib_sfb_engine`` (one of 8)
+     - 153,287
+     - Over about 60,000 cells.
+   * - ``ib_sfb`` (without engines)
+     - 201,879
+     - Over about 60,000 cells, and needs its engines as well.
+   * - ``ib_afb``
+     - 448,043
+     - Over about 60,000 cells.
+   * - ``ib_bwe``
+     - 457,600
+     - Over about 60,000 cells.
+   * - ``ib_slv``
+     - not synthesized
+     - No netlist yet.
+   * - ``ib_top``
+     - about 5.6 million
+     - The whole block, far over one run.
+
+A run of about 60,000 cells takes 18 GB of the build host's 24 GB, which
+other work shares, so a larger unit is laid out only at a reduced size or
+after its area comes down.
