@@ -86,11 +86,12 @@ step, with wires estimated from the placement. The routed figures come from
 its final report, which times the detailed routes with parasitics extracted
 by OpenRCX. The flow reports each timing figure as the worst over both
 corners, so a setup figure is at most the slow-corner one and a hold figure
-at most the fast-corner one. In every run below the worst setup path lies at
-WC and the worst hold path at BC. Cells are the standard cells after routing
-without fill, so tap cells, ties and the clock, hold and repair buffers are
-counted. Area is the instance area including the macros, and utilization is
-that area over the core area.
+at most the fast-corner one. The corner of the worst path is given with each
+figure. Cells are the standard cells after routing without fill, so tap
+cells, tie cells (one for every tied pin) and the clock, hold and repair
+buffers are counted, which is why the counts exceed those of synthesis.
+Area is the instance area including the macros, and utilization is that area
+over the core area.
 
 Every row was run with ``make pnr UNIT=<unit>`` on a clean copy of the tree
 at the commit given. Slack and TNS are in ps, WNS first.
@@ -100,9 +101,9 @@ at the commit given. Slack and TNS are in ps, WNS first.
 
    * - Unit
      - Cells
+     - Macros
      - Area (um2)
      - Utilization
-     - Macros
      - Setup after CTS
      - Hold after CTS
      - Setup routed
@@ -112,16 +113,28 @@ at the commit given. Slack and TNS are in ps, WNS first.
      - Tree
    * - ``ib_axw``
      - 3,084
+     - 3
      - 668
      - 44.5%
-     - 3
-     - 498 / 0
-     - 20 / 0
-     - 505 / 0
-     - 12 / 0
+     - 498 / 0 (WC)
+     - 20 / 0 (BC)
+     - 505 / 0 (WC)
+     - 12 / 0 (BC)
      - 0
      - 0
      - 2026-12-21, ``f40589a``
+   * - ``ib_ctrl``
+     - 10,065
+     - 0
+     - 1,255
+     - 45.7%
+     - 300 / 0 (WC)
+     - 27 / 0 (BC)
+     - 298 / 0 (WC)
+     - 21 / 0 (WC)
+     - 0
+     - 0
+     - 2026-12-21, ``7b1d0aa``
 
 ``ib_axw`` took three runs. In the first (``5e61653``) the port delays were
 still counted from the clock port, every input into the register file and
@@ -131,7 +144,9 @@ buffers. The second (``7b1d0aa``) measured the port delays from a flop and
 met hold after clock tree synthesis, but came out of routing 1.8 ps short
 (TNS -19 ps over 33 endpoints), on inputs into the register file, whose
 Liberty view asks for 50 ps of hold. The third added the hold margin of
-20 ps.
+20 ps. ``ib_ctrl`` ran once and met hold without the margin. Its copy of
+the tree moved to ``f40589a`` during detailed routing, which changed only the
+margin of repair steps already behind it and the report script.
 
 Units not laid out
 ------------------
@@ -142,6 +157,16 @@ Units not laid out
    * - Unit
      - Cells (synthesis)
      - Reason
+   * - ``ib_ingress``
+     - 6,432
+     - Still routing when these notes were written. After clock tree
+       synthesis it had 271 ps of setup and 27 ps of hold slack.
+   * - ``ib_ctn``
+     - 8,700
+     - Still running when these notes were written.
+   * - ``ib_egress``, ``ib_scn``, ``ib_dmp``, ``ib_wst``
+     - 8,750, 8,815, 9,403, 21,019
+     - Queued behind the runs above and not started in this session.
    * - ``ib_stg``
      - 24,564
      - Left for a later session. Its sine table is being rewritten, and as it
