@@ -29,7 +29,8 @@ router DRC violation. Antenna violations are printed but do not fail it.
    * - ``syn/ib_top.sdc``
      - Clock, port delays and exceptions.
    * - ``syn/pnr.mk``
-     - ``pnr`` and ``pnr-report`` targets and the per-unit floorplan settings.
+     - ``pnr`` and ``pnr-report`` targets, with room for per-unit floorplan
+       settings.
    * - ``syn/pnr_report.py``
      - Figures of one or more units from the flow's reports.
 
@@ -166,7 +167,7 @@ Units not laid out
      - Still running when these notes were written.
    * - ``ib_egress``, ``ib_scn``, ``ib_dmp``, ``ib_wst``
      - 8,750, 8,815, 9,403, 21,019
-     - Queued behind the runs above and not started in this session.
+     - Queued behind the runs above, in this order, on the same copy.
    * - ``ib_stg``
      - 24,564
      - Left for a later session. Its sine table is being rewritten, and as it
