@@ -29,3 +29,14 @@ export MACRO_PLACE_HALO = 2 2
 
 # Adders are left to ABC rather than mapped to the full-adder cells.
 export ADDER_MAP_FILE :=
+
+# LAYOUT
+# Set by make pnr. Per-unit floorplans are passed on its command line.
+export IB_TIME_RESET ?= 0
+export CORE_UTILIZATION ?= 40
+export PLACE_DENSITY ?= 0.60
+
+# Hold is repaired 20 ps past zero after clock tree synthesis and global
+# routing. With no margin, ib_axw came out of detailed routing 2 ps short at
+# the inputs into its register file.
+export HOLD_SLACK_MARGIN ?= 20

@@ -9,6 +9,20 @@ set clk_port [get_ports clk]
 set data_inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
 set data_outputs [all_outputs]
 
+# Port delays are measured from the clock as it reaches one of our own flops.
+# Every flop of the block hangs on one balanced tree, and the SoC register
+# slices at the chip ports must be balanced with it, so the flop that drives
+# an input or captures an output sees the clock then too, not at the clock
+# port. Without this a propagated clock moves every capture flop later by the
+# insertion delay but not the port, and about 150 ps of false hold violation
+# appears on every input. Before clock tree synthesis the clock is ideal and
+# nothing changes.
+set clock_reference [lindex [get_pins -quiet */CLK] 0]
+set port_reference {}
+if {$clock_reference ne ""} {
+  set port_reference [list -reference_pin $clock_reference]
+}
+
 # UNIT BOUNDARY
 # A unit run sees the nets between units as ports. The output and input
 # budgets add up to one period, so units that meet them also meet on the
@@ -16,15 +30,15 @@ set data_outputs [all_outputs]
 # to the output, enough for a flop, a little logic and the route to the next
 # unit, and the receiving unit gets the other 1,250 ps (60%) from its input
 # to its first flop.
-set_input_delay -max 833 -clock clk $data_inputs
-set_output_delay -max 1250 -clock clk $data_outputs
+set_input_delay -max 833 -clock clk {*}$port_reference $data_inputs
+set_output_delay -max 1250 -clock clk {*}$port_reference $data_outputs
 
 # The earliest input change is the clock to output of a driving flop, 34 ps
 # for DFFHQNx1 at the fast corner, taken as 30 ps.
-set_input_delay -min 30 -clock clk $data_inputs
+set_input_delay -min 30 -clock clk {*}$port_reference $data_inputs
 
 # The receiving flop needs up to about 10 ps of hold at the fast corner.
-set_output_delay -min -10 -clock clk $data_outputs
+set_output_delay -min -10 -clock clk {*}$port_reference $data_outputs
 
 # CHIP PORTS
 # APB, the stream lanes, the AXI4 master and irq meet the SoC fabric. Its
@@ -35,20 +49,29 @@ set chip_ports {apb_* rx_* tx_* axi_* irq}
 set chip_inputs [get_ports -quiet -filter "direction == input" $chip_ports]
 set chip_outputs [get_ports -quiet -filter "direction == output" $chip_ports]
 if {[llength $chip_inputs] > 0} {
-  set_input_delay -max 625 -clock clk $chip_inputs
-  set_input_delay -min 30 -clock clk $chip_inputs
+  set_input_delay -max 625 -clock clk {*}$port_reference $chip_inputs
+  set_input_delay -min 30 -clock clk {*}$port_reference $chip_inputs
 }
 if {[llength $chip_outputs] > 0} {
-  set_output_delay -max 625 -clock clk $chip_outputs
-  set_output_delay -min -10 -clock clk $chip_outputs
+  set_output_delay -max 625 -clock clk {*}$port_reference $chip_outputs
+  set_output_delay -min -10 -clock clk {*}$port_reference $chip_outputs
 }
 
 # RESET
-# Before placement the reset nets are not buffered, so their recovery and
-# removal checks mean nothing yet. Cut the reset port and the asynchronous
-# flop pins and time them after clock tree synthesis.
-set_false_path -from [get_ports rst_n]
+# A unit's rst_n comes from the synchronizer flop in ib_top, so it carries
+# the unit budgets above like any data input, and recovery and removal are
+# checked on every asynchronous flop pin. Only a layout run does this. The
+# flow buffers the reset nets when it repairs the placed design, ahead of the
+# timing repair after clock tree synthesis, so the checks then see a real
+# reset tree. The synthesis timing run has no placement and cuts the pins.
+set time_reset [expr {[info exists ::env(IB_TIME_RESET)] && $::env(IB_TIME_RESET)}]
 set async_pins [get_pins -quiet {*/RESETN */SETN}]
-if {[llength $async_pins] > 0} {
+if {!$time_reset && [llength $async_pins] > 0} {
   set_false_path -to $async_pins
+}
+
+# The chip's rst_n is asynchronous and is read only by the synchronizer,
+# which releases it on the clock, so it is never timed at ib_top.
+if {!$time_reset || $::env(IB_UNIT) eq "ib_top"} {
+  set_false_path -from [get_ports rst_n]
 }

@@ -1,0 +1,218 @@
+Layout
+======
+
+We lay out Ibarra-MVDR unit by unit with the stock OpenROAD flow on ASAP7,
+from synthesis through detailed routing and the flow's final report, against
+the same clock of 2,083 ps (480 MHz) and the same port budgets as synthesis.
+The whole block is about 5.6 million cells, far past what one run can place
+and route on a build host, so only units of up to about 60,000 cells are laid
+out.
+
+Running
+-------
+
+``make pnr UNIT=<unit>`` (for example ``make pnr UNIT=ib_ctrl``) empties
+``build/pnr/<unit>``, runs the flow's ``finish`` target there and then prints
+the unit's figures with ``syn/pnr_report.py``. ``make pnr-report UNIT=<unit>``
+prints them again. The script fails on a missing report, metric or section, on
+a line it cannot read, on negative setup or hold slack after routing, and on a
+router DRC violation. Antenna violations are printed but do not fail it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``syn/config.mk``
+     - Flow settings, shared with ``make synth``. The layout part sets the
+       default utilization and placement density.
+   * - ``syn/ib_top.sdc``
+     - Clock, port delays and exceptions.
+   * - ``syn/pnr.mk``
+     - ``pnr`` and ``pnr-report`` targets, with room for per-unit floorplan
+       settings.
+   * - ``syn/pnr_report.py``
+     - Figures of one or more units from the flow's reports.
+
+Set-up
+------
+
+Synthesis is the same as for ``make synth`` (slang frontend, ``-noabc``, RAM
+macros under ``IB_ASAP7_MACROS``), but the unit is never cut into black boxes.
+Timing is analysed at two corners: WC (SS, 0.63 V, 100 C) and BC (FF, 0.77 V,
+25 C), with RVT cells. The memory macros have one Liberty view, used at both
+corners. The core is sized for 40% utilization and placed at a density of
+0.60 unless ``syn/pnr.mk`` sets another value for the unit
+(``PNR_UTIL_<unit>``, ``PNR_DENSITY_<unit>``). The flow places the RAM macros
+itself, each with a halo of 2 um on every side (``MACRO_PLACE_HALO = 2 2``).
+Each run uses four threads so that two runs can share the host.
+
+The flow repairs hold after clock tree synthesis and again after global
+routing. We ask it for 20 ps of hold slack rather than zero
+(``HOLD_SLACK_MARGIN``), because detailed routing can still move a path by a
+few ps, and the inputs into a register file sit close to zero once the
+repair stops. This only adds buffers and eases no check.
+
+The port budgets are those of ``doc/synthesis.rst``. Once the clock is
+propagated, every flop sits at the end of the clock tree while an input
+delay is still counted from the clock port. Before this was changed, the
+first run of ``ib_axw`` showed hold violations of up to 150 ps on nearly every
+input and stopped in clock tree synthesis when the hold repair reached its
+buffer limit. The port delays are therefore given relative to the clock at
+one of the unit's flops (``-reference_pin``), because the flop on the other
+side of a port hangs on the same balanced tree. This moves the launch of an
+input and the capture of an output by the same insertion delay as the flops
+inside the unit, for minimum and maximum delays alike. With an ideal clock
+it changes nothing, so the synthesis figures stand. At the chip ports it
+assumes that the SoC balances its register slices with our tree.
+
+Reset
+~~~~~
+
+``rst_n`` of a unit is driven by the reset synchronizer in ``ib_top``, so
+it is a flop output like any other input between units and gets the same
+budgets. A layout run sets ``IB_TIME_RESET``, and the SDC then times
+recovery and removal at every asynchronous set and reset pin. The flow
+buffers the reset nets in ``repair_design`` after global placement, before
+the first timing repair after clock tree synthesis, so those checks see a
+real reset tree. ``make synth`` has no placement and still cuts the reset
+paths. At ``ib_top`` the chip's ``rst_n`` is read only by the synchronizer
+and stays a false path.
+
+Results
+-------
+
+The figures after clock tree synthesis come from the flow's report of that
+step, with wires estimated from the placement. The routed figures come from
+its final report, which times the detailed routes with parasitics extracted
+by OpenRCX. The flow reports each timing figure as the worst over both
+corners, so a setup figure is at most the slow-corner one and a hold figure
+at most the fast-corner one. The corner of the worst path is given with each
+figure. Cells are the standard cells after routing without fill, so tap
+cells, tie cells (one for every tied pin) and the clock, hold and repair
+buffers are counted, which is why the counts exceed those of synthesis.
+Area is the instance area including the macros, and utilization is that area
+over the core area.
+
+Every row was run with ``make pnr UNIT=<unit>`` on a clean copy of the tree
+at the commit given. Slack and TNS are in ps, WNS first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization
+     - Setup after CTS
+     - Hold after CTS
+     - Setup routed
+     - Hold routed
+     - DRC
+     - Antenna
+     - Tree
+   * - ``ib_axw``
+     - 3,084
+     - 3
+     - 668
+     - 44.5%
+     - 498 / 0 (WC)
+     - 20 / 0 (BC)
+     - 505 / 0 (WC)
+     - 12 / 0 (BC)
+     - 0
+     - 0
+     - 2026-12-21, ``f40589a``
+   * - ``ib_ctrl``
+     - 10,065
+     - 0
+     - 1,255
+     - 45.7%
+     - 300 / 0 (WC)
+     - 27 / 0 (BC)
+     - 298 / 0 (WC)
+     - 21 / 0 (WC)
+     - 0
+     - 0
+     - 2026-12-21, ``7b1d0aa``
+
+``ib_axw`` took three runs. In the first (``5e61653``) the port delays were
+still counted from the clock port, every input into the register file and
+most inputs into flops missed hold by up to 150 ps after clock tree
+synthesis, and the hold repair stopped at its buffer limit after 587
+buffers. The second (``7b1d0aa``) measured the port delays from a flop and
+met hold after clock tree synthesis, but came out of routing 1.8 ps short
+(TNS -19 ps over 33 endpoints), on inputs into the register file, whose
+Liberty view asks for 50 ps of hold. The third added the hold margin of
+20 ps. ``ib_ctrl`` ran once and met hold without the margin. Its copy of
+the tree moved to ``f40589a`` during detailed routing, which changed only the
+margin of repair steps already behind it and the report script.
+
+Units not laid out
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (synthesis)
+     - Reason
+   * - ``ib_ingress``
+     - 6,432
+     - Still routing when these notes were written. After clock tree
+       synthesis it had 271 ps of setup and 27 ps of hold slack.
+   * - ``ib_ctn``
+     - 8,700
+     - Still running when these notes were written.
+   * - ``ib_egress``, ``ib_scn``, ``ib_dmp``, ``ib_wst``
+     - 8,750, 8,815, 9,403, 21,019
+     - Queued behind the runs above, in this order, on the same copy.
+   * - ``ib_stg``
+     - 24,564
+     - Left for a later session. Its sine table is being rewritten, and as it
+       stands Yosys reads each copy of the table as a memory over the flow's
+       4,096-bit limit, so synthesis needs ``SYNTH_MEMORY_MAX_BITS=16384``.
+   * - ``ib_trn``
+     - 53,997
+     - Not run for lack of time. At about 30,000 cells an hour it needs
+       about two hours of routing and most of the host's memory.
+   * - ``ib_sgr`` (without PEs)
+     - 37,863
+     - A layout needs the 16 PEs, which are not black boxes to the router.
+   * - ``ib_sgr_pe`` (one of 16)
+     - 166,350
+     - Over about 60,000 cells. Follows once the training array's area
+       work lands.
+   * - ``ib_fft`` (one of 4)
+     - 72,771
+     - Over about 60,000 cells. Follows once the training array's area
+       work lands.
+   * - ``ib_cal``
+     - 92,451
+     - Over about 60,000 cells.
+   * - ``ib_tst``
+     - 93,228
+     - Over about 60,000 cells.
+   * - ``ib_sfb_engine`` (one of 8)
+     - 153,287
+     - Over about 60,000 cells.
+   * - ``ib_sfb`` (without engines)
+     - 201,879
+     - Over about 60,000 cells, and needs its engines as well.
+   * - ``ib_afb``
+     - 448,043
+     - Over about 60,000 cells.
+   * - ``ib_bwe``
+     - 457,600
+     - Over about 60,000 cells.
+   * - ``ib_slv``
+     - not synthesized
+     - No netlist yet.
+   * - ``ib_top``
+     - about 5.6 million
+     - The whole block, far over one run.
+
+A run of about 60,000 cells takes 18 GB of the build host's 24 GB, which
+other work shares, so a larger unit is laid out only at a reduced size or
+after its area comes down.
