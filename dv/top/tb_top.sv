@@ -2318,3 +2318,5 @@ module tb_top;
   end
 
 endmodule
+
+`include "dv/top/ib_top_cov.sv"
