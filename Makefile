@@ -28,9 +28,9 @@ lint:
 test: $(PYTHON)
 	$(PYTHON) dv/run.py --python $(PYTHON) --build $(BUILD)/tests
 
-# Reads the coverage data that make test leaves in every test's folder.
 coverage: $(PYTHON)
-	$(PYTHON) dv/coverage.py $(BUILD)/tests
+	$(PYTHON) dv/run.py --coverage --python $(PYTHON) --build $(BUILD)/coverage
+	$(PYTHON) dv/coverage.py $(BUILD)/coverage
 
 mutants: $(PYTHON)
 	$(PYTHON) dv/mutants.py run --python $(PYTHON) --build $(BUILD)/mutants

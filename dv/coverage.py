@@ -79,6 +79,16 @@ def code_coverage(data, info, waivers, report):
     if not files:
         raise SystemExit("no RTL file in the coverage data")
 
+    # A module of the file list that no test reached counts as uncovered.
+    absent = []
+    with open(os.path.join(ROOT, "rtl", "ib_top.f")) as handle:
+        for line in handle:
+            path = line.split("//")[0].strip()
+            if path and path not in files and not waived(waivers, "file", path, 0):
+                with open(os.path.join(ROOT, path)) as source:
+                    if "module " in source.read():
+                        absent.append(path)
+
     sums = [0, 0, 0, 0]
     report.append(f"{'file':28s} {'lines':>14s} {'branches':>14s}")
     missed = []
@@ -104,7 +114,8 @@ def code_coverage(data, info, waivers, report):
     report.append("")
     report.append("UNCOVERED LINES AND BRANCHES")
     report.extend(missed or ["none"])
-    return line_pct, branch_pct, sums
+    report.extend(f"{path}: no coverage data" for path in absent)
+    return line_pct, branch_pct, sums, absent
 
 
 def cover_bins(data):
@@ -143,7 +154,7 @@ def main():
         return 1
     waivers = load_waivers(args.waivers)
     report = [f"coverage data of {len(data)} tests", ""]
-    line_pct, branch_pct, sums = code_coverage(
+    line_pct, branch_pct, sums, absent = code_coverage(
         data, os.path.join(args.build, "coverage.info"), waivers, report)
 
     # COVER BINS
@@ -171,6 +182,8 @@ def main():
     failures = []
     if missing:
         failures.append("no coverage data from " + " ".join(missing))
+    if absent:
+        failures.append("no coverage data for " + " ".join(absent))
     if not bins:
         failures.append("no cover bins in the data")
     if line_pct < TARGET or branch_pct < TARGET:

@@ -14,7 +14,7 @@ import tomllib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 LOCKS = {}
-COVERAGE = True
+COVERAGE = False
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-initial", "unique", "--x-assign", "unique", "-O2",
@@ -110,11 +110,11 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
     parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--root", help="source tree to build from (a mutant copy)")
-    parser.add_argument("--no-coverage", action="store_true",
-                        help="build without line, branch and cover-bin coverage")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-bin coverage")
     args = parser.parse_args()
     global COVERAGE
-    COVERAGE = not args.no_coverage
+    COVERAGE = args.coverage
     args.build = os.path.abspath(args.build)
     if args.root:
         ROOT = os.path.abspath(args.root)

@@ -1,0 +1,415 @@
+Verification
+============
+
+We verify ``ib_top`` against ``interface.rst`` with self-checking Verilator
+tests, bound assertion checkers and SymbiYosys proofs. The top-level testbench
+(``dv/top/tb_top.sv``) replays stimulus and host programs written by the
+Python model and compares every output beat, register read and memory image
+with the model. Unit testbenches under ``dv/unit`` cover the units that are
+hard to reach from the ports. Tests are listed in ``dv/**/manifest.toml``, the
+checkers are in ``rtl/chk`` and the proofs in ``formal``.
+
+``make coverage`` builds every test with line, branch and user coverage
+(``dv/run.py --coverage``), runs the whole suite into ``build/coverage``,
+merges the coverage data with ``verilator_coverage`` and writes line and
+branch coverage of the RTL and the hit count of every cover bin to
+``build/coverage/coverage_report.txt``. It fails when coverage is below 90%
+of lines or branches, when a test of the manifests or a module of
+``rtl/ib_top.f`` has no data, or when a bin that no test hits has no reason.
+CI runs it after the other checks.
+
+The instrumented build stays separate from ``make test`` because of its
+cost. Verilator puts all 25,312 coverage points of ``tb_top`` into one
+registration function of 5.5 MB, and gcc at the default ``-Os`` for such
+code had spent 35 minutes of CPU on that file alone, still unfinished, where
+the whole plain build of ``tb_top`` takes about 10 minutes of CPU (2,001 s
+of wall time on a loaded host). Every top-level mutant of ``make mutants``
+would pay the same cost if ``dv/run.py`` always instrumented. Splitting that
+function (``--output-split-cfuncs``) or compiling it at ``-O0`` has not been
+tried yet.
+
+Coverage model
+--------------
+
+The covergroups are in ``dv/top/ib_top_cov.sv``, which ``tb_top.sv`` includes
+and which binds itself into ``ib_top``, every PE's scalar pipeline
+(``ib_sgr_pe_scalar``) and the state store's admission stage
+(``ib_tst_adm``). Verilator's ``get_coverage()`` returns 0 and ``binsof`` is
+ignored, so ``dv/coverage.py`` reads the hit count of every bin from the
+coverage data files, and crosses hold every pair of their coverpoints' bins.
+
+Sampling points:
+
+- From the ports of ``ib_top``: APB completions and PSLVERR (with TBL_SEL as
+  the host wrote it), rx and tx stalls, the AXI4 handshakes, burst lengths,
+  responses and outstanding count, and the irq pin.
+- From registers inside ``ib_top``, because the testbench does not read them
+  at every change: the active mode of both generations (``ACTIVE0/1``),
+  ``STATUS``, ``JOB_STATUS``, ``MODE_STATUS.REASON`` at each refusal, the
+  ``IRQ_STATUS`` set events, ``EFFECTIVE``, ``FREEZE``, ``OVERRIDE`` and
+  ``SCAN_CTRL``.
+- From events inside ``ib_top`` that no port or register shows: frame entry,
+  the accepted mode command, the first frame of a new mode, the soft reset
+  start, refresh, scan and dump starts, update boundaries and skips, the
+  control refusal of a table access, the weight store's check of a host
+  weight write, the egress drops, the d = 0 cases of every PE and the
+  exponent updates at row admission.
+
+.. list-table:: Covergroups
+   :header-rows: 1
+
+   * - Covergroup
+     - Sampled at
+     - Contents
+   * - ``cg_mode``
+     - Every frame that enters
+     - N, K, M, P, R and TRAIN of the frame's mode, crosses N x K, N x M,
+       N x P, K x M, M x P, N x TRAIN, K x TRAIN, R x TRAIN
+   * - ``cg_mode_cmd``
+     - Accepted PREPARE or COMMIT
+     - Command bits, prepared state, refresh, scan, dumps and training
+       running
+   * - ``cg_mode_change``
+     - First frame of a new mode
+     - K up and down, N, M and P up and down, R, TRAIN and table swap,
+       jobs running at the command, traffic at the command
+   * - ``cg_reject_cmd``, ``cg_reject_reg``
+     - Refused mode command or job register write
+     - Reason codes 1 to 13
+   * - ``cg_apb_error``
+     - Every PSLVERR
+     - Cause by address and table, read or write
+   * - ``cg_table``
+     - Every TBL_DATA access
+     - Table, refused by control, read or write
+   * - ``cg_weight_write``
+     - Every host weight write
+     - Out of layout, not overridden, locked, layout copy, taken
+   * - ``cg_refresh_beam``
+     - Each clock of a refresh, one beam b < M a clock
+     - Beam x (solved, frozen, overridden, both), shadow mask written
+   * - ``cg_jobs``
+     - Every clock
+     - Every pair of refresh, scan, weight dump, state dump and training,
+       starts that meet a running job, skips by cause, scan starts
+   * - ``cg_scan``
+     - Scan start
+     - SUM_BINS x K, directions
+   * - ``cg_soft_reset``
+     - Soft reset start
+     - Each job busy or idle, mode change state, burst open, traffic
+   * - ``cg_axi``, ``cg_axi_burst``, ``cg_axi_resp``
+     - Every clock, AW and B handshakes
+     - AW, W and B stalls, data before address, 0 to 4 outstanding, burst
+       lengths, OKAY, SLVERR and DECERR
+   * - ``cg_streams``
+     - Every clock
+     - rx stalls, tx stall and drop per lane
+   * - ``cg_irq``
+     - Any IRQ_STATUS event
+     - Every status bit, irq pin high
+   * - ``cg_pe_d_zero``
+     - Row visit at the weight write of every PE
+     - d nonzero, d = 0 with x_j != 0 (absorbs), d = 0 with x_j = 0 (passes)
+   * - ``cg_renorm``
+     - Row admission
+     - No shift, shift up, shift down, exponent at either end, trace
+       saturated
+
+Code coverage
+-------------
+
+The measured RTL is every file of ``rtl/ib_top.f``. The checkers, the
+testbenches and the RAM simulation models (``ib_ram_1r1w``, ``ib_ram_1rw``)
+are outside it. Exclusions of single lines or branches are listed with their
+reasons in ``dv/coverage_waivers.tsv``, which also gives the reason for every
+cover bin that no test hits.
+
+No whole-suite coverage run has completed yet, so there is no figure for the
+gate and ``make coverage`` fails in CI until one passes. The one partial
+measurement (``dv/coverage.py`` over the unit tests that had finished, with
+no top-level test) is UNIT_FIGURE. It covers only the modules those tests
+instantiate and says nothing about the gate. The last figure measured before
+the training core was added was 99.6% of lines and 89.0% of branches.
+
+Test plan
+---------
+
+Each row names the tests, checkers and proofs that cover a feature and the
+cover points that show it was hit. A cover point is written
+``covergroup.coverpoint``.
+
+Modes and data path
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests, assertions and proofs
+     - Cover points
+   * - Legal N, K, M, P and their crosses, bit-exact output
+     - ``top_n16_k64_m4_p4``, ``top_n4_k128_m4_p1``, ``top_n2_k16_m8_p1``,
+       ``top_n5_k32_m6_p2``, ``top_n8_k64_m8_p4``, ``top_n13_k32_m4_p4``,
+       ``top_every_k``, ``top_smoke_n4_k16``, the ``top_train_*`` and
+       ``top_refresh_*`` modes
+     - ``cg_mode.*``
+   * - Stream conservation and order
+     - ``ib_top_chk``, ``conserve_order_bmc48``, ``conserve_data_bmc36``,
+       ``conserve_cover48``
+     - ``cg_mode.cp_n``
+   * - Ingress lane skew, pacing and backpressure
+     - ``top_n5_k32_m6_p2_gaps``, ``ingress_lanes``, ``ib_ingress_chk``
+     - ``cg_streams.cp_rx_stall``
+   * - Frame sync search, lock and sync errors
+     - ``top_sync_errors``, ``top_reset``, ``top_soft_reset``
+     - ``cg_irq.cp_sync_err``
+   * - Filter bank reconstruction below -60 dB
+     - ``top_recon``, ``afb_*``, ``sfb_*``, ``fft_*``
+     - ``cg_mode.x_n_k``
+   * - Egress stall allowance at P = 1 and P = 2, drops and DROP_CNT
+     - ``top_egress_within``, ``top_egress_overflow``, ``egress_p1``,
+       ``egress_p2``, ``ib_egress_chk``
+     - ``cg_streams.cp_tx_stall*``, ``cg_streams.cp_drop*``,
+       ``cg_irq.cp_egress_drop``
+   * - Saturation in the main path
+     - ``fft_saturate``; no top-level test checks a saturated output
+       against the model (``sat_n4_k32_m2.json`` is not in a manifest)
+     - None
+
+Mode change
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests, assertions and proofs
+     - Cover points
+   * - K up and down under traffic, commit at the same frame sync
+     - ``top_kchange``, ``top_kchange_fast``, ``top_every_k``,
+       ``ctn_mode_change``, ``afb_change``, ``fft_size_changes``
+     - ``cg_mode_change.cp_k``, ``cg_mode_change.x_k_traffic``
+   * - N, M and P changes
+     - ``top_kchange_fast``, ``top_train_mode_change``,
+       ``top_refresh_kchange``, ``top_scan_mode_change``
+     - ``cg_mode_change.cp_n``, ``cp_m``, ``cp_p``
+   * - R and TRAIN changes, table swap
+     - ``top_train_mode_change``, ``top_kchange``
+     - ``cg_mode_change.cp_r``, ``cp_train``, ``cp_swap``
+   * - PREPARE, COMMIT, both together, TABLE_SWAP
+     - ``top_kchange``, ``top_kchange_fast``, ``ctrl_mode``, ``top_legality``
+     - ``cg_mode_cmd.x_cmd_prepared``
+   * - Change during a refresh (abort, pending solver weights dropped)
+     - ``top_refresh_kchange``, ``ctrl_jobs_abort``, ``wst_abort``,
+       ``slv_abort``
+     - ``cg_mode_change.cp_refresh``, ``cg_mode_cmd.cp_refresh``
+   * - Change during a scan
+     - ``top_scan_mode_change``, ``ctrl_jobs_abort``
+     - ``cg_mode_change.cp_scan``, ``cg_mode_cmd.cp_scan``
+   * - Change during a weight dump or a state dump
+     - ``ctrl_jobs_abort`` (state dump), ``dmp_clear`` (both dumps
+       cleared); no top-level test
+     - ``cg_mode_cmd.cp_wdump``, ``cg_mode_cmd.cp_sdump``
+   * - Change during training, state swept
+     - ``top_train_mode_change``, ``top_train_skip`` (known issue)
+     - ``cg_mode_cmd.cp_train``
+   * - MODE0/1 write while prepared, further PREPARE refused (code 11)
+     - ``top_legality``, ``top_train_mode_change``, ``ctrl_shadow``
+     - ``cg_apb_error.cp_cause`` (mode_prepared), ``cg_reject_cmd.cp_code``
+       (in_flight)
+   * - LAYOUT_READY and weight writes between PREPARE and LAYOUT_READY
+     - ``ctrl_mode``, ``wst_modes``
+     - ``cg_table.x_table_refused`` (weight, refused),
+       ``cg_weight_write.cp_gather``
+
+Weights and commit
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests, assertions and proofs
+     - Cover points
+   * - Host commit between two whole frames
+     - ``top_commit``, ``top_commit_switch``, ``wst_commit``,
+       ``ib_wst_commit_chk``, ``commit_bank_bmc32``, ``commit_flip_bmc32``,
+       ``commit_lock_bmc32``, ``commit_write_bmc24``, ``commit_cover24``
+     - ``cg_irq.cp_commit_done``
+   * - Weight write refusals: not overridden, locked, outside the layout
+     - ``top_legality``, ``top_refresh_host_write``, ``wst_errors``
+     - ``cg_weight_write.*``, ``cg_apb_error.cp_cause`` (tbl_weight)
+   * - Freeze and override per beam during a refresh, masks held
+     - ``top_refresh_masks``, ``top_refresh_host_write``, ``ctrl_shadow``
+     - ``cg_refresh_beam.x_beam_owner``, ``cg_refresh_beam.cp_shadow``
+
+Refresh
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests, assertions and proofs
+     - Cover points
+   * - Refresh within 20,000 clocks at N = 16, K = 64, M = 4
+     - ``top_refresh_target``, ``top_refresh_target_traffic``, ``slv_time``
+     - ``cg_irq.cp_refresh_done``
+   * - SINR, residual interference, w^H a
+     - ``top_refresh_sinr``, ``top_refresh_residual_*``,
+       ``top_refresh_wha``, ``top_refresh_look_interferer``
+     - ``cg_jobs.cp_boundary``
+   * - Fewer rows than N, all-zero bin, jammer with renormalization
+     - ``top_refresh_few_rows``, ``top_refresh_zero_bin``,
+       ``top_refresh_jammer``
+     - ``cg_renorm.cp_shift``
+   * - Boundary skipped: refresh running, commit pending, weight dump
+       running
+     - ``top_refresh_period1``, ``top_wdump``, ``ctrl_refresh``
+     - ``cg_jobs.cp_skip_*``, ``cg_irq.cp_refresh_skip``
+   * - Delay table access during a refresh or scan (PSLVERR)
+     - ``top_refresh_host_write``, ``top_scan_bins_n16``
+     - ``cg_table.x_table_refused`` (delay, refused)
+   * - Solver progress
+     - ``solve_retire_bmc72``, ``solve_cover64``, ``slv_gap_bmc48``,
+       ``refresh_cover208``; ``refresh_done_bmc324``, ``slv_cover140``,
+       ``refresh_cut_bmc404`` and ``slv_walk_prove`` are undecided
+       (``doc/known_issues.rst``)
+     - None
+
+Training
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests, assertions and proofs
+     - Cover points
+   * - Training at every N, K and R limits, row rate
+     - ``top_train_n16_k64``, ``top_train_n2_k128``, ``top_train_n13_k32``,
+       ``top_train_n5_k16``, ``top_train_r1``, ``top_train_r4096``,
+       ``top_train_rate_k16``, ``top_train_rate_k64``, ``sgr_*``, ``tst_*``
+     - ``cg_mode.x_n_train``, ``cg_mode.x_r_train``
+   * - No row hazard in the bin interleave, chain progress
+     - ``ib_sgr_chk``, ``ib_tst_chk``, ``sgr_hazard_bmc64``,
+       ``sgr_retire_bmc72``, ``sgr_cover50``
+     - None
+   * - Training frame skipped when both buffers are full
+     - ``top_refresh_target_traffic``, ``top_scan_train_max``,
+       ``trn_release``, ``trn_hold``; ``top_train_skip`` is a known issue
+     - ``cg_jobs.cp_train_skip``, ``cg_irq.cp_train_skip``
+   * - Renormalization down and up, exponent limits
+     - ``top_train_jammer``, ``top_refresh_jammer``, ``top_train_zero_bin``,
+       ``tst_admission``
+     - ``cg_renorm.*``
+   * - d = 0 with x_j != 0 absorbs, d = 0 with x_j = 0 passes
+     - ``top_train_muted``, ``sgr_corner``, ``top_train_zero_bin``
+     - ``cg_pe_d_zero.cp_case``
+   * - State table reads, busy read refused, TRAIN_BUSY
+     - ``top_train_busy_read``, ``tst_table``
+     - ``cg_apb_error.x_cause_dir`` (tbl_state)
+
+Scan, dumps and AXI4 writer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests, assertions and proofs
+     - Cover points
+   * - Scan per bin and summed, 1 to 256 directions, peaks
+     - ``top_scan_bins_n16``, ``top_scan_sum_n16``, ``top_scan_thesis``,
+       ``scn_*``, ``slv_scan_*``
+     - ``cg_scan.*``, ``cg_irq.cp_scan_done``
+   * - Scan under training, refresh preempting a scan
+     - ``top_scan_train_max``, ``top_scan_refresh``, ``slv_scan_refresh``
+     - ``cg_jobs.cp_train_scan``, ``cg_jobs.cp_refresh_scan``,
+       ``cg_jobs.cp_refresh_start_scan``
+   * - Scheduled scans (PERIOD)
+     - ``ctrl_scan``; no top-level test
+     - ``cg_jobs.cp_scan_start`` (scheduled)
+   * - START refused (code 13), misaligned base (code 12)
+     - ``top_scan_bins_n16``, ``top_sdump``, ``ctrl_scan``, ``ctrl_dump``
+     - ``cg_reject_reg.cp_code``, ``cg_apb_error.cp_cause``
+   * - Weight dump, state dump
+     - ``top_wdump``, ``top_sdump``, ``dmp_*``
+     - ``cg_jobs.cp_wdump_start``, ``cg_irq.cp_dump_done``
+   * - State dump during a scan or a refresh, dumps together
+     - ``dmp_mixed``, ``ctrl_dump``; no top-level test
+     - ``cg_jobs.cp_scan_sdump``, ``cg_jobs.cp_refresh_sdump``,
+       ``cg_jobs.cp_wdump_sdump``, ``cg_jobs.cp_sdump_start_scan``
+   * - SLVERR and DECERR, sticky AXI_ERROR, failed job, SCAN_ERROR
+     - ``top_axi_err``, ``axw_errors``, ``scn_error``
+     - ``cg_axi_resp.cp_resp``, ``cg_irq.cp_axi_error``,
+       ``cg_irq.cp_scan_error``
+   * - AW and W backpressure, four bursts outstanding, 4 KB rule
+     - ``top_scan_*``, ``axw_rate``, ``ib_axi_port_chk``, ``ib_axw_chk``
+     - ``cg_axi.*``, ``cg_axi_burst.cp_len``
+   * - B channel held by the master
+     - None: bready is high from the clock after reset, so the slave never
+       sees backpressure on B
+     - ``cg_axi.cp_b_stall``
+
+Registers, resets and interrupts
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Feature
+     - Tests, assertions and proofs
+     - Cover points
+   * - Every register field, reset values, pstrb, counters saturating and
+       clear on write
+     - ``ctrl_regs``, ``ctrl_irq_counters``, ``ctrl_all``, ``top_smoke``,
+       ``top_train_regs``, ``top_refresh_regs``; counter saturation at
+       2^32 - 1 is checked at unit level only
+     - None
+   * - Configuration checker, codes 1 to 11
+     - ``top_legality``, ``ctrl_legal``, ``ctrl_mode``
+     - ``cg_reject_cmd.cp_code``
+   * - PSLVERR: high address, unlisted address, pstrb, every table
+     - ``top_legality``, ``ctrl_regs``, ``ctrl_table``
+     - ``cg_apb_error.*``, ``cg_table.*``
+   * - Shadow table access while a change is in flight
+     - ``ctrl_table``, ``top_kchange``
+     - ``cg_table.x_table_refused`` (afb, sfb, cal)
+   * - Every interrupt and the irq pin
+     - ``ctrl_irq_counters``, the top tests named in this plan
+     - ``cg_irq.*``
+   * - Soft reset in every job state, with traffic and a burst open
+     - ``top_soft_reset``, ``top_train_soft_reset``,
+       ``top_refresh_soft_reset``, ``top_scan_srst``, ``top_axi_reset``,
+       ``ctrl_soft_reset``, ``ctrl_jobs_abort``
+     - ``cg_soft_reset.*``
+   * - Clearing ENABLE
+     - ``top_disable``
+     - ``cg_soft_reset.cp_traffic``
+   * - rst_n in mid-traffic, mid-refresh and mid-burst, access in the first
+       clock after reset
+     - ``top_reset``, ``top_reset_n5``, ``top_refresh_reset``,
+       ``top_axi_reset``, ``ctrl_first_clock``, ``ib_axi_port_chk``
+     - None
+
+Bins no test hits
+-----------------
+
+The hit counts of the bins are not known yet, because no top-level test has
+run with the covergroups compiled in. The bins below can never be hit, and
+``dv/coverage_waivers.tsv`` carries their reasons.
+
+- ``cg_mode.x_n_p``: every pair with P < ceil(N/4), which rule 6 refuses
+  (for example N = 5 with P = 1).
+- ``cg_axi.cp_b_stall``: the master holds bready high from the clock after
+  reset.
+- ``cg_apb_error.x_cause_dir``: reads refused for a pstrb, prepared-mode,
+  START, STATE or base cause, which only writes can have.
+
+From the test plan we expect no hit, for lack of a top-level test, on the
+mode change during a weight dump or a state dump, the state dump during a
+scan or a refresh, scheduled scans and the saturated main path. Each of
+them needs a top-level test, and each miss will be listed here with the
+first measured report.
