@@ -121,15 +121,17 @@ Code coverage
 
 The measured RTL is every file of ``rtl/ib_top.f``. The checkers, the
 testbenches and the RAM simulation models (``ib_ram_1r1w``, ``ib_ram_1rw``)
-are outside it. Exclusions of single lines or branches are listed with their
+are outside it. Exclusions of single lines or branches would be listed with their
 reasons in ``dv/coverage_waivers.tsv``, which also gives the reason for every
-cover bin that no test hits.
+cover bin that no test can hit. It holds no line or branch exclusion yet,
+because none can be judged before a whole-suite run.
 
 No whole-suite coverage run has completed yet, so there is no figure for the
 gate and ``make coverage`` fails in CI until one passes. The one partial
 measurement (``dv/coverage.py`` over the unit tests that had finished, with
-no top-level test) is UNIT_FIGURE. It covers only the modules those tests
-instantiate and says nothing about the gate. The last figure measured before
+no top-level test) found 94.5% of lines (2,494 of 2,640) and 96.5% of
+branches (1,384 of 1,434) in the 29 modules that 14 unit tests reach. It
+says nothing about the gate, because the other modules have no data. The last figure measured before
 the training core was added was 99.6% of lines and 89.0% of branches.
 
 Test plan
