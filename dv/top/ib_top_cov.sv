@@ -2,77 +2,77 @@
 module ib_top_cov
   import ib_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
+    input logic clk,
+    input logic rst_n,
 
     // APB4 PORT
-    input logic                         apb_psel,
-    input logic                         apb_penable,
-    input logic                         apb_pwrite,
-    input logic [                 15:0] apb_paddr,
-    input logic [                 31:0] apb_pwdata,
-    input logic [                  3:0] apb_pstrb,
-    input logic                         apb_pready,
-    input logic                         apb_pslverr,
+    input logic        apb_psel,
+    input logic        apb_penable,
+    input logic        apb_pwrite,
+    input logic [15:0] apb_paddr,
+    input logic [31:0] apb_pwdata,
+    input logic [ 3:0] apb_pstrb,
+    input logic        apb_pready,
+    input logic        apb_pslverr,
 
     // STREAM PORTS
-    input logic [            LANES-1:0] rx_tvalid,
-    input logic [            LANES-1:0] rx_tready,
-    input logic [            LANES-1:0] tx_tvalid,
-    input logic [            LANES-1:0] tx_tready,
+    input logic [LANES-1:0] rx_tvalid,
+    input logic [LANES-1:0] rx_tready,
+    input logic [LANES-1:0] tx_tvalid,
+    input logic [LANES-1:0] tx_tready,
 
     // AXI4 PORT
-    input logic                         axi_awvalid,
-    input logic                         axi_awready,
-    input logic [                  7:0] axi_awlen,
-    input logic                         axi_wvalid,
-    input logic                         axi_wready,
-    input logic                         axi_wlast,
-    input logic                         axi_bvalid,
-    input logic                         axi_bready,
-    input logic [                  1:0] axi_bresp,
-    input logic                         irq,
+    input logic       axi_awvalid,
+    input logic       axi_awready,
+    input logic [7:0] axi_awlen,
+    input logic       axi_wvalid,
+    input logic       axi_wready,
+    input logic       axi_wlast,
+    input logic       axi_bvalid,
+    input logic       axi_bready,
+    input logic [1:0] axi_bresp,
+    input logic       irq,
 
     // REGISTERS AND EVENTS INSIDE ib_top
-    input ib_mode_t [              1:0] mode,            // ACTIVE0/1 of both generations
-    input logic                         active_gen,
-    input logic                         frame_gen,       // generation of the frame entering
-    input logic                         frame_enter,
-    input logic                         mode_enter,      // first frame of a new mode taken
-    input logic                         cmd_accept,
-    input logic [                  2:0] cmd_bits,        // MODE_CMD of the accepted write
-    input logic                         cmd_reject,
-    input logic [                  3:0] cmd_code,
-    input logic                         regs_reject,
-    input logic [                  3:0] regs_code,
-    input logic [                  8:0] status,          // STATUS
-    input logic [                  4:0] job_status,      // JOB_STATUS
-    input logic [                 14:0] irq_set,         // IRQ_STATUS events
-    input logic                         srst_start,
-    input logic [         BEAM_MAX-1:0] eff_freeze,      // EFFECTIVE
-    input logic [         BEAM_MAX-1:0] eff_override,
-    input logic [         BEAM_MAX-1:0] shadow_freeze,   // FREEZE
-    input logic [         BEAM_MAX-1:0] shadow_override, // OVERRIDE
-    input logic                         refresh_start,
-    input logic                         boundary,
-    input logic                         refresh_skip,
-    input logic                         scan_start,
-    input logic                         scan_host_start,
-    input logic                         scan_sum,
-    input logic [             DIR_W-1:0] scan_last_dir,
-    input logic                         sdump_start,
-    input logic                         wdump_start,
-    input logic                         train_skip,
-    input logic                         tbl_start,
-    input logic [                  2:0] tbl_id,
-    input logic                         tbl_write,
-    input logic                         tbl_refuse,
-    input logic                         weight_check,    // a host weight write is checked
-    input logic                         weight_range,
-    input logic                         weight_owned,    // beam not overridden
-    input logic                         weight_locked,
-    input logic                         weight_gather,
-    input logic [            LANES-1:0] egress_drop
+    input ib_mode_t [         1:0] mode,             // ACTIVE0/1 of both generations
+    input logic                    active_gen,
+    input logic                    frame_gen,        // generation of the frame entering
+    input logic                    frame_enter,
+    input logic                    mode_enter,       // first frame of a new mode taken
+    input logic                    cmd_accept,
+    input logic     [         2:0] cmd_bits,         // MODE_CMD of the accepted write
+    input logic                    cmd_reject,
+    input logic     [         3:0] cmd_code,
+    input logic                    regs_reject,
+    input logic     [         3:0] regs_code,
+    input logic     [         8:0] status,           // STATUS
+    input logic     [         4:0] job_status,       // JOB_STATUS
+    input logic     [        14:0] irq_set,          // IRQ_STATUS events
+    input logic                    srst_start,
+    input logic     [BEAM_MAX-1:0] eff_freeze,       // EFFECTIVE
+    input logic     [BEAM_MAX-1:0] eff_override,
+    input logic     [BEAM_MAX-1:0] shadow_freeze,    // FREEZE
+    input logic     [BEAM_MAX-1:0] shadow_override,  // OVERRIDE
+    input logic                    refresh_start,
+    input logic                    boundary,
+    input logic                    refresh_skip,
+    input logic                    scan_start,
+    input logic                    scan_host_start,
+    input logic                    scan_sum,
+    input logic     [   DIR_W-1:0] scan_last_dir,
+    input logic                    sdump_start,
+    input logic                    wdump_start,
+    input logic                    train_skip,
+    input logic                    tbl_start,
+    input logic     [         2:0] tbl_id,
+    input logic                    tbl_write,
+    input logic                    tbl_refuse,
+    input logic                    weight_check,     // a host weight write is checked
+    input logic                    weight_range,
+    input logic                    weight_owned,     // beam not overridden
+    input logic                    weight_locked,
+    input logic                    weight_gather,
+    input logic     [   LANES-1:0] egress_drop
 );
 
   // APB DECODE
@@ -101,7 +101,7 @@ module ib_top_cov
   apb_err_e apb_err;
 
   assign word_addr = apb_paddr[7:0] & 8'hFC;
-  assign apb_done = apb_psel && apb_penable && apb_pready;
+  assign apb_done  = apb_psel && apb_penable && apb_pready;
 
   always_comb begin
     unique case (word_addr)
@@ -249,10 +249,7 @@ module ib_top_cov
       bins n16 = {16};
     }
     cp_k: coverpoint frame_mode.k_log2 {
-      bins k16 = {4};
-      bins k32 = {5};
-      bins k64 = {6};
-      bins k128 = {7};
+      bins k16 = {4}; bins k32 = {5}; bins k64 = {6}; bins k128 = {7};
     }
     cp_m: coverpoint frame_mode.m_beams {
       bins m1 = {1};
@@ -274,9 +271,7 @@ module ib_top_cov
       bins p4096 = {4096};
     }
     cp_r: coverpoint frame_mode.r_decim {
-      bins r1 = {1};
-      bins r2_4095 = {[2 : 4095]};
-      bins r4096 = {4096};
+      bins r1 = {1}; bins r2_4095 = {[2 : 4095]}; bins r4096 = {4096};
     }
     cp_train: coverpoint frame_mode.train_en {bins off = {0}; bins on = {1};}
     x_n_k: cross cp_n, cp_k;
@@ -334,30 +329,22 @@ module ib_top_cov
 
   covergroup cg_mode_change @(posedge clk iff mode_enter);
     cp_k: coverpoint int'(new_mode.k_log2) - int'(old_mode.k_log2) {
-      bins k_down = {[-3 : -1]};
-      bins k_same = {0};
-      bins k_up = {[1 : 3]};
+      bins k_down = {[-3 : -1]}; bins k_same = {0}; bins k_up = {[1 : 3]};
     }
     cp_n: coverpoint int'(new_mode.n_elem) - int'(old_mode.n_elem) {
-      bins n_down = {[-14 : -1]};
-      bins n_same = {0};
-      bins n_up = {[1 : 14]};
+      bins n_down = {[-14 : -1]}; bins n_same = {0}; bins n_up = {[1 : 14]};
     }
     cp_m: coverpoint int'(new_mode.m_beams) - int'(old_mode.m_beams) {
-      bins m_down = {[-7 : -1]};
-      bins m_same = {0};
-      bins m_up = {[1 : 7]};
+      bins m_down = {[-7 : -1]}; bins m_same = {0}; bins m_up = {[1 : 7]};
     }
     cp_p: coverpoint int'(new_mode.p_period) - int'(old_mode.p_period) {
-      bins p_down = {[-4095 : -1]};
-      bins p_same = {0};
-      bins p_up = {[1 : 4095]};
+      bins p_down = {[-4095 : -1]}; bins p_same = {0}; bins p_up = {[1 : 4095]};
     }
     cp_r: coverpoint new_mode.r_decim != old_mode.r_decim {bins r_change = {1};}
-    cp_train: coverpoint {old_mode.train_en, new_mode.train_en} {
-      bins train_on = {2'b01};
-      bins train_off = {2'b10};
-      bins train_kept = {2'b11};
+    cp_train: coverpoint {
+      old_mode.train_en, new_mode.train_en
+    } {
+      bins train_on = {2'b01}; bins train_off = {2'b10}; bins train_kept = {2'b11};
     }
     cp_swap: coverpoint new_mode.tbl_sel != old_mode.tbl_sel {bins table_swap = {1};}
     cp_refresh: coverpoint jobs_at_cmd_q[0] {bins during_refresh = {1};}
@@ -433,12 +420,11 @@ module ib_top_cov
     cp_sdump_start_scan: coverpoint sdump_start && job_status[1] {bins hit = {1};}
     cp_skip_refresh: coverpoint refresh_skip && job_status[0] {bins hit = {1};}
     cp_skip_wdump: coverpoint refresh_skip && job_status[3] {bins hit = {1};}
-    cp_skip_commit: coverpoint refresh_skip && !job_status[0] && !job_status[3] {
-      bins hit = {1};
-    }
-    cp_scan_start: coverpoint {scan_start, scan_host_start} {
-      bins scheduled = {2'b10};
-      bins host = {2'b11};
+    cp_skip_commit: coverpoint refresh_skip && !job_status[0] && !job_status[3] {bins hit = {1};}
+    cp_scan_start: coverpoint {
+      scan_start, scan_host_start
+    } {
+      bins scheduled = {2'b10}; bins host = {2'b11};
     }
     cp_wdump_start: coverpoint wdump_start {bins hit = {1};}
     cp_train_skip: coverpoint train_skip {bins hit = {1};}
@@ -447,16 +433,9 @@ module ib_top_cov
 
   covergroup cg_scan @(posedge clk iff scan_start);
     cp_sum: coverpoint scan_sum {bins per_bin = {0}; bins summed = {1};}
-    cp_dirs: coverpoint scan_last_dir {
-      bins one = {0};
-      bins some = {[1 : 254]};
-      bins all = {255};
-    }
+    cp_dirs: coverpoint scan_last_dir {bins one = {0}; bins some = {[1 : 254]}; bins all = {255};}
     cp_k: coverpoint old_mode.k_log2 {
-      bins k16 = {4};
-      bins k32 = {5};
-      bins k64 = {6};
-      bins k128 = {7};
+      bins k16 = {4}; bins k32 = {5}; bins k64 = {6}; bins k128 = {7};
     }
     x_sum_k: cross cp_sum, cp_k;
   endgroup
@@ -481,12 +460,12 @@ module ib_top_cov
   endgroup
 
   // AXI4 PORT
-  int outstanding;
+  int   outstanding;
   logic burst_open_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      outstanding <= 0;
+      outstanding  <= 0;
       burst_open_q <= 1'b0;
     end else begin
       outstanding <= outstanding + int'(axi_awvalid && axi_awready) -
@@ -507,32 +486,17 @@ module ib_top_cov
       bins data_before_address = {1};
     }
     cp_outstanding: coverpoint outstanding {
-      bins none = {0};
-      bins one = {1};
-      bins two = {2};
-      bins three = {3};
-      bins four = {4};
+      bins none = {0}; bins one = {1}; bins two = {2}; bins three = {3}; bins four = {4};
     }
   endgroup
 
   covergroup cg_axi_burst @(posedge clk iff (axi_awvalid && axi_awready));
-    cp_len: coverpoint axi_awlen {
-      bins single = {0};
-      bins short = {[1 : 14]};
-      bins full = {15};
-    }
+    cp_len: coverpoint axi_awlen {bins single = {0}; bins short = {[1 : 14]}; bins full = {15};}
   endgroup
 
   covergroup cg_axi_resp @(posedge clk iff (axi_bvalid && axi_bready));
-    cp_resp: coverpoint axi_bresp {
-      bins okay = {0};
-      bins slverr = {2};
-      bins decerr = {3};
-    }
-    cp_outstanding: coverpoint outstanding {
-      bins one = {1};
-      bins more = {[2 : 4]};
-    }
+    cp_resp: coverpoint axi_bresp {bins okay = {0}; bins slverr = {2}; bins decerr = {3};}
+    cp_outstanding: coverpoint outstanding {bins one = {1}; bins more = {[2 : 4]};}
     x_resp_outstanding: cross cp_resp, cp_outstanding;
   endgroup
 
@@ -595,16 +559,16 @@ endmodule
 // Coverage of the d = 0 cases of one PE's scalar pipeline.
 module ib_sgr_pe_cov (
     input logic clk,
-    input logic live,        // row reaches the weight write with g nonzero
+    input logic live,    // row reaches the weight write with g nonzero
     input logic d_zero,
     input logic x_zero
 );
 
   covergroup cg_pe_d_zero @(posedge clk iff live);
-    cp_case: coverpoint {d_zero, x_zero} {
-      bins d_nonzero = {2'b00, 2'b01};
-      bins d_zero_absorbs = {2'b10};
-      bins d_zero_passes = {2'b11};
+    cp_case: coverpoint {
+      d_zero, x_zero
+    } {
+      bins d_nonzero = {2'b00, 2'b01}; bins d_zero_absorbs = {2'b10}; bins d_zero_passes = {2'b11};
     }
   endgroup
 
@@ -624,10 +588,10 @@ module ib_tst_adm_cov (
 );
 
   covergroup cg_renorm @(posedge clk iff valid);
-    cp_shift: coverpoint {shift_down, shift_up} {
-      bins none = {2'b00};
-      bins up = {2'b01};
-      bins down = {2'b10};
+    cp_shift: coverpoint {
+      shift_down, shift_up
+    } {
+      bins none = {2'b00}; bins up = {2'b01}; bins down = {2'b10};
     }
     cp_exp_max: coverpoint exp_max {bins saturated = {1};}
     cp_exp_min: coverpoint exp_min {bins saturated = {1};}
@@ -678,8 +642,13 @@ bind ib_top ib_top_cov u_cov (
     .regs_reject(u_ctrl.regs_reject),
     .regs_code(u_ctrl.regs_reject_code),
     .status(u_ctrl.core_status),
-    .job_status({u_ctrl.sdump_busy, u_ctrl.wdump_busy, u_ctrl.axw_ctrl_error, u_ctrl.scan_busy,
-                 u_ctrl.job_refresh_busy}),
+    .job_status({
+      u_ctrl.sdump_busy,
+      u_ctrl.wdump_busy,
+      u_ctrl.axw_ctrl_error,
+      u_ctrl.scan_busy,
+      u_ctrl.job_refresh_busy
+    }),
     .irq_set(u_ctrl.u_regs.irq_set),
     .srst_start(u_ctrl.regs_srst_start),
     .eff_freeze(u_ctrl.eff_freeze_q),
