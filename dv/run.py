@@ -72,7 +72,7 @@ def attempt(entry, python, build_root):
                 return entry, "FAIL (generator)"
         cmd = ["verilator"] + VERILATOR_FLAGS + ["--top-module", entry["top"], "-o", "sim"]
         if COVERAGE:
-            cmd += ["--coverage-line"]
+            cmd += ["--coverage-line", "--coverage-user"]
         cmd += ["-I" + os.path.join(ROOT, "rtl")] + entry.get("vflags", [])
         cmd += sources(entry, build)
         # Tests with the same sources share one model.
@@ -110,7 +110,8 @@ def main():
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
     parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--root", help="source tree to build from (a mutant copy)")
-    parser.add_argument("--coverage", action="store_true", help="build with line coverage")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and cover-bin coverage")
     args = parser.parse_args()
     global COVERAGE
     COVERAGE = args.coverage

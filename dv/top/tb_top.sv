@@ -2362,3 +2362,5 @@ module tb_top;
   end
 
 endmodule
+
+`include "dv/top/ib_top_cov.sv"
