@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test elab model-test study study-sgr study-slv mutants formal formal-known coverage clean
+.PHONY: all ci venv lint test sweep elab model-test study study-sgr study-slv mutants formal formal-known coverage clean
 
 all: ci
 
@@ -27,6 +27,10 @@ lint:
 # SIMULATION
 test: $(PYTHON)
 	$(PYTHON) dv/run.py --python $(PYTHON) --build $(BUILD)/tests
+
+# Every legal mode at full rate apart from the slice in top_sweep_ci
+sweep: $(PYTHON)
+	$(PYTHON) dv/top/sweep.py run --python $(PYTHON) --build $(BUILD)/sweep -j 2
 
 coverage: $(PYTHON)
 	$(PYTHON) dv/run.py --coverage --python $(PYTHON) --build $(BUILD)/coverage

@@ -331,6 +331,7 @@ class Scenario:
         for index, item in enumerate(self.jobs):
             item.setdefault("name", f"{item['do']}{index}")
         self.pending_scan = None  # scan step whose wait comes at a later step
+        self.pending_sdump = None
         self.peaks = None
 
     def poll_bound(self, mode):
@@ -388,6 +389,9 @@ class Scenario:
                         r=check.get("r", 1), train=check.get("train", 0))
             host.w(im.MODE0, mode.mode0())
             host.w(im.MODE1, mode.mode1())
+            if check.get("read"):
+                host.r(im.MODE0)
+                host.r(im.MODE1)
             host.w(im.MODE_CMD, check.get("cmd", 1))
             got = host.r(im.MODE_STATUS, 0xF)
             if got != check["code"]:
@@ -575,7 +579,7 @@ class Scenario:
     def refresh_pauses(self):
         frames = set(self.refresh.get("wait", []))
         frames |= {item["frame"] for item in self.refresh.get("period_at", [])}
-        for key in ("host_writes", "mask_at"):
+        for key in ("host_writes", "mask_at", "delay_writes"):
             frames |= {item["frame"] for item in self.spec.get(key, [])}
         frames |= set(self.spec.get("busy_table", []))
         frames |= {first for first, _, seg in self.segments if seg.get("during_refresh")}
@@ -630,7 +634,8 @@ class Scenario:
             model.change_ended()
         self.host_items(frame, None, mode)
         busy = (self.at_frame("mask_at", frame, "busy") or self.at_frame("host_writes", frame, "busy")
-                or frame in self.spec.get("busy_table", []) or (local == 0 and seg.get("during_refresh")))
+                or frame in self.spec.get("busy_table", []) or (local == 0 and seg.get("during_refresh"))
+                or self.at_frame("delay_writes", frame, "busy"))
         if busy:
             if model.running is None:
                 raise ValueError(f"frame {frame}: no refresh runs for the steps timed into one")
@@ -638,10 +643,12 @@ class Scenario:
             self.host_items(frame, "busy", mode)
             if frame in self.spec.get("busy_table", []):
                 host.w(im.TBL_SEL, im.TBL_DELAY)
-                host.w(im.TBL_ADDR, im.delay_addr(0, 1))
+                host.w(im.TBL_ADDR, im.delay_addr(im.BEAM_MAX, 1))
                 host.w(im.TBL_DATA, 0x00000123)
-                host.w(im.TBL_ADDR, im.delay_addr(0, 1))
+                host.w(im.TBL_ADDR, im.delay_addr(im.BEAM_MAX, 1))
                 host.r_error(im.TBL_DATA)
+            for item in self.at_frame("delay_writes", frame, "busy"):
+                self.delay_write(item)
         if frame in self.refresh.get("wait", []):
             if model.running is None:
                 raise ValueError(f"frame {frame}: no refresh runs to wait for")
@@ -655,6 +662,18 @@ class Scenario:
             refresh.window = 1
             host.w(im.IRQ_STATUS, im.IRQ_REFRESH_DONE)
         self.host_items(frame, "done", mode)
+
+    def delay_write(self, item):
+        """A beam-set row written while a refresh runs, then read back."""
+        host = self.host
+        delays = self.float_delays(item, im.ELEM_MAX)
+        host.w(im.TBL_SEL, im.TBL_DELAY)
+        host.w(im.TBL_ADDR, im.delay_addr(item["beam"], 0))
+        for tau in delays:
+            host.w(im.TBL_DATA, int(round(tau * (1 << mvdr.DELAY_FRAC))) & 0xFFFFFF)
+        host.w(im.TBL_ADDR, im.delay_addr(item["beam"], 0))
+        for _ in delays:
+            host.r(im.TBL_DATA)
 
     def traffic_hold(self, index, local, frame):
         """A refresh that starts at this frame while traffic runs on holds the array, so selected
@@ -892,7 +911,11 @@ class Scenario:
             elif kind == "scan_wait":
                 self.scan_wait(self.pending_scan)
             elif kind == "sdump":
-                self.state_dump(item)
+                self.state_dump(item, local)
+            elif kind == "scan_dropped":
+                self.scan_dropped(item)
+            elif kind == "sdump_wait":
+                self.state_dump_wait(self.pending_sdump)
             elif kind == "wdump_wait":
                 self.weight_dump_wait(item)
             else:
@@ -1023,6 +1046,20 @@ class Scenario:
         else:
             host.memory_check(item["name"])
 
+    def scan_dropped(self, item):
+        """A scan that a mode command aborted: wait for its bursts, then check what it wrote."""
+        host, model = self.host, self.model
+        if model.scan is not None or self.pending_scan is None:
+            raise ValueError(f"{item['name']}: no aborted scan to wait for")
+        self.pending_scan = None
+        limit = item.get("limit", JOB_CLOCKS)
+        host.poll(im.JOB_STATUS, 0, im.JOB_SCAN_BUSY, limit)
+        host.op(f"AXIIDLE {limit}", limit)
+        host.r(im.IRQ_STATUS, im.IRQ_SCAN_DONE | im.IRQ_SCAN_ERROR | im.IRQ_AXI_ERROR)
+        host.w(im.IRQ_STATUS, im.IRQ_SCAN_ERROR)
+        host.r(im.SCAN_CNT)
+        host.memory_check(item["name"])
+
     def scan_groups(self, item, job):
         """Scan under training: each group's image after any count of trained frames in a window.
         The frames that train during the scan are all zero, so the state depends on the count only."""
@@ -1071,10 +1108,14 @@ class Scenario:
         beat = item["base"] // im.BEAT_BYTES
         self.host.op(f"PEAKS {beat:07X} {thesis.bin} {item['dirs']} {want[0]:.0f} {want[1]:.0f} 1")
 
-    def state_dump(self, item):
+    def state_dump(self, item, local=None):
         host, model = self.host, self.model
         base = item.get("base", 0x40000)
-        limit = item.get("limit", JOB_CLOCKS)
+        if item.get("hold") or item.get("settle"):
+            self.settle(model.active)
+        if item.get("hold"):
+            # Frames selected from here on wait behind the dump's hold.
+            model.hold_skips(model.segments[-1], local)
         host.w(im.SDUMP_BASE, base)
         self.error_range(item, base)
         if item.get("irq"):
@@ -1091,6 +1132,17 @@ class Scenario:
             host.w(im.TBL_ADDR, 0)
             host.r_error(im.TBL_DATA)
             host.w(im.IRQ_STATUS, im.IRQ_CFG_REJECT)
+        if item.get("wait", True):
+            self.state_dump_wait(item)
+        else:
+            self.pending_sdump = item
+
+    def state_dump_wait(self, item):
+        host, model = self.host, self.model
+        if item is None or model.sdump is None:
+            raise ValueError("no state dump runs to wait for")
+        self.pending_sdump = None
+        limit = item.get("limit", JOB_CLOCKS)
         model.finish_dump("state")
         host.poll(im.JOB_STATUS, 0, im.JOB_SDUMP_BUSY, limit)
         status = host.r(im.IRQ_STATUS, im.IRQ_DUMP_DONE | im.IRQ_AXI_ERROR)
@@ -1409,6 +1461,80 @@ class Scenario:
                             handle.write(f"W {beam} {bin_index} {element} {data:08X}\n")
 
 
+# STREAMS AHEAD OF THE SCENARIO
+# Frames ahead of a scenario are numbered from PREROLL_BASE, so a pause at frame -1 lets all of
+# them run and none of the scenario's.
+PREROLL_BASE = -1000
+
+
+def reset_mode_frames(count, rng):
+    """Input of the reset mode (N = 4, K = 16, P = 1) on lanes 0 to 3."""
+    reset = Mode()
+    lines = [[] for _ in range(im.LANES)]
+    for frame in range(count):
+        for lane in range(im.LANES):
+            lines[lane].append(f"F {PREROLL_BASE + frame}")
+        for snapshot in range(reset.hop):
+            for lane in range(reset.n):
+                lines[lane].append(f"{int(snapshot == 0)} {int(rng.integers(0, 1 << 32)):08X}")
+    return lines
+
+
+def shift_frames(lines):
+    shifted = []
+    for line in lines:
+        word = line.split()
+        if word and word[0] in ("F", "AT"):
+            line = f"{word[0]} {PREROLL_BASE + int(word[1])}"
+        shifted.append(line)
+    return shifted
+
+
+def after_reset_program(lines):
+    """The scenario's program from its weight writes on, without mode commands. Interrupt bits
+    that the run ahead of the reset sets are left out of the closing read."""
+    start = lines.index(f"W {im.TBL_SEL:04X} {im.TBL_WEIGHT:08X}")
+    kept = []
+    skip_read = False
+    for line in lines[start:]:
+        word = line.split()
+        if word[:2] == ["W", f"{im.MODE_CMD:04X}"]:
+            skip_read = True
+            continue
+        if skip_read and word[:2] == ["R", f"{im.MODE_STATUS:04X}"]:
+            skip_read = False
+            continue
+        # The generation and table bank depend on the commits ahead of the reset.
+        ignored = {im.IRQ_STATUS: im.IRQ_MODE_DONE | im.IRQ_SRST_DONE | im.IRQ_COMMIT_DONE,
+                   im.STATUS: 0x100, im.ACTIVE0: 0x80000000}
+        address = int(word[1], 16) if word[0] == "R" else None
+        if address in ignored:
+            mask = int(word[3], 16) & ~ignored[address]
+            line = f"R {word[1]} {int(word[2], 16) & mask:08X} {mask:08X}"
+        kept.append(line)
+    return kept
+
+
+def add_streams_ahead(spec, scenario):
+    """Reset-mode frames ahead of the first PREPARE, or a whole run ahead of a soft reset."""
+    meta = []
+    if "preroll" in spec:
+        ahead = reset_mode_frames(spec["preroll"], np.random.default_rng(spec.get("seed", 1) + 1))
+        scenario.rx = [lines + rx for lines, rx in zip(ahead, scenario.rx)]
+        meta.append(f"preroll {spec['preroll']}")
+    if "srst_race" in spec:
+        race = spec["srst_race"]
+        before = Scenario({"seed": spec.get("seed", 1) + 1, "sink": spec.get("sink", "full"),
+                           "segments": race["segments"]}, scenario.cases)
+        before.run()
+        program = before.host.lines[:before.host.lines.index("END")]
+        scenario.host.lines = shift_frames(program) + ["AT -1"] + after_reset_program(scenario.host.lines)
+        scenario.rx = [shift_frames(lines) + rx for lines, rx in zip(before.rx, scenario.rx)]
+        meta.append(f"race_frame {PREROLL_BASE + before.segments[-1][0]}")
+        meta.append(f"race_cycles {before.cycles_max()}")
+    return meta
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--scenario", required=True)
@@ -1420,7 +1546,11 @@ def main():
         im.use_reduced_build()
     scenario = Scenario(spec)
     scenario.run()
+    extra = add_streams_ahead(spec, scenario)
     scenario.write(args.out)
+    if extra:
+        with open(os.path.join(args.out, "meta.txt"), "a") as handle:
+            handle.write("\n".join(extra) + "\n")
     counts = " ".join(str(len(lane)) for lane in scenario.tx)
     print(f"{os.path.basename(args.scenario)}: {scenario.frames} frames, tx beats {counts}")
 

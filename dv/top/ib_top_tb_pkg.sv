@@ -62,6 +62,7 @@ package ib_top_tb_pkg;
   localparam int IRQ_CFG_REJECT = 0;
   localparam int IRQ_EGRESS_DROP = 2;
   localparam int IRQ_SRST_DONE = 5;
+  localparam int IRQ_COMMIT_DONE = 4;
   localparam int IRQ_REFRESH_DONE = 8;
   localparam int IRQ_REFRESH_SKIP = 9;
   localparam int IRQ_TRAIN_SKIP = 12;
@@ -401,6 +402,7 @@ package ib_top_tb_pkg;
     int seen;  // beats taken since the last restart
     int taken;  // beats taken over the whole run
     bit lossy;  // dropped samples allowed, seen beats must be a subsequence
+    bit ignore;  // beats are taken but not compared
     logic [63:0] care[int];  // data bits compared, by beat; absent means all
     tx_beat_t last;
     tx_beat_t received[$];  // since the last restart
@@ -447,9 +449,10 @@ package ib_top_tb_pkg;
 
     function void compare(tx_beat_t beat);
       int probe;
-      seen++;
       taken++;
       last = beat;
+      if (ignore) return;
+      seen++;
       received.push_back(beat);
       if (lossy) begin
         probe = index;

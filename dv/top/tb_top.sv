@@ -5,6 +5,7 @@ module tb_top;
 
   localparam int PERIOD = 2;  // ns, one rising edge at every odd ns
   localparam int FIFO_BEATS = 64;
+  localparam int PREROLL_FRAME = -1000;  // first frame ahead of a scenario, as vectors.py numbers it
 
   // CLOCK AND DUT
   logic clk = 1'b0;
@@ -144,6 +145,7 @@ module tb_top;
   longint quiet_from = NEVER;  // input handshakes are an error in this window
   longint quiet_until = NEVER;
   longint quiet_breach;
+  bit stop_at_command;  // run_ops stops ahead of the first MODE_CMD write
 
   // REFRESH CHECKS
   typedef struct {
@@ -464,6 +466,7 @@ module tb_top;
     while (next_op < ops.size() && ops[next_op].kind != OP_AT && ops[next_op].kind != OP_END) begin
       host_op_t op = ops[next_op];
       string where = $sformatf("(host.txt line %0d)", next_op + 1);
+      if (stop_at_command && op.kind == OP_W && op.addr == REG_MODE_CMD) break;
       case (op.kind)
         OP_W: begin
           host.write(op.addr, op.data);
@@ -1694,6 +1697,168 @@ module tb_top;
     return 1'b1;
   endfunction
 
+  // RACES AFTER RESET
+  // Frames ahead of the scenario are numbered from PREROLL_FRAME. The block
+  // comes out of reset in its reset mode with no beam valid, so those frames
+  // leave as zero samples on lane 0.
+  task automatic prepare_after_reset();
+    int frames = int'(meta["preroll"]);
+    int delay;
+    if (!$value$plusargs("prepare_delay=%d", delay)) delay = 0;
+    stop_at_command = 1'b1;
+    run_ops();
+    stop_at_command = 1'b0;
+    for (int beat = frames * 8 - 1; beat >= 0; beat--)
+    board[0].expected.push_front('{user: beat % 8 == 0, keep: 8'h0F, data: '0});
+    skip_frame_counts = 1'b1;
+    host.write(REG_CTRL, 32'h1);
+    set_pause(PREROLL_FRAME + frames);
+    while (source[0].accepted == 0) @(posedge clk);
+    repeat (delay) @(posedge clk);
+    tb_log::note($sformatf("PREPARE %0d clocks after the first beat of the reset mode", delay));
+  endtask
+
+  task automatic restart_race();
+    bus.rst_n = 1'b0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      source[lane].offering = 1'b0;
+      source[lane].pos = 0;
+      source[lane].hold_sync = 1'b0;
+      source[lane].frame_time.delete();
+      board[lane].restart();
+    end
+    set_pause(PREROLL_FRAME);
+    repeat (5) @(posedge clk);
+    @(negedge clk);
+    bus.rst_n = 1'b1;
+    repeat (3) @(posedge clk);
+    next_op = 0;
+    run_ops();
+    set_pause(next_pause());
+  endtask
+
+  // The run ahead of the reset changes mode at race_frame, and the reset is
+  // written so that its clear falls in a window of clocks around the one in
+  // which that frame reaches the engine. The first pass finds that clock from
+  // COMMIT_DONE, which the commit riding the frame raises there. Every pass
+  // then writes the new layout's weights and checks the whole output after
+  // the reset.
+  task automatic srst_race();
+    int marker = -1;
+    int first_after[LANES];
+    int race_frame = int'(meta["race_frame"]);
+    int window;
+    int passes;
+    int frame;
+    int waited;
+    longint arrival = -1;
+    longint entered;
+    longint target;
+    logic [31:0] rdata;
+    if (!$value$plusargs("srst_window=%d", window)) window = 10;
+    passes = 2 * window + 2;
+    for (int index = 0; index < ops.size(); index++)
+    if (ops[index].kind == OP_AT && ops[index].count == -1) marker = index;
+    if (marker < 0) begin
+      tb_log::error("srst_race needs an AT -1 operation after the run ahead of the reset");
+      return;
+    end
+    for (int lane = 0; lane < LANES; lane++) begin
+      first_after[lane] = source[lane].beat_frame.size();
+      for (int index = source[lane].beat_frame.size() - 1; index >= 0; index--)
+      if (source[lane].beat_frame[index] >= 0) first_after[lane] = index;
+    end
+    skip_frame_counts = 1'b1;
+    watchdog_cycles += longint'(passes) * (meta["race_cycles"] * 3 + 20000);
+
+    for (int pass = 0; pass < passes; pass++) begin
+      if (pass > 0) restart_race();
+      for (int lane = 0; lane < LANES; lane++) board[lane].ignore = 1'b1;
+
+      // Run ahead to the new mode
+      while (next_op < marker) begin
+        frame = ops[next_op].count;
+        next_op++;
+        while (!sources_paused()) @(posedge clk);
+        run_ops();
+        if (frame == race_frame) begin
+          host.write(REG_IRQ_STATUS, 32'h1 << IRQ_COMMIT_DONE);
+          host.write(REG_IRQ_ENABLE, 32'h1 << IRQ_COMMIT_DONE);
+        end
+        repeat (16) @(posedge clk);
+        set_pause(next_pause());
+      end
+      while (!source[0].frame_time.exists(race_frame)) @(posedge clk);
+      entered = source[0].frame_time[race_frame];
+
+      // Soft reset at the chosen clock
+      if (pass == 0) begin
+        waited = 0;
+        while (!bus.irq && waited < 100000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (!bus.irq) begin
+          tb_log::error("COMMIT_DONE never rose for the first frame of the new mode");
+          return;
+        end
+        arrival = ($time - entered) / PERIOD;
+      end else begin
+        target = entered + (arrival + pass - 1 - window) * PERIOD;
+        while ($time < target) @(posedge clk);
+      end
+      for (int lane = 0; lane < LANES; lane++) source[lane].hold_sync = 1'b1;
+      while (sync_offered()) @(posedge clk);
+      tb_log::note($sformatf(
+                   "pass %0d: soft reset written %0d clocks after the first beat of frame %0d, COMMIT_DONE after %0d",
+                   pass,
+                   ($time - entered) / PERIOD,
+                   race_frame,
+                   arrival
+                   ));
+      host.write(REG_CTRL, ctrl_shadow | 32'h3);
+      waited = 0;
+      do begin
+        host.read(REG_CTRL, rdata);
+        waited += 2;
+      end while (rdata[CTRL_SOFT_RESET] && waited < 4000);
+      if (rdata[CTRL_SOFT_RESET]) tb_log::error("datapath clear never finished");
+      host.write(REG_IRQ_ENABLE, 32'h0);
+      host.write(REG_IRQ_STATUS, 32'hFFFF);
+
+      // Stream after the reset, with the new layout's weights committed first
+      for (int lane = 0; lane < LANES; lane++) begin
+        waited = 0;
+        while (source[lane].offering && waited < 1000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (source[lane].offering) tb_log::error($sformatf("rx%0d beat never taken after the clear", lane));
+        source[lane].pos = first_after[lane];
+        source[lane].hold_sync = 1'b0;
+        board[lane].restart();
+        board[lane].ignore = 1'b0;
+      end
+      next_op = marker + 1;
+      run_ops();
+      if (pass == passes - 1) break;
+      set_pause(NEVER);
+      while (!sources_done()) @(posedge clk);
+      while (!outputs_seen()) @(posedge clk);
+      repeat (200) @(posedge clk);
+      for (int lane = 0; lane < LANES; lane++)
+      if (board[lane].index != board[lane].expected.size())
+        tb_log::error($sformatf(
+                      "pass %0d tx%0d: %0d beats seen, %0d expected",
+                      pass,
+                      lane,
+                      board[lane].index,
+                      board[lane].expected.size()
+                      ));
+    end
+    set_pause(next_pause());
+  endtask
+
   // VECTOR RUN
   task automatic run_vectors();
     logic [31:0] rdata;
@@ -1706,12 +1871,15 @@ module tb_top;
     for (int lane = 0; lane < LANES; lane++) sink[lane].stall_pct = stall_pct;
     $display("sink stalls %0d%% of clocks", stall_pct);
 
+    if (test_name == "prepare_first" || test_name == "srst_race") set_pause(PREROLL_FRAME);
     power_on_reset();
+    if (test_name == "prepare_first") prepare_after_reset();
     run_ops();
     set_pause(next_pause());
     start_watch();
+    if (test_name == "srst_race") srst_race();
 
-    if (test_name != "vectors") begin
+    if (test_name != "vectors" && test_name != "prepare_first" && test_name != "srst_race") begin
       for (int index = next_op; index < ops.size(); index++)
       if (ops[index].kind == OP_AT) begin
         tb_log::error("reset and overflow tests take a scenario without AT operations");
@@ -1796,6 +1964,7 @@ module tb_top;
       host.check(REG_IRQ_STATUS, 32'h0, 32'h1 << IRQ_EGRESS_DROP, "EGRESS_DROP");
     end
     report_reconstruction();
+    $display("MODES %0d MODE CHANGES %0d", segments.size(), segments.size() - 1);
   endtask
 
   // RECONSTRUCTION

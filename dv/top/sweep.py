@@ -1,0 +1,131 @@
+#!/usr/bin/env python3
+import argparse
+import concurrent.futures
+import json
+import os
+import sys
+import tomllib
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
+
+import ib_model as im  # noqa: E402
+
+FRAMES = 20  # frames of every mode
+PREPARE_AT = 17  # local frame at which the next mode is prepared
+PARTS = 8  # runs of make sweep
+SEED = 2027
+
+
+# MODES
+def smallest_p(n, m):
+    return max((n + 3) // 4, -(-2 * n * m // 32))
+
+
+def legal_modes():
+    modes = []
+    for k in (16, 32, 64, 128):
+        for n in range(2, 17):
+            for m in range(1, 9):
+                mode = im.Mode(n=n, klog=k.bit_length() - 1, m=m, p=smallest_p(n, m))
+                if im.legality(mode) == 0:
+                    modes.append((n, k, m))
+    return modes
+
+
+def hard(mode):
+    """Modes whose engine words span about two bins."""
+    n, k, m = mode
+    return m == 1 and ((n == 11 and k >= 64) or 13 <= n <= 15)
+
+
+def ci_slice(modes):
+    """Every hard mode, each entered from and left for a mode with small frames."""
+    rng = np.random.default_rng(SEED)
+    small = [mode for mode in modes if mode[1] == 16 and not hard(mode)]
+    order = []
+    for mode in sorted((mode for mode in modes if hard(mode)), key=lambda item: (-item[1], item[0])):
+        order.append(mode)
+        order.append(small[int(rng.integers(len(small)))])
+    return order
+
+
+def rest_parts(modes):
+    ci = set(ci_slice(modes))
+    rest = [mode for mode in modes if mode not in ci]
+    rng = np.random.default_rng(SEED + 1)
+    rest = [rest[index] for index in rng.permutation(len(rest))]
+    return [rest[part::PARTS] for part in range(PARTS)]
+
+
+def part_modes(name):
+    modes = legal_modes()
+    if name == "ci":
+        return ci_slice(modes)
+    return rest_parts(modes)[int(name) - 1]
+
+
+def scenario(order, seed):
+    segments = []
+    first = 0
+    for index, (n, k, m) in enumerate(order):
+        seg = {"n": n, "k": k, "m": m, "p": smallest_p(n, m), "frames": FRAMES,
+               "weights": "random", "cal": "random", "signal": {"kind": "noise", "rms": 0.12}}
+        if index > 0:
+            seg["prepare_at"] = first - FRAMES + PREPARE_AT
+        segments.append(seg)
+        first += FRAMES
+    return {"seed": seed, "sink": "full", "segments": segments}
+
+
+# RUNS OF MAKE SWEEP
+def run_parts(args):
+    import run
+
+    with open(os.path.join(HERE, "sweep.toml"), "rb") as handle:
+        tests = tomllib.load(handle)["test"]
+    if args.names:
+        tests = [test for test in tests if test["name"] in args.names]
+    for test in tests:
+        test["dir"] = HERE
+    build = os.path.abspath(args.build)
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
+        jobs = [pool.submit(run.one, test, args.python, build) for test in tests]
+        for job in concurrent.futures.as_completed(jobs):
+            test, verdict = job.result()
+            failed += verdict != "PASS"
+            print(f"{verdict:28s} {test['name']}", flush=True)
+    print(f"{len(tests) - failed} passed, {failed} failed")
+    return 1 if failed or not tests else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    make = sub.add_parser("scenario")
+    make.add_argument("--part", required=True, help="ci, or 1 to the number of parts")
+    make.add_argument("--out", required=True)
+    runs = sub.add_parser("run")
+    runs.add_argument("names", nargs="*")
+    runs.add_argument("--python", default=sys.executable)
+    runs.add_argument("--build", default=os.path.join(ROOT, "build", "sweep"))
+    runs.add_argument("-j", type=int, default=2)
+    args = parser.parse_args()
+    if args.command == "run":
+        return run_parts(args)
+    order = part_modes(args.part)
+    seed = SEED + (0 if args.part == "ci" else int(args.part))
+    os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
+    with open(args.out, "w") as handle:
+        json.dump(scenario(order, seed), handle, indent=1)
+    print(f"sweep part {args.part}: {len(order)} modes, {len(order) - 1} mode changes")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
