@@ -446,6 +446,22 @@ def test_delay_table_access():
     assert model.read(im.JOB_STATUS) == (1, False)
 
 
+def test_delay_beam_rows_while_busy():
+    model = im.IbModel()
+    model.running = (None, None)
+    model.write(im.TBL_SEL, im.TBL_DELAY)
+    model.write(im.TBL_ADDR, im.delay_addr(0, 3))
+    assert not model.write(im.TBL_DATA, 0x123)
+    model.write(im.TBL_ADDR, im.delay_addr(0, 3))
+    assert model.read(im.TBL_DATA) == (0x123, False)
+    model.running = None
+    model.scan = True
+    model.write(im.TBL_ADDR, im.delay_addr(im.BEAM_MAX - 1, 0))
+    assert not model.write(im.TBL_DATA, 0x456)
+    model.write(im.TBL_ADDR, im.delay_addr(im.BEAM_MAX, 0))
+    assert model.write(im.TBL_DATA, 0x789)
+
+
 def test_adaptive_register_resets():
     model = im.IbModel()
     expected = {im.UPDATE_PERIOD: 0, im.EPS: 0x0010, im.S_FLOOR: 0x0001, im.FC_FS: 0, im.JOB_STATUS: 0,
