@@ -158,3 +158,45 @@ start (48 on) is one of them. A group's state then depends only on
 how many frames trained before it, and the model writes each group's image for
 a window of counts. `top_scan_refresh` clears TRAIN_EN before its scan, so the
 refresh at the boundary of frame 25 and the scan both see one state.
+
+## Mode sweep
+
+`dv/top/sweep.py` lists every legal combination of N (2 to 16), K and M with
+TRAIN clear and P at its smallest legal value, max(ceil(N/4), ceil(N M/16)),
+which is 396 modes. Each mode runs 20 frames at full rate with random weights
+and calibration. The next mode is loaded and prepared at frame 17 and
+committed at the pause before its first frame, so every change meets a
+pipeline full of the previous mode. The testbench prints the number of modes
+and mode changes on a line starting `MODES`.
+
+`top_sweep_ci` runs the modes in which an engine word spans about two bins
+(M = 1 with N = 11 at K = 64 and 128, and N = 13 to 15 at every K), each
+followed by a mode with K = 16 so that small frames follow large ones.
+`make sweep` runs the other 368 modes in the eight runs of `dv/top/sweep.toml`,
+two at a time.
+
+## Races after reset
+
+| Test | Sequence |
+| --- | --- |
+| `+test=prepare_first` | After rst_n the block is enabled in its reset mode, and `preroll` frames of that mode (N = 4, K = 16, P = 1) enter ahead of the scenario. The scenario's first PREPARE is written `+prepare_delay` clocks after the first of them is taken, and its COMMIT after they have all entered. No beam is valid in the reset mode, so each of those frames leaves as K/2 zero samples on lane 0 ahead of the scenario's output |
+| `+test=srst_race` | The `srst_race` segments run first (frames numbered from -1000), changing mode at their last segment. A soft reset is written at a clock swept over `+srst_window` clocks either side of the one in which COMMIT_DONE shows that the new mode's first frame reached the engine, with a hard reset and a rerun between passes. After each clear the scenario's weights for the new layout are written and committed, and its stream and output are checked in full |
+
+Frame and row counters are not compared in either test, because the frames
+ahead of the scenario count too.
+
+## Further scenario keys
+
+| Key | Meaning |
+| --- | --- |
+| `illegal` item `read` | MODE0 and MODE1 are read back before the command, which shows that every field keeps the value written |
+| job `sdump` `wait: false` | The dump runs on while traffic resumes, and a later `sdump_wait` step waits for it and checks its image |
+| job `sdump` `settle`, `hold` | Training settles before the request. With `hold` the segment's skips start at the third frame selected from the request on, because the dump holds the array |
+| job `scan_dropped` | Waits for a scan that a mode command has aborted and checks the beats it wrote |
+| `delay_writes` | Beam-set rows (`beam`, `angle` or `delays`) written and read back at a paused frame while the refresh runs (`when: busy`). The running refresh does not see them and the next one does |
+
+`top_train_skip` holds the array with a state dump started at frame 59, in a
+mode (N = 2, K = 16, P = 1, R = 40) whose dump of 64 entries at 24 clocks an
+entry lasts about 1,540 clocks. Frames are selected every 320 clocks, so the
+two frames selected after the request fill both buffers and the third one is
+skipped.
