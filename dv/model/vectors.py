@@ -352,7 +352,8 @@ class Scenario:
 
     def mode_change(self, mode, seg, initial):
         self.prepare_mode(mode, seg, initial)
-        self.commit_mode(seg)
+        if not seg.get("commit_first"):
+            self.commit_mode(seg)
 
     def prepare_mode(self, mode, seg, initial):
         host = self.host
@@ -371,6 +372,8 @@ class Scenario:
             host.r(im.MODE0)
             host.r(im.MODE1)
         host.poll(im.STATUS, 0x10, 0x10, self.poll_bound(mode))
+        if seg.get("commit_first"):
+            self.commit_mode(seg)
         weights = self.segment_weights(mode, seg)
         if weights:
             load_weights(host, mode, weights)
