@@ -193,6 +193,7 @@ ahead of the scenario count too.
 | job `sdump` `wait: false` | The dump runs on while traffic resumes, and a later `sdump_wait` step waits for it and checks its image |
 | job `sdump` `settle`, `hold` | Training settles before the request. With `hold` the segment's skips start at the third frame selected from the request on, because the dump holds the array |
 | job `scan_dropped` | Waits for a scan that a mode command has aborted and checks the beats it wrote |
+| segment `commit_first` | The mode's COMMIT is written right after its PREPARE, ahead of its weights and WCOMMIT |
 | `delay_writes` | Beam-set rows (`beam`, `angle` or `delays`) written and read back at a paused frame while the refresh runs (`when: busy`). The running refresh does not see them and the next one does |
 
 `top_train_skip` holds the array with a state dump started at frame 59, in a
