@@ -1,6 +1,7 @@
 import glob
 import json
 import os
+import subprocess
 import sys
 
 import numpy as np
@@ -173,17 +174,24 @@ def test_legality(fields, code):
 def test_scenarios_write(path, tmp_path):
     with open(path) as handle:
         spec = json.load(handle)
-    scenario = vectors.Scenario(spec)
-    scenario.run()
-    scenario.write(str(tmp_path))
+    if spec.get("build") == "reduced":
+        # The reduced build's limits are module globals, so it runs in a process of its own.
+        subprocess.run([sys.executable, vectors.__file__, "--scenario", path, "--out", str(tmp_path)], check=True)
+        lanes = [open(tmp_path / f"tx{lane}.txt").read().splitlines() for lane in range(im.LANES)]
+        host = open(tmp_path / "host.txt").read().splitlines()
+    else:
+        scenario = vectors.Scenario(spec)
+        scenario.run()
+        scenario.write(str(tmp_path))
+        lanes, host = scenario.tx, scenario.host.lines
     expected = [0] * im.LANES
     segments = spec["segments"]
     for index, seg in enumerate(segments):
         frames = seg["frames"] if index + 1 < len(segments) else max(0, seg["frames"] - 15)
         for lane in range(min(im.LANES, seg["m"])):
             expected[lane] += frames * seg["k"] // 2
-    assert [len(lane) for lane in scenario.tx] == expected
-    assert scenario.host.lines[-1] != "END"
+    assert [len(lane) for lane in lanes] == expected
+    assert host[-1] != "END"
     meta = dict(line.split(" ", 1) for line in open(tmp_path / "meta.txt").read().splitlines())
     assert int(meta["frames"]) == sum(seg["frames"] for seg in segments)
 
