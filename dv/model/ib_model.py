@@ -705,17 +705,11 @@ class IbModel:
             return False
         if self.tbl_sel == TBL_DELAY:
             row, element = delay_fields(addr)
-            if self.delay_refused(row):
+            if row >= DELAY_ROWS or (row >= BEAM_MAX and (self.running is not None or self.scan is not None)):
                 return True
             self.delay[row][element] = sgr.to_signed(data, DELAY_W)
             return False
         return True
-
-    def delay_refused(self, row):
-        """Beam-set rows are a shadow that a refresh copies at its start, so only the
-        scan-direction rows are refused while a refresh or a scan runs."""
-        busy = self.running is not None or self.scan is not None
-        return row >= DELAY_ROWS or (row >= BEAM_MAX and busy)
 
     def table_read(self):
         addr = self.tbl_addr
@@ -739,7 +733,7 @@ class IbModel:
             return 0, False
         if self.tbl_sel == TBL_DELAY:
             row, element = delay_fields(addr)
-            if self.delay_refused(row):
+            if row >= DELAY_ROWS or (row >= BEAM_MAX and (self.running is not None or self.scan is not None)):
                 return 0, True
             value = self.delay[row][element]
             if value is None:

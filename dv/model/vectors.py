@@ -620,6 +620,8 @@ class Scenario:
             host.w(im.TBL_SEL, im.TBL_WEIGHT)
             host.w(im.TBL_ADDR, im.entry_addr(item["beam"], item["bin"], item["element"]))
             host.w(im.TBL_DATA, 0x00001000)
+        for item in self.at_frame("delay_writes", frame, when):
+            self.delay_write(item)
         if when is None:
             for item in self.refresh.get("period_at", []):
                 if item["frame"] == frame:
@@ -650,8 +652,10 @@ class Scenario:
                 host.w(im.TBL_DATA, 0x00000123)
                 host.w(im.TBL_ADDR, im.delay_addr(im.BEAM_MAX, 1))
                 host.r_error(im.TBL_DATA)
-            for item in self.at_frame("delay_writes", frame, "busy"):
-                self.delay_write(item)
+                host.w(im.TBL_ADDR, im.delay_addr(0, 1))
+                host.w(im.TBL_DATA, 0x00000123)
+                host.w(im.TBL_ADDR, im.delay_addr(0, 1))
+                host.r(im.TBL_DATA)
         if frame in self.refresh.get("wait", []):
             if model.running is None:
                 raise ValueError(f"frame {frame}: no refresh runs to wait for")
