@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test regress elab model-test study study-sgr study-slv study-loop mutants formal formal-known coverage clean
+.PHONY: all ci venv lint test regress sweep elab model-test study study-sgr study-slv study-loop mutants formal formal-known coverage clean
 
 all: ci
 
@@ -32,6 +32,10 @@ test: $(PYTHON)
 COUNT ?= 4
 regress: $(PYTHON)
 	$(PYTHON) dv/regress.py --count $(COUNT) --python $(PYTHON) --build $(BUILD)/tests
+
+# Every legal mode at full rate apart from the slice in top_sweep_ci
+sweep: $(PYTHON)
+	$(PYTHON) dv/top/sweep.py run --python $(PYTHON) --build $(BUILD)/sweep -j 2
 
 coverage: $(PYTHON)
 	$(PYTHON) dv/run.py --coverage --python $(PYTHON) --build $(BUILD)/coverage
