@@ -90,11 +90,14 @@ module ib_sgr_adm
 
   // BIN CHOICE
   // Round robin over the bins on offer that are idle: the first eligible bin
-  // at or after the pointer, found one clock before the take and checked
-  // again then.
+  // at or after the pointer, checked again at the take. The offer arrives
+  // late in the clock, so the eligible bins are registered first and
+  // searched in the next clock. The row pacing covers the extra clock
+  // before a take shows in the busy flags and the pointer.
   logic [CBIN_MAX-1:0] busy_q;
   logic [CBIN_MAX-1:0] range_mask;
   logic [CBIN_MAX-1:0] eligible;
+  logic [CBIN_MAX-1:0] eligible_q;
   logic [CBIN_MAX-1:0] upper;
   logic [CBIN_W-1:0] pointer_q;
   logic [CBIN_W-1:0] candidate_q;
@@ -106,21 +109,29 @@ module ib_sgr_adm
     end
   end
 
+  // At N = 2 a take holds the next one off for GAP + 1 clocks.
+  if (ROW_GAP + 1 < 3 || SOLVE_GAP + 1 < 3) begin : g_pace_check
+    $error("row pacing is shorter than the bin choice");
+  end
+
   assign eligible = avail & ~busy_q & range_mask;
-  assign upper = eligible & ({CBIN_MAX{1'b1}} << pointer_q);
+  assign upper = eligible_q & ({CBIN_MAX{1'b1}} << pointer_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      eligible_q <= '0;
       candidate_valid_q <= 1'b0;
     end else if (clear) begin
+      eligible_q <= '0;
       candidate_valid_q <= 1'b0;
     end else begin
-      candidate_valid_q <= eligible != '0;
+      eligible_q <= eligible;
+      candidate_valid_q <= eligible_q != '0;
     end
   end
 
   always_ff @(posedge clk) begin
-    candidate_q <= lowest_bin((upper != '0) ? upper : eligible);
+    candidate_q <= lowest_bin((upper != '0) ? upper : eligible_q);
   end
 
   // TAKE

@@ -256,13 +256,26 @@ module ib_sgr_pe
   end
 
   // STATE READS
-  // The kind, the source and the beam of a row are all that is read here.
+  // Both sides' row fields and first u addresses are formed ahead of the
+  // choice, which then only selects, because the choice depends on the
+  // neighbours' room late in the clock.
   /* verilator lint_off UNUSEDSIGNAL */
-  ib_sgr_row_t pick_row;
+  ib_sgr_row_t f_row;  // the kind, the source and the beam are read here
+  ib_sgr_row_t b_row;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic f_row_side;
+  logic [UADDR_W-1:0] f_group;
+  logic [UADDR_W-1:0] b_group;
+  logic [UADDR_W-1:0] f_uaddr;
+  logic [UADDR_W-1:0] b_uaddr;
+  logic [WC_UAW-1:0] f_caddr;
+  logic [WC_UAW-1:0] b_caddr;
+  logic [UADDR_W-1:0] f_down;
+  logic [UADDR_W-1:0] b_down;
+  logic f_store;
+  logic b_store;
   logic pick_store;
   logic pick_row_side;
-  logic [UADDR_W-1:0] pick_group;
   ib_dq_t dq_q;
   ib_u_t u_word_q;
   ib_sgr_x_t zv_q;
@@ -273,11 +286,25 @@ module ib_sgr_pe
   logic z_wr_en;
   logic [WC_ZAW-1:0] z_wr_addr;
 
-  assign pick_row = rows[pick_tag];
-  assign pick_store = pick_row.kind == KIND_TRAIN || (pick_row.kind == KIND_LOAD && pick_row.stored);
-  // The middle PE of an odd N holds a single row, on side 0.
-  assign pick_row_side = pick_b ^ (back_q && cfg.active_b);
-  assign pick_group = pick_row_side ? cfg.offset_b : '0;
+  assign f_row = rows[f_visit_tag];
+  assign b_row = rows[b_visit_tag];
+  assign f_store = f_row.kind == KIND_TRAIN || (f_row.kind == KIND_LOAD && f_row.stored);
+  assign b_store = b_row.kind == KIND_TRAIN || (b_row.kind == KIND_LOAD && b_row.stored);
+
+  // The middle PE of an odd N holds a single row, on side 0. A backward
+  // solve visit walks its u words downwards from the last.
+  assign f_row_side = back_q && cfg.active_b;
+  assign f_group = f_row_side ? cfg.offset_b : '0;
+  assign b_group = f_row_side ? '0 : cfg.offset_b;
+  assign f_down = back_q ? UADDR_W'(len_f_side - NCNT_W'(2)) : '0;
+  assign b_down = back_q ? UADDR_W'(len_b_side - NCNT_W'(2)) : '0;
+  assign f_uaddr = row_ubases[f_visit_tag] + f_group + f_down;
+  assign b_uaddr = row_ubases[b_visit_tag] + b_group + b_down;
+  assign f_caddr = row_cbases[f_visit_tag] + WC_UAW'(f_group) + WC_UAW'(f_down);
+  assign b_caddr = row_cbases[b_visit_tag] + WC_UAW'(b_group) + WC_UAW'(b_down);
+
+  assign pick_store = pick_b ? b_store : f_store;
+  assign pick_row_side = pick_b ^ f_row_side;
 
   ib_sgr_pe_read u_read (
       .clk(clk),
@@ -288,11 +315,10 @@ module ib_sgr_pe
       .pick_len(pick_len),
       .pick_store(pick_store),
       .pick_side(pick_row_side),
-      .pick_group(pick_group),
-      .pick_bin(row_bins[pick_tag]),
-      .pick_ubase(row_ubases[pick_tag]),
-      .pick_cbase(row_cbases[pick_tag]),
-      .pick_beam(pick_row.beam),
+      .pick_bin(pick_b ? row_bins[b_visit_tag] : row_bins[f_visit_tag]),
+      .pick_uaddr(pick_b ? b_uaddr : f_uaddr),
+      .pick_caddr(pick_b ? b_caddr : f_caddr),
+      .pick_beam(pick_b ? b_row.beam : f_row.beam),
       .d_rd_en(d_rd_en),
       .d_rd_addr(d_rd_addr),
       .d_rd_data(d_rd_data),
@@ -359,27 +385,41 @@ module ib_sgr_pe
   localparam int unsigned ANNOUNCE_AT = HOP - 1;
 
   ib_sgr_dest_e announce_dest;
+  ib_sgr_dest_e announce_next;
   ib_sgr_dest_e [BACK_DELAY:1] announce_dest_q;
   logic [BACK_DELAY:1][ROW_W-1:0] announce_tag_q;
+  logic [ROW_W-1:0] announce_tag_next;
+  ib_sgr_dest_e out_announce_dest_q;
+  logic [ROW_W-1:0] out_announce_tag_q;
 
   assign announce_dest = issue_valid_q[ANNOUNCE_AT] ? issue_dest_q[ANNOUNCE_AT] : DEST_NONE;
+
+  // The announce leaves from a register of its own. Its next value is the
+  // issue stage ahead of ANNOUNCE_AT, or the line ahead of BACK_DELAY.
+  assign announce_next = issue_valid_q[ANNOUNCE_AT-1] ? issue_dest_q[ANNOUNCE_AT-1] : DEST_NONE;
+  assign announce_tag_next = issue_valid_q[ANNOUNCE_AT-1] ? issue_tag_q[ANNOUNCE_AT-1]
+      : issue_tag_q[ANNOUNCE_AT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       announce_dest_q <= {BACK_DELAY{DEST_NONE}};
+      out_announce_dest_q <= DEST_NONE;
     end else if (clear) begin
       announce_dest_q <= {BACK_DELAY{DEST_NONE}};
+      out_announce_dest_q <= DEST_NONE;
     end else begin
       announce_dest_q <= {announce_dest_q[BACK_DELAY-1:1], announce_dest};
+      out_announce_dest_q <= back_q ? announce_dest_q[BACK_DELAY-1] : announce_next;
     end
   end
 
   always_ff @(posedge clk) begin
     announce_tag_q <= {announce_tag_q[BACK_DELAY-1:1], issue_tag_q[ANNOUNCE_AT]};
+    out_announce_tag_q <= back_q ? announce_tag_q[BACK_DELAY-1] : announce_tag_next;
   end
 
-  assign out_announce_dest = back_q ? announce_dest_q[BACK_DELAY] : announce_dest;
-  assign out_announce_tag  = back_q ? announce_tag_q[BACK_DELAY] : issue_tag_q[ANNOUNCE_AT];
+  assign out_announce_dest = out_announce_dest_q;
+  assign out_announce_tag  = out_announce_tag_q;
 
   // POPS
   // The last step of a backward solve visit pops nothing: it is the slot
@@ -442,6 +482,15 @@ module ib_sgr_pe
   logic element_valid;
   ib_sgr_x_t element_x;
   ib_u_t element_u;
+  logic y_mul_valid;
+  ib_sgr_pf_t y_mul_a;
+  ib_sgr_pf_t y_mul_b;
+  ib_sgr_pf_t y_mul_product;
+  logic y_part_valid;
+  ib_sgr_x_t y_part_x;
+  logic [PF_M_W-1:0] y_part_m;
+  logic signed [SGR_X_W+PF_M_W:0] y_part_re;
+  logic signed [SGR_X_W+PF_M_W:0] y_part_im;
 
   ib_sgr_pe_stream u_stream (
       .clk(clk),
@@ -465,7 +514,16 @@ module ib_sgr_pe
       .result_data(result_data),
       .element_valid(element_valid),
       .element_x(element_x),
-      .element_u(element_u)
+      .element_u(element_u),
+      .y_mul_valid(y_mul_valid),
+      .y_mul_a(y_mul_a),
+      .y_mul_b(y_mul_b),
+      .y_mul_product(y_mul_product),
+      .y_part_valid(y_part_valid),
+      .y_part_x(y_part_x),
+      .y_part_m(y_part_m),
+      .y_part_re(y_part_re),
+      .y_part_im(y_part_im)
   );
 
   // SCALAR PATH
@@ -485,6 +543,7 @@ module ib_sgr_pe
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
+      .back_phase(back_q),
       .start(pop_first),
       .start_side(pop_side_q),
       .start_tag(pop_tag_q),
@@ -507,7 +566,16 @@ module ib_sgr_pe
       .kx_scale(kx_scale),
       .done_valid(done_valid),
       .done_side(done_side),
-      .done_tag(retire_tag)
+      .done_tag(retire_tag),
+      .y_mul_valid(y_mul_valid),
+      .y_mul_a(y_mul_a),
+      .y_mul_b(y_mul_b),
+      .y_mul_product(y_mul_product),
+      .y_part_valid(y_part_valid),
+      .y_part_x(y_part_x),
+      .y_part_m(y_part_m),
+      .y_part_re(y_part_re),
+      .y_part_im(y_part_im)
   );
 
   // STATE WRITES

@@ -14,10 +14,9 @@ module ib_sgr_pe_read
     input logic [ NCNT_W-1:0] pick_len,
     input logic               pick_store,
     input logic               pick_side,
-    input logic [UADDR_W-1:0] pick_group,
     input logic [ CBIN_W-1:0] pick_bin,
-    input logic [UADDR_W-1:0] pick_ubase,
-    input logic [ WC_UAW-1:0] pick_cbase,
+    input logic [UADDR_W-1:0] pick_uaddr,  // first u word of the visit
+    input logic [ WC_UAW-1:0] pick_caddr,  // the same in the working copy
     input logic [ BEAM_W-1:0] pick_beam,
 
     // STATE BANKS
@@ -50,7 +49,8 @@ module ib_sgr_pe_read
   // d at the decision, then one u word a clock for every element after the
   // head. Training rows and the first loading row of a bin read the store,
   // every other row the working copy. A backward solve visit serves the
-  // other row of the side and walks its u words downwards, in stream order.
+  // other row of the side and walks its u words downwards, in stream order,
+  // from the first address it is given.
   logic read_q;
   logic u_read_q;
   logic read_store_q;
@@ -100,13 +100,8 @@ module ib_sgr_pe_read
       wc_d_rd_addr_q <= {pick_bin[SLOT_WC_W-1:0], pick_side};
       wc_z_rd_addr_q <= {pick_bin[SLOT_WC_W-1:0], pick_beam, pick_side};
       u_down_q <= back_phase;
-      if (back_phase) begin
-        u_rd_addr <= pick_ubase + pick_group + UADDR_W'(pick_len - NCNT_W'(2));
-        wc_u_rd_addr_q <= pick_cbase + WC_UAW'(pick_group) + WC_UAW'(pick_len - NCNT_W'(2));
-      end else begin
-        u_rd_addr <= pick_ubase + pick_group;
-        wc_u_rd_addr_q <= pick_cbase + WC_UAW'(pick_group);
-      end
+      u_rd_addr <= pick_uaddr;
+      wc_u_rd_addr_q <= pick_caddr;
     end else if (u_left_q != '0) begin
       u_rd_addr <= u_down_q ? u_rd_addr - UADDR_W'(1) : u_rd_addr + UADDR_W'(1);
       wc_u_rd_addr_q <= u_down_q ? wc_u_rd_addr_q - WC_UAW'(1) : wc_u_rd_addr_q + WC_UAW'(1);

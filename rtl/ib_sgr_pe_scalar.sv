@@ -7,6 +7,8 @@ module ib_sgr_pe_scalar
     input logic rst_n,
     input logic clear,
 
+    input logic back_phase,
+
     // VISIT START (head pop)
     input logic                  start,
     input logic                  start_side,  // backward visit
@@ -38,7 +40,18 @@ module ib_sgr_pe_scalar
     // LAST STAGE
     output logic             done_valid,
     output logic             done_side,
-    output logic [ROW_W-1:0] done_tag
+    output logic [ROW_W-1:0] done_tag,
+
+    // PRODUCTS LENT TO THE BACKWARD SOLVE y
+    input  logic                           y_mul_valid,
+    input  ib_sgr_pf_t                     y_mul_a,
+    input  ib_sgr_pf_t                     y_mul_b,
+    output ib_sgr_pf_t                     y_mul_product,  // two clocks after the operands
+    input  logic                           y_part_valid,
+    input  ib_sgr_x_t                      y_part_x,
+    input  logic        [      PF_M_W-1:0] y_part_m,
+    output logic signed [SGR_X_W+PF_M_W:0] y_part_re,      // two clocks after the operands
+    output logic signed [SGR_X_W+PF_M_W:0] y_part_im
 );
 
   localparam int unsigned LAST = RETIRE_AT;
@@ -166,13 +179,14 @@ module ib_sgr_pe_scalar
   logic [LAMBDA_W:0] lambda_s5_q;
   logic frozen_q[5:W_WRITE_AT];  // forward solve row: plain sum, never absorbed
   ib_sgr_pf_t linv_s5_q;
-  logic signed [PFX_W-1:0] shift_s4;
+  logic signed [SHIFT_W-1:0] shift_s5_q;
+  logic [SGR_D_W-1:0] d_s5_q;
+  logic signed [PFX_W-1:0] term_adjust_s6_q;
   logic signed [EXP_W-1:0] exp_q[5:D_WRITE_AT+1];
 
   assign stored_q.man = dq_q[3].q.man;
   assign stored_q.exp = PFX_W'(dq_q[3].q.exp);
   assign row_s4 = rows[tag_q[SHIFT_AT]];
-  assign shift_s4 = PFX_W'(row_s4.shift);
 
   ib_sgr_pfmul u_term_first (
       .clk(clk),
@@ -180,16 +194,21 @@ module ib_sgr_pe_scalar
       .in_valid(valid_q[3]),
       .in_a(power_pf_q[3]),
       .in_b(stored_q),
-      .adjust_s1(shift_s4),
+      .adjust_s1('0),
       .out_value(term_first)
   );
 
   always_ff @(posedge clk) begin
     if (valid_q[SHIFT_AT]) begin
+      shift_s5_q <= row_s4.shift;
+      d_s5_q <= dq_q[SHIFT_AT].d;
       lambda_s5_q <= row_s4.lambda;
       linv_s5_q <= row_s4.linv;
       exp_q[5] <= row_s4.exp;
       frozen_q[5] <= row_s4.kind == KIND_FORWARD;
+    end
+    if (valid_q[5]) begin
+      term_adjust_s6_q <= PFX_W'(shift_s5_q) - PFX_W'(exp_q[5]);
     end
     for (int stage = 6; stage <= W_WRITE_AT; stage++) begin
       if (valid_q[stage-1]) frozen_q[stage] <= frozen_q[stage-1];
@@ -205,29 +224,30 @@ module ib_sgr_pe_scalar
       .in_valid(valid_q[5]),
       .in_a(term_first),
       .in_b(linv_s5_q),
-      .adjust_s1(-PFX_W'(exp_q[6])),
+      .adjust_s1(term_adjust_s6_q),
       .out_value(term)
   );
 
-  // S4 SHIFTED d, S5 AND S6 lam(ds)
-  // ds = rnd(d, s) for s > 0, else d << -s saturated.
-  logic [SGR_D_W-1:0] shifted_s5_q;
-  logic shifted_zero_q[5:W_WRITE_AT];
+  // S5 SHIFTED d, S6 AND S7 lam(ds)
+  // ds = rnd(d, s) for s > 0, else d << -s saturated. The row fields are
+  // registered as they leave the row table, so the shift waits a clock.
+  logic [SGR_D_W-1:0] shifted_s6_q;
+  logic shifted_zero_q[6:W_WRITE_AT];
+  logic [LAMBDA_W:0] lambda_s6_q;
   logic [SGR_D_W-1:0] shifted;
   logic [SGR_D_W:0] round_sum;
   logic [2*SGR_D_W-1:0] left_wide;
   logic [SHIFT_W-1:0] left_amount;
 
-  assign left_amount = SHIFT_W'(-row_s4.shift);
-  assign round_sum = (SGR_D_W + 1)'(dq_q[SHIFT_AT].d)
-      + ((SGR_D_W + 1)'(1) << (SHIFT_W'(row_s4.shift) - SHIFT_W'(1)));
-  assign left_wide = (2 * SGR_D_W)'(dq_q[SHIFT_AT].d) << left_amount;
+  assign left_amount = SHIFT_W'(-shift_s5_q);
+  assign round_sum = (SGR_D_W + 1)'(d_s5_q)
+      + ((SGR_D_W + 1)'(1) << (SHIFT_W'(shift_s5_q) - SHIFT_W'(1)));
+  assign left_wide = (2 * SGR_D_W)'(d_s5_q) << left_amount;
 
   always_comb begin
-    if (row_s4.shift > 0) begin
-      shifted = (row_s4.shift > SHIFT_W'(SGR_D_W)) ? '0
-          : SGR_D_W'(round_sum >> SHIFT_W'(row_s4.shift));
-    end else if (dq_q[SHIFT_AT].d == '0) begin
+    if (shift_s5_q > 0) begin
+      shifted = (shift_s5_q > SHIFT_W'(SGR_D_W)) ? '0 : SGR_D_W'(round_sum >> SHIFT_W'(shift_s5_q));
+    end else if (d_s5_q == '0) begin
       shifted = '0;
     end else if (left_amount >= SHIFT_W'(SGR_D_W) || left_wide[2*SGR_D_W-1:SGR_D_W] != '0) begin
       shifted = D_MAX;
@@ -236,33 +256,34 @@ module ib_sgr_pe_scalar
     end
   end
 
-  logic [LAM_PART_W-1:0] lam_high_s6_q;
-  logic [LAM_PART_W-1:0] lam_low_s6_q;
-  logic [SGR_D_W-1:0] lam_q[7:16];
+  logic [LAM_PART_W-1:0] lam_high_s7_q;
+  logic [LAM_PART_W-1:0] lam_low_s7_q;
+  logic [SGR_D_W-1:0] lam_q[8:16];
   logic [LAM_W-1:0] lam_sum;
 
   always_ff @(posedge clk) begin
-    if (valid_q[SHIFT_AT]) begin
-      shifted_s5_q <= shifted;
-      shifted_zero_q[5] <= shifted == '0;
+    if (valid_q[5]) begin
+      shifted_s6_q <= shifted;
+      shifted_zero_q[6] <= shifted == '0;
+      lambda_s6_q <= lambda_s5_q;
     end
-    for (int stage = 6; stage <= W_WRITE_AT; stage++) begin
+    for (int stage = 7; stage <= W_WRITE_AT; stage++) begin
       if (valid_q[stage-1]) shifted_zero_q[stage] <= shifted_zero_q[stage-1];
     end
-    if (valid_q[5]) begin
-      lam_high_s6_q <= LAM_PART_W'(lambda_s5_q) * LAM_PART_W'(shifted_s5_q[SGR_D_W-1:DS_HALF]);
-      lam_low_s6_q  <= LAM_PART_W'(lambda_s5_q) * LAM_PART_W'(shifted_s5_q[DS_HALF-1:0]);
+    if (valid_q[6]) begin
+      lam_high_s7_q <= LAM_PART_W'(lambda_s6_q) * LAM_PART_W'(shifted_s6_q[SGR_D_W-1:DS_HALF]);
+      lam_low_s7_q  <= LAM_PART_W'(lambda_s6_q) * LAM_PART_W'(shifted_s6_q[DS_HALF-1:0]);
     end
   end
 
-  assign lam_sum = (LAM_W'(lam_high_s6_q) << DS_HALF) + LAM_W'(lam_low_s6_q)
+  assign lam_sum = (LAM_W'(lam_high_s7_q) << DS_HALF) + LAM_W'(lam_low_s7_q)
       + (LAM_W'(1) << (LAMBDA_W - 1));
 
   always_ff @(posedge clk) begin
-    if (valid_q[6]) begin
-      lam_q[7] <= SGR_D_W'(lam_sum >> LAMBDA_W);
+    if (valid_q[7]) begin
+      lam_q[8] <= SGR_D_W'(lam_sum >> LAMBDA_W);
     end
-    for (int stage = 8; stage <= 16; stage++) begin
+    for (int stage = 9; stage <= 16; stage++) begin
       if (valid_q[stage-1]) lam_q[stage] <= lam_q[stage-1];
     end
   end
@@ -299,13 +320,19 @@ module ib_sgr_pe_scalar
     end
   end
 
-  // S7 AND S8 NEXT ROW WEIGHT add(w, term)
-  ib_sgr_pf_t larger_s8_q;
-  logic [PF_M_W-1:0] smaller_s8_q;
+  // S7 NEXT ROW WEIGHT add(w, term)
+  // The alignment, the add and the normalization share one stage, so the
+  // weight leaves from a register and still reaches the row table at
+  // W_WRITE_AT.
+  ib_sgr_pf_t summed_s8_q;
+  logic summed_absorbed_s8_q;
   logic term_zero_s8_q;
   ib_sgr_pf_t larger;
   ib_sgr_pf_t smaller;
   logic signed [PFX_W-1:0] distance;
+  logic [PF_M_W-1:0] aligned;
+  logic signed [PFX_W-1:0] exp_up;
+  logic [PF_M_W:0] total;
 
   // Only a forward solve row starts from a zero weight.
   always_comb begin
@@ -319,42 +346,22 @@ module ib_sgr_pe_scalar
     distance = larger.exp - smaller.exp;
   end
 
-  // The exponent after a carry and both absorption tests are formed here, so
-  // that the next stage only selects after its add and the weight reaches the
-  // row table in the same clock.
-  logic signed [PFX_W-1:0] exp_up_s8_q;
-  logic absorb_plain_s8_q;
-  logic absorb_carry_s8_q;
-  logic signed [PFX_W-1:0] exp_up;
-
-  assign exp_up = larger.exp + PFX_W'(1);
+  assign aligned = (distance >= PFX_W'(PF_M_W)) ? '0 : smaller.man >> distance;
+  assign exp_up  = larger.exp + PFX_W'(1);
+  assign total   = (PF_M_W + 1)'(larger.man) + (PF_M_W + 1)'(aligned);
 
   always_ff @(posedge clk) begin
     if (valid_q[7]) begin
-      larger_s8_q <= larger;
-      smaller_s8_q <= (distance >= PFX_W'(PF_M_W)) ? '0 : smaller.man >> distance;
       term_zero_s8_q <= term.man == '0;
-      exp_up_s8_q <= exp_up;
-      absorb_plain_s8_q <= larger.exp >= PFX_W'(W_INF_EXP);
-      absorb_carry_s8_q <= exp_up >= PFX_W'(W_INF_EXP);
-    end
-  end
-
-  logic [PF_M_W:0] total;
-  ib_sgr_pf_t summed;
-  logic summed_absorbed;
-
-  assign total = (PF_M_W + 1)'(larger_s8_q.man) + (PF_M_W + 1)'(smaller_s8_q);
-
-  always_comb begin
-    if (total[PF_M_W]) begin
-      summed.man = total[PF_M_W:1];
-      summed.exp = exp_up_s8_q;
-      summed_absorbed = absorb_carry_s8_q;
-    end else begin
-      summed.man = total[PF_M_W-1:0];
-      summed.exp = larger_s8_q.exp;
-      summed_absorbed = absorb_plain_s8_q;
+      if (total[PF_M_W]) begin
+        summed_s8_q.man <= total[PF_M_W:1];
+        summed_s8_q.exp <= exp_up;
+        summed_absorbed_s8_q <= exp_up >= PFX_W'(W_INF_EXP);
+      end else begin
+        summed_s8_q.man <= total[PF_M_W-1:0];
+        summed_s8_q.exp <= larger.exp;
+        summed_absorbed_s8_q <= larger.exp >= PFX_W'(W_INF_EXP);
+      end
     end
   end
 
@@ -368,8 +375,8 @@ module ib_sgr_pe_scalar
 
   always_comb begin
     w_wr_valid = weight_live && !term_zero_s8_q;
-    w_wr_value.absorbed = summed_absorbed && !frozen_q[W_WRITE_AT];
-    w_wr_value.value = summed;
+    w_wr_value.absorbed = summed_absorbed_s8_q && !frozen_q[W_WRITE_AT];
+    w_wr_value.value = summed_s8_q;
     if (shifted_zero_q[W_WRITE_AT] && !frozen_q[W_WRITE_AT]) begin
       w_wr_valid = weight_live;
       w_wr_value.absorbed = 1'b1;
@@ -471,18 +478,23 @@ module ib_sgr_pe_scalar
   assign d_wr_data.q.exp = PF_E_W'(q_new.exp);
 
   // S24 TO S26 kap = sh(mul(gam, q'), -e)
+  // A backward solve visit writes no state and needs no kx, so while the
+  // array solves backwards the kap multiply and the kx products serve y.
+  // The phase changes only while the array is empty.
   ib_sgr_pf_t kap_product;
   ib_sgr_pf_t kap_s26;
 
   ib_sgr_pfmul u_kap (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(valid_q[D_WRITE_AT]),
-      .in_a(gain_q[D_WRITE_AT]),
-      .in_b(q_new),
-      .adjust_s1(-PFX_W'(exp_q[D_WRITE_AT+1])),
+      .in_valid(back_phase ? y_mul_valid : valid_q[D_WRITE_AT]),
+      .in_a(back_phase ? y_mul_a : gain_q[D_WRITE_AT]),
+      .in_b(back_phase ? y_mul_b : q_new),
+      .adjust_s1(back_phase ? '0 : -PFX_W'(exp_q[D_WRITE_AT+1])),
       .out_value(kap_product)
   );
+
+  assign y_mul_product = kap_product;
 
   // A zero gain or zero d' leaves u as it is.
   always_comb begin
@@ -493,37 +505,62 @@ module ib_sgr_pe_scalar
   end
 
   // S26 TO S28 kx = rnd(conj(x_j) kap.m, b)
+  logic kx_part;
+  ib_sgr_x_t kx_x;
+  logic [PF_M_W-1:0] kx_m;
+  logic kx_sum_q;
   logic signed [KXP_W-1:0] kx_re_high_s27_q;
   logic signed [KXP_W-1:0] kx_re_low_s27_q;
   logic signed [KXP_W-1:0] kx_im_high_s27_q;
   logic signed [KXP_W-1:0] kx_im_low_s27_q;
   logic signed [PFX_W-1:0] kap_exp_s27_q;
   logic signed [KXS_W-1:0] kx_re_s28_q;
-  logic signed [KXS_W-1:0] kx_im_s28_q;
+  logic signed [KXS_W-1:0] kx_im_s28_q;  // conj() is applied after the register
   logic signed [PFX_W-1:0] kap_exp_s28_q;
   logic signed [KXS_W-1:0] kx_round;
 
+  assign kx_part = back_phase ? y_part_valid : valid_q[KX_AT];
+  assign kx_x = back_phase ? y_part_x : x_q[KX_AT];
+  assign kx_m = back_phase ? y_part_m : kap_s26.man;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kx_sum_q <= 1'b0;
+    end else if (clear) begin
+      kx_sum_q <= 1'b0;
+    end else begin
+      kx_sum_q <= kx_part;
+    end
+  end
+
   always_ff @(posedge clk) begin
+    if (kx_part) begin
+      kx_re_high_s27_q <= kx_x.re * $signed({1'b0, kx_m[PF_M_W-1:HALF]});
+      kx_re_low_s27_q  <= kx_x.re * $signed({1'b0, kx_m[HALF-1:0]});
+      kx_im_high_s27_q <= kx_x.im * $signed({1'b0, kx_m[PF_M_W-1:HALF]});
+      kx_im_low_s27_q  <= kx_x.im * $signed({1'b0, kx_m[HALF-1:0]});
+    end
     if (valid_q[KX_AT]) begin
-      kx_re_high_s27_q <= x_q[KX_AT].re * $signed({1'b0, kap_s26.man[PF_M_W-1:HALF]});
-      kx_re_low_s27_q  <= x_q[KX_AT].re * $signed({1'b0, kap_s26.man[HALF-1:0]});
-      kx_im_high_s27_q <= x_q[KX_AT].im * $signed({1'b0, kap_s26.man[PF_M_W-1:HALF]});
-      kx_im_low_s27_q  <= x_q[KX_AT].im * $signed({1'b0, kap_s26.man[HALF-1:0]});
-      kap_exp_s27_q    <= kap_s26.exp;
+      kap_exp_s27_q <= kap_s26.exp;
+    end
+    if (kx_sum_q) begin
+      kx_re_s28_q <= (KXS_W'(kx_re_high_s27_q) <<< HALF) + KXS_W'(kx_re_low_s27_q);
+      kx_im_s28_q <= (KXS_W'(kx_im_high_s27_q) <<< HALF) + KXS_W'(kx_im_low_s27_q);
     end
     if (valid_q[KX_AT+1]) begin
-      kx_re_s28_q   <= (KXS_W'(kx_re_high_s27_q) <<< HALF) + KXS_W'(kx_re_low_s27_q);
-      kx_im_s28_q   <= -((KXS_W'(kx_im_high_s27_q) <<< HALF) + KXS_W'(kx_im_low_s27_q));
       kap_exp_s28_q <= kap_exp_s27_q;
     end
   end
 
-  assign kx_round = (bits_q[KX_AT+2] == '0) ? '0 : (KXS_W'(1) <<< (bits_q[KX_AT+2] - 1'b1));
+  assign y_part_re = kx_re_s28_q;
+  assign y_part_im = kx_im_s28_q;
+
+  assign kx_round  = (bits_q[KX_AT+2] == '0) ? '0 : (KXS_W'(1) <<< (bits_q[KX_AT+2] - 1'b1));
 
   always_ff @(posedge clk) begin
     if (valid_q[KX_AT+2]) begin
       kx_re <= KX_W'((kx_re_s28_q + kx_round) >>> bits_q[KX_AT+2]);
-      kx_im <= KX_W'((kx_im_s28_q + kx_round) >>> bits_q[KX_AT+2]);
+      kx_im <= KX_W'((kx_round - kx_im_s28_q) >>> bits_q[KX_AT+2]);
       kx_scale <= kap_exp_s28_q + PFX_W'(bits_q[KX_AT+2]) + PFX_W'(SGR_U_FRAC);
     end
   end

@@ -31,7 +31,18 @@ module ib_sgr_pe_stream
     // ELEMENTS TO THE u UPDATE
     output logic      element_valid,
     output ib_sgr_x_t element_x,
-    output ib_u_t     element_u
+    output ib_u_t     element_u,
+
+    // PRODUCTS OF y, formed in the scalar path
+    output logic                           y_mul_valid,
+    output ib_sgr_pf_t                     y_mul_a,
+    output ib_sgr_pf_t                     y_mul_b,
+    input  ib_sgr_pf_t                     y_mul_product,
+    output logic                           y_part_valid,
+    output ib_sgr_x_t                      y_part_x,
+    output logic        [      PF_M_W-1:0] y_part_m,
+    input  logic signed [SGR_X_W+PF_M_W:0] y_part_re,
+    input  logic signed [SGR_X_W+PF_M_W:0] y_part_im
 );
 
   localparam int unsigned HALF = SGR_X_W / 2;
@@ -143,28 +154,51 @@ module ib_sgr_pe_stream
     end
   end
 
-  logic signed [PR_W-1:0] product_re_s3_q;
-  logic signed [PR_W-1:0] product_im_s3_q;
+  // The forward x' is formed in the product sum, so the stream leaves from
+  // a register. With E = x_i 2^b, -p = ~p + 1 and a floor taken for a ceiling,
+  // x_i - rnd(s, b) = (E - s + 2^b - 1) >> b, and the backward solve keeps
+  // its plain product by dropping E and the inversions.
+  logic signed [PR_W-1:0] sum_re_s3_q;  // x' before saturation, or the solve product
+  logic signed [PR_W-1:0] sum_im_s3_q;
+  logic forward_s3_q;
   ib_sgr_x_t element_s3_q;
-  logic signed [PROD_SUM_W-1:0] product_re;
-  logic signed [PROD_SUM_W-1:0] product_im;
-  logic signed [PROD_SUM_W-1:0] ii_sum;
-  logic signed [PROD_SUM_W-1:0] ri_sum;
+  logic invert;
+  logic signed [PROD_SUM_W-1:0] invert_mask;
+  logic signed [PROD_SUM_W-1:0] element_re;
+  logic signed [PROD_SUM_W-1:0] element_im;
+  logic signed [PROD_SUM_W-1:0] sum_re;
+  logic signed [PROD_SUM_W-1:0] sum_im;
 
-  // conj(u) for the backward solve only flips the sign of two partial sums.
-  assign ii_sum = (PROD_SUM_W'(ii_high_s2_q) <<< HALF) + PROD_SUM_W'(ii_low_s2_q);
-  assign ri_sum = (PROD_SUM_W'(ri_high_s2_q) <<< HALF) + PROD_SUM_W'(ri_low_s2_q);
-  assign product_re = (PROD_SUM_W'(rr_high_s2_q) <<< HALF) + PROD_SUM_W'(rr_low_s2_q)
-      + (back_phase ? ii_sum : -ii_sum) + (PROD_SUM_W'(1) <<< (SGR_U_FRAC - 1));
-  assign product_im = (back_phase ? -ri_sum : ri_sum)
-      + (PROD_SUM_W'(ir_high_s2_q) <<< HALF) + PROD_SUM_W'(ir_low_s2_q)
-      + (PROD_SUM_W'(1) <<< (SGR_U_FRAC - 1));
+  assign invert = !back_phase;
+  assign invert_mask = {PROD_SUM_W{invert}};
+  assign element_re = invert ? (PROD_SUM_W'(pop_head.re) <<< SGR_U_FRAC) : '0;
+  assign element_im = invert ? (PROD_SUM_W'(pop_head.im) <<< SGR_U_FRAC) : '0;
+  assign sum_re = element_re
+      + ((PROD_SUM_W'(rr_high_s2_q) <<< HALF) ^ invert_mask)
+      + (PROD_SUM_W'(rr_low_s2_q) ^ invert_mask)
+      + (PROD_SUM_W'(ii_high_s2_q) <<< HALF) + PROD_SUM_W'(ii_low_s2_q)
+      + (PROD_SUM_W'(1) <<< (SGR_U_FRAC - 1)) + PROD_SUM_W'(invert);
+  assign sum_im = element_im
+      + ~(PROD_SUM_W'(ri_high_s2_q) <<< HALF) + ~PROD_SUM_W'(ri_low_s2_q)
+      + ((PROD_SUM_W'(ir_high_s2_q) <<< HALF) ^ invert_mask)
+      + (PROD_SUM_W'(ir_low_s2_q) ^ invert_mask)
+      + (PROD_SUM_W'(1) <<< (SGR_U_FRAC - 1)) + PROD_SUM_W'(2) + PROD_SUM_W'(invert);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      forward_s3_q <= 1'b0;
+    end else if (clear) begin
+      forward_s3_q <= 1'b0;
+    end else begin
+      forward_s3_q <= product_s2_q && !back_phase;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (product_s2_q) begin
-      product_re_s3_q <= PR_W'(product_re >>> SGR_U_FRAC);
-      product_im_s3_q <= PR_W'(product_im >>> SGR_U_FRAC);
-      element_s3_q <= back_phase ? element_s2_q : pop_head;
+      sum_re_s3_q <= PR_W'(sum_re >>> SGR_U_FRAC);
+      sum_im_s3_q <= PR_W'(sum_im >>> SGR_U_FRAC);
+      element_s3_q <= element_s2_q;
       u_s3_q <= u_s2_q;
     end
     if (product_s2_q || phantom_s2_q) begin
@@ -176,8 +210,8 @@ module ib_sgr_pe_stream
 
   ib_sgr_x_t x_next;
 
-  assign x_next.re = sat_x((PR_W + 1)'(element_s3_q.re) - (PR_W + 1)'(product_re_s3_q));
-  assign x_next.im = sat_x((PR_W + 1)'(element_s3_q.im) - (PR_W + 1)'(product_im_s3_q));
+  assign x_next.re = sat_x((PR_W + 1)'(sum_re_s3_q));
+  assign x_next.im = sat_x((PR_W + 1)'(sum_im_s3_q));
 
   assign element_valid = product_s3_q;
   assign element_x = x_next;
@@ -197,8 +231,8 @@ module ib_sgr_pe_stream
       acc_re_q <= '0;
       acc_im_q <= '0;
     end else if (product_s3_q && back_phase) begin
-      acc_re_q <= acc_re_q + ACC_W'(product_re_s3_q);
-      acc_im_q <= acc_im_q + ACC_W'(product_im_s3_q);
+      acc_re_q <= acc_re_q + ACC_W'(sum_re_s3_q);
+      acc_im_q <= acc_im_q + ACC_W'(sum_im_s3_q);
     end
   end
 
@@ -220,7 +254,16 @@ module ib_sgr_pe_stream
       .start_q(q),
       .start_r(linv),
       .start_z(zv),
-      .y_value(y_value)
+      .y_value(y_value),
+      .mul_valid(y_mul_valid),
+      .mul_a(y_mul_a),
+      .mul_b(y_mul_b),
+      .mul_product(y_mul_product),
+      .part_valid(y_part_valid),
+      .part_x(y_part_x),
+      .part_m(y_part_m),
+      .part_re(y_part_re),
+      .part_im(y_part_im)
   );
 
   // BACKWARD SOLVE OUTPUT LINE
@@ -267,17 +310,19 @@ module ib_sgr_pe_stream
     end
   end
 
+  // The output select comes from the line's own valid, so the phase
+  // register, which fans out widely, is kept off the output path.
   always_comb begin
-    if (back_phase) begin
-      out_push_dest = line_valid_q[BACK_DELAY] ? line_dest_q[BACK_DELAY] : DEST_NONE;
+    if (line_valid_q[BACK_DELAY]) begin
+      out_push_dest = line_dest_q[BACK_DELAY];
       out_push_data = line_data_q[BACK_DELAY];
     end else begin
-      out_push_dest = product_s3_q ? dest_s3_q : DEST_NONE;
+      out_push_dest = forward_s3_q ? dest_s3_q : DEST_NONE;
       out_push_data = x_next;
     end
   end
 
-  assign result_valid = back_phase && line_valid_q[BACK_DELAY] && line_result_q[BACK_DELAY];
+  assign result_valid = line_valid_q[BACK_DELAY] && line_result_q[BACK_DELAY];
   assign result_data  = line_data_q[BACK_DELAY];
 
 endmodule

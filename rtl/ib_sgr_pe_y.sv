@@ -2,7 +2,9 @@
 module ib_sgr_pe_y
   import ib_pkg::*;
   import ib_sgr_pkg::*;
-(
+#(
+    localparam int unsigned P_W = SGR_X_W + PF_M_W + 1
+) (
     input logic clk,
     input logic rst_n,
     input logic clear,
@@ -12,12 +14,20 @@ module ib_sgr_pe_y
     input  ib_pf_t           start_q,
     input  ib_sgr_pf_t       start_r,
     input  ib_sgr_x_t        start_z,
-    output ib_sgr_x_t        y_value   [BACK_SLOTS]  // five clocks after start
+    output ib_sgr_x_t        y_value   [BACK_SLOTS], // five clocks after start
+
+    // PRODUCTS, formed by the scalar path's kap and kx multipliers
+    output logic                     mul_valid,
+    output ib_sgr_pf_t               mul_a,
+    output ib_sgr_pf_t               mul_b,
+    input  ib_sgr_pf_t               mul_product,
+    output logic                     part_valid,
+    output ib_sgr_x_t                part_x,
+    output logic        [PF_M_W-1:0] part_m,
+    input  logic signed [   P_W-1:0] part_re,
+    input  logic signed [   P_W-1:0] part_im
 );
 
-  localparam int unsigned HALF = PF_M_W / 2;
-  localparam int unsigned PART_W = SGR_X_W + HALF + 1;
-  localparam int unsigned P_W = SGR_X_W + PF_M_W + 1;
   localparam int unsigned WIDE_W = P_W + SLV_V_W + 1;
   localparam int unsigned MAX_RIGHT = P_W + 1;  // any larger right shift rounds to zero
   localparam int unsigned MAX_LEFT = SLV_V_W;  // any larger left shift of a nonzero value saturates
@@ -50,55 +60,34 @@ module ib_sgr_pe_y
   end
 
   // S0 TO S2 qr = mul(q, r)
-  ib_sgr_pf_t q_wide;
   ib_sgr_pf_t qr;
 
-  assign q_wide.man = start_q.man;
-  assign q_wide.exp = PFX_W'(start_q.exp);
+  assign mul_valid = start;
+  assign mul_a.man = start_q.man;
+  assign mul_a.exp = PFX_W'(start_q.exp);
+  assign mul_b = start_r;
+  assign qr = mul_product;
 
-  ib_sgr_pfmul u_qr (
-      .clk(clk),
-      .rst_n(rst_n),
-      .in_valid(start),
-      .in_a(q_wide),
-      .in_b(start_r),
-      .adjust_s1('0),
-      .out_value(qr)
-  );
+  // S2 TO S4 z qr.m
+  logic signed [PFX_W-1:0] shift_s3_q;
+  logic signed [PFX_W-1:0] shift_s4_q;
 
-  // S2 PARTIAL PRODUCTS z qr.m
-  logic signed [PART_W-1:0] re_high_s3_q;
-  logic signed [PART_W-1:0] re_low_s3_q;
-  logic signed [PART_W-1:0] im_high_s3_q;
-  logic signed [PART_W-1:0] im_low_s3_q;
-  logic signed [ PFX_W-1:0] shift_s3_q;
+  assign part_valid = valid_q[2];
+  assign part_x = z_q[2];
+  assign part_m = qr.man;
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      re_high_s3_q <= z_q[2].re * $signed({1'b0, qr.man[PF_M_W-1:HALF]});
-      re_low_s3_q  <= z_q[2].re * $signed({1'b0, qr.man[HALF-1:0]});
-      im_high_s3_q <= z_q[2].im * $signed({1'b0, qr.man[PF_M_W-1:HALF]});
-      im_low_s3_q  <= z_q[2].im * $signed({1'b0, qr.man[HALF-1:0]});
-      shift_s3_q   <= qr.exp + PFX_W'(Y_SHIFT);
+      shift_s3_q <= qr.exp + PFX_W'(Y_SHIFT);
     end
-  end
-
-  // S3 SUM
-  logic signed [  P_W-1:0] re_s4_q;
-  logic signed [  P_W-1:0] im_s4_q;
-  logic signed [PFX_W-1:0] shift_s4_q;
-
-  always_ff @(posedge clk) begin
     if (valid_q[3]) begin
-      re_s4_q <= (P_W'(re_high_s3_q) <<< HALF) + P_W'(re_low_s3_q);
-      im_s4_q <= (P_W'(im_high_s3_q) <<< HALF) + P_W'(im_low_s3_q);
       shift_s4_q <= shift_s3_q;
     end
   end
 
   // S4 SCALE BY 2^t, ROUND AND SATURATE
   function automatic logic signed [SLV_V_W-1:0] scale_sat(input logic signed [P_W-1:0] value,
-                                                      input logic signed [PFX_W-1:0] shift);
+                                                          input logic signed [PFX_W-1:0] shift);
     logic signed [WIDE_W-1:0] wide;
     logic [PFX_W-1:0] amount;
     if (value == '0) begin
@@ -128,8 +117,8 @@ module ib_sgr_pe_y
 
   always_ff @(posedge clk) begin
     if (valid_q[4]) begin
-      y_value[slot_q[4]].re <= scale_sat(re_s4_q, shift_s4_q);
-      y_value[slot_q[4]].im <= scale_sat(im_s4_q, shift_s4_q);
+      y_value[slot_q[4]].re <= scale_sat(part_re, shift_s4_q);
+      y_value[slot_q[4]].im <= scale_sat(part_im, shift_s4_q);
     end
   end
 

@@ -5,7 +5,8 @@
 # run on its own.
 FLOW_HOME ?= /opt/orfs/flow
 SYN_UNITS ?= ib_ctrl ib_ingress ib_fft ib_cal ib_ctn ib_afb ib_bwe ib_wst ib_sfb \
-  ib_sfb_engine ib_egress ib_trn ib_tst ib_sgr ib_sgr_pe
+  ib_sfb_engine ib_egress ib_trn ib_tst ib_sgr ib_sgr_pe ib_slv ib_stg ib_axw ib_scn \
+  ib_dmp
 SYN_BUILD ?= $(abspath $(BUILD))/syn
 SYN_BLACKBOXES_ib_sfb = ib_sfb_engine
 # The flat run of ib_sgr did not finish in 50 minutes, and the slang frontend
