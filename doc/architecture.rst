@@ -245,7 +245,7 @@ These figures come from each unit's own test runs (``make test``).
        is offered from clock t + 2.
    * - Training array
      - Per PE a forward queue of 16 - i and a backward queue of i + 1 stream
-       elements of 48 bits, a ring of 32 x 96 bits for the delayed u update
+       elements of 48 bits, a delay line of 27 x 96 bits for the delayed u update
        and two reciprocal units. Per chain a row table of 8 rows and 64 busy
        flags. One more reciprocal unit forms 1/lambda.
      - A chain takes a row every N + 6 clocks at full offer. A row retires 37
@@ -643,7 +643,7 @@ with the bin, L, linv, the shift and exponent from the store, and the current
 row weight w. Visit j writes w for visit j + 1 eight clocks after its head, and
 visit j + 1 reads it six clocks after its own head, so the w recurrence never
 holds up the stream. The gain is ready 29 clocks after the head, so each x'
-and the u it was formed with wait in a 32-entry ring. d and q are written 24
+and the u it was formed with wait in a 27-stage delay line. d and q are written 24
 clocks after the head and u word m of the visit 33 + m clocks after it. The
 row retires 30 clocks after the head of its last visit, which is after every
 write of the row.
@@ -745,6 +745,10 @@ bins of a chain come round again (8 x 22 = 176 clocks) after their rows have
 retired, and no take waits on a busy flag.
 
 Admission is round-robin over the chain's local bins that have a row on offer.
+The bins on offer that are idle are registered in the clock the offer
+arrives and searched in the next, and the choice is checked again at the
+take. Takes of a chain are at least N + 2 clocks apart, which covers the
+extra clock.
 A bin has a busy flag, set at admission and cleared when the row's last state
 write lands, and only idle bins are admitted. A row's generation selects the
 mode (N, K). When the next row on offer has another generation, the array stops
@@ -977,6 +981,8 @@ chains, and the row table records its kind:
 
 y_j is formed by a small unit beside each PE (``ib_sgr_pe_y``) from the q_j
 and z_j the visit reads and r from the row table, five clocks after the head.
+Its two products, ``q r`` and ``z (q r).m``, run on the kap and kx
+multipliers of the PE's scalar path, which a backward visit does not use.
 A backward visit with no element to pass appends ``v_j = y_j`` at once, so
 in the backward phase every PE delays its output and its announces by
 ``BACK_DELAY`` = 4 clocks. The delay applies to all visits alike, so the

@@ -304,11 +304,11 @@ counts include the macros.
      - 1,412
      - 11
 
-``ib_stg``, ``ib_axw``, ``ib_scn`` and ``ib_dmp`` were synthesized with ``make synth-<unit>``
-and an explicit unit list (for example ``make synth-ib_scn SYN_UNITS=ib_scn``),
-and are not in the default list yet. ``ib_stg`` needs
-``SYNTH_MEMORY_MAX_BITS=16384`` because Yosys reads each copy of its sine table
-as a memory (listed in ``known_issues.rst``). Its delay table is 528 words of
+``ib_slv``, ``ib_stg``, ``ib_axw``, ``ib_scn`` and ``ib_dmp`` are in the
+default unit list, so ``make synth`` covers every unit. The ``ib_stg`` row was
+measured with ``SYNTH_MEMORY_MAX_BITS=16384``, because Yosys reads each copy of
+its sine table as a memory (listed in ``known_issues.rst``), and ``make synth``
+fails on it with the default limit until the table maps to logic. Its delay table is 528 words of
 eight 24-bit entries, 82% of the macro bits. The writer's buffer holds two
 bursts of 16 beats, so one burst fills while the other drains. The scan
 unit's running sums (256 x 32 bits) take two macros at half their width, and
@@ -317,9 +317,9 @@ given. Its worst register-to-register path runs from the sums' macros
 through the adder's alignment, and its worst port path is the busy output. The dump unit
 keeps its weight word (1,024 bits), the state beat, the copied job request
 and the two-beat scan queue in flops, and no path runs from one of its inputs
-to an output. The solver
-sequencer ``ib_slv`` has not been synthesized. These rows are not in the totals
-below.
+to an output. The solver sequencer keeps its two weight queues of 256
+entries in four macros and its loading values, reciprocals and steering
+buffers in flops. These rows are not in the totals below.
 
 With four FFTs and eight engines the units outside the training array add
 up to about 2.9 million cells and 588 macros. The array adds 2.7 million cells
@@ -850,13 +850,12 @@ unless the row says so.
    * - ``ib_sgr``
      - ``trn_sgr_offer`` and ``slv_sgr_avail`` to ``candidate_q`` in
        ``ib_sgr_adm``
-     - -72 ps
-     - Not fixed. The round-robin bin choice searches the 64 bins of an
-       offer in the clock it arrives, and ABC maps the search as a long
-       priority chain. The same path had 7 ps last round and 92 ps in the run
-       with the -33 ps above, so the margin is within the spread of the
-       mapping. Registering the offer in the admission, or searching each
-       half of the bins in its own clock, would give it the room.
+     - -72 ps, now SGR_ADM_NOW
+     - The round-robin bin choice searched the 64 bins of an offer in the
+       clock it arrived. Fixed in the RTL: the idle bins on offer are
+       registered first and searched in the next clock, and the choice is
+       still checked at the take. Takes of a chain are at least N + 2 clocks
+       apart, so the choice sees every take before the next one.
    * - ``ib_sgr_pe``
      - ``back_phase``, ``cfg`` and the room inputs through the visit choice to
        ``out_reserve_dest``, ``out_push_data`` and the other outputs
@@ -870,26 +869,54 @@ unless the row says so.
        depends on a PE input in the same clock.
    * - ``ib_sgr_pe``
      - Arithmetic between a register and a port
-     - -854 ps
-     - Not fixed. What is left is pipeline depth against the port budgets of
-       ``make synth-ib_sgr_pe``. The worst outputs are ``out_push_data``
-       (-854 ps, the saturating x' subtract after the stage 3 registers, which
-       ABC maps as a ripple chain) and ``w_wr_value`` (-854 ps, the weight sum
-       and its normalization after the stage 8 registers). The worst inputs
-       are ``rows`` into the shift stage of ``ib_sgr_pe_scalar`` (-637 ps)
-       and ``cfg`` and ``prev_room`` through the visit choice to the u read
-       address (-282 ps and -102 ps). The phase register drives the output
-       multiplexers through a buffer tree (-350 ps). Each output feeds a
-       register of the next PE or of the row table with little logic between,
-       so inside the array these paths have close to a whole clock. Moving
-       the arithmetic behind a register would add a clock to the hop or to
-       the weight recurrence (``W_AT`` is already at its limit of
-       ``HOP + W_WRITE_AT - 5``). The x' subtract could instead move into
-       the receiving queue, which has the larger input budget, at the cost
-       of carrying the element and the product between PEs. The worst
-       register path is ``pop_side_q`` through the head multiplexer into the
-       squaring multiplier of ``ib_sgr_pe_scalar``, at -52 ps (121 ps last
-       round, with that logic unchanged).
+     - -854 ps, now SGR_PE_NOW
+     - Fixed in the RTL without a change of schedule:
+
+       - ``out_push_data``: x' is formed in the stage 2 product sum instead
+         of a subtract after the stage 3 registers. With ``E = x_i 2^b``,
+         ``x_i - rnd(s, b) = (E - s + 2^b - 1) >> b``, which is one more
+         operand and inverted partial products, so the sum stays one adder
+         tree. The output leaves through the saturation only, and its
+         select is the output line's own valid rather than the phase
+         register.
+       - ``w_wr_value``: the alignment, add and normalization of the weight
+         sum share stage 7, so the weight leaves from a register and still
+         reaches the row table at stage 8.
+       - ``rows`` into the shift stage: the row fields are registered as
+         they leave the row table and d is shifted a stage later. The shift
+         joins the exponent offset of the second float product instead of
+         the first, which gives the same sum of exponents, and lam(ds) is
+         one stage shorter in its delay line.
+       - ``cfg`` and ``prev_room`` to the u read address: both queues'
+         first u addresses are formed ahead of the visit choice, which then
+         only selects.
+       - ``out_announce_dest`` and ``out_announce_tag`` leave from a
+         register of their own.
+   * - ``ib_slv``
+     - ``ctrl_slv_eps`` and ``tst_slv_trace`` to the first product of the
+       loading value
+     - -436 ps, now SLV_NOW
+     - The trace was normalized and multiplied in the clock the store
+       answered. Fixed in the RTL: the normalized trace and eps are
+       registered first, so the loading value takes one more clock.
+   * - ``ib_slv``
+     - ``read_q`` in ``ib_slv_fetch`` to ``slv_stg_req_valid``
+     - -454 ps, now SLV_NOW
+     - The fetch room compared the least of two read counts, plus two, with
+       the fetch count after the register. Fixed in the RTL: the limit is
+       registered from the next read counts, so the request leaves through
+       two compares.
+   * - ``ib_slv``
+     - ``u_out`` counts to ``slv_sgr_avail``
+     - -336 ps, now SLV_NOW
+     - The weight queue room was three subtracts and a compare ahead of the
+       offer decode. Fixed in the RTL: the room is registered from the next
+       counts.
+   * - ``ib_slv``
+     - ``u_over_n`` through the floor compare to ``slv_sgr_rcp_value``
+     - -307 ps, now SLV_NOW
+     - Fixed in the RTL: the reciprocal operand leaves through a register,
+       and its answer is read a clock later.
 
 Not run
 -------
@@ -899,8 +926,7 @@ Not run
   a module of its own. The paths between the PEs and the rest of the array
   are timed only through the port budgets of the PE run.
 - ``ib_top`` as one netlist, for the size reason given above.
-- A passing ``make synth``. It fails on ``ib_sgr`` and ``ib_sgr_pe`` as
-  described above.
+- A passing ``make synth`` over the whole default list. MAKE_SYNTH_NOTE
 - ``ib_sfb`` with its engines. The paths between ``ib_sfb`` and its engines
   are timed only through the port budgets of the engine run.
 - Placement, wires and the fast corner. Hold is checked at the slow corner

@@ -109,8 +109,9 @@ module ib_sgr_adm
     end
   end
 
-  // At N = 2 a take holds the next one off for GAP + 1 clocks.
-  if (ROW_GAP + 1 < 3 || SOLVE_GAP + 1 < 3) begin : g_pace_check
+  // At N = 2 the next take comes 2 + GAP clocks after a take, and the
+  // choice needs three to see it.
+  if (2 + ROW_GAP < 3 || 2 + SOLVE_GAP < 3) begin : g_pace_check
     $error("row pacing is shorter than the bin choice");
   end
 

@@ -56,7 +56,7 @@ module ib_sgr_pe_scalar
 
   localparam int unsigned LAST = RETIRE_AT;
   localparam int unsigned HALF = SGR_X_W / 2;
-  localparam int unsigned SQ_W = SGR_X_W + HALF + 1;
+  localparam int unsigned HIGH_W = SGR_X_W - HALF;
   localparam int unsigned DS_HALF = SGR_D_W / 2;
   localparam int unsigned LAM_PART_W = LAMBDA_W + 1 + DS_HALF;
   localparam int unsigned LAM_W = LAMBDA_W + 1 + SGR_D_W;
@@ -76,6 +76,8 @@ module ib_sgr_pe_scalar
   end
 
   // VISIT PIPELINE
+  // The delay lines shift every clock without an enable, which saves a
+  // multiplexer per bit. A stage is read only under its own valid.
   logic [LAST:1] valid_q;
   logic [LAST:1] side_q;
   logic [ROW_W-1:0] tag_q[LAST+1];
@@ -96,35 +98,53 @@ module ib_sgr_pe_scalar
       tag_q[1]  <= start_tag;
     end
     for (int stage = 2; stage <= LAST; stage++) begin
-      if (valid_q[stage-1]) begin
-        side_q[stage] <= side_q[stage-1];
-        tag_q[stage]  <= tag_q[stage-1];
-      end
+      side_q[stage] <= side_q[stage-1];
+      tag_q[stage]  <= tag_q[stage-1];
     end
   end
 
   // S0 SQUARES
   ib_sgr_x_t x_q[1:KX_AT];
   ib_dq_t dq_q[1:SHIFT_AT];
-  logic signed [SQ_W-1:0] sq_re_high_s1_q;
-  logic signed [SQ_W-1:0] sq_re_low_s1_q;
-  logic signed [SQ_W-1:0] sq_im_high_s1_q;
-  logic signed [SQ_W-1:0] sq_im_low_s1_q;
+  logic signed [2*HIGH_W-1:0] sq_re_hh_s1_q;
+  logic signed [SGR_X_W:0] sq_re_hl_s1_q;
+  logic [2*HALF-1:0] sq_re_ll_s1_q;
+  logic signed [2*HIGH_W-1:0] sq_im_hh_s1_q;
+  logic signed [SGR_X_W:0] sq_im_hl_s1_q;
+  logic [2*HALF-1:0] sq_im_ll_s1_q;
 
   always_ff @(posedge clk) begin
     if (start) begin
       x_q[1] <= start_head;
       dq_q[1] <= start_dq;
-      sq_re_high_s1_q <= start_head.re * $signed(start_head.re[SGR_X_W-1:HALF]);
-      sq_re_low_s1_q <= start_head.re * $signed({1'b0, start_head.re[HALF-1:0]});
-      sq_im_high_s1_q <= start_head.im * $signed(start_head.im[SGR_X_W-1:HALF]);
-      sq_im_low_s1_q <= start_head.im * $signed({1'b0, start_head.im[HALF-1:0]});
+      sq_re_hh_s1_q <= $signed(
+          start_head.re[SGR_X_W-1:HALF]
+      ) * $signed(
+          start_head.re[SGR_X_W-1:HALF]
+      );
+      sq_re_hl_s1_q <= $signed(
+          start_head.re[SGR_X_W-1:HALF]
+      ) * $signed(
+          {1'b0, start_head.re[HALF-1:0]}
+      );
+      sq_re_ll_s1_q <= start_head.re[HALF-1:0] * start_head.re[HALF-1:0];
+      sq_im_hh_s1_q <= $signed(
+          start_head.im[SGR_X_W-1:HALF]
+      ) * $signed(
+          start_head.im[SGR_X_W-1:HALF]
+      );
+      sq_im_hl_s1_q <= $signed(
+          start_head.im[SGR_X_W-1:HALF]
+      ) * $signed(
+          {1'b0, start_head.im[HALF-1:0]}
+      );
+      sq_im_ll_s1_q <= start_head.im[HALF-1:0] * start_head.im[HALF-1:0];
     end
     for (int stage = 2; stage <= KX_AT; stage++) begin
-      if (valid_q[stage-1]) x_q[stage] <= x_q[stage-1];
+      x_q[stage] <= x_q[stage-1];
     end
     for (int stage = 2; stage <= SHIFT_AT; stage++) begin
-      if (valid_q[stage-1]) dq_q[stage] <= dq_q[stage-1];
+      dq_q[stage] <= dq_q[stage-1];
     end
   end
 
@@ -135,10 +155,12 @@ module ib_sgr_pe_scalar
   logic [SGR_X_W-1:0] mag_re;
   logic [SGR_X_W-1:0] mag_im;
 
-  // The partial products are signed, and their sum is exact modulo 2^48
-  // with a true value in [0, 2^47].
-  assign power = (POWER_W'(sq_re_high_s1_q) << HALF) + POWER_W'(sq_re_low_s1_q)
-      + (POWER_W'(sq_im_high_s1_q) << HALF) + POWER_W'(sq_im_low_s1_q);
+  // Each square is h^2 2^2b + 2 h l 2^b + l^2 for a part h 2^b + l, which
+  // takes three quarters of the partial products of a full multiply. The sum
+  // is exact modulo 2^48 with a true value in [0, 2^47].
+  assign power = (POWER_W'(sq_re_hh_s1_q) << (2 * HALF)) + (POWER_W'(sq_re_hl_s1_q) << (HALF + 1))
+      + POWER_W'(sq_re_ll_s1_q) + (POWER_W'(sq_im_hh_s1_q) << (2 * HALF))
+      + (POWER_W'(sq_im_hl_s1_q) << (HALF + 1)) + POWER_W'(sq_im_ll_s1_q);
   assign mag_re = x_q[1].re[SGR_X_W-1] ? SGR_X_W'(-x_q[1].re) : SGR_X_W'(x_q[1].re);
   assign mag_im = x_q[1].im[SGR_X_W-1] ? SGR_X_W'(-x_q[1].im) : SGR_X_W'(x_q[1].im);
 
@@ -148,7 +170,7 @@ module ib_sgr_pe_scalar
       bits_q[2]  <= bit_length24((mag_re > mag_im) ? mag_re : mag_im);
     end
     for (int stage = 3; stage <= KX_AT + 2; stage++) begin
-      if (valid_q[stage-1]) bits_q[stage] <= bits_q[stage-1];
+      bits_q[stage] <= bits_q[stage-1];
     end
   end
 
@@ -162,10 +184,10 @@ module ib_sgr_pe_scalar
       power_zero_q[3] <= power_s2_q == '0;
     end
     for (int stage = 4; stage <= 13; stage++) begin
-      if (valid_q[stage-1]) power_pf_q[stage] <= power_pf_q[stage-1];
+      power_pf_q[stage] <= power_pf_q[stage-1];
     end
     for (int stage = 4; stage <= 15; stage++) begin
-      if (valid_q[stage-1]) power_zero_q[stage] <= power_zero_q[stage-1];
+      power_zero_q[stage] <= power_zero_q[stage-1];
     end
   end
 
@@ -211,10 +233,10 @@ module ib_sgr_pe_scalar
       term_adjust_s6_q <= PFX_W'(shift_s5_q) - PFX_W'(exp_q[5]);
     end
     for (int stage = 6; stage <= W_WRITE_AT; stage++) begin
-      if (valid_q[stage-1]) frozen_q[stage] <= frozen_q[stage-1];
+      frozen_q[stage] <= frozen_q[stage-1];
     end
     for (int stage = 6; stage <= D_WRITE_AT + 1; stage++) begin
-      if (valid_q[stage-1]) exp_q[stage] <= exp_q[stage-1];
+      exp_q[stage] <= exp_q[stage-1];
     end
   end
 
@@ -268,7 +290,7 @@ module ib_sgr_pe_scalar
       lambda_s6_q <= lambda_s5_q;
     end
     for (int stage = 7; stage <= W_WRITE_AT; stage++) begin
-      if (valid_q[stage-1]) shifted_zero_q[stage] <= shifted_zero_q[stage-1];
+      shifted_zero_q[stage] <= shifted_zero_q[stage-1];
     end
     if (valid_q[6]) begin
       lam_high_s7_q <= LAM_PART_W'(lambda_s6_q) * LAM_PART_W'(shifted_s6_q[SGR_D_W-1:DS_HALF]);
@@ -284,7 +306,7 @@ module ib_sgr_pe_scalar
       lam_q[8] <= SGR_D_W'(lam_sum >> LAMBDA_W);
     end
     for (int stage = 9; stage <= 16; stage++) begin
-      if (valid_q[stage-1]) lam_q[stage] <= lam_q[stage-1];
+      lam_q[stage] <= lam_q[stage-1];
     end
   end
 
@@ -316,7 +338,7 @@ module ib_sgr_pe_scalar
       absorbed_q[7] <= weight_s6.absorbed;
     end
     for (int stage = 8; stage <= KX_AT; stage++) begin
-      if (valid_q[stage-1]) absorbed_q[stage] <= absorbed_q[stage-1];
+      absorbed_q[stage] <= absorbed_q[stage-1];
     end
   end
 
@@ -406,7 +428,7 @@ module ib_sgr_pe_scalar
       gain_q[14] <= gain_pf;
     end
     for (int stage = 15; stage <= D_WRITE_AT; stage++) begin
-      if (valid_q[stage-1]) gain_q[stage] <= gain_q[stage-1];
+      gain_q[stage] <= gain_q[stage-1];
     end
   end
 
@@ -448,13 +470,13 @@ module ib_sgr_pe_scalar
       d_new_q[17] <= (d_sum > (SGR_D_W + 2)'(D_MAX)) ? D_MAX : d_sum[SGR_D_W-1:0];
     end
     for (int stage = 18; stage <= D_WRITE_AT; stage++) begin
-      if (valid_q[stage-1]) d_new_q[stage] <= d_new_q[stage-1];
+      d_new_q[stage] <= d_new_q[stage-1];
     end
     if (valid_q[17]) begin
       d_new_zero_q[18] <= d_new_q[17] == '0;
     end
     for (int stage = 19; stage <= KX_AT; stage++) begin
-      if (valid_q[stage-1]) d_new_zero_q[stage] <= d_new_zero_q[stage-1];
+      d_new_zero_q[stage] <= d_new_zero_q[stage-1];
     end
   end
 

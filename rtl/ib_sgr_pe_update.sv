@@ -27,8 +27,6 @@ module ib_sgr_pe_update
     output ib_u_t               u_wr_data
 );
 
-  localparam int unsigned RING = 2 ** $clog2(DELAY + 1);
-  localparam int unsigned RING_AW = $clog2(RING);
   localparam int unsigned HALF = SGR_X_W / 2;
   localparam int unsigned PART_W = KX_W + HALF + 1;
   localparam int unsigned DU_W = KX_W + SGR_X_W + 1;  // complex product part
@@ -45,18 +43,23 @@ module ib_sgr_pe_update
   } element_t;
 
   // DELAY LINE
-  // The ring pointer advances every clock and reads trail it by DELAY, so an
-  // element comes back exactly when its visit's kx is ready.
-  logic [RING_AW-1:0] ring_ptr_q;
-  element_t ring_rd_data;
+  // Every element comes back DELAY + 1 clocks after it is written, exactly
+  // when its visit's kx is ready. The line shifts every clock, which costs
+  // no multiplexers, where a ring in flops needed a read multiplexer and a
+  // write enable per bit.
+  element_t delay_q [1:DELAY+1];
+  element_t delayed;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ring_ptr_q <= '0;
-    end else begin
-      ring_ptr_q <= ring_ptr_q + RING_AW'(1);
+  always_ff @(posedge clk) begin
+    if (element_valid) begin
+      delay_q[1] <= {element_x, element_u};
+    end
+    for (int stage = 2; stage <= DELAY + 1; stage++) begin
+      delay_q[stage] <= delay_q[stage-1];
     end
   end
+
+  assign delayed = delay_q[DELAY+1];
 
   // READ SEQUENCE
   logic read_valid;
@@ -69,19 +72,6 @@ module ib_sgr_pe_update
   assign read_valid  = (start && start_len > NCNT_W'(1)) || read_left_q != '0;
   assign read_addr   = start ? start_addr : read_addr_q;
   assign read_target = start ? start_target : read_target_q;
-
-  ib_ram_1r1w #(
-      .DEPTH(RING),
-      .WIDTH($bits(element_t))
-  ) u_ring (
-      .clk(clk),
-      .wr_en(element_valid),
-      .wr_addr(ring_ptr_q),
-      .wr_data({element_x, element_u}),
-      .rd_en(read_valid),
-      .rd_addr(ring_ptr_q - RING_AW'(DELAY)),
-      .rd_data(ring_rd_data)
-  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,7 +148,7 @@ module ib_sgr_pe_update
   logic signed [PFX_W-1:0] scale_d2_q;
   ib_sgr_x_t x_d1;
 
-  assign x_d1 = ring_rd_data.x;
+  assign x_d1 = delayed.x;
 
   always_ff @(posedge clk) begin
     if (valid_d1_q) begin
@@ -170,7 +160,7 @@ module ib_sgr_pe_update
       ri_low_d2_q  <= kx_re * $signed({1'b0, x_d1.im[HALF-1:0]});
       ir_high_d2_q <= kx_im * $signed(x_d1.re[SGR_X_W-1:HALF]);
       ir_low_d2_q  <= kx_im * $signed({1'b0, x_d1.re[HALF-1:0]});
-      u_d2_q       <= ring_rd_data.u;
+      u_d2_q       <= delayed.u;
       scale_d2_q   <= kx_scale;
     end
   end

@@ -62,6 +62,8 @@ module ib_sgr_rcp
   end
 
   // VALID AND SIDE PIPELINE
+  // The side lines shift every clock, and a stage is read only under its
+  // valid.
   logic [STAGES-1:0] valid_q;
   logic [STAGES-1:0] zero_q;
   logic signed [PFX_W-1:0] exp_q[STAGES];
@@ -82,15 +84,11 @@ module ib_sgr_rcp
       man_q[0]  <= in_value.man;
     end
     for (int stage = 1; stage < STAGES; stage++) begin
-      if (valid_q[stage-1]) begin
-        zero_q[stage] <= zero_q[stage-1];
-        exp_q[stage]  <= exp_q[stage-1];
-      end
+      zero_q[stage] <= zero_q[stage-1];
+      exp_q[stage]  <= exp_q[stage-1];
     end
     for (int stage = 1; stage < STAGES - 2; stage++) begin
-      if (valid_q[stage-1]) begin
-        man_q[stage] <= man_q[stage-1];
-      end
+      man_q[stage] <= man_q[stage-1];
     end
   end
 

@@ -69,7 +69,10 @@ module ib_slv_fetch
   logic [DIR_W-1:0] fetch_index_q;  // beam, or direction of a scan
   logic [GROUP_W-1:0] fetch_group_q;
   logic [ELEM_W-1:0] arrive_elem_q;
+  logic [CHAINS-1:0][FETCH_W-1:0] read_next;
+  logic [CHAINS-1:0] rd_load_q;
   logic [FETCH_W-1:0] read_least;
+  logic [FETCH_W-1:0] fetch_limit_q;  // least rows read, plus the two buffers
   logic fetch_room;
   logic fetch_last_elem;
   logic arrive_last_elem;
@@ -87,8 +90,24 @@ module ib_slv_fetch
     end
   end
 
-  assign read_least = (read_q[0] < read_q[1]) ? read_q[0] : read_q[1];
-  assign fetch_room = fetched_q < read_least + FETCH_W'(2);
+  // The room is registered from the next read counts, so the request leaves
+  // from two compares of registers.
+  for (genvar chain = 0; chain < CHAINS; chain++) begin : g_read_next
+    assign read_next[chain] = restart ? '0
+        : read_q[chain] + FETCH_W'(rd_en[chain] && !rd_load_q[chain]
+        && rd_elem[chain] == ELEM_W'(n_elem - NCNT_W'(1)));
+  end
+
+  assign read_least = (read_next[0] < read_next[1]) ? read_next[0] : read_next[1];
+  assign fetch_room = fetched_q < fetch_limit_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_limit_q <= FETCH_W'(2);
+    end else begin
+      fetch_limit_q <= read_least + FETCH_W'(2);
+    end
+  end
   assign fetch_active = active && fetched_q < forward_total_q && fetch_room;
   assign fetch_last_elem = fetch_elem_q == ELEM_W'(n_elem - NCNT_W'(1));
   assign arrive_last_elem = arrive_elem_q == ELEM_W'(n_elem - NCNT_W'(1));
@@ -116,7 +135,6 @@ module ib_slv_fetch
   // ROW READS
   // The array reads the row a chain took, element by element, TRN_RD_LAT
   // clocks before the data is due.
-  logic [CHAINS-1:0] rd_load_q;
   logic [CHAINS-1:0][NCNT_W-1:0] rd_pivot_q;
   logic [CHAINS-1:0] rd_buffer_q;
 
@@ -220,12 +238,7 @@ module ib_slv_fetch
       if (forward_step) begin
         offered_q <= offered_q + FETCH_W'(1);
       end
-      for (int chain = 0; chain < CHAINS; chain++) begin
-        if (rd_en[chain] && !rd_load_q[chain] && rd_elem[chain] == ELEM_W'(n_elem - NCNT_W'(1)))
-        begin
-          read_q[chain] <= read_q[chain] + FETCH_W'(1);
-        end
-      end
+      read_q <= read_next;
     end
   end
 

@@ -64,6 +64,9 @@ module ib_slv_out
   // aside when it is taken, so the array never waits for the port.
   logic [CHAINS-1:0][OUT_CW-1:0] out_reserved_q;
   logic [CHAINS-1:0][OUT_CW-1:0] out_count;
+  logic [CHAINS-1:0][OUT_CW-1:0] count_next;
+  logic [CHAINS-1:0][OUT_CW-1:0] reserved_next;
+  logic [CHAINS-1:0] room_q;
   logic [CHAINS-1:0] out_push;
   logic [CHAINS-1:0] out_pop;
   logic [CHAINS-1:0] out_valid;
@@ -96,8 +99,14 @@ module ib_slv_out
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    assign room[chain] = OUT_CW'(OUT_DEPTH) - out_count[chain] - out_reserved_q[chain]
-        >= OUT_CW'(n_elem);
+    // The room is registered from the next counts, so the offer that
+    // depends on it leaves the solver through little logic.
+    assign count_next[chain] = drop ? '0
+        : out_count[chain] + OUT_CW'(out_push[chain]) - OUT_CW'(out_pop[chain]);
+    assign reserved_next[chain] = restart ? '0
+        : out_reserved_q[chain] + (take[chain] ? OUT_CW'(n_elem) : '0)
+        - OUT_CW'(result_valid[chain]);
+    assign room[chain] = room_q[chain];
     assign tag_pop[chain] = result_valid[chain]
         && result_elem_q[chain] == ELEM_W'(n_elem - NCNT_W'(1));
     assign out_push[chain] = result_valid[chain] && !drop;
@@ -118,8 +127,16 @@ module ib_slv_out
         if (result_valid[chain]) begin
           result_elem_q[chain] <= tag_pop[chain] ? '0 : result_elem_q[chain] + ELEM_W'(1);
         end
-        out_reserved_q[chain] <= out_reserved_q[chain] + (take[chain] ? OUT_CW'(n_elem) : '0)
-            - OUT_CW'(result_valid[chain]);
+        out_reserved_q[chain] <= reserved_next[chain];
+      end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        room_q[chain] <= 1'b1;
+      end else begin
+        room_q[chain] <= OUT_CW'(OUT_DEPTH) - count_next[chain] - reserved_next[chain]
+            >= OUT_CW'(n_elem);
       end
     end
 

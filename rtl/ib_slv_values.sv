@@ -51,7 +51,7 @@ module ib_slv_values
 );
 
   localparam int unsigned ITEM_W = SLOT_WC_W + 1;  // slot and chain of a loading value
-  localparam int unsigned VALUE_LAT = 4;  // store answer to s_k
+  localparam int unsigned VALUE_LAT = 5;  // store answer to s_k
   localparam int unsigned W_SHIFT = 40;  // w0 = 2^40 / s_k
   localparam int unsigned EPS_FRAC = 16;
   localparam int unsigned R_DEPTH = 4;
@@ -73,7 +73,9 @@ module ib_slv_values
   // LOADING VALUES
   // Item i of a group is chain i[0] of slot i div 2. The state store
   // answers a clock after the bin, and s_k goes to the array's reciprocal
-  // unit VALUE_LAT clocks after that.
+  // unit VALUE_LAT clocks after that. The trace and eps are normalized in
+  // a stage of their own, because the normalization and the first product
+  // together do not fit behind the input budget.
   logic [ITEM_W:0] item_q;
   logic [ITEM_W:0] item_count;
   logic item_valid;
@@ -92,6 +94,9 @@ module ib_slv_values
   ib_sgr_pf_t floor_s3_q;
   ib_sgr_pf_t floor_s4_q;
   ib_sgr_pf_t floor_s5_q;
+  ib_sgr_pf_t floor_s6_q;
+  ib_sgr_pf_t trace_pf_s1_q;
+  ib_sgr_pf_t eps_pf_q;
   ib_sgr_pf_t load_value;
   logic signed [EXP_W-1:0] value_exp;
   logic [SGR_D_W-1:0] value_trace;
@@ -127,6 +132,11 @@ module ib_slv_values
     floor_s3_q <= floor_s2_q;
     floor_s4_q <= floor_s3_q;
     floor_s5_q <= floor_s4_q;
+    floor_s6_q <= floor_s5_q;
+    eps_pf_q <= eps_pf;
+    if (value_valid_q[0]) begin
+      trace_pf_s1_q <= trace_pf;
+    end
   end
 
   // e_k as read for the loading, reported with every scan result of the bin
@@ -141,9 +151,9 @@ module ib_slv_values
   ib_sgr_pfmul u_trace_eps (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(value_valid_q[0]),
-      .in_a(trace_pf),
-      .in_b(eps_pf),
+      .in_valid(value_valid_q[1]),
+      .in_a(trace_pf_s1_q),
+      .in_b(eps_pf_q),
       .adjust_s1('0),
       .out_value(product_one)
   );
@@ -151,14 +161,14 @@ module ib_slv_values
   ib_sgr_pfmul u_over_n (
       .clk(clk),
       .rst_n(rst_n),
-      .in_valid(value_valid_q[2]),
+      .in_valid(value_valid_q[3]),
       .in_a(product_one),
       .in_b(rn_q),
       .adjust_s1(-PFX_W'(EPS_FRAC)),
       .out_value(product_two)
   );
 
-  assign load_value = pf_less(product_two, floor_s5_q) ? floor_s5_q : product_two;
+  assign load_value = pf_less(product_two, floor_s6_q) ? floor_s6_q : product_two;
 
   // r QUEUES
   // s is the row weight a forward row retires with. Rows of a chain may
@@ -244,7 +254,15 @@ module ib_slv_values
     end
   end
 
-  assign slv_sgr_rcp_value = rcp_operand;
+  // The operand leaves through a register, so its answer comes a clock
+  // later than the unit's own latency.
+  ib_sgr_pf_t rcp_operand_q;
+
+  always_ff @(posedge clk) begin
+    rcp_operand_q <= rcp_operand;
+  end
+
+  assign slv_sgr_rcp_value = rcp_operand_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -271,8 +289,9 @@ module ib_slv_values
   assign values_quiet = !values_run_q && value_valid_q == '0;
 
   // RECIPROCAL RESULTS
-  // The unit's answer is read RCP_LAT clocks after its operand. A zero
-  // operand gives a zero result: no 1/N, an absorbed loading row, or r = 0.
+  // The unit's answer is read RCP_LAT clocks after the operand register. A
+  // zero operand gives a zero result: no 1/N, an absorbed loading row, or
+  // r = 0.
   logic rcp_done;
   ib_sgr_pf_t rcp_result;
   logic [SLOT_WC_W-1:0] done_slot;
@@ -281,22 +300,22 @@ module ib_slv_values
   ib_sgr_pf_t [CHAINS-1:0][SLOTS_WC-1:0][BEAM_MAX-1:0] r_q;
   ib_sgr_w_t [CHAINS-1:0][SLOTS_WC-1:0] w0_q;
 
-  assign rcp_done = rcp_valid_q[RCP_LAT-1];
-  assign rcp_result = rcp_zero_q[RCP_LAT-1] ? PF_ZERO : sgr_slv_rcp_value;
-  assign {done_slot, done_chain, done_index} = rcp_tag_q[RCP_LAT-1];
-  assign rn_done = rcp_done && rcp_kind_q[RCP_LAT-1] == RCP_N;
+  assign rcp_done = rcp_valid_q[RCP_LAT];
+  assign rcp_result = rcp_zero_q[RCP_LAT] ? PF_ZERO : sgr_slv_rcp_value;
+  assign {done_slot, done_chain, done_index} = rcp_tag_q[RCP_LAT];
+  assign rn_done = rcp_done && rcp_kind_q[RCP_LAT] == RCP_N;
 
   always_ff @(posedge clk) begin
-    if (rcp_done && rcp_kind_q[RCP_LAT-1] == RCP_N) begin
+    if (rcp_done && rcp_kind_q[RCP_LAT] == RCP_N) begin
       rn_q <= rcp_result;
     end
-    if (rcp_done && rcp_kind_q[RCP_LAT-1] == RCP_W0) begin
-      w0_q[rcp_tag_q[RCP_LAT-1][0]][rcp_tag_q[RCP_LAT-1][ITEM_W-1:1]] <= '{
-          absorbed: rcp_zero_q[RCP_LAT-1],
+    if (rcp_done && rcp_kind_q[RCP_LAT] == RCP_W0) begin
+      w0_q[rcp_tag_q[RCP_LAT][0]][rcp_tag_q[RCP_LAT][ITEM_W-1:1]] <= '{
+          absorbed: rcp_zero_q[RCP_LAT],
           value: '{exp: rcp_result.exp + PFX_W'(W_SHIFT), man: rcp_result.man}
       };
     end
-    if (rcp_done && rcp_kind_q[RCP_LAT-1] == RCP_R) begin
+    if (rcp_done && rcp_kind_q[RCP_LAT] == RCP_R) begin
       r_q[done_chain][done_slot][done_index[BEAM_W-1:0]] <= rcp_result;
     end
   end
@@ -308,16 +327,16 @@ module ib_slv_values
     end else if (ctrl_dp_clear) begin
       slv_scn_valid <= 1'b0;
     end else begin
-      slv_scn_valid <= rcp_done && rcp_kind_q[RCP_LAT-1] == RCP_SCAN;
+      slv_scn_valid <= rcp_done && rcp_kind_q[RCP_LAT] == RCP_SCAN;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rcp_done && rcp_kind_q[RCP_LAT-1] == RCP_SCAN) begin
+    if (rcp_done && rcp_kind_q[RCP_LAT] == RCP_SCAN) begin
       slv_scn_res <= '{
           bin: BIN_W'({group, done_slot, done_chain}),
           dir: done_index,
-          zero: rcp_zero_q[RCP_LAT-1],
+          zero: rcp_zero_q[RCP_LAT],
           exp: exp_q[done_chain][done_slot],
           r: rcp_result
       };
@@ -347,8 +366,8 @@ module ib_slv_values
       end else begin
         values_run_q <= 1'b0;
       end
-      if (rcp_done && rcp_kind_q[RCP_LAT-1] == RCP_W0
-          && rcp_tag_q[RCP_LAT-1][ITEM_W-1:0] == ITEM_W'(item_count - 1'b1)) begin
+      if (rcp_done && rcp_kind_q[RCP_LAT] == RCP_W0
+          && rcp_tag_q[RCP_LAT][ITEM_W-1:0] == ITEM_W'(item_count - 1'b1)) begin
         values_done_q <= 1'b1;
       end
     end
