@@ -431,6 +431,7 @@ module ib_sgr_pe
   logic [ROW_W-1:0] pop_tag_q;
   ib_sgr_dest_e pop_dest_q;
   logic pop_result_q;
+  ib_sgr_pf_t pop_linv_q;  // read ahead, so the y product starts from a register
   logic pop_active;
   logic pop_first;
   logic pop_last;
@@ -456,6 +457,7 @@ module ib_sgr_pe
       pop_tag_q    <= issue_tag_q[ISSUE];
       pop_dest_q   <= issue_dest_q[ISSUE];
       pop_result_q <= issue_result_q[ISSUE];
+      pop_linv_q   <= rows[issue_tag_q[ISSUE]].linv;
     end else if (pop_active) begin
       pop_index_q <= pop_index_q + NCNT_W'(1);
     end
@@ -506,7 +508,7 @@ module ib_sgr_pe
       .pop_result(pop_result_q),
       .u_word(u_word_q),
       .q(dq_q.q),
-      .linv(pop_row.linv),
+      .linv(pop_linv_q),
       .zv(zv_q),
       .out_push_dest(out_push_dest),
       .out_push_data(out_push_data),
