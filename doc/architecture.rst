@@ -1039,7 +1039,8 @@ only when both queues can take its N weights.
 
 All reciprocals (1/N, w0 of every bin and r of every forward row) are formed
 by the array's reciprocal unit, which serves the solver while the array is
-held. The products of the loading term use two PE float multipliers in
+held. The operand leaves the solver through a register, and the answer is
+read ``RCP_LAT`` clocks later. The products of the loading term use two PE float multipliers in
 ``ib_slv``.
 
 We measured 19,424 clocks from the start pulse to the last weight at N = 16,

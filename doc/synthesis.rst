@@ -262,19 +262,26 @@ counts include the macros.
      - 574
      - -20
    * - ``ib_sgr`` without PEs (see below)
-     - 37,863
+     - 38,144
      - none
-     - -72
-     - -72
-     - 364
+     - 386
+     - 386
+     - 479
      - 11
    * - ``ib_sgr_pe`` (one of sixteen, see below)
-     - 166,350
+     - 142,586
      - 2 ``fakeregfile_128x64``
-     - -854
-     - -854
-     - -52
+     - -428
+     - -428
+     - 73
      - 11
+   * - ``ib_slv`` (before its fixes, see below)
+     - 59,500
+     - 4 ``fakeregfile_128x64``
+     - -454
+     - -454
+     - 279
+     - 42
    * - ``ib_stg`` (see below)
      - 24,564
      - 15 ``fakeregfile_128x64``
@@ -737,6 +744,122 @@ The d words carry 14 bits more than the wordlength study needs
 (``doc/wordlength.rst``). A d of 26 bits with its q fits one 64-bit word and
 would halve the d banks to 16 macros. ``doc/known_issues.rst`` lists it.
 
+Training array area
+~~~~~~~~~~~~~~~~~~~
+
+The design budget of the array is 1.3 million cells for its 16 PEs and their
+glue, about 80,000 per PE. The wordlength study is the larger lever, because
+the PE float mantissa carries 18 or more bits of margin. The structure was
+reviewed first, and the table gives the PE by part as it was, from
+``make synth-ib_sgr_pe SYN_UNITS=ib_sgr_pe SYNTH_HIERARCHICAL=1``, which keeps
+every submodule. That run is 173,513 cells against 166,350 for the flat run,
+because no logic is merged across the module boundaries.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Flops
+     - Contents
+   * - Forward queue
+     - 3,964
+     - 910
+     - 16 elements and their visit tags (the unit default)
+   * - Scheduler and backward queue
+     - 2,829
+     - 221
+     - Visit choice, issue and pop stages, row table lookups
+   * - State reads
+     - 8,407
+     - 1,640
+     - Read sequencing, the d working copy (16 x 74 bits in flops) and the
+       two u and z macros
+   * - x stream
+     - 21,658
+     - 1,097
+     - The complex product of the visit head and u (eight partial products)
+       and the backward solve sum
+   * - y of the backward solve
+     - 17,611
+     - 632
+     - A float multiply (3,697), the complex product ``z (q r).m`` and the
+       scaling
+   * - Scalar path
+     - 39,902
+     - 4,255
+     - Squares, lam(ds), kx products, the weight sum, and the delay lines
+       that carry x_j, pf(p), gam, lam(ds), d' and the flags to their stages
+   * - Float multipliers of the scalar path
+     - 14,788
+     - 440
+     - Four of 3,697 cells each
+   * - Reciprocal units
+     - 24,692
+     - 1,040
+     - Two, for gam and q'
+   * - u update
+     - 23,092
+     - 762
+     - The complex product ``kx x'`` (eight partial products), scaling and
+       saturation
+   * - u update delay
+     - 16,570
+     - 3,168
+     - A ring of 32 x 96 bits in flops
+   * - Total
+     - 173,513
+     - 14,165
+     -
+
+We removed the structural waste below. None of it changes a result or a
+schedule, and the unit tests stay bit-exact.
+
+- The delay of x' and u before the u update was a ring in flops with a write
+  enable and a 32-way read multiplexer on every bit, 13,400 cells beside its
+  3,168 flops. Every element is read exactly DELAY + 1 clocks after it is
+  written, so it is now a shift line of 27 x 96 flops that moves every clock.
+- A backward solve visit needs neither kap nor kx, and y needs exactly a float
+  multiply and a complex product of a stream word and a mantissa. y now uses
+  the kap multiplier and the kx partial products of the scalar path, whose
+  operands are switched by the phase, which changes only while the array is
+  empty. That removes the y multiply and its four partial products.
+- The delay lines of the scalar path and of the reciprocal units shifted only
+  under the valid of the stage before, which costs a multiplexer per bit
+  because the library has no enable flop. Every stage is read only under its
+  own valid, so the lines now shift every clock. About 3,500 bits lose their
+  multiplexer.
+- Each square ``|x_j|^2`` was two 24 x 13 partial products per part. With a
+  part written as ``h 2^12 + l`` it is now ``h^2``, ``h l`` and ``l^2``, three
+  quarters of the partial products.
+
+The flat ``make synth-ib_sgr_pe`` gave 142,586 cells, against 166,350, with
+every change above except the shift line, because the delay was then still a
+ring of 27 entries. The shift line takes out most of that ring's 13,400 cells
+of multiplexers. A flat run of the final RTL and the hierarchical split after
+the changes were not finished in this round, so the parts after are not
+measured.
+The complex products of the x stream and the u update could each drop a
+fourth of their partial products with the three-multiply form, at the cost
+of a pre-add in the clock of the head multiplexer, and were left as they are.
+
+The standalone PE run has the default queue depths (16 forward and one
+backward entry). In the array the forward queue of PE i holds 16 - i + 6
+entries (32 at PE 0) and the backward queue ``max(i + 1, 15 - i)``, so a
+chain holds 250 entries against the 136 of eight standalone PEs. At about
+248 cells an entry (the forward queue above) the difference is about 56,500
+cells for the array. The six extra forward entries and the second row of PE
+0 only pace the solve rows, and the backward depths beyond i + 1 only hold the
+returning backward solve stream. These 114 entries a chain are the whole
+difference. We kept them, because a backward visit reserves room for its
+whole output and the solve pacing sets the refresh time.
+
+The array is therefore about 2.38 million cells with the measured PE: 38,144
+for ``ib_sgr`` without PEs, 16 PEs of 142,586 and 56,500 for the deeper
+queues. With the shift line it comes to about 2.2 million, still 0.9 million
+over the budget, which the wordlength narrowing is to close. At the budget
+the PE must come to about 76,000 cells.
+
 Findings
 --------
 
@@ -850,12 +973,15 @@ unless the row says so.
    * - ``ib_sgr``
      - ``trn_sgr_offer`` and ``slv_sgr_avail`` to ``candidate_q`` in
        ``ib_sgr_adm``
-     - -72 ps, now SGR_ADM_NOW
+     - -72 ps, now 386 ps
      - The round-robin bin choice searched the 64 bins of an offer in the
        clock it arrived. Fixed in the RTL: the idle bins on offer are
        registered first and searched in the next clock, and the choice is
        still checked at the take. Takes of a chain are at least N + 2 clocks
-       apart, so the choice sees every take before the next one.
+       apart, so the choice sees every take before the next one. The worst
+       path of ``make synth-ib_sgr`` is now the offer through that check to
+       the row table at 386 ps, and the worst register path is inside the
+       1/lambda reciprocal at 479 ps.
    * - ``ib_sgr_pe``
      - ``back_phase``, ``cfg`` and the room inputs through the visit choice to
        ``out_reserve_dest``, ``out_push_data`` and the other outputs
@@ -869,7 +995,7 @@ unless the row says so.
        depends on a PE input in the same clock.
    * - ``ib_sgr_pe``
      - Arithmetic between a register and a port
-     - -854 ps, now SGR_PE_NOW
+     - -854 ps, then -428 ps
      - Fixed in the RTL without a change of schedule:
 
        - ``out_push_data``: x' is formed in the stage 2 product sum instead
@@ -892,29 +1018,37 @@ unless the row says so.
          only selects.
        - ``out_announce_dest`` and ``out_announce_tag`` leave from a
          register of their own.
+
+       With these the first run met on every listed path, and the worst path
+       was ``rows`` through the row's linv into the kap multiplier that y now
+       shares (-428 ps). The y multiply had always taken linv from the row
+       table in the clock of the head pop, and that path was hidden behind the
+       worse ones. The PE now reads linv a clock ahead, beside the row tag of
+       the visit. That run was not repeated in this round. The worst register
+       path is the phase select into the kx partial products, at 73 ps.
    * - ``ib_slv``
      - ``ctrl_slv_eps`` and ``tst_slv_trace`` to the first product of the
        loading value
-     - -436 ps, now SLV_NOW
+     - -436 ps, not yet rerun
      - The trace was normalized and multiplied in the clock the store
        answered. Fixed in the RTL: the normalized trace and eps are
        registered first, so the loading value takes one more clock.
    * - ``ib_slv``
      - ``read_q`` in ``ib_slv_fetch`` to ``slv_stg_req_valid``
-     - -454 ps, now SLV_NOW
+     - -454 ps, not yet rerun
      - The fetch room compared the least of two read counts, plus two, with
        the fetch count after the register. Fixed in the RTL: the limit is
        registered from the next read counts, so the request leaves through
        two compares.
    * - ``ib_slv``
      - ``u_out`` counts to ``slv_sgr_avail``
-     - -336 ps, now SLV_NOW
+     - -336 ps, not yet rerun
      - The weight queue room was three subtracts and a compare ahead of the
        offer decode. Fixed in the RTL: the room is registered from the next
        counts.
    * - ``ib_slv``
      - ``u_over_n`` through the floor compare to ``slv_sgr_rcp_value``
-     - -307 ps, now SLV_NOW
+     - -307 ps, not yet rerun
      - Fixed in the RTL: the reciprocal operand leaves through a register,
        and its answer is read a clock later.
 
@@ -926,7 +1060,9 @@ Not run
   a module of its own. The paths between the PEs and the rest of the array
   are timed only through the port budgets of the PE run.
 - ``ib_top`` as one netlist, for the size reason given above.
-- A passing ``make synth`` over the whole default list. MAKE_SYNTH_NOTE
+- A passing ``make synth`` over the whole default list. ``ib_sgr_pe`` and
+  ``ib_slv`` were not rerun after their last fixes, and ``ib_stg`` needs the
+  larger memory limit.
 - ``ib_sfb`` with its engines. The paths between ``ib_sfb`` and its engines
   are timed only through the port budgets of the engine run.
 - Placement, wires and the fast corner. Hold is checked at the slow corner
