@@ -1045,10 +1045,10 @@ read ``RCP_LAT`` clocks later. The products of the loading term use two PE float
 
 We measured 19,483 clocks from the start pulse to the last weight at N = 16,
 K = 64 and M = 4, with the store taking a write every clock (``slv_time``,
-``make test``). The registered solver outputs and loading value add 59 of
-them. The start came while two training buffers were still to be trained,
-which took the first 1,482 clocks. Each of the four groups then takes about
-4,430 clocks: 2,650 of loading, 690 of forward rows, 110 to
+``make test``). The registered solver outputs, the later loading value and
+the two-clock bin choice of the array add 59 of them. The start came while
+two training buffers were still to be trained, which took the first 1,482
+clocks. Each of the four groups then takes about 4,430 clocks: 2,650 of loading, 690 of forward rows, 110 to
 empty the array, 770 of backward rows and 210 to empty it again. The last
 group's weights leave the port 170 clocks after its backward rows. The array
 runs close to one row per N + 5 clocks a chain for loading and forward rows.
