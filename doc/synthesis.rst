@@ -275,12 +275,12 @@ counts include the macros.
      - -428
      - 73
      - 11
-   * - ``ib_slv`` (before its fixes, see below)
-     - 59,500
+   * - ``ib_slv`` (see below)
+     - 59,209
      - 4 ``fakeregfile_128x64``
-     - -454
-     - -454
-     - 279
+     - 95
+     - 95
+     - 757
      - 42
    * - ``ib_stg`` (see below)
      - 24,564
@@ -1029,28 +1029,32 @@ unless the row says so.
    * - ``ib_slv``
      - ``ctrl_slv_eps`` and ``tst_slv_trace`` to the first product of the
        loading value
-     - -436 ps, not yet rerun
+     - -436 ps, now gone
      - The trace was normalized and multiplied in the clock the store
        answered. Fixed in the RTL: the normalized trace and eps are
        registered first, so the loading value takes one more clock.
    * - ``ib_slv``
      - ``read_q`` in ``ib_slv_fetch`` to ``slv_stg_req_valid``
-     - -454 ps, not yet rerun
+     - -454 ps, now gone
      - The fetch room compared the least of two read counts, plus two, with
        the fetch count after the register. Fixed in the RTL: the limit is
        registered from the next read counts, so the request leaves through
        two compares.
    * - ``ib_slv``
      - ``u_out`` counts to ``slv_sgr_avail``
-     - -336 ps, not yet rerun
+     - -336 ps, now gone
      - The weight queue room was three subtracts and a compare ahead of the
        offer decode. Fixed in the RTL: the room is registered from the next
        counts.
    * - ``ib_slv``
      - ``u_over_n`` through the floor compare to ``slv_sgr_rcp_value``
-     - -307 ps, not yet rerun
+     - -307 ps, now gone
      - Fixed in the RTL: the reciprocal operand leaves through a register,
-       and its answer is read a clock later.
+       and its answer is read a clock later. The first run of
+       ``make synth-ib_slv`` had 59,500 cells and -454 ps. After the four
+       fixes the worst path is the fetch count to ``slv_stg_req_valid`` at
+       95 ps, and the worst register path is the first product of the
+       loading value at 757 ps.
 
 Not run
 -------
@@ -1060,9 +1064,9 @@ Not run
   a module of its own. The paths between the PEs and the rest of the array
   are timed only through the port budgets of the PE run.
 - ``ib_top`` as one netlist, for the size reason given above.
-- A passing ``make synth`` over the whole default list. ``ib_sgr_pe`` and
-  ``ib_slv`` were not rerun after their last fixes, and ``ib_stg`` needs the
-  larger memory limit.
+- A passing ``make synth`` over the whole default list. ``ib_sgr_pe`` was
+  not rerun after its last fix, and ``ib_stg`` needs the larger memory
+  limit.
 - ``ib_sfb`` with its engines. The paths between ``ib_sfb`` and its engines
   are timed only through the port budgets of the engine run.
 - Placement, wires and the fast corner. Hold is checked at the slow corner
