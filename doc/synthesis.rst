@@ -269,11 +269,11 @@ counts include the macros.
      - 479
      - 11
    * - ``ib_sgr_pe`` (one of sixteen, see below)
-     - 142,586
+     - 131,615
      - 2 ``fakeregfile_128x64``
-     - -428
-     - -428
-     - 73
+     - 5
+     - 5
+     - 5
      - 11
    * - ``ib_slv`` (see below)
      - 59,209
@@ -833,12 +833,10 @@ schedule, and the unit tests stay bit-exact.
   part written as ``h 2^12 + l`` it is now ``h^2``, ``h l`` and ``l^2``, three
   quarters of the partial products.
 
-The flat ``make synth-ib_sgr_pe`` gave 142,586 cells, against 166,350, with
-every change above except the shift line, because the delay was then still a
-ring of 27 entries. The shift line takes out most of that ring's 13,400 cells
-of multiplexers. A flat run of the final RTL and the hierarchical split after
-the changes were not finished in this round, so the parts after are not
-measured.
+The flat ``make synth-ib_sgr_pe`` gives 131,615 cells, against 166,350.
+A run with every change but the shift line, when the delay was still a ring
+of 27 entries, gave 142,586. The hierarchical split was not repeated after
+the changes, so the parts after are not measured.
 The complex products of the x stream and the u update could each drop a
 fourth of their partial products with the three-multiply form, at the cost
 of a pre-add in the clock of the head multiplexer, and were left as they are.
@@ -854,11 +852,10 @@ returning backward solve stream. These 114 entries a chain are the whole
 difference. We kept them, because a backward visit reserves room for its
 whole output and the solve pacing sets the refresh time.
 
-The array is therefore about 2.38 million cells with the measured PE: 38,144
-for ``ib_sgr`` without PEs, 16 PEs of 142,586 and 56,500 for the deeper
-queues. With the shift line it comes to about 2.2 million, still 0.9 million
-over the budget, which the wordlength narrowing is to close. At the budget
-the PE must come to about 76,000 cells.
+The array is therefore about 2.2 million cells: 38,144 for ``ib_sgr``
+without PEs, 16 PEs of 131,615 and 56,500 for the deeper queues. That is
+0.9 million over the budget, which the wordlength narrowing is to close. At
+the budget the PE must come to about 76,000 cells.
 
 Findings
 --------
@@ -995,7 +992,7 @@ unless the row says so.
        depends on a PE input in the same clock.
    * - ``ib_sgr_pe``
      - Arithmetic between a register and a port
-     - -854 ps, then -428 ps
+     - -854 ps, now met
      - Fixed in the RTL without a change of schedule:
 
        - ``out_push_data``: x' is formed in the stage 2 product sum instead
@@ -1024,8 +1021,9 @@ unless the row says so.
        shares (-428 ps). The y multiply had always taken linv from the row
        table in the clock of the head pop, and that path was hidden behind the
        worse ones. The PE now reads linv a clock ahead, beside the row tag of
-       the visit. That run was not repeated in this round. The worst register
-       path is the phase select into the kx partial products, at 73 ps.
+       the visit. ``make synth-ib_sgr_pe`` now meets with 5 ps on its worst
+       path, the remainder test multiply inside the reciprocal of gam, which
+       did not change. Every port path has more.
    * - ``ib_slv``
      - ``ctrl_slv_eps`` and ``tst_slv_trace`` to the first product of the
        loading value
@@ -1064,9 +1062,8 @@ Not run
   a module of its own. The paths between the PEs and the rest of the array
   are timed only through the port budgets of the PE run.
 - ``ib_top`` as one netlist, for the size reason given above.
-- A passing ``make synth`` over the whole default list. ``ib_sgr_pe`` was
-  not rerun after its last fix, and ``ib_stg`` needs the larger memory
-  limit.
+- A passing ``make synth`` over the whole default list. ``ib_stg`` needs the
+  larger memory limit, and the other units were not rerun together.
 - ``ib_sfb`` with its engines. The paths between ``ib_sfb`` and its engines
   are timed only through the port budgets of the engine run.
 - Placement, wires and the fast corner. Hold is checked at the slow corner
