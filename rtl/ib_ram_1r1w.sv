@@ -2,15 +2,19 @@
 module ib_ram_1r1w #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
-    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned MASK_W = WIDTH,  // bits under one write enable
+    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned GROUPS = WIDTH / MASK_W
 ) (
-    input  logic             clk,
-    input  logic             wr_en,
-    input  logic [   AW-1:0] wr_addr,
-    input  logic [WIDTH-1:0] wr_data,
-    input  logic             rd_en,
-    input  logic [   AW-1:0] rd_addr,
-    output logic [WIDTH-1:0] rd_data
+    input  logic              clk,
+    input  logic              wr_en,
+    input  logic [    AW-1:0] wr_addr,
+    input  logic [ WIDTH-1:0] wr_data,
+    // A RAM written only whole leaves the mask unconnected.
+    input  logic [GROUPS-1:0] wr_mask = '1,
+    input  logic              rd_en,
+    input  logic [    AW-1:0] rd_addr,
+    output logic [ WIDTH-1:0] rd_data
 );
 
 `ifdef IB_ASAP7_MACROS
@@ -22,13 +26,15 @@ module ib_ram_1r1w #(
 
   if (DEPTH * WIDTH >= MACRO_BITS_MIN) begin : g_macro
     ib_ram_1r1w_macro #(
-        .DEPTH(DEPTH),
-        .WIDTH(WIDTH)
+        .DEPTH (DEPTH),
+        .WIDTH (WIDTH),
+        .MASK_W(MASK_W)
     ) u_macro (
         .clk(clk),
         .wr_en(wr_en),
         .wr_addr(wr_addr),
         .wr_data(wr_data),
+        .wr_mask(wr_mask),
         .rd_en(rd_en),
         .rd_addr(rd_addr),
         .rd_data(rd_data)
@@ -39,8 +45,10 @@ module ib_ram_1r1w #(
     logic [WIDTH-1:0] mem[DEPTH];
 
     always_ff @(posedge clk) begin
-      if (wr_en) begin
-        mem[wr_addr] <= wr_data;
+      for (int group = 0; group < GROUPS; group++) begin
+        if (wr_en && wr_mask[group]) begin
+          mem[wr_addr][group*MASK_W+:MASK_W] <= wr_data[group*MASK_W+:MASK_W];
+        end
       end
     end
 
@@ -58,8 +66,10 @@ module ib_ram_1r1w #(
   logic [WIDTH-1:0] mem[DEPTH];
 
   always_ff @(posedge clk) begin
-    if (wr_en) begin
-      mem[wr_addr] <= wr_data;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (wr_en && wr_mask[group]) begin
+        mem[wr_addr][group*MASK_W+:MASK_W] <= wr_data[group*MASK_W+:MASK_W];
+      end
     end
   end
 

@@ -2,15 +2,18 @@
 module ib_ram_1r1w_macro #(
     parameter int unsigned DEPTH = 512,
     parameter int unsigned WIDTH = 32,
-    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned MASK_W = WIDTH,
+    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned GROUPS = WIDTH / MASK_W
 ) (
-    input  logic             clk,
-    input  logic             wr_en,
-    input  logic [   AW-1:0] wr_addr,
-    input  logic [WIDTH-1:0] wr_data,
-    input  logic             rd_en,
-    input  logic [   AW-1:0] rd_addr,
-    output logic [WIDTH-1:0] rd_data
+    input  logic              clk,
+    input  logic              wr_en,
+    input  logic [    AW-1:0] wr_addr,
+    input  logic [ WIDTH-1:0] wr_data,
+    input  logic [GROUPS-1:0] wr_mask,
+    input  logic              rd_en,
+    input  logic [    AW-1:0] rd_addr,
+    output logic [ WIDTH-1:0] rd_data
 );
 
   // MACRO CHOICE
@@ -50,6 +53,7 @@ module ib_ram_1r1w_macro #(
   logic [ROW_W+MACRO_AW-1:0] wr_index;
   logic [ROW_W+MACRO_AW-1:0] rd_index;
   logic [COLS*BITS-1:0] wr_wide;
+  logic [COLS*BITS-1:0] wr_bits;  // bit mask of the macro columns
   logic [ROWS-1:0][COLS*BITS-1:0] rd_wide;
   logic [ROW_W-1:0] rd_row_q;
 
@@ -57,9 +61,13 @@ module ib_ram_1r1w_macro #(
     wr_index = '0;
     rd_index = '0;
     wr_wide = '0;
+    wr_bits = '0;
     wr_index[AW-1:0] = wr_addr;
     rd_index[AW-1:0] = rd_addr;
     wr_wide[WIDTH-1:0] = wr_data;
+    for (int unsigned bit_index = 0; bit_index < WIDTH; bit_index++) begin
+      wr_bits[bit_index] = wr_mask[bit_index/MASK_W];
+    end
   end
 
   // READ ROW
@@ -92,7 +100,7 @@ module ib_ram_1r1w_macro #(
             .wen_in(wr_sel),
             .waddr_in(wr_index[MACRO_AW-1:0]),
             .wdata_in(wr_wide[col*BITS+:BITS]),
-            .wmask_in('1)
+            .wmask_in(wr_bits[col*BITS+:BITS])
         );
       end else if (KIND == 1) begin : g_64x64
         fakeregfile_64x64 u_macro (
@@ -104,7 +112,7 @@ module ib_ram_1r1w_macro #(
             .wen_in(wr_sel),
             .waddr_in(wr_index[MACRO_AW-1:0]),
             .wdata_in(wr_wide[col*BITS+:BITS]),
-            .wmask_in('1)
+            .wmask_in(wr_bits[col*BITS+:BITS])
         );
       end else begin : g_128x64
         fakeregfile_128x64 u_macro (
@@ -116,7 +124,7 @@ module ib_ram_1r1w_macro #(
             .wen_in(wr_sel),
             .waddr_in(wr_index[MACRO_AW-1:0]),
             .wdata_in(wr_wide[col*BITS+:BITS]),
-            .wmask_in('1)
+            .wmask_in(wr_bits[col*BITS+:BITS])
         );
       end
     end

@@ -392,7 +392,8 @@ module ib_wst
   assign slv_head_bank = !gen_q[slv_head.beam];
   assign slv_head_slot = slv_head.index[SLOT_AW-1:0];
   assign slv_head_go = slv_head_valid
-      && !(host_we && tbl_bank_s3_q == slv_head_bank && host_slot == slv_head_slot);
+      && !(host_we && tbl_bank_s3_q == slv_head_bank
+      && host_slot[SLOT_AW-1:1] == slv_head_slot[SLOT_AW-1:1]);
   assign slv_head_we = slv_head_go && !ctrl_wst_override[slv_head.beam] && !locked[slv_head.beam];
   assign slv_idle = !slv_s1_q && !slv_s2_q && !slv_head_valid;
   assign slv_occupancy_next = (SLV_OCC_W + 1)'(slv_count) + (SLV_OCC_W + 1)'(slv_push)
@@ -520,31 +521,39 @@ module ib_wst
   end
 
   // WEIGHT RAMS
-  // One RAM per bank and slot, so a host or solver write touches one weight
-  // and a gather writes a whole word. A gather never meets another writer.
+  // Slots 2i and 2i + 1 share one RAM of 64-bit words with a write enable per
+  // half, so a host or solver write touches one weight and a gather writes a
+  // whole word. A gather never meets another writer.
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
-    for (genvar slot = 0; slot < MACS; slot++) begin : g_slot
+    for (genvar pair = 0; pair < MACS / 2; pair++) begin : g_pair
       logic gather_we;
-      logic host_slot_we;
-      logic slv_slot_we;
+      logic host_pair_we;
+      logic slv_pair_we;
+      logic [1:0] wr_mask;
 
       assign gather_we = gather_s1_q && target_q == 1'(bank);
-      assign host_slot_we = host_we && tbl_bank_s3_q == 1'(bank) && host_slot == SLOT_AW'(slot);
-      assign slv_slot_we = slv_head_we && slv_head_bank == 1'(bank)
-          && slv_head_slot == SLOT_AW'(slot);
+      assign host_pair_we = host_we && tbl_bank_s3_q == 1'(bank)
+          && host_slot[SLOT_AW-1:1] == (SLOT_AW - 1)'(pair);
+      assign slv_pair_we = slv_head_we && slv_head_bank == 1'(bank)
+          && slv_head_slot[SLOT_AW-1:1] == (SLOT_AW - 1)'(pair);
+      assign wr_mask = gather_we ? 2'b11 : host_pair_we ? 2'b01 << host_slot[0] :
+          2'b01 << slv_head_slot[0];
 
       ib_ram_1r1w #(
-          .DEPTH(WORDS_PER_BANK),
-          .WIDTH($bits(ib_wgt_t))
+          .DEPTH (WORDS_PER_BANK),
+          .WIDTH (2 * $bits(ib_wgt_t)),
+          .MASK_W($bits(ib_wgt_t))
       ) u_ram (
           .clk(clk),
-          .wr_en(gather_we || host_slot_we || slv_slot_we),
-          .wr_addr(gather_we ? rd_addr_s1_q : host_slot_we ? host_word :
+          .wr_en(gather_we || host_pair_we || slv_pair_we),
+          .wr_addr(gather_we ? rd_addr_s1_q : host_pair_we ? host_word :
               slv_head.index[WIDX_W-1:SLOT_AW]),
-          .wr_data(gather_we ? merged[slot] : host_slot_we ? tbl_data_s3_q : slv_head.data),
-          .rd_en(bwe_wst_rd_en && rd_sel[slot] == 1'(bank)),
+          .wr_data(gather_we ? {merged[2*pair+1], merged[2*pair]} :
+              host_pair_we ? {2{tbl_data_s3_q}} : {2{slv_head.data}}),
+          .wr_mask(wr_mask),
+          .rd_en(bwe_wst_rd_en && (rd_sel[2*pair] == 1'(bank) || rd_sel[2*pair+1] == 1'(bank))),
           .rd_addr(bwe_wst_rd_addr),
-          .rd_data(ram_rd_data[bank][slot])
+          .rd_data({ram_rd_data[bank][2*pair+1], ram_rd_data[bank][2*pair]})
       );
     end
   end

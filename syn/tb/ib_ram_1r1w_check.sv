@@ -2,7 +2,9 @@
 module ib_ram_1r1w_check #(
     parameter int unsigned DEPTH = 64,
     parameter int unsigned WIDTH = 32,
-    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter int unsigned MASK_W = WIDTH,
+    localparam int unsigned AW = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    localparam int unsigned GROUPS = WIDTH / MASK_W
 ) (
     input  logic        clk,
     output int unsigned mismatches
@@ -11,6 +13,7 @@ module ib_ram_1r1w_check #(
   logic                    wr_en;
   logic        [   AW-1:0] wr_addr;
   logic        [WIDTH-1:0] wr_data;
+  logic       [GROUPS-1:0] wr_mask;
   logic                    rd_en;
   logic        [   AW-1:0] rd_addr;
   logic        [WIDTH-1:0] rd_data;
@@ -30,13 +33,15 @@ module ib_ram_1r1w_check #(
   end
 
   ib_ram_1r1w #(
-      .DEPTH(DEPTH),
-      .WIDTH(WIDTH)
+      .DEPTH (DEPTH),
+      .WIDTH (WIDTH),
+      .MASK_W(MASK_W)
   ) u_dut (
       .clk(clk),
       .wr_en(wr_en),
       .wr_addr(wr_addr),
       .wr_data(wr_data),
+      .wr_mask(wr_mask),
       .rd_en(rd_en),
       .rd_addr(rd_addr),
       .rd_data(rd_data)
@@ -52,20 +57,23 @@ module ib_ram_1r1w_check #(
 
   // STIMULUS
   // Every word is written once before the first read, and then a quarter of
-  // the reads hit the address written in the same clock.
+  // the reads hit the address written in the same clock. Masked writes start
+  // after the fill, and back-to-back writes often hit one word.
   always @(negedge clk) begin
     logic [AW-1:0] address;
     address = AW'($urandom % DEPTH);
     wr_data <= random_word();
     if (fill_count < DEPTH) begin
       wr_en <= 1'b1;
+      wr_mask <= '1;
       wr_addr <= AW'(fill_count);
       rd_en <= 1'b0;
       rd_addr <= '0;
       fill_count <= fill_count + 1;
     end else begin
       wr_en   <= ($urandom % 2) == 0;
-      wr_addr <= address;
+      wr_mask <= GROUPS'($urandom);
+      wr_addr <= (($urandom % 4) == 0) ? wr_addr : address;
       rd_en   <= ($urandom % 3) != 0;
       rd_addr <= (($urandom % 4) == 0) ? address : AW'($urandom % DEPTH);
     end
@@ -77,8 +85,10 @@ module ib_ram_1r1w_check #(
       ref_rd_data <= ref_mem[rd_addr];
       ref_valid   <= 1'b1;
     end
-    if (wr_en) begin
-      ref_mem[wr_addr] <= wr_data;
+    for (int group = 0; group < GROUPS; group++) begin
+      if (wr_en && wr_mask[group]) begin
+        ref_mem[wr_addr][group*MASK_W+:MASK_W] <= wr_data[group*MASK_W+:MASK_W];
+      end
     end
   end
 

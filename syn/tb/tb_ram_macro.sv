@@ -2,7 +2,7 @@
 module tb_ram_macro;
 
   localparam int unsigned CYCLES = 40000;
-  localparam int unsigned SHAPES = 14;
+  localparam int unsigned SHAPES = 15;
 
   logic clk;
   int unsigned mismatches[SHAPES];
@@ -59,6 +59,10 @@ module tb_ram_macro;
   ib_ram_1r1w_check #(640, 48) u_tst_u (
       .clk(clk),
       .mismatches(mismatches[13])
+  );
+  ib_ram_1r1w_check #(128, 64, 32) u_wst_pair (
+      .clk(clk),
+      .mismatches(mismatches[14])
   );
 
   // OTHER MACRO KINDS

@@ -134,7 +134,7 @@ module tb_bwe;
       initial begin
         #1;
         for (int word = 0; word < WORDS_PER_BANK; word++) begin
-          u_wst.g_bank[bank].g_slot[slot].u_ram.mem[word] =
+          u_wst.g_bank[bank].g_pair[slot/2].u_ram.mem[word][slot%2*32+:32] =
               bank == 0 ? bank0[word * MACS + slot] : bank1[word * MACS + slot];
         end
       end
