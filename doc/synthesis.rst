@@ -276,11 +276,11 @@ counts include the macros.
      - -52
      - 11
    * - ``ib_stg`` (see below)
-     - 24,564
+     - 21,630
      - 15 ``fakeregfile_128x64``
-     - 533
-     - 533
-     - 829
+     - 551
+     - 551
+     - 711
      - 11
    * - ``ib_axw``
      - 2,055
@@ -306,9 +306,8 @@ counts include the macros.
 
 ``ib_stg``, ``ib_axw``, ``ib_scn`` and ``ib_dmp`` were synthesized with ``make synth-<unit>``
 and an explicit unit list (for example ``make synth-ib_scn SYN_UNITS=ib_scn``),
-and are not in the default list yet. ``ib_stg`` needs
-``SYNTH_MEMORY_MAX_BITS=16384`` because Yosys reads each copy of its sine table
-as a memory (listed in ``known_issues.rst``). Its delay table is 528 words of
+and are not in the default list yet. ``ib_stg`` runs with the default memory
+limit, because its sine table is written as logic. Its delay table is 528 words of
 eight 24-bit entries, 82% of the macro bits. The writer's buffer holds two
 bursts of 16 beats, so one burst fills while the other drains. The scan
 unit's running sums (256 x 32 bits) take two macros at half their width, and
