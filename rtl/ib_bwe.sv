@@ -98,13 +98,17 @@ module ib_bwe
   // SAMPLE RING
   // Samples sit in flat order q N + n, so pair p is bin 2p then bin 2p + 1.
   // A word never needs more than 60 samples, so a pair that a word waits for
-  // always fits. A pair may overwrite the samples of the word issued in the
-  // same clock, because that word reads the ring before the write lands.
-  // Position t sits in bank t mod MACS, so the MACS samples from the lowest
-  // one a word needs come from different banks.
+  // always fits. Position t sits in bank t mod MACS, so the MACS samples from
+  // the lowest one a word needs come from different banks.
+  // A beat is written one clock after it is taken, so its room is counted
+  // from the lowest sample needed after this clock's issue. The word issued
+  // in this clock reads the ring before the write lands. Counting from the
+  // word that waits would cost a clock at every pair that nearly fills the
+  // ring, which at P = S is never won back.
   ib_dp_t [RING_ROWS-1:0][MACS-1:0] ring_q;
   logic [PTR_W-1:0] ring_wr_q;
   logic [PTR_W-1:0] ring_rd;  // lowest sample the current word needs
+  logic [PTR_W-1:0] ring_rd_next;  // the same after this clock's issue
   logic ring_room;
   logic [NCNT_W-1:0] in_n_elem;
   logic [NCNT_W-1:0] in_col_end;  // elements up to and including this column
@@ -129,7 +133,7 @@ module ib_bwe
   // waits at the end of a pair, and at P = S that clock is never won back.
   assign in_col_next = NCNT_W'({in_head.beat.slot, LANE_W'(0)}) + NCNT_W'(LANES);
   assign in_col_end = in_col_next < in_n_elem ? in_col_next : in_n_elem;
-  assign ring_room = PTR_W'(ring_wr_q - ring_rd) + PTR_W'(in_n_elem) + PTR_W'(in_col_end)
+  assign ring_room = PTR_W'(ring_wr_q - ring_rd_next) + PTR_W'(in_n_elem) + PTR_W'(in_col_end)
       <= PTR_W'(RING);
   assign in_pop = in_head_valid_q && ring_room;
   assign in_lanes = lanes_of(in_n_elem, in_head.beat.slot);
@@ -147,22 +151,52 @@ module ib_bwe
     end
   end
 
+  // RING WRITE
+  logic wr_valid_q;
+  logic [RING_AW-1:0] wr_lo_pos_q;
+  logic [RING_AW-1:0] wr_hi_pos_q;
+  logic [LANES-1:0] wr_lanes_q;
+  ib_dp_t [LANES-1:0] wr_lo_q;
+  ib_dp_t [LANES-1:0] wr_hi_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_q <= 1'b0;
+    end else if (ctrl_dp_clear) begin
+      wr_valid_q <= 1'b0;
+    end else begin
+      wr_valid_q <= in_pop;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (in_pop) begin
+      wr_lo_pos_q <= in_lo_pos;
+      wr_hi_pos_q <= in_hi_pos;
+      wr_lanes_q  <= in_lanes;
+      wr_lo_q     <= lo_rot;
+      wr_hi_q     <= hi_rot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_valid_q) begin
       for (int b = 0; b < MACS; b++) begin
         logic [SLOT_AW-1:0] lo_off;
         logic [SLOT_AW-1:0] hi_off;
-        lo_off = SLOT_AW'(b) - in_lo_pos[SLOT_AW-1:0];
-        hi_off = SLOT_AW'(b) - in_hi_pos[SLOT_AW-1:0];
-        if (lo_off < SLOT_AW'(LANES) && in_lanes[lo_off[LANE_W-1:0]]) begin
-          ring_q[ring_row(in_lo_pos, SLOT_AW'(b))][b] <= lo_rot[b%LANES];
-        end else if (hi_off < SLOT_AW'(LANES) && in_lanes[hi_off[LANE_W-1:0]]) begin
-          ring_q[ring_row(in_hi_pos, SLOT_AW'(b))][b] <= hi_rot[b%LANES];
+        lo_off = SLOT_AW'(b) - wr_lo_pos_q[SLOT_AW-1:0];
+        hi_off = SLOT_AW'(b) - wr_hi_pos_q[SLOT_AW-1:0];
+        if (lo_off < SLOT_AW'(LANES) && wr_lanes_q[lo_off[LANE_W-1:0]]) begin
+          ring_q[ring_row(wr_lo_pos_q, SLOT_AW'(b))][b] <= wr_lo_q[b%LANES];
+        end else if (hi_off < SLOT_AW'(LANES) && wr_lanes_q[hi_off[LANE_W-1:0]]) begin
+          ring_q[ring_row(wr_hi_pos_q, SLOT_AW'(b))][b] <= wr_hi_q[b%LANES];
         end
       end
     end
   end
 
+  // A word may issue in the clock after its last beat is taken, because it
+  // reads the ring a clock later still, after the write.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_wr_q <= '0;
@@ -218,6 +252,7 @@ module ib_bwe
   logic iss_step_odd;
   logic iss_last;
   logic [PTR_W-1:0] iss_low;
+  logic [PTR_W-1:0] iss_low_next;
   logic [PTR_W-1:0] iss_pair_end;
   logic [PTR_W-1:0] iss_need;
   logic [PTR_W-1:0] iss_have;
@@ -238,6 +273,21 @@ module ib_bwe
   assign iss_low = slot_q[0].start + ((slot_q[0].b == BEAM_W'(iss_m_beams - 1'b1)) ?
       PTR_W'(slot_q[0].n) : '0);
   assign ring_rd = iss_active_q ? iss_base_q + iss_low : iss_end_q;
+  assign iss_low_next = slot_next[0].start + ((slot_next[0].b == BEAM_W'(iss_m_beams - 1'b1)) ?
+      PTR_W'(slot_next[0].n) : '0);
+
+  // The first word of a frame starts at the frame base.
+  always_comb begin
+    if (iss_start) begin
+      ring_rd_next = frm_head.base;
+    end else if (iss_go && iss_last) begin
+      ring_rd_next = iss_end_q;
+    end else if (iss_go) begin
+      ring_rd_next = iss_base_q + iss_low_next;
+    end else begin
+      ring_rd_next = ring_rd;
+    end
+  end
   assign iss_pair_end = slot_q[MACS-1].start + (slot_q[MACS-1].odd ? PTR_W'(iss_n_elem) :
       PTR_W'({iss_n_elem, 1'b0}));
   assign iss_need = iss_last ? iss_end_q - ring_rd : iss_pair_end - iss_low;

@@ -3,7 +3,8 @@ package ib_bwe_pkg;
   import ib_pkg::*;
 
   // BUFFER SIZES
-  localparam int unsigned IN_DEPTH = 64;  // corner-turn beats waiting for the sample ring
+  // A mode change can leave about 170 corner-turn beats waiting for the ring.
+  localparam int unsigned IN_DEPTH = 256;
   localparam int unsigned IN_AW = $clog2(IN_DEPTH);
   localparam int unsigned RING = 2 * MACS;  // samples in flat (bin, element) order
   localparam int unsigned RING_AW = $clog2(RING);

@@ -10,19 +10,19 @@ module ib_ram_1r1w_check #(
     output int unsigned mismatches
 );
 
-  logic                    wr_en;
-  logic        [   AW-1:0] wr_addr;
-  logic        [WIDTH-1:0] wr_data;
-  logic       [GROUPS-1:0] wr_mask;
-  logic                    rd_en;
-  logic        [   AW-1:0] rd_addr;
-  logic        [WIDTH-1:0] rd_data;
+  logic                     wr_en;
+  logic        [    AW-1:0] wr_addr;
+  logic        [ WIDTH-1:0] wr_data;
+  logic        [GROUPS-1:0] wr_mask;
+  logic                     rd_en;
+  logic        [    AW-1:0] rd_addr;
+  logic        [ WIDTH-1:0] rd_data;
 
-  logic        [WIDTH-1:0] ref_mem        [DEPTH];
-  logic        [WIDTH-1:0] ref_rd_data;
-  logic                    ref_valid;
-  int unsigned             fill_count;
-  int unsigned             mismatch_count;
+  logic        [ WIDTH-1:0] ref_mem        [DEPTH];
+  logic        [ WIDTH-1:0] ref_rd_data;
+  logic                     ref_valid;
+  int unsigned              fill_count;
+  int unsigned              mismatch_count;
 
   assign mismatches = mismatch_count;
 

@@ -35,7 +35,7 @@ module tb_ram_macro;
       .clk(clk),
       .mismatches(mismatches[5])
   );
-  ib_ram_1r1w_check #(64, 337) u_bwe_input (
+  ib_ram_1r1w_check #(256, 337) u_bwe_input (
       .clk(clk),
       .mismatches(mismatches[6])
   );

@@ -39,6 +39,12 @@ CASES = {
         (4, 7, 8, 2, 2), (2, 4, 2, 1, 6), (4, 7, 8, 2, 2), (2, 5, 4, 1, 4), (8, 6, 8, 4, 2),
         (3, 4, 2, 1, 6),
     ],
+    # one beam at full rate, where a word spans about two bins
+    "rate_n11_k64": [(11, 6, 1, None, 17)],
+    "rate_n11_k128": [(11, 7, 1, None, 9)],
+    "rate_n13": [(13, 7, 1, None, 4)],
+    "rate_n14": [(14, 7, 1, None, 4)],
+    "rate_n15": [(15, 7, 1, None, 3)],
     # wide arrays
     "wide": [
         (8, 6, 1, None, 2), (16, 4, 5, None, 2), (8, 5, 4, None, 2), (16, 5, 8, None, 2),
@@ -115,7 +121,8 @@ def main():
             prev_gen = gen
             stim.append(f"C {len(flags)}")
             continue
-        n_elem, k_log2, m_beams, period, frames = entry
+        n_elem, k_log2, m_beams, period, frames = entry[:5]
+        late = entry[5] if len(entry) > 5 else None
         index += 1
         if args.case != "clear":
             gen = index % 2
@@ -157,6 +164,17 @@ def main():
             # beat timing: paced, burst or random inside the frame period
             style = rng.integers(0, 3)
             idle_total = half * (period - slots)
+            if late is not None:
+                # corner-turn bursts, frame j ready at j T - late and sent
+                # once the one before has gone
+                length = half * slots
+                if frame == 0:
+                    starts = [0]
+                    for later in range(1, frames):
+                        starts.append(max(later * half * period - late, starts[-1] + length))
+                    starts.append(starts[-1] + length)
+                style = 1
+                idle_total = starts[frame + 1] - starts[frame] - length
             if style == 0:
                 idles = [period - slots if (p > 0 and c == 0) else 0
                          for p in range(half) for c in range(slots)]
