@@ -45,6 +45,11 @@ CASES = {
     "rate_n13": [(13, 7, 1, None, 4)],
     "rate_n14": [(14, 7, 1, None, 4)],
     "rate_n15": [(15, 7, 1, None, 3)],
+    # the worst mode change for the input queue: the new mode's frames come
+    # 192 clocks late and back to back, and its words fill every clock
+    "change_burst": [
+        (2, 4, 1, None, 1), (16, 5, 8, None, 3, 0), (16, 5, 7, None, 5, 192),
+    ],
     # wide arrays
     "wide": [
         (8, 6, 1, None, 2), (16, 4, 5, None, 2), (8, 5, 4, None, 2), (16, 5, 8, None, 2),
