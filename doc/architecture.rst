@@ -211,15 +211,13 @@ These figures come from each unit's own test runs (``make test``).
        m + 15 to the first sample of block m, plus up to 840 after a mode change
        at P = 1.
    * - Beam weighting
-     - Queue of 64 corner-turn beats; sample ring of 64 in 32 banks and
-       output ring of 64 in 16 banks, in flops
+     - Queue of 256 corner-turn beats in 12 macros; sample ring of 64 in 32
+       banks and output ring of 64 in 16 banks, in flops
      - An output beat leaves about 19 clocks after the last beat of the last
-       pair its words need (18 to 25 measured). The worst backlog for a frame
-       sent at one beat a clock is 32 beats (N = 4, M = 8, K = 128). Issue
-       waits while the issued words are more than one pair ahead of the
-       output, which sends one pair a clock, so the output ring holds at
-       most 47 entries. A corner-turn beat is taken when the sample ring has
-       room up to its own column of the pair's second bin.
+       pair its words need (18 to 25 measured). Issue waits while the issued
+       words are more than one pair ahead of the output, which sends one pair
+       a clock, so the output ring holds at most 47 entries. The queue bound
+       and the ring rule are given below the table.
    * - Weight store
      - 2 banks of 4,096 weights read a 32-weight word a clock
      - Table access acks 4 clocks after it is first seen; a beam stays locked
@@ -257,6 +255,61 @@ These figures come from each unit's own test runs (``make test``).
      - Admission answers 3 clocks after the request and e and T are written
        in that clock. Bank reads return in 2 clocks, and the table port acks 4
        clocks after a request.
+
+The engine takes the head beat of its input queue when the sample ring has
+room for it::
+
+   W - R' + N + min(4 (c + 1), N) <= 64
+
+W is the ring position after the last whole pair taken, c is the beat's column
+and R' is the lowest sample the engine still needs after this clock's issue:
+
+- the lowest sample of the next word when a word issues,
+- the frame base when a frame starts,
+- the end of the frame when its last word issues and no frame waits,
+- otherwise the lowest sample of the word that waits.
+
+A taken beat is written into the ring in the next clock, after the word issued
+with it has read its window. A word issues once the ring holds every sample up
+to the end of the pair of its last product (the end of the frame for the last
+word of a frame) and no more than one pair is issued ahead of the output.
+
+With this rule the queue holds at most one beat at P = S for M = 1 and N = 11,
+13, 14 and 15 (``bwe_rate_*``, ``make test``), so a corner turn at full rate is
+never held back. Counted from the word that waits, the room cost a clock
+whenever that word waited for a pair that nearly filled the ring. In those
+modes that happens at nearly every pair, and at P = S the clock is never won
+back, so the queue overflowed within a few frames. A ring of 128 samples
+clears the same modes, but costs 64 more samples of flops, a four-way read
+select per bank and a deeper frame queue in each of the four instances. The
+write register here is 337 bits.
+
+The queue holds 256 beats. A frame leaves the corner turn as a burst of S K/2
+beats at one beat a clock, and the engine needs max(S, 2NM/32) clocks a pair,
+so a frame of a mode with P > S leaves a backlog that drains before the next
+frame. After a mode change the corner turn can hold back the first frames of
+the new mode by up to 192 clocks and then send them back to back. In a mode
+whose words fill every clock (2NM = 32P) the engine never makes up that delay,
+so the backlog stays until the mode ends. The sizes are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Most beats waiting
+     - Worst mode
+   * - Steady state, every legal mode at its smallest P
+     - 29
+     - N = 16, K = 32, M = 8, P = 8
+   * - Every ordered pair of legal modes at their smallest P, the new mode's
+       first frame 192 clocks late and right behind the old mode's last frame
+     - 172
+     - N = 16, K = 32, M = 8, P = 8 changing to N = 16, K = 32, M = 7, P = 7
+
+The counts include the beat at the head and come from the cycle model
+``dv/unit/bwe/front_model.py`` (run by hand, ``--changes`` for the pairs, about
+20 minutes, not part of a make target). ``bwe_change_burst`` (``make test``)
+replays the worst pair on the RTL and measures 171 beats in the queue RAM.
 
 The training buffers store a calibration beat as one word in the sample RAM
 of the pair's parity, because bins p and p + K/2 have the same parity. A frame
@@ -427,7 +480,9 @@ RAMs
 
 Every array over 4,096 bits sits behind ``ib_ram_1r1w`` or ``ib_ram_1rw``.
 Data RAMs are not reset, so every reader of history, state or a table is gated
-by a fill count or a valid flag.
+by a fill count or a valid flag. ``ib_ram_1r1w`` takes a write mask of one bit
+per ``MASK_W`` data bits, which drives the bit mask of the register-file
+macros. The weight banks use it to keep two slots in one 64-bit word.
 
 Training
 --------

@@ -541,9 +541,13 @@ mode change.
      - Bits
      - Minimum bits
    * - Input queue
-     - 6 ``fakeregfile_64x64``
-     - 64 x 337 = 21,568
-     - 32 x 337 = 10,784
+     - 12 ``fakeregfile_128x64``
+     - 256 x 337 = 86,272
+     - 172 x 337 = 57,964
+   * - Ring write register
+     - Flops
+     - 337
+     - 337
    * - Sample ring
      - Flops
      - 64 x 40 = 2,560
@@ -553,18 +557,18 @@ mode change.
      - 64 x 40 = 2,560
      - 47 x 40 = 1,880
 
-The input queue minimum is the backlog of one frame sent at one beat a clock
-(N = 4, M = 8, K = 128). A word needs up to 60 samples before the pair it waits
+The input queue minimum is the backlog that the worst mode change leaves
+(``architecture.rst``, Unit notes). A word needs up to 60 samples before the pair it waits
 for is complete (N = 15, M = 1). The output ring holds at most one pair waiting
 to leave, the 16 outputs of one word and a partial pair of 15, because issue
 waits while the issued words are more than one pair ahead of the output
 (``bwe_burst`` overran the ring of the old engine without this rule).
 
-The input queue is the one buffer kept above 1.5 times its minimum. After a
-mode change the corner turn can release queued frames back to back, and we
-have not bounded that backlog below 64 beats. A queue of 32 beats would take
-eight ``fakeregfile_32x46`` instead of six ``fakeregfile_64x64`` and save about
-700 um^2 of the 2,370 um^2 that the macros and their halos cover.
+The queue depth is rounded up to a power of two. Any depth from 129 to 256
+beats is tiled from the same two rows of six macros, so the rounding costs no
+macro. The ring write register holds a taken beat for the clock in which the
+word issued with it reads the ring, so that the ring room can count from the
+word after the issue.
 
 Calibration and corner-turn buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -618,24 +622,23 @@ Weight store buffers
      - Bits
      - Minimum bits
    * - Weight banks
-     - 64 ``fakeregfile_128x64``
-     - 2 x 32 x 128 x 32 = 262,144
+     - 32 ``fakeregfile_128x64``
+     - 2 x 16 x 128 x 64 = 262,144
      - 2 x 4,096 x 32 = 262,144
    * - Solver write queue
      - Flops
      - 4 x 45 = 180
      - No bound without a ready
 
-The banks hold exactly the two banks of 4,096 weights. Each bank is 32 RAMs of
-128 x 32 bits, one per slot, so a host or solver write touches one weight
-without a write mask, and every macro uses 32 of its 64 bits. All slots of a
-bank read the same word, so a wrapper that drives the macro write mask could
-pack two slots into one macro and build the banks from 32 macros instead of
-64, about 14,900 um^2 less per block with the halos. That change
-needs a masked write port on ``ib_ram_1r1w`` and is listed in
-``doc/known_issues.rst``.
+The banks hold exactly the two banks of 4,096 weights. Each bank is 16 RAMs of
+128 x 64 bits, and RAM i holds slots 2i and 2i + 1 of every word. All slots of
+a bank read the same word. A host or solver write drives the write mask of its
+own half, and a gather writes both halves. The macros' bit mask takes the
+write mask, so no write reads the RAM first. One slot a RAM took 64 macros,
+each using 32 of its 64 bits, and the pairs save 32 macros, about 14,900 um^2
+per block with the halos.
 
-A solver write waits in the queue while a host write lands in the same slot
+A solver write waits in the queue while a host write lands in the same pair
 RAM. The solver can write in every clock, so each such host write during a
 refresh leaves one more entry behind, and no depth bounds the queue until the
 solver port has its ready (``wst_slv_wr_ready``).
