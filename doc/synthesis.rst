@@ -220,11 +220,11 @@ counts include the macros.
      - 132
      - -20
    * - ``ib_wst``
-     - 21,019
-     - 64 ``fakeregfile_128x64``
-     - 517
-     - 517
-     - 1,326
+     - 16,729
+     - 32 ``fakeregfile_128x64``
+     - 511
+     - 511
+     - 512
      - -20
    * - ``ib_sfb`` without engines
      - 201,879
@@ -321,9 +321,9 @@ sequencer ``ib_slv`` has not been synthesized. These rows are not in the totals
 below.
 
 With four FFTs and eight engines the units outside the training array add
-up to about 2.9 million cells and 588 macros. The array adds 2.7 million cells
+up to about 2.9 million cells and 562 macros. The array adds 2.7 million cells
 and 32 macros, nearly all of it in its 16 PEs, so the block comes to about 5.6
-million cells and 620 macros. The partial sums of the engines take 144 macros,
+million cells and 594 macros. The partial sums of the engines take 144 macros,
 two sets of nine per engine, and the state store takes 112. The RAM macros of
 the units outside the array are:
 
@@ -334,12 +334,13 @@ the units outside the array are:
      - Count
      - Used by
    * - ``fakeregfile_128x64``
-     - 412
-     - ``ib_afb`` (128), ``ib_tst`` (112), ``ib_wst`` (64), engines (32),
-       ``ib_sfb`` (28), ``ib_ctn`` (20), ``ib_trn`` (20), FFTs (8)
+     - 392
+     - ``ib_afb`` (128), ``ib_tst`` (112), ``ib_wst`` (32), engines (32),
+       ``ib_sfb`` (28), ``ib_ctn`` (20), ``ib_trn`` (20), ``ib_bwe`` (12),
+       FFTs (8)
    * - ``fakeregfile_64x64``
-     - 160
-     - engines (144), ``ib_bwe`` (6), ``ib_trn`` (6), ``ib_egress`` (4)
+     - 154
+     - engines (144), ``ib_trn`` (6), ``ib_egress`` (4)
    * - ``fakeram7_256x32``
      - 16
      - ``ib_cal``
@@ -817,7 +818,8 @@ unless the row says so.
        them in flops (265,676 flops and 1.5 million cells, a third of the
        block). The wrappers now tile arrays of 4,096 bits or more from
        macros, so they are 64 ``fakeregfile_128x64`` and the store fell to
-       21,019 cells.
+       21,019 cells. With two slots a RAM they are 32 macros and the store
+       is 16,729 cells.
    * - ``ib_trn``
      - ``slv_trn_hold`` through the offer mask to ``trn_sgr_offer``
      - -262 ps, now gone
