@@ -261,13 +261,17 @@ room for it::
 
    W - R' + N + min(4 (c + 1), N) <= 64
 
-W is the ring position after the last whole pair taken, c is the beat's column
-and R' is the lowest sample the engine still needs after this clock's issue:
+Ring positions count samples in flat order across frames. W is the position
+after the last whole pair taken, c is the beat's column and R' is the lowest
+sample the engine still needs after this clock's issue:
 
-- the lowest sample of the next word when a word issues,
 - the frame base when a frame starts,
 - the end of the frame when its last word issues and no frame waits,
+- the lowest sample of the next word when another word issues,
 - otherwise the lowest sample of the word that waits.
+
+The lowest sample of a word whose first product is (bin position q, beam b,
+element n) is q N + n when b = M - 1 and q N otherwise.
 
 A taken beat is written into the ring in the next clock, after the word issued
 with it has read its window. A word issues once the ring holds every sample up
@@ -282,7 +286,7 @@ modes that happens at nearly every pair, and at P = S the clock is never won
 back, so the queue overflowed within a few frames. A ring of 128 samples
 clears the same modes, but costs 64 more samples of flops, a four-way read
 select per bank and a deeper frame queue in each of the four instances. The
-write register here is 337 bits.
+rule chosen costs a 337-bit register that holds each taken beat for a clock.
 
 The queue holds 256 beats. A frame leaves the corner turn as a burst of S K/2
 beats at one beat a clock, and the engine needs max(S, 2NM/32) clocks a pair,
