@@ -211,15 +211,13 @@ These figures come from each unit's own test runs (``make test``).
        m + 15 to the first sample of block m, plus up to 840 after a mode change
        at P = 1.
    * - Beam weighting
-     - Queue of 64 corner-turn beats; sample ring of 64 in 32 banks and
-       output ring of 64 in 16 banks, in flops
+     - Queue of 256 corner-turn beats in 12 macros; sample ring of 64 in 32
+       banks and output ring of 64 in 16 banks, in flops
      - An output beat leaves about 19 clocks after the last beat of the last
-       pair its words need (18 to 25 measured). The worst backlog for a frame
-       sent at one beat a clock is 32 beats (N = 4, M = 8, K = 128). Issue
-       waits while the issued words are more than one pair ahead of the
-       output, which sends one pair a clock, so the output ring holds at
-       most 47 entries. A corner-turn beat is taken when the sample ring has
-       room up to its own column of the pair's second bin.
+       pair its words need (18 to 25 measured). Issue waits while the issued
+       words are more than one pair ahead of the output, which sends one pair
+       a clock, so the output ring holds at most 47 entries. The queue bound
+       and the ring rule are given below the table.
    * - Weight store
      - 2 banks of 4,096 weights read a 32-weight word a clock
      - Table access acks 4 clocks after it is first seen; a beam stays locked
@@ -257,6 +255,65 @@ These figures come from each unit's own test runs (``make test``).
      - Admission answers 3 clocks after the request and e and T are written
        in that clock. Bank reads return in 2 clocks, and the table port acks 4
        clocks after a request.
+
+The engine takes the head beat of its input queue when the sample ring has
+room for it::
+
+   W - R' + N + min(4 (c + 1), N) <= 64
+
+Ring positions count samples in flat order across frames. W is the position
+after the last whole pair taken, c is the beat's column and R' is the lowest
+sample the engine still needs after this clock's issue:
+
+- the frame base when a frame starts,
+- the end of the frame when its last word issues and no frame waits,
+- the lowest sample of the next word when another word issues,
+- otherwise the lowest sample of the word that waits.
+
+The lowest sample of a word whose first product is (bin position q, beam b,
+element n) is q N + n when b = M - 1 and q N otherwise.
+
+A taken beat is written into the ring in the next clock, after the word issued
+with it has read its window. A word issues once the ring holds every sample up
+to the end of the pair of its last product (the end of the frame for the last
+word of a frame) and no more than one pair is issued ahead of the output.
+
+With this rule the queue holds at most one beat at P = S for M = 1 and N = 11,
+13, 14 and 15 (``bwe_rate_*``, ``make test``), so a corner turn at full rate is
+never held back. Counted from the word that waits, the room cost a clock
+whenever that word waited for a pair that nearly filled the ring. In those
+modes that happens at nearly every pair, and at P = S the clock is never won
+back, so the queue overflowed within a few frames. A ring of 128 samples
+clears the same modes, but costs 64 more samples of flops, a four-way read
+select per bank and a deeper frame queue in each of the four instances. The
+rule chosen costs a 337-bit register that holds each taken beat for a clock.
+
+The queue holds 256 beats. A frame leaves the corner turn as a burst of S K/2
+beats at one beat a clock, and the engine needs max(S, 2NM/32) clocks a pair,
+so a frame of a mode with P > S leaves a backlog that drains before the next
+frame. After a mode change the corner turn can hold back the first frames of
+the new mode by up to 192 clocks and then send them back to back. In a mode
+whose words fill every clock (2NM = 32P) the engine never makes up that delay,
+so the backlog stays until the mode ends. The sizes are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Most beats waiting
+     - Worst mode
+   * - Steady state, every legal mode at its smallest P
+     - 29
+     - N = 16, K = 32, M = 8, P = 8
+   * - Every ordered pair of legal modes at their smallest P, the new mode's
+       first frame 192 clocks late and right behind the old mode's last frame
+     - 172
+     - N = 16, K = 32, M = 8, P = 8 changing to N = 16, K = 32, M = 7, P = 7
+
+The counts include the beat at the head and come from the cycle model
+``dv/unit/bwe/front_model.py`` (run by hand, ``--changes`` for the pairs, about
+20 minutes, not part of a make target). ``bwe_change_burst`` (``make test``)
+replays the worst pair on the RTL and measures 171 beats in the queue RAM.
 
 The training buffers store a calibration beat as one word in the sample RAM
 of the pair's parity, because bins p and p + K/2 have the same parity. A frame
@@ -427,7 +484,9 @@ RAMs
 
 Every array over 4,096 bits sits behind ``ib_ram_1r1w`` or ``ib_ram_1rw``.
 Data RAMs are not reset, so every reader of history, state or a table is gated
-by a fill count or a valid flag.
+by a fill count or a valid flag. ``ib_ram_1r1w`` takes a write mask of one bit
+per ``MASK_W`` data bits, which drives the bit mask of the register-file
+macros. The weight banks use it to keep two slots in one 64-bit word.
 
 Training
 --------
@@ -1283,11 +1342,9 @@ entry per word took 33 by the wrapper's tiling rule. The generator reads one
 word per request and picks its entry in the next clock. Every generator read
 enables the three macros of a row.
 
-``make synth-ib_stg SYN_UNITS=ib_stg SYNTH_MEMORY_MAX_BITS=16384`` gave 24,564
-cells including the 15 macros, a logic setup slack of 533 ps, an internal
-slack of 829 ps and a hold slack of 11 ps. The memory limit is raised because
-the flow counts each copy of the sine ROM as a 14,336-bit memory and stops
-at the default of 4,096 bits.
+``make synth-ib_stg SYN_UNITS=ib_stg`` gave 21,630 cells including the 15
+macros, a logic setup slack of 551 ps, an internal slack of 711 ps and a hold
+slack of 11 ps, with the flow's default memory limit.
 
 The host reaches the table through the table port (TBL_SEL 4). An access is
 taken in the clock t0 in which the request is first seen, and from t0 + 1 it
@@ -1368,8 +1425,11 @@ force in the request's clock (signed, LSB 2^-24) and tau the table entry
 The quarter-wave table is ``S[j] = round(2^18 sin(pi j / 1024))`` for j = 0 to
 512, rounded to nearest, and ``D[j] = S[j + 1] - S[j]`` for j = 0 to 511. No
 entry lies within 0.0009 of a rounding tie, so float64 gives the same table.
-The ROM ``ib_stg_table`` holds S[j] (18 bits, at most 262,143) and D[j] (10
+The table ``ib_stg_table`` holds S[j] (18 bits, at most 262,143) and D[j] (10
 bits, 1 to 805) for j = 0 to 511 and is generated by ``dv/gen/stg_table.py``.
+Each output bit is written as the index ranges in which it is 1, so synthesis
+builds logic. A case table of the same values is read by Yosys as a
+14,336-bit ROM, which the flow's 4,096-bit memory limit refuses.
 The cosine reads the table backwards from index 511 - i with the fraction
 2^13 - u, which reaches S[512] = 2^18 through D[511] when u = 0, so the
 table needs no entry for 1.0.
