@@ -232,11 +232,23 @@ updated before the next APB access completes. While a change is prepared a
 further PREPARE is refused with code 11, and a soft reset clears the prepared
 state. PREPARE and COMMIT written together act as COMMIT, and a write with
 neither does nothing. Bits of MODE0 and MODE1 outside their fields are
-ignored, so an out-of-range value can only be one that fits its field.
+ignored. Within its field every value is kept as written and reads back as
+written, and the checker judges it from the whole field, so an N of 17 to 31
+or an M of 9 to 15 is refused with code 1 or 3 and never wraps to a legal
+value. The reduced build (``IB_REDUCED``, for layout only) keeps the same
+fields and refuses N above 8, K_LOG2 above 5 and M above 4 with codes 1, 2
+and 3.
 ``STATUS.MODE_BUSY`` is high while a change is in flight (rule 11). When the first frame of the new mode enters,
 ``IRQ_STATUS.MODE_DONE`` is set. Both filter banks start the new mode with zero
 history. Beams that do not commit at the first frame of the new mode become not
 valid and output zero until their first commit.
+
+The prepared state of the weight store ends only when the first frame of the
+new mode reaches the engine, or at a soft reset. Frames of the mode in use
+never end it, and that includes the first frame after rst_n, which is a frame
+of the reset mode unless a COMMIT taken before it changed the mode. A PREPARE
+accepted before any frame has reached the engine therefore stays in force
+exactly as a later one does.
 
 While ``STATUS.PREPARED`` is high, a write to ``MODE0`` or ``MODE1`` returns
 PSLVERR and is dropped. The shadow therefore still holds the mode whose layout
@@ -293,9 +305,14 @@ At a boundary control decides once:
 A refresh then runs as follows.
 
 - From the boundary the effective masks, ``EPS``, ``S_FLOOR`` and ``FC_FS`` are
-  held, and a delay table access returns PSLVERR. ``JOB_STATUS.REFRESH_BUSY``
-  is high until the last weight is written, or after an abort until the solver
-  has stopped.
+  held. ``JOB_STATUS.REFRESH_BUSY`` is high until the last weight is written,
+  or after an abort until the solver has stopped.
+- The refresh starts two clocks after its boundary clock, or, when a delay
+  table access is in flight in the clock after the boundary clock, in the
+  clock after that access completes. An access is in flight from the clock
+  after its setup phase until the clock before its access phase completes. In
+  the clock before it starts, the refresh takes a copy of the beam-set rows of
+  the delay table (section Delay table) and solves every beam from that copy.
 - The solver writes every weight of the solve set into each beam's free bank.
   A host write to one of these beams returns PSLVERR, as for any beam that is
   not overridden. At the last weight write ``REFRESH_CNT`` counts,
@@ -332,6 +349,15 @@ are cleared. Registers, tables, the active mode and generation, and the beams'
 generation and valid flags are kept. ``STATUS.SRST_BUSY`` is high until the
 clear is done, then ``IRQ_STATUS.SRST_DONE`` is set; with ENABLE set ingress
 then searches for frame sync.
+
+The clear never carries a valid beam into a mode it was not committed in. When
+the first frame of a new mode reaches the engine in the clock of the clear,
+the weight store still ends the old layout at that frame, so every beam becomes
+not valid (the clear has dropped every ready flag, so nothing flips). When the
+clear discards the new mode's frames before one reaches the engine, the first
+frame after the clear is that mode's first frame and has the same effect. A
+commit riding a frame that reaches the engine in the clock of the clear is
+dropped with the other pending requests.
 
 Ingress takes no beat from the second clock after the access phase of the
 write. The beat an output lane offers in the clock after the access phase is
@@ -583,7 +609,7 @@ PSLVERR. irq follows a status change by one clock.
   counts the boundary clock as 0 and the clock of the last weight write as the
   result, and a read during a refresh returns the count so far.
 - A delay table access that is in flight at a boundary completes normally, and
-  the refresh starts reading the table only after it has been answered.
+  the refresh starts after it (see Refreshes).
 - A ``MODE0`` or ``MODE1`` write refused because a change is prepared answers
   with no wait states. The ``MODE_CMD`` write that prepares has already raised
   ``STATUS.PREPARED`` when it completes, so the next access sees the refusal.
@@ -630,8 +656,8 @@ most 8 clocks.
      - Not readable, returns 0
    * - Delay tau
      - (row, ELEMENT), see below
-     - The table
-     - The table
+     - Rows 0 to 7: the shadow. Rows 8 to 263: the table
+     - As for a write
    * - Training state
      - (bin, row, column, word), see below
      - Not writable, returns PSLVERR
@@ -646,8 +672,10 @@ Delay table
 ~~~~~~~~~~~
 
 The delay table holds tau, the delay of one element in input sample periods,
-for each of 8 beam sets and 256 scan directions. The steering generator
-reads it during a refresh or scan. It is one table with no shadow bank.
+for each of 8 beam sets and 256 scan directions. A refresh steers beam b with
+beam-set row b, and a scan steers direction d with scan-direction row 8 + d,
+so a scan reads only the scan-direction rows and a refresh only the beam-set
+rows.
 
 .. list-table::
    :header-rows: 1
@@ -664,10 +692,28 @@ reads it during a refresh or scan. It is one table with no shadow bank.
      - Sign extension of tau on read, ignored on write
 
 TBL_ADDR bits 16:13 are ignored. An access to a row from 264 to 511 returns
-PSLVERR, and a read of it returns 0. Every other entry can be written and
-read at any time except while a refresh or scan runs, when control answers
-the access with PSLVERR. A write takes effect for the next steering value
-formed from that entry.
+PSLVERR, and a read of it returns 0.
+
+The beam-set rows (0 to 7) are a shadow that the host writes and reads at any
+time. No access to them is refused, and a read returns the last value
+written. Each refresh takes a copy of all eight rows in the clock before it
+starts (section Refreshes) and steers from that copy until it ends, so a write
+never changes the refresh that is running:
+
+- a write whose access completes before the clock in which a refresh starts
+  is seen by that refresh;
+- a write whose access completes later is seen by the next refresh that
+  starts;
+- a scan never reads these rows.
+
+An access to a scan-direction row (8 to 263) while a scan runs returns PSLVERR
+and is dropped. A scan runs from its START or boundary until
+``JOB_STATUS.SCAN_BUSY`` falls, and after an error or abort also until the
+solver has retired its rows (section Starting a scan). A refresh does not read
+these rows, so during a refresh that runs without a scan they can be written
+and read as at any other time. A write to a scan-direction row is seen by
+every scan that starts after its access completes, and a scheduled scan whose
+boundary finds such an access in flight waits for it.
 
 State table
 ~~~~~~~~~~~
@@ -833,11 +879,12 @@ fields of that write are still taken, and an accepted START leaves
 
 At its start the scan samples SUM_BINS, LAST_DIR and ``SCAN_BASE``. From the
 start until the scan ends, ``EPS``, ``S_FLOOR`` and ``FC_FS`` are held for it
-as they are for a refresh, and a delay table access returns PSLVERR.
+as they are for a refresh, and an access to a scan-direction row of the
+delay table returns PSLVERR.
 ``JOB_STATUS.SCAN_BUSY`` is high from the start until the scan ends.
 
 A scan that ends with an error or an abort leaves the solver retiring the
-rows in flight. Until they have retired the delay table still returns
+rows in flight. Until they have retired the scan-direction rows still return
 PSLVERR, and a START taken in that time (SCAN_BUSY reads 1 again) waits for
 them before the first group asks for the array.
 
@@ -935,7 +982,7 @@ mode in use has TRAIN = 0. The other fields of that write are still taken.
 
 The dump takes the array as a scan group does (after the waiting training
 frames, never ahead of a refresh, between two scan groups) and holds it until
-its last entry has been read, so it shows one settled state. It writes one
+its last entry has been read, so it shows one settled state. The dump writes one
 beat per entry of the state table (section State table), the four words of
 the entry in bits 31:0, 63:32, 95:64 and 127:96. For each bin k from 0 to K
 - 1 it writes first the entry (row 1, column 0) with e and T, then for each
@@ -943,6 +990,11 @@ row j from 0 to N - 1 the entries of columns j to N - 1. That is
 K (1 + N (N + 1) / 2) beats, one job at ``SDUMP_BASE``, and the entry
 (k, j, i) with i >= j sits at beat ``k (1 + N (N + 1) / 2) + 1 + j N - j (j
 - 1) / 2 + (i - j)``.
+
+A refresh whose boundary comes while the dump holds the array takes the array
+when the dump ends. Training stays held from the end of the dump until the
+refresh has the array, so the refresh solves on exactly the training frames
+selected before its boundary, as it would without the dump.
 
 While the dump runs, a host access to the state table returns PSLVERR.
 ``JOB_STATUS.SDUMP_BUSY`` is high from the request until the dump ends, and

@@ -155,7 +155,7 @@
 #define IB_MVDR_TBL_SFB_PROTO 1u
 #define IB_MVDR_TBL_CAL       2u
 #define IB_MVDR_TBL_WEIGHT    3u
-#define IB_MVDR_TBL_DELAY     4u /* refused while a refresh or scan runs */
+#define IB_MVDR_TBL_DELAY     4u /* scan rows refused while a scan runs */
 #define IB_MVDR_TBL_STATE     5u /* read only, refused while the array holds a row */
 
 #define IB_MVDR_TBL_SEL_MASK          0x00000007u
@@ -263,8 +263,9 @@
 /* DELAY TABLE ENTRY */
 #define IB_MVDR_TBL_ADDR_ROW_DELAY_SHIFT 4u
 #define IB_MVDR_TBL_ADDR_ROW_DELAY_MASK  0x00001FF0u
+#define IB_MVDR_DELAY_BEAM_ROWS          8u /* shadow, copied at each refresh start */
 #define IB_MVDR_DELAY_BEAM_ROW(set)      ((unsigned)(set))
-#define IB_MVDR_DELAY_SCAN_ROW(dir)      (8u + (unsigned)(dir))
+#define IB_MVDR_DELAY_SCAN_ROW(dir)      (IB_MVDR_DELAY_BEAM_ROWS + (unsigned)(dir))
 #define IB_MVDR_TBL_DATA_TAU_MASK        0x00FFFFFFu /* signed, LSB 2^-16 sample */
 
 #endif /* IB_MVDR_REGS_H */
