@@ -706,14 +706,15 @@ never changes the refresh that is running:
   starts;
 - a scan never reads these rows.
 
-An access to a scan-direction row (8 to 263) while a scan runs returns PSLVERR
-and is dropped. A scan runs from its START or boundary until
-``JOB_STATUS.SCAN_BUSY`` falls, and after an error or abort also until the
-solver has retired its rows (section Starting a scan). A refresh does not read
-these rows, so during a refresh that runs without a scan they can be written
-and read as at any other time. A write to a scan-direction row is seen by
-every scan that starts after its access completes, and a scheduled scan whose
-boundary finds such an access in flight waits for it.
+The scan-direction rows (8 to 263) have no shadow. An access to one of them
+while a refresh or a scan runs returns PSLVERR and is dropped. A refresh runs
+from the clock after its boundary clock until ``JOB_STATUS.REFRESH_BUSY``
+falls. A scan runs
+from its START or boundary until ``JOB_STATUS.SCAN_BUSY`` falls, and after an
+error or abort also until the solver has retired its rows (section Starting a
+scan). A write to a scan-direction row is seen by every scan that starts after
+its access completes, and a scheduled scan whose boundary finds such an access
+in flight waits for it.
 
 State table
 ~~~~~~~~~~~
