@@ -60,6 +60,7 @@ module ib_ctrl
     input  logic                    wst_ctrl_layout_ready,
     input  logic                    wst_ctrl_commit_seen,
     output logic                    ctrl_wst_abort,
+    output logic                    ctrl_wst_first_new,
     input  logic     [BEAM_MAX-1:0] wst_ctrl_locked,
     input  logic                    wst_ctrl_slv_busy,
 
@@ -523,6 +524,29 @@ module ib_ctrl
     end
   end
 
+  // ENGINE FIRST FRAME
+  // Until the engine has started a frame the store cannot tell its first
+  // frame's generation. That frame is the new mode's first only if ingress
+  // released no frame since rst_n or the last clear before taking the change.
+  logic released_q;  // a frame entered since rst_n or the last clear
+  logic old_ahead_q;  // an older frame is ahead of the change's first frame
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q  <= 1'b0;
+      old_ahead_q <= 1'b0;
+    end else begin
+      if (dp_clear_q) begin
+        released_q <= 1'b0;
+      end else if (ing_ctrl_frame) begin
+        released_q <= 1'b1;
+      end
+      if (mode_ack) begin
+        old_ahead_q <= released_q;
+      end
+    end
+  end
+
   // WEIGHT COMMIT PULSE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -798,6 +822,7 @@ module ib_ctrl
   assign ctrl_trn_period = regs_update_period;
   assign ctrl_slv_abort = abort_q;
   assign ctrl_wst_abort = abort_q;
+  assign ctrl_wst_first_new = (mode_state_q == MODE_DRAIN) && !old_ahead_q;
   assign ctrl_job_clear = abort_q || srst_busy_q;
   assign ctrl_dmp_mode = active_mode;
 

@@ -165,6 +165,7 @@ module ib_top
   logic sgr_tst_gen;
 
   logic ctrl_wst_abort;
+  logic ctrl_wst_first_new;
   logic [BEAM_MAX-1:0] wst_ctrl_locked;
   logic wst_ctrl_slv_busy;
   logic wst_slv_wr_ready;
@@ -344,6 +345,7 @@ module ib_top
       .tst_ctrl_tbl_rsp(dmp_ctrl_tbl_rsp),
       .stg_ctrl_tbl_rsp(stg_ctrl_tbl_rsp),
       .ctrl_wst_abort(ctrl_wst_abort),
+      .ctrl_wst_first_new(ctrl_wst_first_new),
       .wst_ctrl_locked(wst_ctrl_locked),
       .wst_ctrl_slv_busy(wst_ctrl_slv_busy),
       .ctrl_trn_period(ctrl_trn_period),
@@ -622,6 +624,7 @@ module ib_top
       .wst_ctrl_layout_ready(wst_ctrl_layout_ready),
       .wst_ctrl_commit_seen(wst_ctrl_commit_seen),
       .ctrl_wst_abort(ctrl_wst_abort),
+      .ctrl_wst_first_new(ctrl_wst_first_new),
       .wst_ctrl_locked(wst_ctrl_locked),
       .wst_ctrl_slv_busy(wst_ctrl_slv_busy),
       .slv_wst_wr_valid(slv_wst_wr_valid),

@@ -27,6 +27,7 @@ module ib_wst
     output logic                    wst_ctrl_layout_ready,
     output logic                    wst_ctrl_commit_seen,
     input  logic                    ctrl_wst_abort,
+    input  logic                    ctrl_wst_first_new,
     output logic     [BEAM_MAX-1:0] wst_ctrl_locked,
     output logic                    wst_ctrl_slv_busy,
 
@@ -86,6 +87,8 @@ module ib_wst
   logic gather_tail;
   logic slv_idle;
   logic [BEAM_MAX-1:0] slv_done_q;  // solver beams done, waiting for their writes
+  logic seen_q;  // the engine has started a frame since rst_n
+  logic layout_end;  // this frame ends the layout in use
   logic in_bank0;
   logic in_bank1;
 
@@ -95,6 +98,11 @@ module ib_wst
       locked = locked | flip_hist_q[stage];
     end
   end
+
+  // The engine flags its first frame after rst_n as a change whatever its
+  // generation. While prepared, that flag counts only when control knows the
+  // frame is the new mode's first, so an earlier PREPARE is not undone.
+  assign layout_end = bwe_wst_mode_change && (seen_q || prep_q == PREP_IDLE || ctrl_wst_first_new);
 
   assign gathering = prep_q == PREP_WAIT || prep_q == PREP_GATHER || prep_q == PREP_MOVE;
   assign in_bank0 = |(valid_q & ~gen_q);
@@ -125,7 +133,7 @@ module ib_wst
     if (bwe_wst_frame) begin
       // A commit that meets a prepared change waits for the new mode's first
       // frame, because new-layout writes already go to the free bank.
-      if (bwe_wst_commit && !ctrl_wst_prepare && (prep_q == PREP_IDLE || bwe_wst_mode_change)) begin
+      if (bwe_wst_commit && !ctrl_wst_prepare && (prep_q == PREP_IDLE || layout_end)) begin
         flip = ready_q & ~ctrl_wst_freeze;
       end
       case (prep_q)
@@ -145,10 +153,10 @@ module ib_wst
         default:   ;
       endcase
       gen_d   = gen_d ^ flip;
-      valid_d = bwe_wst_mode_change ? flip : valid_q | flip;
+      valid_d = layout_end ? flip : valid_q | flip;
       ready_d = ready_d & ~flip;
       owned_d = owned_d & ~flip;
-      if (bwe_wst_mode_change) begin
+      if (layout_end) begin
         prep_d = PREP_IDLE;
       end
     end
@@ -191,6 +199,11 @@ module ib_wst
         flip_hist_q[stage] <= '0;
       end
     end else if (ctrl_dp_clear) begin
+      // The engine has moved to the new generation when a mode change meets
+      // the clear, so the old layout ends here too and no beam stays valid.
+      if (bwe_wst_frame && bwe_wst_mode_change) begin
+        valid_q <= '0;
+      end
       ready_q <= '0;
       owned_q <= '0;
       prep_q <= PREP_IDLE;
@@ -210,6 +223,14 @@ module ib_wst
       for (int stage = 1; stage < WST_RD_LAT; stage++) begin
         flip_hist_q[stage] <= flip_hist_q[stage-1];
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_q <= 1'b0;
+    end else if (bwe_wst_frame) begin
+      seen_q <= 1'b1;
     end
   end
 

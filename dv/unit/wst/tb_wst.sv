@@ -44,6 +44,7 @@ module tb_wst;
   logic [BEAM_MAX-1:0] slv_wst_done_mask = '0;
   logic wst_slv_wr_ready;
   logic ctrl_wst_abort = 1'b0;
+  logic ctrl_wst_first_new = 1'b1;  // a change flag on the engine's first frame is the new mode's
   logic [BEAM_MAX-1:0] wst_ctrl_locked;
   logic wst_ctrl_slv_busy;
 
@@ -65,6 +66,7 @@ module tb_wst;
       .wst_ctrl_layout_ready(wst_ctrl_layout_ready),
       .wst_ctrl_commit_seen(wst_ctrl_commit_seen),
       .ctrl_wst_abort(ctrl_wst_abort),
+      .ctrl_wst_first_new(ctrl_wst_first_new),
       .wst_ctrl_locked(wst_ctrl_locked),
       .wst_ctrl_slv_busy(wst_ctrl_slv_busy),
       .slv_wst_wr_valid(slv_wst_wr_valid),
@@ -100,6 +102,7 @@ module tb_wst;
   logic [BEAM_MAX-1:0] m_slv_pending = '0;  // done mask waiting for the solver writes to land
   logic [BEAM_MAX-1:0] m_owned = '0;  // ready flags set by the solver
   logic m_block = 1'b0;  // soft reset abort not yet cleared
+  logic m_seen = 1'b0;  // the engine has started a frame
   logic [BEAM_MAX-1:0] m_flip_age[2] = '{default: '0};
   int slv_flight_bank[$];  // accepted solver writes that may not have landed
   int slv_flight_index[$];
@@ -195,10 +198,18 @@ module tb_wst;
         exp_addr.push_back(bwe_wst_rd_addr);
       end
 
-      // frame edge
-      if (bwe_wst_frame) begin
+      // frame edge, where a clear drops the commit but a mode change still
+      // ends the old layout
+      if (bwe_wst_frame && ctrl_dp_clear) begin
+        if (bwe_wst_mode_change) begin
+          m_valid = '0;
+        end
+      end else if (bwe_wst_frame) begin
         logic [BEAM_MAX-1:0] flip;
-        flip = bwe_wst_commit ? m_ready & ~ctrl_wst_freeze : '0;
+        logic change;
+        change = bwe_wst_mode_change && (m_seen || !m_prepared || ctrl_wst_first_new);
+        flip = bwe_wst_commit && !ctrl_wst_prepare && (!m_prepared || change) ?
+            m_ready & ~ctrl_wst_freeze : '0;
         if (bwe_wst_commit) begin
           frames_with_commit++;
         end
@@ -214,16 +225,19 @@ module tb_wst;
           m_gather = 2;
         end
         m_gen = m_gen ^ flip;
-        m_valid = bwe_wst_mode_change ? flip : m_valid | flip;
+        m_valid = change ? flip : m_valid | flip;
         m_ready = m_ready & ~flip;
         m_owned = m_owned & ~flip;
         m_flip_age[1] = m_flip_age[0];
         m_flip_age[0] = flip;
-        if (bwe_wst_mode_change) begin
+        if (change) begin
           m_prepared = 1'b0;
           m_layout_ready = 1'b0;
           m_gather = 0;
         end
+      end
+      if (bwe_wst_frame) begin
+        m_seen = 1'b1;
       end
 
       if (!bwe_wst_frame) begin
@@ -493,6 +507,65 @@ module tb_wst;
   endtask
 
   // SCENARIOS
+  // A new mode's first frame in the clock of the clear leaves no beam valid.
+  task automatic run_clear_change();
+    load_two_beams();
+    fill_beam(0, 5);
+    commit(8'b0000_0001);
+    bwe_wst_frame <= 1'b1;
+    bwe_wst_commit <= 1'b1;
+    bwe_wst_mode_change <= 1'b1;
+    ctrl_dp_clear <= 1'b1;
+    @(negedge clk);
+    bwe_wst_frame <= 1'b0;
+    bwe_wst_commit <= 1'b0;
+    bwe_wst_mode_change <= 1'b0;
+    ctrl_dp_clear <= 1'b0;
+    @(negedge clk);
+    if (wst_ctrl_valid != '0 || wst_ctrl_ready != '0) begin
+      fail("a mode change at the clear must leave no beam valid or ready");
+    end
+    read_n = 2;
+    read_m = 4;
+    set_layout(2, 4, 4);
+    frames(2, 1'b0, 1'b0);
+    fill_beam(3, 6);
+    commit(8'b0000_1000);
+    frames(2, 1'b1, 1'b0);
+    if (wst_ctrl_valid != 8'b0000_1000) begin
+      fail("only beam 3 may be valid after its commit in the new mode");
+    end
+  endtask
+
+  // A PREPARE before the engine's first frame holds through a frame of the
+  // old mode, and a commit waits for the new mode's first frame.
+  task automatic run_first_frame(bit first_new);
+    prepare();
+    if (!wst_ctrl_layout_ready) begin
+      fail("an empty store must report the layout ready at once");
+    end
+    set_layout(2, 4, 4);
+    fill_beam(2, 7);
+    commit(8'b0000_0100);
+    ctrl_wst_first_new <= first_new;
+    if (first_new) begin
+      read_n = 2;
+      read_m = 4;
+    end
+    frames(2, 1'b1, 1'b1);
+    if (!first_new) begin
+      if (!wst_ctrl_layout_ready || wst_ctrl_valid != '0 || wst_ctrl_ready != 8'b0000_0100) begin
+        fail("a frame of the old mode must not end the prepared state");
+      end
+      read_n = 2;
+      read_m = 4;
+      frames(2, 1'b1, 1'b1);
+    end
+    if (wst_ctrl_layout_ready || wst_ctrl_valid != 8'b0000_0100) begin
+      fail("beam 2 must be valid from the new mode's first frame");
+    end
+  endtask
+
   task automatic load_two_beams();
     set_layout(4, 4, 2);
     fill_beam(0, 1);
@@ -882,6 +955,9 @@ module tb_wst;
     rst_n <= 1'b1;
     repeat (2) @(negedge clk);
     case (test_name)
+      "clear_change": run_clear_change();
+      "first_frame": run_first_frame(1'b0);
+      "first_frame_new": run_first_frame(1'b1);
       "commit": run_commit();
       "errors": run_errors();
       "modes": run_modes();
