@@ -89,6 +89,7 @@ module ib_ctrl
     input  logic                slv_ctrl_busy,
     input  logic                slv_ctrl_done,
     output logic [  FCFS_W-1:0] ctrl_stg_fc_fs,
+    output logic                ctrl_stg_take,
 
     // SCAN JOBS
     output logic                    ctrl_slv_scan_start,
@@ -710,13 +711,18 @@ module ib_ctrl
 
   assign change_in_flight = (mode_state_q == MODE_REQUEST) || (mode_state_q == MODE_DRAIN);
 
+  // Beam-set rows of the delay table go to a shadow and are never refused.
+  logic delay_beam_row;
+
+  assign delay_beam_row = regs_tbl_addr[ELEM_W+:DROW_W] < DROW_W'(BEAM_MAX);
+
   // The state store answers every state table access itself, an error
   // included, so control forwards them all unless a state dump owns the port.
   always_comb begin
     unique case (regs_tbl_id)
       3'(TBL_AFB_PROTO), 3'(TBL_SFB_PROTO), 3'(TBL_CAL): core_tbl_refuse = change_in_flight;
       3'(TBL_WEIGHT): core_tbl_refuse = layout_wait_q;
-      3'(TBL_DELAY): core_tbl_refuse = job_refresh_busy || scan_table_busy;
+      3'(TBL_DELAY): core_tbl_refuse = (job_refresh_busy || scan_table_busy) && !delay_beam_row;
       3'(TBL_STATE): core_tbl_refuse = sdump_busy;
       default: core_tbl_refuse = 1'b1;
     endcase
@@ -823,6 +829,7 @@ module ib_ctrl
   assign ctrl_slv_abort = abort_q;
   assign ctrl_wst_abort = abort_q;
   assign ctrl_wst_first_new = (mode_state_q == MODE_DRAIN) && !old_ahead_q;
+  assign ctrl_stg_take = ctrl_slv_start;
   assign ctrl_job_clear = abort_q || srst_busy_q;
   assign ctrl_dmp_mode = active_mode;
 

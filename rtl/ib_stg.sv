@@ -1,4 +1,4 @@
-// Steering generator with its delay table.
+// Steering generator with its delay table and the beam-set shadow.
 module ib_stg
   import ib_pkg::*;
 (
@@ -6,6 +6,7 @@ module ib_stg
     input logic rst_n,
 
     input logic signed [FCFS_W-1:0] ctrl_stg_fc_fs,
+    input logic                     ctrl_stg_take,   // a refresh takes the beam-set rows
 
     // The delay table has no shadow bank, and address bits above the row and
     // data bits above tau are not part of an entry.
@@ -23,7 +24,10 @@ module ib_stg
   localparam int unsigned PACK = 8;  // entries per RAM word
   localparam int unsigned PACK_W = $clog2(PACK);
   localparam int unsigned ENTRY_AW = DROW_W + ELEM_W;
-  localparam int unsigned DELAY_DEPTH = DELAY_ROWS * ELEM_MAX / PACK;
+  localparam int unsigned BEAM_WORDS = BEAM_MAX * ELEM_MAX / PACK;
+  localparam int unsigned BEAM_AW = $clog2(BEAM_WORDS);
+  localparam int unsigned SCAN_DEPTH = SCAN_DIRS * ELEM_MAX / PACK;
+  localparam int unsigned SCAN_AW = $clog2(SCAN_DEPTH);
   localparam int unsigned TBL_TRIES = 3;  // read port attempts before a refusal
   localparam int unsigned TRY_W = $clog2(TBL_TRIES);
   localparam int unsigned FREQ_W = FCFS_W + 1;  // f_c/Fs plus the bin term
@@ -44,6 +48,22 @@ module ib_stg
   localparam int unsigned PARTS = 2;  // real, imaginary
 
   typedef logic [PACK-1:0][DELAY_W-1:0] delay_word_t;
+
+  function automatic logic beam_row(input logic [DROW_W-1:0] row);
+    return row < DROW_W'(BEAM_MAX);
+  endfunction
+
+  // Beam-set rows come first, so an entry's word in the shadow is its index
+  // over PACK, and a scan-direction row sits at its direction in the RAM.
+  function automatic logic [BEAM_AW-1:0] beam_word(input logic [ENTRY_AW-1:0] entry);
+    return BEAM_AW'(entry >> PACK_W);
+  endfunction
+
+  function automatic logic [SCAN_AW-1:0] scan_word(input logic [ENTRY_AW-1:0] entry);
+    logic [DIR_W-1:0] dir;
+    dir = DIR_W'(entry[ELEM_W+:DROW_W] - DROW_W'(BEAM_MAX));
+    return SCAN_AW'({dir, entry[ELEM_W-1:0]} >> PACK_W);
+  endfunction
 
   // TABLE PORT ACCEPT
   logic                tbl_hit;
@@ -67,10 +87,13 @@ module ib_stg
   end
 
   // TABLE READ PORT
-  // The generator owns the read port whenever it asks. A table access,
-  // including the read half of a write, waits for a free clock and is refused
-  // after TBL_TRIES clocks so that control sees its answer within 6 clocks.
+  // The generator owns the RAM read port whenever it asks for a scan row. A
+  // table access to a scan row, including the read half of a write, waits for
+  // a free clock and is refused after TBL_TRIES clocks so that control sees
+  // its answer within 6 clocks. The shadow is never busy.
   logic tbl_in_range;
+  logic tbl_beam;
+  logic req_ram;
   logic tbl_grant;
   logic tbl_refuse;
   logic tbl_end;
@@ -80,9 +103,11 @@ module ib_stg
   logic tbl_err_s2_q;
 
   assign tbl_in_range = tbl_entry_q[ELEM_W+:DROW_W] < DROW_W'(DELAY_ROWS);
-  assign tbl_grant = tbl_wait_q && tbl_in_range && !slv_stg_req_valid;
+  assign tbl_beam = beam_row(tbl_entry_q[ELEM_W+:DROW_W]);
+  assign req_ram = slv_stg_req_valid && !beam_row(slv_stg_req.row);
+  assign tbl_grant = tbl_wait_q && tbl_in_range && (tbl_beam || !req_ram);
   assign tbl_refuse = tbl_wait_q
-      && (!tbl_in_range || (slv_stg_req_valid && tbl_tries_q == TRY_W'(TBL_TRIES - 1)));
+      && (!tbl_in_range || (!tbl_beam && req_ram && tbl_tries_q == TRY_W'(TBL_TRIES - 1)));
   assign tbl_end = tbl_grant || tbl_refuse;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -119,12 +144,15 @@ module ib_stg
 
   // TABLE WORD
   // A write replaces its own entry in the word it has just read. The ack
-  // follows the RAM write, so a refresh that control starts after the ack
-  // reads the new entry.
+  // follows the write, so a refresh that control starts after the ack takes
+  // the new entry.
   delay_word_t delay_rd_word;
+  delay_word_t [BEAM_WORDS-1:0] shadow_q;
   delay_word_t tbl_word_s2_q;
   delay_word_t tbl_merged;
   logic tbl_write;
+  logic shadow_write;
+  logic ram_write;
   logic [PACK_W-1:0] tbl_slot;
   logic tbl_answer;
   logic signed [DELAY_W-1:0] tbl_entry;
@@ -133,7 +161,7 @@ module ib_stg
 
   always_ff @(posedge clk) begin
     if (tbl_grant_s1_q) begin
-      tbl_word_s2_q <= delay_rd_word;
+      tbl_word_s2_q <= tbl_beam ? shadow_q[beam_word(tbl_entry_q)] : delay_rd_word;
     end
   end
 
@@ -142,9 +170,11 @@ module ib_stg
     tbl_merged[tbl_slot] = tbl_data_q;
   end
 
-  assign tbl_write  = tbl_end_s2_q && !tbl_err_s2_q && tbl_wr_q;
+  assign tbl_write = tbl_end_s2_q && !tbl_err_s2_q && tbl_wr_q;
+  assign shadow_write = tbl_write && tbl_beam;
+  assign ram_write = tbl_write && !tbl_beam;
   assign tbl_answer = tbl_end_s2_q && !tbl_err_s2_q && !tbl_wr_q;
-  assign tbl_entry  = tbl_word_s2_q[tbl_slot];
+  assign tbl_entry = tbl_word_s2_q[tbl_slot];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -156,31 +186,53 @@ module ib_stg
     end
   end
 
-  // DELAY TABLE
-  logic                req_read;
-  logic [ENTRY_AW-1:0] req_entry;
-  logic [  PACK_W-1:0] req_slot_s1_q;
+  // BEAM-SET SHADOW
+  // The host owns the shadow. A refresh steers from its own copy, taken in one
+  // clock at the start, so host writes never wait for the solver.
+  delay_word_t [BEAM_WORDS-1:0] copy_q;
 
-  assign req_read  = slv_stg_req_valid;
+  always_ff @(posedge clk) begin
+    if (shadow_write) begin
+      shadow_q[beam_word(tbl_entry_q)] <= tbl_merged;
+    end
+    if (ctrl_stg_take) begin
+      copy_q <= shadow_q;
+    end
+  end
+
+  // DELAY TABLE
+  logic                req_beam;
+  logic [ENTRY_AW-1:0] req_entry;
+  logic                req_beam_s1_q;
+  logic [ BEAM_AW-1:0] req_word_s1_q;
+  logic [  PACK_W-1:0] req_slot_s1_q;
+  logic [ DELAY_W-1:0] req_delay;
+
+  assign req_beam  = beam_row(slv_stg_req.row);
   assign req_entry = {slv_stg_req.row, slv_stg_req.elem};
 
   always_ff @(posedge clk) begin
-    if (req_read) begin
+    if (slv_stg_req_valid) begin
+      req_beam_s1_q <= req_beam;
+      req_word_s1_q <= beam_word(req_entry);
       req_slot_s1_q <= req_entry[PACK_W-1:0];
     end
   end
 
+  assign req_delay = req_beam_s1_q ? copy_q[req_word_s1_q][req_slot_s1_q] :
+      delay_rd_word[req_slot_s1_q];
+
   // Eight 24-bit entries fill three 64-bit macro columns exactly.
   ib_ram_1r1w #(
-      .DEPTH(DELAY_DEPTH),
+      .DEPTH(SCAN_DEPTH),
       .WIDTH(PACK * DELAY_W)
   ) u_delay (
       .clk(clk),
-      .wr_en(tbl_write),
-      .wr_addr(tbl_entry_q[ENTRY_AW-1:PACK_W]),
+      .wr_en(ram_write),
+      .wr_addr(scan_word(tbl_entry_q)),
       .wr_data(tbl_merged),
-      .rd_en(req_read || tbl_grant),
-      .rd_addr(req_read ? req_entry[ENTRY_AW-1:PACK_W] : tbl_entry_q[ENTRY_AW-1:PACK_W]),
+      .rd_en(req_ram || (tbl_grant && !tbl_beam)),
+      .rd_addr(req_ram ? scan_word(req_entry) : scan_word(tbl_entry_q)),
       .rd_data(delay_rd_word)
   );
 
@@ -220,7 +272,7 @@ module ib_stg
 
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
-      delay_s2_q  <= delay_rd_word[req_slot_s1_q];
+      delay_s2_q  <= req_delay;
       freq_s2_q   <= freq_s1_q;
       k_log2_s2_q <= k_log2_s1_q;
     end

@@ -213,6 +213,7 @@ module ib_top
   logic [CHAINS-1:0][SGR_D_W-1:0] tst_slv_trace;
 
   logic [FCFS_W-1:0] ctrl_stg_fc_fs;
+  logic ctrl_stg_take;
   ib_tbl_rsp_t stg_ctrl_tbl_rsp;
   logic slv_stg_req_valid;
   ib_stg_req_t slv_stg_req;
@@ -358,6 +359,7 @@ module ib_top
       .slv_ctrl_busy(slv_ctrl_busy),
       .slv_ctrl_done(slv_ctrl_done),
       .ctrl_stg_fc_fs(ctrl_stg_fc_fs),
+      .ctrl_stg_take(ctrl_stg_take),
       .ctrl_slv_scan_start(ctrl_slv_scan_start),
       .ctrl_slv_scan_last_dir(ctrl_slv_scan_last_dir),
       .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
@@ -752,6 +754,7 @@ module ib_top
       .clk(clk),
       .rst_n(rst_sync_n),
       .ctrl_stg_fc_fs(ctrl_stg_fc_fs),
+      .ctrl_stg_take(ctrl_stg_take),
       .ctrl_tbl_req(ctrl_tbl_req),
       .stg_ctrl_tbl_rsp(stg_ctrl_tbl_rsp),
       .slv_stg_req_valid(slv_stg_req_valid),

@@ -40,6 +40,7 @@ module ib_ctrl_chk
 
     input logic                trn_ctrl_boundary,
     input logic                ctrl_slv_start,
+    input logic                ctrl_stg_take,
     input logic [BEAM_MAX-1:0] ctrl_slv_beams,
     input logic                ctrl_slv_abort,
     input logic [   EPS_W-1:0] ctrl_slv_eps,
@@ -181,8 +182,10 @@ module ib_ctrl_chk
 
   // REFRESH JOBS
   logic tbl_delay;
+  logic tbl_delay_scan;  // a scan-direction row, refused while a job runs
 
   assign tbl_delay = tbl_active && (ctrl_tbl_req.id == TBL_DELAY);
+  assign tbl_delay_scan = tbl_delay && ctrl_tbl_req.addr[ELEM_W+:DROW_W] >= DROW_W'(BEAM_MAX);
 
   a_start_pulse :
   assert property (ctrl_slv_start |=> !ctrl_slv_start);
@@ -192,9 +195,15 @@ module ib_ctrl_chk
   assert property (ctrl_slv_start |-> ctrl_slv_beams != '0 &&
       (ctrl_slv_beams & (ctrl_wst_freeze | ctrl_wst_override)) == '0);
   a_start_no_delay_access :
-  assert property (ctrl_slv_start |-> !tbl_delay);
+  assert property (ctrl_slv_start |-> !$past(tbl_delay));
+  a_take_at_start :
+  assert property (ctrl_stg_take == ctrl_slv_start);
   a_delay_refused :
-  assert property (tbl_delay && !$past(tbl_active) |-> !$past(job_refresh_busy || scan_table_busy));
+  assert property (tbl_delay_scan && !$past(
+      tbl_active
+  ) |-> !$past(
+      job_refresh_busy || scan_table_busy
+  ));
   a_abort_pulse :
   assert property (ctrl_slv_abort |=> !ctrl_slv_abort);
   a_skip_at_boundary :
@@ -224,7 +233,7 @@ module ib_ctrl_chk
   a_scan_start_idle :
   assert property (ctrl_scn_start |-> !slv_ctrl_scan_busy && !scn_ctrl_busy && !ctrl_job_clear);
   a_scan_start_no_delay_access :
-  assert property (ctrl_scn_start |-> !tbl_delay);
+  assert property (ctrl_scn_start |-> !$past(tbl_delay));
   a_scan_cfg_at_start :
   assert property (!$stable(ctrl_scn_cfg) |-> ctrl_scn_start);
   a_scan_stop_on_error :
@@ -290,6 +299,7 @@ bind ib_ctrl ib_ctrl_chk u_ib_ctrl_chk (
     .srst_busy_q(srst_busy_q),
     .trn_ctrl_boundary(trn_ctrl_boundary),
     .ctrl_slv_start(ctrl_slv_start),
+    .ctrl_stg_take(ctrl_stg_take),
     .ctrl_slv_beams(ctrl_slv_beams),
     .ctrl_slv_abort(ctrl_slv_abort),
     .ctrl_slv_eps(ctrl_slv_eps),

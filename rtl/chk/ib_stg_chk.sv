@@ -4,7 +4,9 @@ module ib_stg_chk
 #(
     parameter int unsigned PACK = 8,
     localparam int unsigned ENTRY_AW = DROW_W + ELEM_W,
-    localparam int unsigned DELAY_WORD_AW = ENTRY_AW - $clog2(PACK)
+    localparam int unsigned DELAY_WORD_AW = DIR_W + ELEM_W - $clog2(PACK),
+    localparam int unsigned BEAM_WORDS = BEAM_MAX * ELEM_MAX / PACK,
+    localparam int unsigned BEAM_AW = $clog2(BEAM_WORDS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,10 +16,15 @@ module ib_stg_chk
     input logic                     out_valid,
     input ib_stg_t     [CHAINS-1:0] out_value,
 
+    input logic                                         take,
+    input logic [BEAM_WORDS-1:0][PACK-1:0][DELAY_W-1:0] shadow,
+    input logic [BEAM_WORDS-1:0][PACK-1:0][DELAY_W-1:0] copy,
+
     input logic                                  tbl_wait,
     input logic                                  tbl_grant,
     input logic                                  tbl_refuse,
     input logic                                  tbl_wr,
+    input logic [      DELAY_W-1:0]              tbl_data,
     input logic                                  tbl_in_range,
     input logic [     ENTRY_AW-1:0]              tbl_entry,
     input logic                                  ram_rd_en,
@@ -48,9 +55,15 @@ module ib_stg_chk
   default disable iff (!rst_n);
 
   // REQUESTS
+  // Scan-direction rows sit in the RAM from word 0, and beam-set rows read
+  // the refresh's copy.
+  logic req_beam;
+  logic req_ram;
   logic [DELAY_WORD_AW-1:0] req_word;
 
-  assign req_word = DELAY_WORD_AW'({req.row, req.elem} >> PACK_W);
+  assign req_beam = req.row < DROW_W'(BEAM_MAX);
+  assign req_ram  = req_valid && !req_beam;
+  assign req_word = DELAY_WORD_AW'({DIR_W'(req.row - DROW_W'(BEAM_MAX)), req.elem} >> PACK_W);
 
   a_request_row :
   assert property (req_valid |-> req.row < DROW_W'(DELAY_ROWS));
@@ -59,7 +72,9 @@ module ib_stg_chk
   a_request_bin :
   assert property (req_valid |-> (BIN_W'({req.bin, 1'b0}) >> req.k_log2) == '0);
   a_request_reads :
-  assert property (req_valid |-> ram_rd_en && ram_rd_addr == req_word);
+  assert property (req_ram |-> ram_rd_en && ram_rd_addr == req_word);
+  a_beam_reads_no_ram :
+  assert property (req_valid && req_beam && !tbl_grant |-> !ram_rd_en);
 
   // ANSWERS
   a_answer_time :
@@ -75,6 +90,7 @@ module ib_stg_chk
   end
 
   // TABLE PORT
+  logic                                    tbl_beam;
   logic                                    tbl_hit;
   logic                                    tbl_hit_q;
   logic                                    tbl_new;
@@ -84,8 +100,9 @@ module ib_stg_chk
   logic [          2:1][DELAY_WORD_AW-1:0] rd_addr_q;
   logic [     PACK-1:0][      DELAY_W-1:0] rd_data_q;
 
-  assign tbl_hit = (tbl_req.rd || tbl_req.wr) && tbl_req.id == TBL_DELAY;
-  assign tbl_new = tbl_hit && !tbl_hit_q;
+  assign tbl_beam = tbl_entry[ELEM_W+:DROW_W] < DROW_W'(BEAM_MAX);
+  assign tbl_hit  = (tbl_req.rd || tbl_req.wr) && tbl_req.id == TBL_DELAY;
+  assign tbl_new  = tbl_hit && !tbl_hit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,7 +113,7 @@ module ib_stg_chk
     end else begin
       tbl_hit_q   <= tbl_hit;
       tbl_new_q   <= {tbl_new_q[TBL_LAT_MAX-1:1], tbl_new};
-      tbl_held_q  <= {tbl_held_q[1], tbl_wait && req_valid};
+      tbl_held_q  <= {tbl_held_q[1], tbl_wait && req_ram};
       tbl_grant_q <= {tbl_grant_q[1], tbl_grant};
     end
   end
@@ -127,15 +144,24 @@ module ib_stg_chk
   // A table access refused inside the table met a steering request in every
   // clock it waited.
   a_tbl_yields :
-  assert property (tbl_grant |-> !req_valid);
+  assert property (tbl_grant && !tbl_beam |-> !req_ram);
   a_tbl_refused_when_held :
-  assert property (tbl_refuse && tbl_in_range |-> req_valid && &tbl_held_q);
+  assert property (tbl_refuse && tbl_in_range |-> !tbl_beam && req_ram && &tbl_held_q);
+  a_tbl_beam_never_waits :
+  assert property (tbl_wait && tbl_in_range && tbl_beam |-> tbl_grant);
 
   // READ-MODIFY-WRITE
+  logic [DELAY_WORD_AW-1:0] tbl_ram_word;
+  logic [BEAM_AW-1:0] tbl_beam_word;
+
+  assign tbl_ram_word = DELAY_WORD_AW'({DIR_W'(tbl_entry[ELEM_W+:DROW_W] - DROW_W'(BEAM_MAX)),
+                                        tbl_entry[ELEM_W-1:0]} >> PACK_W);
+  assign tbl_beam_word = BEAM_AW'(tbl_entry >> PACK_W);
+
   a_write_after_read :
   assert property (ram_wr_en |-> tbl_wr && tbl_grant_q[2] && ram_wr_addr == rd_addr_q[2]);
   a_write_own_entry :
-  assert property (ram_wr_en |-> ram_wr_addr == tbl_entry[ENTRY_AW-1:PACK_W]);
+  assert property (ram_wr_en |-> !tbl_beam && ram_wr_addr == tbl_ram_word);
 
   for (genvar slot = 0; slot < PACK; slot++) begin : g_slot
     logic keep;
@@ -145,6 +171,33 @@ module ib_stg_chk
     a_write_keeps_others :
     assert property (keep |-> ram_wr_data[slot] == rd_data_q[slot]);
   end
+
+  // BEAM-SET SHADOW
+  // A host write changes its own entry of the shadow and nothing else, and
+  // the refresh copy changes only when a refresh takes the whole shadow.
+  logic shadow_write;
+
+  assign shadow_write = tbl_rsp.ack && !tbl_rsp.err && tbl_wr && tbl_beam;
+
+  for (genvar word = 0; word < BEAM_WORDS; word++) begin : g_word
+    for (genvar slot = 0; slot < PACK; slot++) begin : g_slot
+      logic own;
+
+      assign own = tbl_beam_word == BEAM_AW'(word) && tbl_entry[PACK_W-1:0] == PACK_W'(slot);
+
+      a_shadow_own_entry :
+      assert property (!$stable(shadow[word][slot]) |-> shadow_write && own);
+    end
+  end
+
+  a_shadow_written :
+  assert property (shadow_write |-> shadow[tbl_beam_word][tbl_entry[PACK_W-1:0]] == tbl_data);
+  a_take_copies :
+  assert property (take |=> copy == $past(shadow));
+  a_copy_held :
+  assert property (!$past(take) |-> $stable(copy));
+  a_take_before_reads :
+  assert property (take |-> !(req_valid && req_beam));
 
 endmodule
 
@@ -157,17 +210,21 @@ bind ib_stg ib_stg_chk #(
     .req(slv_stg_req),
     .out_valid(stg_slv_valid),
     .out_value(stg_slv_a),
+    .take(ctrl_stg_take),
+    .shadow(shadow_q),
+    .copy(copy_q),
     .tbl_wait(tbl_wait_q),
     .tbl_grant(tbl_grant),
     .tbl_refuse(tbl_refuse),
     .tbl_wr(tbl_wr_q),
+    .tbl_data(tbl_data_q),
     .tbl_in_range(tbl_in_range),
     .tbl_entry(tbl_entry_q),
-    .ram_rd_en(req_read || tbl_grant),
-    .ram_rd_addr(req_read ? req_entry[ENTRY_AW-1:PACK_W] : tbl_entry_q[ENTRY_AW-1:PACK_W]),
+    .ram_rd_en(req_ram || (tbl_grant && !tbl_beam)),
+    .ram_rd_addr(req_ram ? scan_word(req_entry) : scan_word(tbl_entry_q)),
     .ram_rd_data(delay_rd_word),
-    .ram_wr_en(tbl_write),
-    .ram_wr_addr(tbl_entry_q[ENTRY_AW-1:PACK_W]),
+    .ram_wr_en(ram_write),
+    .ram_wr_addr(scan_word(tbl_entry_q)),
     .ram_wr_data(tbl_merged),
     .tbl_req(ctrl_tbl_req),
     .tbl_rsp(stg_ctrl_tbl_rsp)

@@ -92,7 +92,13 @@ class TableScript:
     def __init__(self, rng):
         self.rng = rng
         self.table = {}
+        self.copy = {}  # beam-set rows as the last refresh start took them
         self.lines = []
+
+    def take(self):
+        """A refresh start, between accesses: steering of beam-set rows uses this copy."""
+        self.copy = {key: tau for key, tau in self.table.items() if key[0] < BEAM_ROWS}
+        self.lines.append("T 0 0 0 0 0")
 
     def steer(self, offset, row, elem, fc_fs=None, k_log2=None, bin_index=None):
         if fc_fs is None:
@@ -105,10 +111,15 @@ class TableScript:
 
     def access(self, op, row, elem, tau=0, junk=0, requests=()):
         inside = row < DELAY_ROWS
-        held = {item[0] for item in requests}
-        if len(held) != len(requests):
+        if len({item[0] for item in requests}) != len(requests):
             raise ValueError("two steering requests in one clock")
-        grant = next((offset for offset in range(1, TBL_TRIES + 1) if offset not in held), None)
+        # Only steering of scan-direction rows uses the RAM read port, and the
+        # beam-set shadow answers at once.
+        held = {item[0] for item in requests if item[4] >= BEAM_ROWS}
+        if row < BEAM_ROWS:
+            grant = 1
+        else:
+            grant = next((offset for offset in range(1, TBL_TRIES + 1) if offset not in held), None)
         if not inside:
             refused, latency = True, 1 + ANSWER_LAT
         elif grant is None:
@@ -130,6 +141,8 @@ class TableScript:
                           f"{1 if refused else 0} {latency} {len(requests)}")
         for offset, fc_fs, k_log2, bin_index, srow, selem in sorted(requests):
             seen = old if write_clock is None or offset <= write_clock else self.table
+            if srow < BEAM_ROWS:
+                seen = self.copy
             pair = steering(fc_fs, k_log2, bin_index, seen[(srow, selem)])
             parts = " ".join(f"{part:.17e}" for value in pair for part in value)
             self.lines.append(f"{offset} {fc_fs & 0xFFFFFFFF:x} {k_log2} {bin_index} {srow} {selem} "
@@ -144,7 +157,7 @@ class TableScript:
     def save(self, out):
         with open(os.path.join(out, "table.txt"), "w") as handle:
             handle.write(f"{PHASE_BOUND:.6e} {MAG_BOUND:.6e}\n")
-            handle.write(f"{sum(1 for line in self.lines if line[0] in 'RW')}\n")
+            handle.write(f"{sum(1 for line in self.lines if line[0] in 'RWT')}\n")
             handle.write("\n".join(self.lines) + "\n")
 
 
@@ -189,8 +202,11 @@ def table_case(rng, out):
         script.write(row, int(rng.integers(1 << ELEM_BITS)), draw_tau(rng))
         script.read(row, int(rng.integers(1 << ELEM_BITS)))
 
-    # steering requests next to table accesses
+    # steering requests next to table accesses, with refresh starts between
+    script.take()
     for _ in range(60):
+        if rng.integers(4) == 0:
+            script.take()
         row, elem = entries[int(rng.integers(len(entries)))]
         offsets = [offset for offset in range(8) if rng.integers(3) == 0]
         requests = [script.steer(offset, *entries[int(rng.integers(len(entries)))])
@@ -213,6 +229,8 @@ def rmw_case(rng, out):
     for row, elem in words:
         for index in word_of(row, elem):
             script.write(*entry_of(index), draw_tau(rng))
+
+    script.take()
 
     # each entry of a word in turn, with the whole word read back after every write
     for row, elem in words:
@@ -252,6 +270,45 @@ def rmw_case(rng, out):
         requests += [script.steer(offset, row, elem) for offset in range(held + 2, 10)]
         script.write(row, elem, draw_tau(rng), requests=requests)
         script.read(row, elem)
+
+    script.save(out)
+
+
+# SHADOW CASE
+def shadow_case(rng, out):
+    """Beam-set writes under steering load, never refused, seen only after the next refresh start."""
+    script = TableScript(rng)
+    scan_rows = [BEAM_ROWS, 100, DELAY_ROWS - 1]
+    for row in list(range(BEAM_ROWS)) + scan_rows:
+        for elem in range(1 << ELEM_BITS):
+            script.write(row, elem, draw_tau(rng))
+    script.take()
+    beam_entries = [(row, elem) for row in range(BEAM_ROWS) for elem in range(1 << ELEM_BITS)]
+    scan_entries = [(row, elem) for row in scan_rows for elem in range(1 << ELEM_BITS)]
+
+    for round_index in range(40):
+        # steering in every clock, scan rows holding the RAM port and beam rows
+        # reading the copy of the last start
+        for _ in range(4):
+            row, elem = beam_entries[int(rng.integers(len(beam_entries)))]
+            requests = []
+            for offset in range(10):
+                pool = scan_entries if rng.integers(2) else beam_entries
+                requests.append(script.steer(offset, *pool[int(rng.integers(len(pool)))]))
+            script.write(row, elem, draw_tau(rng), requests=requests)
+            requests = [script.steer(offset, *beam_entries[int(rng.integers(len(beam_entries)))])
+                        for offset in range(10)]
+            script.read(row, elem, requests=requests)
+        # a scan-row write held off by steering of scan rows is refused
+        row, elem = scan_entries[int(rng.integers(len(scan_entries)))]
+        requests = [script.steer(offset, *scan_entries[int(rng.integers(len(scan_entries)))])
+                    for offset in range(10)]
+        script.write(row, elem, draw_tau(rng), requests=requests)
+        if round_index % 3 == 2:
+            script.take()
+            requests = [script.steer(offset, *beam_entries[int(rng.integers(len(beam_entries)))])
+                        for offset in range(10)]
+            script.read(*beam_entries[int(rng.integers(len(beam_entries)))], requests=requests)
 
     script.save(out)
 
@@ -310,7 +367,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--case", choices=["table", "rmw", "accuracy"], required=True)
+    parser.add_argument("--case", choices=["table", "rmw", "shadow", "accuracy"], required=True)
     parser.add_argument("--count", type=int, default=20000)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -319,6 +376,8 @@ def main():
         table_case(rng, args.out)
     elif args.case == "rmw":
         rmw_case(rng, args.out)
+    elif args.case == "shadow":
+        shadow_case(rng, args.out)
     else:
         accuracy_case(rng, args.out, args.count)
 

@@ -10,6 +10,7 @@ module tb_stg;
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic signed [FCFS_W-1:0] fc_fs;
+  logic take;
   ib_tbl_req_t tbl_req;
   ib_tbl_rsp_t tbl_rsp;
   logic req_valid;
@@ -23,6 +24,7 @@ module tb_stg;
       .clk(clk),
       .rst_n(rst_n),
       .ctrl_stg_fc_fs(fc_fs),
+      .ctrl_stg_take(take),
       .ctrl_tbl_req(tbl_req),
       .stg_ctrl_tbl_rsp(tbl_rsp),
       .slv_stg_req_valid(req_valid),
@@ -169,6 +171,15 @@ module tb_stg;
     @(posedge clk);
   endtask
 
+  // A refresh start between two accesses
+  task automatic take_copy();
+    req_valid <= 1'b0;
+    take <= 1'b1;
+    @(posedge clk);
+    take <= 1'b0;
+    @(posedge clk);
+  endtask
+
   task automatic run_table(string dir);
     int fd, count, want_err, want_latency, requests;
     string op;
@@ -195,6 +206,10 @@ module tb_stg;
           ) != 6) begin
         $display("TEST FAILED: short table script at %0d", index);
         $finish;
+      end
+      if (op == "T") begin
+        take_copy();
+        continue;
       end
       for (int item = 0; item < requests; item++) begin
         int offset;
@@ -263,7 +278,8 @@ module tb_stg;
       end
     end
 
-    // requests
+    // requests, from the copy of a refresh start
+    take_copy();
     check_values = 1'b1;
     void'($fscanf(fd, "%d", count));
     for (int index = 0; index < count; index++) begin
@@ -315,6 +331,7 @@ module tb_stg;
     string build;
     string mode;
     fc_fs = '0;
+    take = 1'b0;
     tbl_req = '0;
     req_valid = 1'b0;
     req = '0;
