@@ -154,6 +154,8 @@ module ib_ctrl
 
   // REGISTER FILE
   ib_mode_t regs_shadow_mode;
+  logic [MODE_N_FIELD_W-1:0] regs_shadow_n_field;
+  logic [MODE_M_FIELD_W-1:0] regs_shadow_m_field;
   logic [BEAM_MAX-1:0] regs_freeze;
   logic [BEAM_MAX-1:0] regs_override;
   logic regs_enable;
@@ -236,6 +238,8 @@ module ib_ctrl
       .apb_pready(apb_pready),
       .apb_pslverr(apb_pslverr),
       .regs_shadow_mode(regs_shadow_mode),
+      .regs_shadow_n_field(regs_shadow_n_field),
+      .regs_shadow_m_field(regs_shadow_m_field),
       .regs_freeze(regs_freeze),
       .regs_override(regs_override),
       .regs_enable(regs_enable),
@@ -308,9 +312,9 @@ module ib_ctrl
   ib_ctrl_check u_check (
       .clk(clk),
       .rst_n(rst_n),
-      .regs_check_n_elem(regs_shadow_mode.n_elem),
+      .regs_check_n_elem(regs_shadow_n_field),
       .regs_check_k_log2(regs_shadow_mode.k_log2),
-      .regs_check_m_beams(regs_shadow_mode.m_beams),
+      .regs_check_m_beams(regs_shadow_m_field),
       .regs_check_p_period(regs_shadow_mode.p_period),
       .regs_check_r_decim(regs_shadow_mode.r_decim),
       .regs_check_train_en(regs_shadow_mode.train_en),

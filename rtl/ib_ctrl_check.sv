@@ -2,15 +2,15 @@
 module ib_ctrl_check
   import ib_pkg::*;
 (
-    input  logic                clk,
-    input  logic                rst_n,
-    input  logic [  NCNT_W-1:0] regs_check_n_elem,
-    input  logic [  KLOG_W-1:0] regs_check_k_log2,
-    input  logic [  MCNT_W-1:0] regs_check_m_beams,
-    input  logic [PERIOD_W-1:0] regs_check_p_period,
-    input  logic [PERIOD_W-1:0] regs_check_r_decim,
-    input  logic                regs_check_train_en,
-    output logic [         3:0] check_reason_s2
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic [MODE_N_FIELD_W-1:0] regs_check_n_elem,
+    input  logic [        KLOG_W-1:0] regs_check_k_log2,
+    input  logic [MODE_M_FIELD_W-1:0] regs_check_m_beams,
+    input  logic [      PERIOD_W-1:0] regs_check_p_period,
+    input  logic [      PERIOD_W-1:0] regs_check_r_decim,
+    input  logic                      regs_check_train_en,
+    output logic [               3:0] check_reason_s2
 );
 
   localparam int unsigned PROD_W = 9;  // N M up to 31 x 15
@@ -20,9 +20,11 @@ module ib_ctrl_check
   localparam logic [SMALL_W-1:0] SMALL_MAX = '1;
 
   // STAGE 1 INPUTS
-  logic [  NCNT_W-1:0] n_elem;
-  logic [  KLOG_W-1:0] k_log2;
-  logic [  MCNT_W-1:0] m_beams;
+  // N and M are judged from their whole register fields, so a value beyond
+  // a narrow build's limit cannot wrap to a legal one.
+  logic [MODE_N_FIELD_W-1:0] n_elem;
+  logic [KLOG_W-1:0] k_log2;
+  logic [MODE_M_FIELD_W-1:0] m_beams;
   logic [PERIOD_W-1:0] p_period;
   logic [PERIOD_W-1:0] r_decim;
 
@@ -44,9 +46,9 @@ module ib_ctrl_check
   logic [TRI_W:0] tri_full;
 
   always_comb begin
-    range_fail[1] = (n_elem < NCNT_W'(2)) || (n_elem > NCNT_W'(ELEM_MAX));
-    range_fail[2] = k_log2 < KLOG_W'(KLOG_MIN);
-    range_fail[3] = (m_beams == '0) || (m_beams > MCNT_W'(BEAM_MAX));
+    range_fail[1] = (n_elem < MODE_N_FIELD_W'(2)) || (n_elem > MODE_N_FIELD_W'(ELEM_MAX));
+    range_fail[2] = (k_log2 < KLOG_W'(KLOG_MIN)) || ({1'b0, k_log2} > (KLOG_W + 1)'(KLOG_MAX));
+    range_fail[3] = (m_beams == '0) || (m_beams > MODE_M_FIELD_W'(BEAM_MAX));
     range_fail[4] = (p_period == '0) || (p_period > PERIOD_W'(PERIOD_MAX));
     range_fail[5] = (r_decim == '0) || (r_decim > PERIOD_W'(PERIOD_MAX));
 

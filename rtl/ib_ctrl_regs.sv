@@ -19,11 +19,13 @@ module ib_ctrl_regs
     output logic        apb_pslverr,
 
     // SHADOW AND CONTROL FIELDS
-    output ib_mode_t                regs_shadow_mode,
-    output logic     [BEAM_MAX-1:0] regs_freeze,
-    output logic     [BEAM_MAX-1:0] regs_override,
-    output logic                    regs_enable,
-    output logic                    regs_srst_start,
+    output ib_mode_t                      regs_shadow_mode,
+    output logic     [MODE_N_FIELD_W-1:0] regs_shadow_n_field,
+    output logic     [MODE_M_FIELD_W-1:0] regs_shadow_m_field,
+    output logic     [      BEAM_MAX-1:0] regs_freeze,
+    output logic     [      BEAM_MAX-1:0] regs_override,
+    output logic                          regs_enable,
+    output logic                          regs_srst_start,
 
     // TRAINING
     output logic                regs_train_enable,
@@ -226,6 +228,8 @@ module ib_ctrl_regs
   logic [JOB_AW-1:0] wdump_base_q;
   logic [JOB_AW-1:0] sdump_base_q;
   ib_mode_t shadow_q;
+  logic [MODE_N_FIELD_W-1:0] shadow_n_field_q;  // whole fields, judged by the checker
+  logic [MODE_M_FIELD_W-1:0] shadow_m_field_q;
   logic [BEAM_MAX-1:0] freeze_q;
   logic [BEAM_MAX-1:0] override_q;
   logic [2:0] tbl_sel_q;
@@ -335,9 +339,9 @@ module ib_ctrl_regs
       ADDR_CTRL: read_data[2:0] = {train_enable_q, core_status[2], enable_q};
       ADDR_STATUS: read_data[8:0] = core_status;
       ADDR_MODE0: begin
-        read_data[4:0]   = 5'(shadow_q.n_elem);
+        read_data[4:0]   = shadow_n_field_q;
         read_data[10:8]  = shadow_q.k_log2;
-        read_data[19:16] = 4'(shadow_q.m_beams);
+        read_data[19:16] = shadow_m_field_q;
         read_data[24]    = shadow_q.train_en;
       end
       ADDR_MODE1: begin
@@ -551,6 +555,8 @@ module ib_ctrl_regs
           n_elem: NCNT_W'(4),
           tbl_sel: 1'b0
       };
+      shadow_n_field_q <= MODE_N_FIELD_W'(4);
+      shadow_m_field_q <= MODE_M_FIELD_W'(1);
       freeze_q <= '0;
       override_q <= '1;
       tbl_sel_q <= '0;
@@ -613,8 +619,10 @@ module ib_ctrl_regs
 
       if (write_mode0) begin
         if (apb_pstrb[0]) shadow_q.n_elem <= NCNT_W'(apb_pwdata[4:0]);
+        if (apb_pstrb[0]) shadow_n_field_q <= apb_pwdata[4:0];
         if (apb_pstrb[1]) shadow_q.k_log2 <= apb_pwdata[10:8];
         if (apb_pstrb[2]) shadow_q.m_beams <= MCNT_W'(apb_pwdata[19:16]);
+        if (apb_pstrb[2]) shadow_m_field_q <= apb_pwdata[19:16];
         if (apb_pstrb[3]) shadow_q.train_en <= apb_pwdata[24];
       end
 
@@ -655,6 +663,8 @@ module ib_ctrl_regs
   end
 
   assign regs_shadow_mode = shadow_q;
+  assign regs_shadow_n_field = shadow_n_field_q;
+  assign regs_shadow_m_field = shadow_m_field_q;
   assign regs_freeze = freeze_q;
   assign regs_override = override_q;
   assign regs_enable = enable_q;

@@ -7,6 +7,8 @@ package ib_pkg;
   localparam int unsigned KLOG_MIN = 4;
   localparam int unsigned PERIOD_MAX = 4096;
   localparam int unsigned MACS = 32;  // beam-weighting products per clock
+  localparam int unsigned MODE_N_FIELD_W = 5;  // MODE0.N in every build
+  localparam int unsigned MODE_M_FIELD_W = 4;  // MODE0.M in every build
 `ifdef IB_REDUCED
   // The reduced build is for layout trials. Its weight and state caps hold every
   // mode within its own limits, so rules 8 and 9 never bind there.

@@ -148,6 +148,7 @@ module tb_ctrl;
   logic [CHAINS-1:0] sgr_ctrl_row = '0;
   logic irq;
   logic ctrl_wst_abort;
+  logic ctrl_wst_first_new;
   logic [BEAM_MAX-1:0] wst_ctrl_locked;
   logic wst_ctrl_slv_busy;
   logic [UPD_W-1:0] ctrl_trn_period;
@@ -160,6 +161,7 @@ module tb_ctrl;
   logic slv_ctrl_busy;
   logic slv_ctrl_done;
   logic [FCFS_W-1:0] ctrl_stg_fc_fs;
+  logic ctrl_stg_take;
   logic ctrl_slv_scan_start;
   logic [DIR_W-1:0] ctrl_slv_scan_last_dir;
   logic ctrl_slv_scan_stop;
@@ -231,6 +233,7 @@ module tb_ctrl;
       .wst_ctrl_layout_ready(wst_ctrl_layout_ready),
       .wst_ctrl_commit_seen(wst_ctrl_commit_seen),
       .ctrl_wst_abort(ctrl_wst_abort),
+      .ctrl_wst_first_new(ctrl_wst_first_new),
       .wst_ctrl_locked(wst_ctrl_locked),
       .wst_ctrl_slv_busy(wst_ctrl_slv_busy),
       .egr_ctrl_quiet(egr_ctrl_quiet),
@@ -253,6 +256,7 @@ module tb_ctrl;
       .slv_ctrl_busy(slv_ctrl_busy),
       .slv_ctrl_done(slv_ctrl_done),
       .ctrl_stg_fc_fs(ctrl_stg_fc_fs),
+      .ctrl_stg_take(ctrl_stg_take),
       .ctrl_slv_scan_start(ctrl_slv_scan_start),
       .ctrl_slv_scan_last_dir(ctrl_slv_scan_last_dir),
       .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
@@ -2586,6 +2590,15 @@ module tb_ctrl;
     check("delay access not forwarded", tbl_total(), count);
     rd_check(A_TBL_ADDR, 32'h0107);
 
+    // Beam-set rows go to their shadow and are never refused
+    wr(A_TBL_ADDR, 32'h0075);
+    count = tbl_total();
+    apb(1'b1, A_TBL_DATA, 32'h0012_3456, 4'hF, data, err, waits);
+    check("beam delay write while busy error", 32'(err), 0);
+    apb(1'b0, A_TBL_DATA, '0, '0, data, err, waits);
+    check("beam delay read while busy error", 32'(err), 0);
+    check("beam delay accesses forwarded", tbl_total(), count + 2);
+
     // A boundary while it runs is skipped
     boundary();
     idle(4);
@@ -3301,6 +3314,70 @@ module tb_ctrl;
     reset_dut();
   endtask
 
+  // N, K_LOG2 and M beyond the build's limits are refused from their whole
+  // fields, and MODE0 reads back what was written.
+  task automatic test_field_range();
+    logic [31:0] mode1 = 32'h0001_0008;  // P 8, R 1
+    logic [31:0] modes[$];
+    logic [3:0] reasons[$];
+    for (int n = ELEM_MAX + 1; n < 32; n++) begin
+      modes.push_back(32'h0001_0400 | 32'(n));
+      reasons.push_back(4'd1);
+    end
+    for (int k = KLOG_MAX + 1; k < 8; k++) begin
+      modes.push_back(32'h0001_0004 | 32'(k << 8));
+      reasons.push_back(4'd2);
+    end
+    for (int m = BEAM_MAX + 1; m < 16; m++) begin
+      modes.push_back(32'h0000_0404 | 32'(m << 16));
+      reasons.push_back(4'd3);
+    end
+    foreach (modes[i]) begin
+      set_mode(modes[i], mode1);
+      rd_check(A_MODE0, modes[i]);
+      command(CMD_PREPARE, reasons[i]);
+      rd_check(A_STATUS, 0, ST_PREPARED);
+      rd_check(A_IRQ_STATUS, 32'h1, 32'h1);
+      wr(A_IRQ_STATUS, 32'h1);
+    end
+    set_mode(32'(ELEM_MAX) | 32'(KLOG_MIN << 8) | 32'(BEAM_MAX << 16), mode1);
+    command(CMD_PREPARE, 4'd0);
+    rd_check(A_STATUS, ST_PREPARED, ST_PREPARED);
+  endtask
+
+  // The store is told whether the engine's first frame after rst_n or a clear
+  // can be the new mode's, which holds only if no frame entered before it.
+  task automatic first_new_at_ack(input string what, input logic expected);
+    while (!ing_ctrl_mode_ack) @(negedge clk);
+    @(negedge clk);
+    check({what, " first frame flag"}, 32'(ctrl_wst_first_new), 32'(expected));
+    settle();
+    check({what, " flag after the change"}, 32'(ctrl_wst_first_new), 0);
+  endtask
+
+  task automatic test_first_new();
+    set_mode(32'h0001_0402, RESET_MODE1);
+    command(CMD_COMMIT, 4'd0);
+    idle(4);
+    check("flag before ingress takes the change", 32'(ctrl_wst_first_new), 0);
+    wr(A_CTRL, 1);
+    first_new_at_ack("change before any frame", 1'b1);
+    set_mode(RESET_MODE0, RESET_MODE1);
+    command(CMD_COMMIT, 4'd0);
+    first_new_at_ack("change behind frames", 1'b0);
+    wr(A_CTRL, 0);
+    poll(A_STATUS, 0, ST_SRST_BUSY);
+    set_mode(32'h0001_0402, RESET_MODE1);
+    command(CMD_COMMIT, 4'd0);
+    wr(A_CTRL, 1);
+    first_new_at_ack("change after a clear", 1'b1);
+  endtask
+
+  // The delay table copy is taken with every refresh start and nothing else.
+  always @(posedge clk) begin
+    if (rst_n && ctrl_stg_take !== ctrl_slv_start) fail("delay table take apart from a start");
+  end
+
   task automatic test_all();
     test_regs();
     restart();
@@ -3339,6 +3416,8 @@ module tb_ctrl;
       "table": test_table();
       "mode": test_mode();
       "legal": test_legal();
+      "field_range": test_field_range();
+      "first_new": test_first_new();
       "irq": test_irq_counters();
       "srst": test_srst();
       "first": test_first_clock();
