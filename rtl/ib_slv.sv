@@ -424,6 +424,7 @@ module ib_slv
         ST_IDLE: refresh_take = 1'b1;
         ST_DRAIN: refresh_take = job_q != JOB_REFRESH;
         ST_SCAN_WAIT: refresh_take = wait_done && !stop;
+        ST_HELD: refresh_take = !ctrl_slv_hold;
         default: refresh_take = 1'b0;
       endcase
     end

@@ -225,8 +225,9 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--case", required=True,
-                        choices=sorted(CASES) + sorted(SCANS) + ["abort", "zero", "scan_refresh",
-                                                                 "scan_hold", "scan_stop"])
+                        choices=sorted(CASES) + sorted(SCANS) + ["abort", "zero", "hold_refresh",
+                                                                 "scan_refresh", "scan_hold",
+                                                                 "scan_stop"])
     parser.add_argument("--exact", action="store_true", help="also expect the bit-exact model's weights")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
@@ -240,6 +241,15 @@ def main():
         script.scene(3, range(script.k), [(2.0 ** 14, 10.0)])
         script.refresh([0, 2], 0x0010, 0x0001, angles, abort_at=900)
         script.refresh([0, 2], 0x0010, 0x0001, angles)
+    elif args.case == "hold_refresh":
+        # a refresh that waits behind a dump hold takes the array when it ends
+        script = Script(args.out, args.seed, 4, 4)
+        script.scene(4, range(script.k), [(2.0 ** 14, 25.0)])
+        script.hold(300)
+        script.stim.write("G\n")
+        script.wait(20)
+        script.refresh([0, 1], 0x0010, 0x0001, angles, exact=True)
+        script.stim.write("Q\n")
     elif args.case == "zero":
         # bins that never trained and bins with fewer rows than N
         script = Script(args.out, args.seed, 6, 4)

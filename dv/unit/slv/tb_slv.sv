@@ -535,6 +535,13 @@ module tb_slv;
     end
   end
 
+  // A latched refresh keeps training held, also when a dump hold ends.
+  always @(posedge clk) begin
+    if (rst_n && u_slv.refresh_latched && trn_hold_before && !slv_trn_hold) begin
+      fail("training hold fell while a refresh waited for the array");
+    end
+  end
+
   // While the dump holds the array nothing runs on it.
   always @(posedge clk) begin
     if (rst_n && slv_ctrl_held) begin
