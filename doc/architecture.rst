@@ -1258,27 +1258,34 @@ Delay table
 The table holds ``DELAY_ROWS x ELEM_MAX`` entries of ``DELAY_W`` bits
 (264 x 16 x 24 bits in the product build). Rows 0 to 7 are the beam sets and
 rows 8 to 263 the scan directions. An entry is tau_n in input sample periods,
-signed, with LSB 2^-16, so delays up to +-128 samples fit. The table is not
-double-buffered and is not reset.
+signed, with LSB 2^-16, so delays up to +-128 samples fit. Nothing in the
+table is reset.
 
-Eight entries share one 192-bit word of an ``ib_ram_1r1w``. Entry
-``{row, n}`` sits in word ``{row, n} / 8`` at slot ``n mod 8``. Three 64-bit
-macro columns hold a word exactly, so the product build takes 15
-``fakeregfile_128x64`` (528 words in five rows of three macros), where one
-entry per word took 33 by the wrapper's tiling rule. The generator reads one
-word per request and picks its entry in the next clock. Every generator read
-enables the three macros of a row.
+Eight entries share one 192-bit word. The scan-direction rows sit in an
+``ib_ram_1r1w``, entry ``{row - 8, n}`` in word ``{row - 8, n} / 8`` at slot
+``n mod 8``. Three 64-bit macro columns hold a word exactly, so the product
+build takes 12 ``fakeregfile_128x64`` (512 words in four rows of three
+macros). The beam-set rows are two flop arrays of 16 words (3,072 bits each):
+the shadow, which only the host reads and writes, and the copy, which takes
+the whole shadow in the clock of ``ctrl_stg_take`` (the refresh start) and
+which the generator reads for beam-set rows. A refresh therefore steers from
+the shadow as it stood at its start, and host writes to these rows never
+meet the generator. The generator reads one RAM word or copy word per
+request and picks its entry in the next clock.
 
+The figures below predate the shadow and were not measured again.
 ``make synth-ib_stg SYN_UNITS=ib_stg SYNTH_MEMORY_MAX_BITS=16384`` gave 24,564
-cells including the 15 macros, a logic setup slack of 533 ps, an internal
-slack of 829 ps and a hold slack of 11 ps. The memory limit is raised because
-the flow counts each copy of the sine ROM as a 14,336-bit memory and stops
-at the default of 4,096 bits.
+cells including the then 15 macros, a logic setup slack of 533 ps, an
+internal slack of 829 ps and a hold slack of 11 ps. The memory limit is
+raised because the flow counts each copy of the sine ROM as a 14,336-bit
+memory and stops at the default of 4,096 bits.
 
 The host reaches the table through the table port (TBL_SEL 4). An access is
 taken in the clock t0 in which the request is first seen, and from t0 + 1 it
-tries the RAM read port. The generator owns that port whenever it asks, so
-the access takes the first clock without a steering request. A read returns
+tries the read port. An access to a beam-set row reads the shadow and takes
+it at t0 + 1 always. For a scan-direction row the generator owns the RAM read
+port whenever it asks for such a row, so the access takes the first clock
+without one. A read returns
 its entry from the word. A write is a read-modify-write. It replaces its
 entry in the word it has read and writes the word back two clocks later,
 with the other seven entries as they were read.
@@ -1305,9 +1312,9 @@ inside the 8-clock limit of the table port. An access outside the table is
 answered with err at t0 + 4, and a read then returns 0. A steering request
 reads the old entry up to and including the clock of the RAM write and the
 new one after it, and it never waits for the host. Control refuses every
-delay table access while a refresh or scan runs and starts no refresh while a
-delay table access is in flight, so neither the wait nor the refusal arises
-in normal use.
+scan-direction access while a refresh or scan runs and starts no refresh or
+scan while a delay table access is in flight, so neither the wait nor the
+refusal arises in normal use.
 
 The tests ``stg_table`` and ``stg_rmw`` (``make test``) check the ack clock,
 err and data of every access and the steering values around it against

@@ -8,8 +8,8 @@ module ib_stg
     input logic signed [FCFS_W-1:0] ctrl_stg_fc_fs,
     input logic                     ctrl_stg_take,   // a refresh takes the beam-set rows
 
-    // The delay table has no shadow bank, and address bits above the row and
-    // data bits above tau are not part of an entry.
+    // The delay table ignores the bank bit, and address bits above the row
+    // and data bits above tau are not part of an entry.
     /* verilator lint_off UNUSEDSIGNAL */
     input  ib_tbl_req_t ctrl_tbl_req,
     /* verilator lint_on UNUSEDSIGNAL */
