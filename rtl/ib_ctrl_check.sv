@@ -35,6 +35,15 @@ module ib_ctrl_check
   assign r_decim  = regs_check_r_decim;
 
   // RANGES AND PRODUCTS
+  // The K_LOG2 field holds values above the limit only in the reduced build.
+  logic k_above;
+
+  if (KLOG_MAX < 2 ** KLOG_W - 1) begin : g_k_above
+    assign k_above = k_log2 > KLOG_W'(KLOG_MAX);
+  end else begin : g_k_full
+    assign k_above = 1'b0;
+  end
+
   logic [5:1] range_fail;
   logic slots_fail;
   logic [SMALL_W-1:0] slots;
@@ -47,7 +56,7 @@ module ib_ctrl_check
 
   always_comb begin
     range_fail[1] = (n_elem < MODE_N_FIELD_W'(2)) || (n_elem > MODE_N_FIELD_W'(ELEM_MAX));
-    range_fail[2] = (k_log2 < KLOG_W'(KLOG_MIN)) || ({1'b0, k_log2} > (KLOG_W + 1)'(KLOG_MAX));
+    range_fail[2] = (k_log2 < KLOG_W'(KLOG_MIN)) || k_above;
     range_fail[3] = (m_beams == '0) || (m_beams > MODE_M_FIELD_W'(BEAM_MAX));
     range_fail[4] = (p_period == '0) || (p_period > PERIOD_W'(PERIOD_MAX));
     range_fail[5] = (r_decim == '0) || (r_decim > PERIOD_W'(PERIOD_MAX));
