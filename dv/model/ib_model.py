@@ -705,7 +705,7 @@ class IbModel:
             return False
         if self.tbl_sel == TBL_DELAY:
             row, element = delay_fields(addr)
-            if self.running is not None or self.scan is not None or row >= DELAY_ROWS:
+            if row >= DELAY_ROWS or (row >= BEAM_MAX and (self.running is not None or self.scan is not None)):
                 return True
             self.delay[row][element] = sgr.to_signed(data, DELAY_W)
             return False
@@ -733,7 +733,7 @@ class IbModel:
             return 0, False
         if self.tbl_sel == TBL_DELAY:
             row, element = delay_fields(addr)
-            if self.running is not None or self.scan is not None or row >= DELAY_ROWS:
+            if row >= DELAY_ROWS or (row >= BEAM_MAX and (self.running is not None or self.scan is not None)):
                 return 0, True
             value = self.delay[row][element]
             if value is None:

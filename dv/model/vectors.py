@@ -638,10 +638,14 @@ class Scenario:
             self.host_items(frame, "busy", mode)
             if frame in self.spec.get("busy_table", []):
                 host.w(im.TBL_SEL, im.TBL_DELAY)
+                host.w(im.TBL_ADDR, im.delay_addr(im.BEAM_MAX, 1))
+                host.w(im.TBL_DATA, 0x00000123)
+                host.w(im.TBL_ADDR, im.delay_addr(im.BEAM_MAX, 1))
+                host.r_error(im.TBL_DATA)
                 host.w(im.TBL_ADDR, im.delay_addr(0, 1))
                 host.w(im.TBL_DATA, 0x00000123)
                 host.w(im.TBL_ADDR, im.delay_addr(0, 1))
-                host.r_error(im.TBL_DATA)
+                host.r(im.TBL_DATA)
         if frame in self.refresh.get("wait", []):
             if model.running is None:
                 raise ValueError(f"frame {frame}: no refresh runs to wait for")
