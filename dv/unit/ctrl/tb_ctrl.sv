@@ -2874,10 +2874,15 @@ module tb_ctrl;
     refused(A_SCAN_CTRL, 32'h0000_1001, REASON_JOB);
     rd_check(A_SCAN_CTRL, 32'h0000_1000);
     wr(A_TBL_SEL, TBL_STG);
+    wr(A_TBL_ADDR, 32'h0105);
     count = tbl_total();
     apb(1'b1, A_TBL_DATA, 32'h0012_3456, 4'hF, data, err, waits);
     check("delay write during a scan", 32'(err), 1);
     check("delay access not forwarded", tbl_total(), count);
+    wr(A_TBL_ADDR, 32'h0042);
+    apb(1'b1, A_TBL_DATA, 32'h0012_3456, 4'hF, data, err, waits);
+    check("beam delay write during a scan", 32'(err), 0);
+    check("beam delay access forwarded", tbl_total(), count + 1);
 
     // Loading and steering values held
     wr(A_EPS, 32'h0333);
@@ -2920,6 +2925,7 @@ module tb_ctrl;
     rd_check(A_JOB_STATUS, 0);
     check("solver still stopping", 32'(slv_ctrl_scan_busy), 1);
     wr(A_TBL_SEL, TBL_STG);
+    wr(A_TBL_ADDR, 32'h0105);
     apb(1'b1, A_TBL_DATA, 32'h0012_3456, 4'hF, data, err, waits);
     check("delay write while the solver stops", 32'(err), 1);
     scn_fail = 1'b0;
