@@ -84,8 +84,8 @@ module ib_commit_fv
 
   // MODES
   // No command is taken before the engine's first frame, which the engine
-  // flags as a mode change. A change prepared before it would be forgotten
-  // by the store there, while control still holds the new layout.
+  // flags as a mode change whatever its generation, so the store's
+  // first-frame input is tied high.
   function automatic ib_mode_t legal_mode(input logic [NCNT_W-1:0] n_code, input logic k_code,
                                           input logic [MCNT_W-1:0] m_code);
     legal_mode = '0;
@@ -386,6 +386,7 @@ module ib_commit_fv
       .ctrl_wst_freeze(freeze_q),
       .ctrl_wst_override(override_q),
       .ctrl_wst_abort(abort),
+      .ctrl_wst_first_new(1'b1),
       .wst_ctrl_locked(wst_locked),
       .wst_ctrl_slv_busy(wst_slv_busy),
       .wst_ctrl_ready(wst_ready),
