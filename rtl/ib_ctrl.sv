@@ -60,6 +60,7 @@ module ib_ctrl
     input  logic                    wst_ctrl_layout_ready,
     input  logic                    wst_ctrl_commit_seen,
     output logic                    ctrl_wst_abort,
+    output logic                    ctrl_wst_first_new,
     input  logic     [BEAM_MAX-1:0] wst_ctrl_locked,
     input  logic                    wst_ctrl_slv_busy,
 
@@ -88,6 +89,7 @@ module ib_ctrl
     input  logic                slv_ctrl_busy,
     input  logic                slv_ctrl_done,
     output logic [  FCFS_W-1:0] ctrl_stg_fc_fs,
+    output logic                ctrl_stg_take,
 
     // SCAN JOBS
     output logic                    ctrl_slv_scan_start,
@@ -152,6 +154,8 @@ module ib_ctrl
 
   // REGISTER FILE
   ib_mode_t regs_shadow_mode;
+  logic [MODE_N_FIELD_W-1:0] regs_shadow_n_field;
+  logic [MODE_M_FIELD_W-1:0] regs_shadow_m_field;
   logic [BEAM_MAX-1:0] regs_freeze;
   logic [BEAM_MAX-1:0] regs_override;
   logic regs_enable;
@@ -234,6 +238,8 @@ module ib_ctrl
       .apb_pready(apb_pready),
       .apb_pslverr(apb_pslverr),
       .regs_shadow_mode(regs_shadow_mode),
+      .regs_shadow_n_field(regs_shadow_n_field),
+      .regs_shadow_m_field(regs_shadow_m_field),
       .regs_freeze(regs_freeze),
       .regs_override(regs_override),
       .regs_enable(regs_enable),
@@ -306,9 +312,9 @@ module ib_ctrl
   ib_ctrl_check u_check (
       .clk(clk),
       .rst_n(rst_n),
-      .regs_check_n_elem(regs_shadow_mode.n_elem),
+      .regs_check_n_elem(regs_shadow_n_field),
       .regs_check_k_log2(regs_shadow_mode.k_log2),
-      .regs_check_m_beams(regs_shadow_mode.m_beams),
+      .regs_check_m_beams(regs_shadow_m_field),
       .regs_check_p_period(regs_shadow_mode.p_period),
       .regs_check_r_decim(regs_shadow_mode.r_decim),
       .regs_check_train_en(regs_shadow_mode.train_en),
@@ -523,6 +529,29 @@ module ib_ctrl
     end
   end
 
+  // ENGINE FIRST FRAME
+  // Until the engine has started a frame the store cannot tell its first
+  // frame's generation. That frame is the new mode's first only if ingress
+  // released no frame since rst_n or the last clear before taking the change.
+  logic released_q;  // a frame entered since rst_n or the last clear
+  logic old_ahead_q;  // an older frame is ahead of the change's first frame
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      released_q  <= 1'b0;
+      old_ahead_q <= 1'b0;
+    end else begin
+      if (dp_clear_q) begin
+        released_q <= 1'b0;
+      end else if (ing_ctrl_frame) begin
+        released_q <= 1'b1;
+      end
+      if (mode_ack) begin
+        old_ahead_q <= released_q;
+      end
+    end
+  end
+
   // WEIGHT COMMIT PULSE
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -686,13 +715,18 @@ module ib_ctrl
 
   assign change_in_flight = (mode_state_q == MODE_REQUEST) || (mode_state_q == MODE_DRAIN);
 
+  // Beam-set rows of the delay table go to a shadow and are never refused.
+  logic delay_beam_row;
+
+  assign delay_beam_row = regs_tbl_addr[ELEM_W+:DROW_W] < DROW_W'(BEAM_MAX);
+
   // The state store answers every state table access itself, an error
   // included, so control forwards them all unless a state dump owns the port.
   always_comb begin
     unique case (regs_tbl_id)
       3'(TBL_AFB_PROTO), 3'(TBL_SFB_PROTO), 3'(TBL_CAL): core_tbl_refuse = change_in_flight;
       3'(TBL_WEIGHT): core_tbl_refuse = layout_wait_q;
-      3'(TBL_DELAY): core_tbl_refuse = job_refresh_busy || scan_table_busy;
+      3'(TBL_DELAY): core_tbl_refuse = (job_refresh_busy || scan_table_busy) && !delay_beam_row;
       3'(TBL_STATE): core_tbl_refuse = sdump_busy;
       default: core_tbl_refuse = 1'b1;
     endcase
@@ -798,6 +832,8 @@ module ib_ctrl
   assign ctrl_trn_period = regs_update_period;
   assign ctrl_slv_abort = abort_q;
   assign ctrl_wst_abort = abort_q;
+  assign ctrl_wst_first_new = (mode_state_q == MODE_DRAIN) && !old_ahead_q;
+  assign ctrl_stg_take = ctrl_slv_start;
   assign ctrl_job_clear = abort_q || srst_busy_q;
   assign ctrl_dmp_mode = active_mode;
 
