@@ -286,7 +286,8 @@ def run_one(row, python, build):
         handle.writelines(lines)
     result = subprocess.run([python, os.path.join(copy, "dv", "run.py"), "--root", copy,
                              "--python", python, "--build", os.path.join(build, row["id"]),
-                             "-j", "1"] + row["test"].split("+"), capture_output=True, text=True)
+                             "-j", "1", "--stop-on-fail"] + row["test"].split("+"),
+                            capture_output=True, text=True)
     if "FAIL (build)" in result.stdout:
         return "no build"
     if "FAIL (wall-clock" in result.stdout:

@@ -109,6 +109,8 @@ def main():
     parser.add_argument("--python", default=sys.executable)
     parser.add_argument("--build", default=os.path.join(ROOT, "build", "tests"))
     parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--stop-on-fail", action="store_true",
+                        help="start no further test after the first failure")
     parser.add_argument("--root", help="source tree to build from (a mutant copy)")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and cover-bin coverage")
@@ -146,6 +148,10 @@ def main():
             else:
                 failed += 1
             print(f"{verdict:28s} {entry['name']}{note}", flush=True)
+            if failed and args.stop_on_fail:
+                for other in jobs:
+                    other.cancel()
+                break
     print(f"known issues failing: {known}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
