@@ -25,8 +25,9 @@ lint:
 	verilator --lint-only -Wall --top-module ib_top rtl/lint.vlt -f $(TOP_F) -f $(CHK_F)
 
 # SIMULATION
+# Tests run on the coverage build, so the coverage gate costs only the report.
 test: $(PYTHON)
-	$(PYTHON) dv/run.py --python $(PYTHON) --build $(BUILD)/tests
+	$(PYTHON) dv/run.py --coverage --python $(PYTHON) --build $(BUILD)/tests
 
 # Top-level runs of COUNT newly drawn seeds, two at a time
 COUNT ?= 4
@@ -37,9 +38,8 @@ regress: $(PYTHON)
 sweep: $(PYTHON)
 	$(PYTHON) dv/top/sweep.py run --python $(PYTHON) --build $(BUILD)/sweep -j 2
 
-coverage: $(PYTHON)
-	$(PYTHON) dv/run.py --coverage --python $(PYTHON) --build $(BUILD)/coverage
-	$(PYTHON) dv/coverage.py $(BUILD)/coverage
+coverage: test
+	$(PYTHON) dv/coverage.py $(BUILD)/tests
 
 mutants: $(PYTHON)
 	$(PYTHON) dv/mutants.py run --python $(PYTHON) --build $(BUILD)/mutants

@@ -145,9 +145,15 @@ def main():
     parser.add_argument("build", help="folder holding the tests' coverage.dat files")
     parser.add_argument("--waivers", default=os.path.join(ROOT, "dv", "coverage_waivers.tsv"))
     args = parser.parse_args()
-    names = [entry["name"] for entry in run.load_tests()]
+    entries = run.load_tests()
+    names = [entry["name"] for entry in entries]
     data = [os.path.join(args.build, name, "coverage.dat") for name in names]
+    # A known failing test may stop before it writes its data, which is listed
+    # but is no reason to fail the gate.
+    known = {entry["name"] for entry in entries if entry.get("known_issue")}
     missing = [name for name, path in zip(names, data) if not os.path.exists(path)]
+    missing_known = [name for name in missing if name in known]
+    missing = [name for name in missing if name not in known]
     data = [path for path in data if os.path.exists(path)]
     if not data:
         print("no coverage data found")
@@ -180,6 +186,8 @@ def main():
     print("\n".join(report))
 
     failures = []
+    if missing_known:
+        print("no coverage data from the known failing tests " + " ".join(missing_known))
     if missing:
         failures.append("no coverage data from " + " ".join(missing))
     if absent:

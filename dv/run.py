@@ -72,7 +72,9 @@ def attempt(entry, python, build_root):
                 return entry, "FAIL (generator)"
         cmd = ["verilator"] + VERILATOR_FLAGS + ["--top-module", entry["top"], "-o", "sim"]
         if COVERAGE:
-            cmd += ["--coverage-line", "--coverage-user"]
+            # Verilator puts every cover point of a module in one function, which
+            # gcc takes hours over for tb_top unless it is split.
+            cmd += ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500"]
         cmd += ["-I" + os.path.join(ROOT, "rtl")] + entry.get("vflags", [])
         cmd += sources(entry, build)
         # Tests with the same sources share one model.
