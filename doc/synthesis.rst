@@ -220,11 +220,11 @@ counts include the macros.
      - 132
      - -20
    * - ``ib_wst``
-     - 21,019
-     - 64 ``fakeregfile_128x64``
-     - 517
-     - 517
-     - 1,326
+     - 16,729
+     - 32 ``fakeregfile_128x64``
+     - 511
+     - 511
+     - 512
      - -20
    * - ``ib_sfb`` without engines
      - 201,879
@@ -276,11 +276,11 @@ counts include the macros.
      - -52
      - 11
    * - ``ib_stg`` (see below)
-     - 24,564
+     - 21,630
      - 15 ``fakeregfile_128x64``
-     - 533
-     - 533
-     - 829
+     - 551
+     - 551
+     - 711
      - 11
    * - ``ib_axw``
      - 2,055
@@ -306,9 +306,8 @@ counts include the macros.
 
 ``ib_stg``, ``ib_axw``, ``ib_scn`` and ``ib_dmp`` were synthesized with ``make synth-<unit>``
 and an explicit unit list (for example ``make synth-ib_scn SYN_UNITS=ib_scn``),
-and are not in the default list yet. ``ib_stg`` needs
-``SYNTH_MEMORY_MAX_BITS=16384`` because Yosys reads each copy of its sine table
-as a memory (listed in ``known_issues.rst``). Its delay table is 528 words of
+and are not in the default list yet. ``ib_stg`` runs with the default memory
+limit, because its sine table is written as logic. Its delay table is 528 words of
 eight 24-bit entries, 82% of the macro bits. The writer's buffer holds two
 bursts of 16 beats, so one burst fills while the other drains. The scan
 unit's running sums (256 x 32 bits) take two macros at half their width, and
@@ -322,9 +321,9 @@ sequencer ``ib_slv`` has not been synthesized. These rows are not in the totals
 below.
 
 With four FFTs and eight engines the units outside the training array add
-up to about 2.9 million cells and 588 macros. The array adds 2.7 million cells
+up to about 2.9 million cells and 562 macros. The array adds 2.7 million cells
 and 32 macros, nearly all of it in its 16 PEs, so the block comes to about 5.6
-million cells and 620 macros. The partial sums of the engines take 144 macros,
+million cells and 594 macros. The partial sums of the engines take 144 macros,
 two sets of nine per engine, and the state store takes 112. The RAM macros of
 the units outside the array are:
 
@@ -335,12 +334,13 @@ the units outside the array are:
      - Count
      - Used by
    * - ``fakeregfile_128x64``
-     - 412
-     - ``ib_afb`` (128), ``ib_tst`` (112), ``ib_wst`` (64), engines (32),
-       ``ib_sfb`` (28), ``ib_ctn`` (20), ``ib_trn`` (20), FFTs (8)
+     - 392
+     - ``ib_afb`` (128), ``ib_tst`` (112), ``ib_wst`` (32), engines (32),
+       ``ib_sfb`` (28), ``ib_ctn`` (20), ``ib_trn`` (20), ``ib_bwe`` (12),
+       FFTs (8)
    * - ``fakeregfile_64x64``
-     - 160
-     - engines (144), ``ib_bwe`` (6), ``ib_trn`` (6), ``ib_egress`` (4)
+     - 154
+     - engines (144), ``ib_trn`` (6), ``ib_egress`` (4)
    * - ``fakeram7_256x32``
      - 16
      - ``ib_cal``
@@ -542,9 +542,13 @@ mode change.
      - Bits
      - Minimum bits
    * - Input queue
-     - 6 ``fakeregfile_64x64``
-     - 64 x 337 = 21,568
-     - 32 x 337 = 10,784
+     - 12 ``fakeregfile_128x64``
+     - 256 x 337 = 86,272
+     - 172 x 337 = 57,964
+   * - Ring write register
+     - Flops
+     - 337
+     - 337
    * - Sample ring
      - Flops
      - 64 x 40 = 2,560
@@ -554,18 +558,18 @@ mode change.
      - 64 x 40 = 2,560
      - 47 x 40 = 1,880
 
-The input queue minimum is the backlog of one frame sent at one beat a clock
-(N = 4, M = 8, K = 128). A word needs up to 60 samples before the pair it waits
+The input queue minimum is the backlog that the worst mode change leaves
+(``architecture.rst``, Unit notes). A word needs up to 60 samples before the pair it waits
 for is complete (N = 15, M = 1). The output ring holds at most one pair waiting
 to leave, the 16 outputs of one word and a partial pair of 15, because issue
 waits while the issued words are more than one pair ahead of the output
 (``bwe_burst`` overran the ring of the old engine without this rule).
 
-The input queue is the one buffer kept above 1.5 times its minimum. After a
-mode change the corner turn can release queued frames back to back, and we
-have not bounded that backlog below 64 beats. A queue of 32 beats would take
-eight ``fakeregfile_32x46`` instead of six ``fakeregfile_64x64`` and save about
-700 um^2 of the 2,370 um^2 that the macros and their halos cover.
+The queue depth is rounded up to a power of two. Any depth from 129 to 256
+beats is tiled from the same two rows of six macros, so the rounding costs no
+macro. The ring write register holds a taken beat for the clock in which the
+word issued with it reads the ring, so that the ring room can count from the
+word after the issue.
 
 Calibration and corner-turn buffers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -619,24 +623,23 @@ Weight store buffers
      - Bits
      - Minimum bits
    * - Weight banks
-     - 64 ``fakeregfile_128x64``
-     - 2 x 32 x 128 x 32 = 262,144
+     - 32 ``fakeregfile_128x64``
+     - 2 x 16 x 128 x 64 = 262,144
      - 2 x 4,096 x 32 = 262,144
    * - Solver write queue
      - Flops
      - 4 x 45 = 180
      - No bound without a ready
 
-The banks hold exactly the two banks of 4,096 weights. Each bank is 32 RAMs of
-128 x 32 bits, one per slot, so a host or solver write touches one weight
-without a write mask, and every macro uses 32 of its 64 bits. All slots of a
-bank read the same word, so a wrapper that drives the macro write mask could
-pack two slots into one macro and build the banks from 32 macros instead of
-64, about 14,900 um^2 less per block with the halos. That change
-needs a masked write port on ``ib_ram_1r1w`` and is listed in
-``doc/known_issues.rst``.
+The banks hold exactly the two banks of 4,096 weights. Each bank is 16 RAMs of
+128 x 64 bits, and RAM i holds slots 2i and 2i + 1 of every word. All slots of
+a bank read the same word. A host or solver write drives the write mask of its
+own half, and a gather writes both halves. The macros' bit mask takes the
+write mask, so no write reads the RAM first. One slot a RAM took 64 macros,
+each using 32 of its 64 bits, and the pairs save 32 macros, about 14,900 um^2
+per block with the halos.
 
-A solver write waits in the queue while a host write lands in the same slot
+A solver write waits in the queue while a host write lands in the same pair
 RAM. The solver can write in every clock, so each such host write during a
 refresh leaves one more entry behind, and no depth bounds the queue until the
 solver port has its ready (``wst_slv_wr_ready``).
@@ -815,7 +818,8 @@ unless the row says so.
        them in flops (265,676 flops and 1.5 million cells, a third of the
        block). The wrappers now tile arrays of 4,096 bits or more from
        macros, so they are 64 ``fakeregfile_128x64`` and the store fell to
-       21,019 cells.
+       21,019 cells. With two slots a RAM they are 32 macros and the store
+       is 16,729 cells.
    * - ``ib_trn``
      - ``slv_trn_hold`` through the offer mask to ``trn_sgr_offer``
      - -262 ps, now gone
