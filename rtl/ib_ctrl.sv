@@ -332,6 +332,7 @@ module ib_ctrl
   logic commit_req_q;
   logic [STAMP_W-1:0] stamp_cnt_q;
   logic wst_prepare_q;
+  logic prepare_wait_q;  // store prepare held for stamped frames
   logic wst_commit_q;
   logic [BEAM_MAX-1:0] wst_commit_mask_q;
   logic layout_wait_q;
@@ -402,6 +403,8 @@ module ib_ctrl
   logic commit_pend_d;
   logic [STAMP_W-1:0] stamp_cnt_d;
   logic wst_prepare_d;
+  logic prepare_take;  // accepted command that prepares
+  logic prepare_wait_d;
   logic layout_wait_d;
   logic wst_layout_ok;
   logic layout_ready;
@@ -430,6 +433,8 @@ module ib_ctrl
     mode_req_d = mode_req_q;
     commit_pend_d = commit_pend_q;
     wst_prepare_d = 1'b0;
+    prepare_take = 1'b0;
+    prepare_wait_d = prepare_wait_q;
     layout_wait_d = layout_wait_q;
 
     // Commands
@@ -443,7 +448,8 @@ module ib_ctrl
       mode_d[!active_gen_q] = mode_entry;
       // A COMMIT written with PREPARE prepares afresh, as after no PREPARE.
       if ((mode_state_q == MODE_IDLE) || cmd_bits_s2_q[0]) begin
-        wst_prepare_d = 1'b1;
+        prepare_take = 1'b1;
+        prepare_wait_d = 1'b1;
         commit_pend_d = 1'b0;
         layout_wait_d = 1'b1;
       end
@@ -483,6 +489,7 @@ module ib_ctrl
       mode_req_d = 1'b0;
       commit_pend_d = 1'b0;
       layout_wait_d = 1'b0;
+      prepare_wait_d = 1'b0;
     end
 
     if (wcommit || job_commit_req) begin
@@ -492,6 +499,14 @@ module ib_ctrl
     stamp_cnt_d = stamp_cnt_q + STAMP_W'(commit_ack) - STAMP_W'(wst_ctrl_commit_seen);
     if (dp_clear_q) begin
       stamp_cnt_d = '0;
+    end
+
+    // Store prepare
+    // A frame that already carries a commit flips its beams when it reaches
+    // the store, so the store drops ready flags only after the last of them.
+    if (prepare_wait_d && (stamp_cnt_d == '0)) begin
+      wst_prepare_d  = 1'b1;
+      prepare_wait_d = 1'b0;
     end
   end
 
@@ -510,6 +525,7 @@ module ib_ctrl
       commit_req_q <= 1'b0;
       stamp_cnt_q <= '0;
       wst_prepare_q <= 1'b0;
+      prepare_wait_q <= 1'b0;
       layout_wait_q <= 1'b0;
       layout_blank_q <= '0;
     end else begin
@@ -521,9 +537,11 @@ module ib_ctrl
       reason_q <= reason_d;
       mode_req_q <= mode_req_d;
       commit_pend_q <= commit_pend_d;
-      commit_req_q <= commit_pend_d && !commit_ack && (mode_state_d != MODE_PREPARED);
+      commit_req_q <= commit_pend_d && !commit_ack && (mode_state_d != MODE_PREPARED)
+          && !prepare_wait_d;
       stamp_cnt_q <= stamp_cnt_d;
       wst_prepare_q <= wst_prepare_d;
+      prepare_wait_q <= prepare_wait_d;
       layout_wait_q <= layout_wait_d;
       layout_blank_q <= {layout_blank_q[0], wst_prepare_d};
     end
@@ -592,7 +610,7 @@ module ib_ctrl
   logic delay_busy;
   logic [MCNT_W-1:0] active_m_beams;
 
-  assign abort = wst_prepare_d || regs_srst_start;
+  assign abort = prepare_take || regs_srst_start;
   assign mode_idle = (mode_state_q == MODE_IDLE) && !srst_busy_q;
   assign active_m_beams = mode_q[active_gen_q].m_beams;
 

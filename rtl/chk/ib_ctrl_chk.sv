@@ -35,6 +35,7 @@ module ib_ctrl_chk
     input logic [1:0] core_mode_status,  // prepared, change in flight
     input logic       active_gen_q,
     input logic [7:0] stamp_cnt_q,
+    input logic       prepare_wait_q,
     input logic       regs_enable,
     input logic       srst_busy_q,
 
@@ -150,7 +151,7 @@ module ib_ctrl_chk
   assert property (ing_ctrl_commit_ack |-> ctrl_ing_commit_req);
   a_commit_req_held :
   assert property (ctrl_ing_commit_req && !ing_ctrl_commit_ack && !ctrl_dp_clear
-      |=> ctrl_ing_commit_req || ctrl_wst_prepare);
+      |=> ctrl_ing_commit_req || ctrl_wst_prepare || prepare_wait_q);
   a_commit_req_drop :
   assert property (ing_ctrl_commit_ack |=> !ctrl_ing_commit_req);
   a_commit_waits :
@@ -295,6 +296,7 @@ bind ib_ctrl ib_ctrl_chk u_ib_ctrl_chk (
     .core_mode_status(core_status[1:0]),
     .active_gen_q(active_gen_q),
     .stamp_cnt_q(stamp_cnt_q),
+    .prepare_wait_q(prepare_wait_q),
     .regs_enable(regs_enable),
     .srst_busy_q(srst_busy_q),
     .trn_ctrl_boundary(trn_ctrl_boundary),
