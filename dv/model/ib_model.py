@@ -288,6 +288,7 @@ class Job:
     jobs: list
     image: dict
     frame: int = 0  # input frames at the start, for a weight dump
+    switch: dict = None  # image after a host commit during a weight dump
 
 
 class TableError(Exception):
@@ -357,6 +358,7 @@ class IbModel:
         self.refresh_commit = False  # a refresh's commit rides the next flip
         self.axi_error_beats = None  # (first, last) beat addresses that answer an error
         self.expect = {}  # beat address: (128-bit data, written for sure)
+        self.expect_switch = {}  # beat address: data from the switch word on
         self.traffic_ended = False
         self.store_swept = False
 
@@ -870,6 +872,8 @@ class IbModel:
                 flipped |= 1 << beam
         if flipped:
             self.irq_status |= IRQ_COMMIT_DONE
+        if flipped and self.wdump is not None:
+            self.switch_wdump()
         self.commit_pending = any(self.beam_ready)
         if self.refresh_commit and flipped:
             self.refresh_commit = False
@@ -1085,11 +1089,25 @@ class IbModel:
         self.wdump = Job("weight dump", [dump.weight_job(self.wdump_base, mode.n, mode.k, mode.m)], image,
                          self.frames_in)
 
-    def expect_beats(self, image, written):
+    def switch_wdump(self):
+        """A host commit during the dump flips its beams between two captured words, and which word
+        that is depends on timing. The dump then holds the old image up to a word and the new one
+        from there on."""
+        job = self.wdump
+        if job.switch is not None:
+            raise TimingError("a second host commit during one weight dump")
+        mode = self.active
+        weights = [self.beam_weights(beam, mode) if self.beam_valid[beam] else None for beam in range(mode.m)]
+        image = dump.weight_image(weights, mode.n, mode.k, mode.m, self.wdump_base)
+        job.switch = {beat: data for beat, data in image.items() if data != job.image[beat]}
+
+    def expect_beats(self, image, written, switch=None):
         for beat, data in image.items():
             if beat in self.expect:
                 raise ValueError(f"beat {beat:07X} is written twice before the host checks memory")
             self.expect[beat] = (data, written)
+            if switch and beat in switch:
+                self.expect_switch[beat] = switch[beat]
 
     def settle_job(self, job):
         """Beats of the jobs before a failing one are written, those of the failing job may be, and
@@ -1102,9 +1120,9 @@ class IbModel:
             bad = self.axi_error_beats
             if bad is not None and address <= bad[1] and bad[0] < address + beats:
                 failed = True
-                self.expect_beats(part, False)
+                self.expect_beats(part, False, job.switch)
             else:
-                self.expect_beats(part, True)
+                self.expect_beats(part, True, job.switch)
         if failed:
             self.axi_error = True
             self.irq_status |= IRQ_AXI_ERROR
@@ -1139,7 +1157,7 @@ class IbModel:
             if job is None:
                 continue
             setattr(self, name, None)
-            self.expect_beats(job.image, False)
+            self.expect_beats(job.image, False, job.switch)
             if name == "scan":
                 self.irq_status |= IRQ_SCAN_ERROR
 

@@ -148,6 +148,7 @@ class Host:
         self.writes = 0
         self.poll_cycles = 0
         self.images = {}  # name: {beat: (data, written for sure)}
+        self.switches = {}  # name: {beat: data from the switch on}
 
     def w(self, addr, data):
         err = self.model.write(addr, data)
@@ -204,7 +205,9 @@ class Host:
         if name in self.images:
             raise ValueError(f"memory image {name} is checked twice")
         self.images[name] = dict(self.model.expect)
+        self.switches[name] = dict(self.model.expect_switch)
         self.model.expect.clear()
+        self.model.expect_switch.clear()
         self.lines.append(f"MEMCHECK {name}")
         self.lines.append("MEMCLEAR")
 
@@ -1351,8 +1354,12 @@ class Scenario:
             self.write_switches(out)
         for name, image in self.host.images.items():
             with open(os.path.join(out, f"mem_{name}.txt"), "w") as handle:
+                switch = self.host.switches.get(name, {})
                 for beat, (data, written) in sorted(image.items()):
-                    handle.write(f"{beat:07X} {data:032X} {int(written)}\n")
+                    line = f"{beat:07X} {data:032X} {int(written)}"
+                    if beat in switch:
+                        line += f" {switch[beat]:032X}"
+                    handle.write(line + "\n")
         with open(os.path.join(out, "meta.txt"), "w") as handle:
             handle.write(f"frames {self.frames}\n")
             handle.write(f"cycles_max {self.cycles_max()}\n")

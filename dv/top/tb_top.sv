@@ -1151,11 +1151,12 @@ module tb_top;
   // A memory file holds one beat a line: beat address, data and whether the
   // beat must have been written (1) or may have been (0).
   function automatic int load_image(string path, ref logic [127:0] data[longint],
-                                    ref bit required[longint]);
+                                    ref bit required[longint], ref logic [127:0] later[longint]);
     int fd;
     string line;
     longint beat;
     logic [127:0] value;
+    logic [127:0] switched;
     int must;
     int count = 0;
     fd = $fopen(path, "r");
@@ -1166,6 +1167,7 @@ module tb_top;
       if ($sscanf(line, "%h %h %d", beat, value, must) != 3) continue;
       data[beat] = value;
       required[beat] = must != 0;
+      if ($sscanf(line, "%h %h %d %h", beat, value, must, switched) == 4) later[beat] = switched;
       count++;
     end
     $fclose(fd);
@@ -1175,12 +1177,14 @@ module tb_top;
   task automatic memory_check(string name);
     logic [127:0] want[longint];
     bit required[longint];
+    logic [127:0] later[longint];
+    bit switched = 1'b0;
     int missing = 0;
     int wrong = 0;
     int optional_seen = 0;
     int must = 0;
     string path = $sformatf("%s/mem_%s.txt", build_dir, name);
-    if (load_image(path, want, required) < 0) begin
+    if (load_image(path, want, required, later) < 0) begin
       tb_log::error($sformatf("%s missing", path));
       return;
     end
@@ -1196,7 +1200,11 @@ module tb_top;
         continue;
       end
       if (!required[beat]) optional_seen++;
-      if (u_mem.store[beat] != want[beat]) begin
+      // A beat with a second value may take it from one beat on, in address
+      // order, because a host commit during a weight dump flips between words.
+      if (later.exists(beat) && u_mem.store[beat] == later[beat]) switched = 1'b1;
+      if (later.exists(beat) ? u_mem.store[beat] != (switched ? later[beat] : want[beat])
+          : u_mem.store[beat] != want[beat]) begin
         wrong++;
         if (wrong <= 8)
           tb_log::error($sformatf(
@@ -1248,9 +1256,10 @@ module tb_top;
       for (int count = low; count <= high && chosen < 0; count++) begin
         logic [127:0] want[longint];
         bit required[longint];
+        logic [127:0] later[longint];
         int diff = 0;
         string path = $sformatf("%s/mem_%s_g%0d_t%0d.txt", build_dir, name, group, count);
-        if (load_image(path, want, required) < 0) begin
+        if (load_image(path, want, required, later) < 0) begin
           tb_log::error($sformatf("%s missing", path));
           return;
         end

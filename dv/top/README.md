@@ -117,7 +117,7 @@ write.
 | --- | --- |
 | `POLLANY a m c` | Read until any bit of mask m is set, for at most c clocks |
 | `SCANTIME lim` | Read SCAN_CYCLES, which must be 1 to the clocks since the START write (and at most lim when lim > 0), and print it on a line starting `SCAN TIME` |
-| `MEMCHECK name` | Compare the memory with `mem_<name>.txt` (beat address, 128-bit data, 1 when the beat must be written and 0 when it may be). Every beat present must match and be written once |
+| `MEMCHECK name` | Compare the memory with `mem_<name>.txt` (beat address, 128-bit data, 1 when the beat must be written and 0 when it may be, and an optional second value). Every beat present must match and be written once. Beats with a second value may hold it from one beat on, in address order |
 | `MEMCLEAR` | Fail on any beat written outside the images checked since the last clear, then empty the memory |
 | `AXIERR first last resp` | Answer resp on bursts that meet beats first to last; resp 0 clears the range |
 | `AXIREADY 0/1` | Random or constant AWREADY and WREADY |
@@ -143,7 +143,7 @@ A job step has a `do` kind and a `name` that names its memory image.
 
 - `scan`: `dirs` (D), `sum`, `base`, `limit` (clocks). `errors` (first, last, resp) puts an error range on beats relative to the base, and `expect` is then `error`. `checks` adds a refused base, a second START and a delay table write while the scan runs. `irq` enables the job interrupts and checks the pin. `abort` is `prepare`, `soft_reset` or `reset`, given once a burst is in flight. `wait: false` leaves the wait to a later `scan_wait` step. `groups` checks a scan under training with `SCANGROUPS`, and `peaks` the thesis peaks.
 - `sdump`: `base`, `errors`, `expect`, `checks` (a second request and a state read while it runs), `irq`.
-- `wdump_wait`: waits for the weight dump of the last refresh and checks it against the weights the engine reads after the commit.
+- `wdump_wait`: waits for the weight dump of the last refresh and checks it against the weights the engine reads after the commit. A host commit during the dump gives the beats it changes a second value, because the word at which its beams flip depends on timing.
 
 The model settles a job when the host waits for it. Beats of jobs before a
 failing one must be written, those of the failing job may be, and later jobs
