@@ -165,6 +165,7 @@ module ib_top
   logic sgr_tst_gen;
 
   logic ctrl_wst_abort;
+  logic ctrl_wst_first_new;
   logic [BEAM_MAX-1:0] wst_ctrl_locked;
   logic wst_ctrl_slv_busy;
   logic wst_slv_wr_ready;
@@ -212,6 +213,7 @@ module ib_top
   logic [CHAINS-1:0][SGR_D_W-1:0] tst_slv_trace;
 
   logic [FCFS_W-1:0] ctrl_stg_fc_fs;
+  logic ctrl_stg_take;
   ib_tbl_rsp_t stg_ctrl_tbl_rsp;
   logic slv_stg_req_valid;
   ib_stg_req_t slv_stg_req;
@@ -344,6 +346,7 @@ module ib_top
       .tst_ctrl_tbl_rsp(dmp_ctrl_tbl_rsp),
       .stg_ctrl_tbl_rsp(stg_ctrl_tbl_rsp),
       .ctrl_wst_abort(ctrl_wst_abort),
+      .ctrl_wst_first_new(ctrl_wst_first_new),
       .wst_ctrl_locked(wst_ctrl_locked),
       .wst_ctrl_slv_busy(wst_ctrl_slv_busy),
       .ctrl_trn_period(ctrl_trn_period),
@@ -356,6 +359,7 @@ module ib_top
       .slv_ctrl_busy(slv_ctrl_busy),
       .slv_ctrl_done(slv_ctrl_done),
       .ctrl_stg_fc_fs(ctrl_stg_fc_fs),
+      .ctrl_stg_take(ctrl_stg_take),
       .ctrl_slv_scan_start(ctrl_slv_scan_start),
       .ctrl_slv_scan_last_dir(ctrl_slv_scan_last_dir),
       .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
@@ -622,6 +626,7 @@ module ib_top
       .wst_ctrl_layout_ready(wst_ctrl_layout_ready),
       .wst_ctrl_commit_seen(wst_ctrl_commit_seen),
       .ctrl_wst_abort(ctrl_wst_abort),
+      .ctrl_wst_first_new(ctrl_wst_first_new),
       .wst_ctrl_locked(wst_ctrl_locked),
       .wst_ctrl_slv_busy(wst_ctrl_slv_busy),
       .slv_wst_wr_valid(slv_wst_wr_valid),
@@ -749,6 +754,7 @@ module ib_top
       .clk(clk),
       .rst_n(rst_sync_n),
       .ctrl_stg_fc_fs(ctrl_stg_fc_fs),
+      .ctrl_stg_take(ctrl_stg_take),
       .ctrl_tbl_req(ctrl_tbl_req),
       .stg_ctrl_tbl_rsp(stg_ctrl_tbl_rsp),
       .slv_stg_req_valid(slv_stg_req_valid),
