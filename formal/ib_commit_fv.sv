@@ -84,8 +84,8 @@ module ib_commit_fv
 
   // MODES
   // No command is taken before the engine's first frame, which the engine
-  // flags as a mode change. A change prepared before it would be forgotten
-  // by the store there, while control still holds the new layout.
+  // flags as a mode change, so a PREPARE kept through that frame is not
+  // tried here.
   function automatic ib_mode_t legal_mode(input logic [NCNT_W-1:0] n_code, input logic k_code,
                                           input logic [MCNT_W-1:0] m_code);
     legal_mode = '0;
@@ -386,6 +386,7 @@ module ib_commit_fv
       .ctrl_wst_freeze(freeze_q),
       .ctrl_wst_override(override_q),
       .ctrl_wst_abort(abort),
+      .ctrl_wst_first_new(committed_q),  // a flagged change is the new mode's first frame
       .wst_ctrl_locked(wst_locked),
       .wst_ctrl_slv_busy(wst_slv_busy),
       .wst_ctrl_ready(wst_ready),
@@ -413,25 +414,33 @@ module ib_commit_fv
   );
 
   // RAM PORTS
-  // Every RAM read and write is observed at the macro wrapper. The read data
-  // is cut in the script, so it is a fresh free value in every clock.
+  // Every RAM read and write is observed at the macro wrapper. Slots 2i and
+  // 2i + 1 share a RAM, so a slot's write is its half of the write mask, and
+  // the bank a slot reads is the store's own choice, as the shared RAM of the
+  // other bank may read for the neighbour slot. The read data is cut in the
+  // script, so it is a fresh free value in every clock.
   logic [1:0][MACS-1:0] ram_rd_en;
   logic [1:0][MACS-1:0][WORD_AW-1:0] ram_rd_addr;
   logic [1:0][MACS-1:0] ram_wr_en;
   logic [1:0][MACS-1:0][WORD_AW-1:0] ram_wr_addr;
   ib_wgt_t [1:0][MACS-1:0] ram_rd_data;
+  logic [MACS-1:0] slot_bank;  // bank the store reads for each slot
   logic gather_we_s1;
   logic gather_bank;
 
   for (genvar bank = 0; bank < 2; bank++) begin : g_ram_bank
     for (genvar slot = 0; slot < MACS; slot++) begin : g_ram_slot
-      assign ram_rd_en[bank][slot]   = u_wst.g_bank[bank].g_slot[slot].u_ram.rd_en;
-      assign ram_rd_addr[bank][slot] = u_wst.g_bank[bank].g_slot[slot].u_ram.rd_addr;
-      assign ram_wr_en[bank][slot]   = u_wst.g_bank[bank].g_slot[slot].u_ram.wr_en;
-      assign ram_wr_addr[bank][slot] = u_wst.g_bank[bank].g_slot[slot].u_ram.wr_addr;
-      assign ram_rd_data[bank][slot] = u_wst.g_bank[bank].g_slot[slot].u_ram.rd_data;
+      assign ram_rd_en[bank][slot]   = u_wst.g_bank[bank].g_pair[slot/2].u_ram.rd_en;
+      assign ram_rd_addr[bank][slot] = u_wst.g_bank[bank].g_pair[slot/2].u_ram.rd_addr;
+      assign ram_wr_en[bank][slot]   = u_wst.g_bank[bank].g_pair[slot/2].u_ram.wr_en
+          && u_wst.g_bank[bank].g_pair[slot/2].u_ram.wr_mask[slot%2];
+      assign ram_wr_addr[bank][slot] = u_wst.g_bank[bank].g_pair[slot/2].u_ram.wr_addr;
+      assign ram_rd_data[bank][slot] =
+          u_wst.g_bank[bank].g_pair[slot/2].u_ram.rd_data[(slot%2)*$bits(ib_wgt_t)+:$bits(ib_wgt_t)];
     end
   end
+
+  assign slot_bank = u_wst.rd_sel;
 
   // Gather copies are left out of the write checks. A gather rewrites the
   // word just read for beams already in the target bank and fills it for the
@@ -445,7 +454,7 @@ module ib_commit_fv
   // land in the tracked word of that bank until the frame reads it.
   logic [MACS-1:0] rd_mine;  // slot read for the tracked beam while it is valid
   logic [MACS-1:0] rd_bank;  // bank whose RAM the slot read
-  logic [MACS-1:0] rd_one_bank;
+  logic [MACS-1:0] rd_enabled;
   logic [MACS-1:0] rd_addr_ok;
   logic rd_any;
   logic rd_first_bank;
@@ -462,8 +471,8 @@ module ib_commit_fv
     rd_first_bank = 1'b0;
     for (int j = MACS - 1; j >= 0; j--) begin
       rd_mine[j] = rd_en && rd_used[j] && rd_beam[j] == beam_q && wst_valid[beam_q];
-      rd_bank[j] = ram_rd_en[1][j];
-      rd_one_bank[j] = ram_rd_en[0][j] != ram_rd_en[1][j];
+      rd_bank[j] = slot_bank[j];
+      rd_enabled[j] = ram_rd_en[rd_bank[j]][j];
       rd_addr_ok[j] = ram_rd_addr[rd_bank[j]][j] == rd_word_q;
       if (rd_mine[j]) begin
         rd_any = 1'b1;
@@ -563,7 +572,7 @@ module ib_commit_fv
 
   always_comb begin
     for (int j = 0; j < MACS; j++) begin
-      rd_wrong[j] = rd_mine[j] && !(rd_one_bank[j] && rd_addr_ok[j] && rd_bank[j] == bank);
+      rd_wrong[j] = rd_mine[j] && !(rd_enabled[j] && rd_addr_ok[j] && rd_bank[j] == bank);
     end
     flip_seen = valid_past_q & wst_valid & (wst_gen ^ gen_past_q);
   end
