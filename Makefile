@@ -59,13 +59,24 @@ PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
 # Known failing (undecided) proofs, listed in doc/known_issues.rst
 PROOFS_KNOWN := refresh_done_bmc324 slv_cover140 refresh_cut_bmc404 slv_walk_prove
 
+# Proofs of PROOFS that finish within FORMAL_BUDGET seconds each on a loaded
+# host run in CI, three at a time, and a run over the budget fails.
+FORMAL_BUDGET := 600
+PROOFS_CI := sgr_cover50 mutant_eq_bmc1 commit_cover24 solve_cover64 refresh_cover208
+
+.PHONY: formal-ci
+
 formal: $(addprefix $(BUILD)/formal/,$(addsuffix /PASS,$(PROOFS)))
 
 formal-known: $(addprefix $(BUILD)/formal/,$(addsuffix /PASS,$(PROOFS_KNOWN)))
 
+formal-ci:
+	$(MAKE) -j3 FORMAL_TIMEOUT=$(FORMAL_BUDGET) \
+	  $(addprefix $(BUILD)/formal/,$(addsuffix /PASS,$(PROOFS_CI)))
+
 $(BUILD)/formal/%/PASS: formal/%.sby $(wildcard formal/*_fv.sv) $(TOP_F)
 	mkdir -p $(BUILD)/formal
-	cd formal && sby -f -d $(abspath $(BUILD))/formal/$* $*.sby
+	cd formal && $(if $(FORMAL_TIMEOUT),timeout -k 30 $(FORMAL_TIMEOUT) )sby -f -d $(abspath $(BUILD))/formal/$* $*.sby
 
 # ELABORATION
 elab:
