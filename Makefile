@@ -10,7 +10,7 @@ export TMPDIR := /tmp
 
 all: ci
 
-ci: lint test model-test elab mutants formal
+ci: lint test coverage model-test elab mutants formal-ci
 
 venv: $(PYTHON)
 
