@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test regress sweep elab model-test study study-sgr study-slv study-loop mutants formal formal-known coverage clean
+.PHONY: all ci venv lint test regress sweep elab model-test study study-sgr study-slv study-loop mutants mutants-all formal formal-known coverage clean
 
 all: ci
 
@@ -43,6 +43,10 @@ coverage: test
 
 mutants: $(PYTHON)
 	$(PYTHON) dv/mutants.py run --python $(PYTHON) --build $(BUILD)/mutants
+
+# Every row of the table, not only the CI share
+mutants-all: $(PYTHON)
+	$(PYTHON) dv/mutants.py run --all --python $(PYTHON) --build $(BUILD)/mutants
 
 study: $(PYTHON)
 	$(PYTHON) dv/model/study.py --cache $(BUILD)/study

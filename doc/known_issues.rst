@@ -16,31 +16,24 @@ Features not built
      - Reason
    * - Loading rows entered at their pivot visit
      - Loading rows stream through every visit of the chain, including the
-       ones they leave unchanged. Entering at the pivot would cut the loading
-       share of a refresh by about half (the architecture's estimate of 9,500
-       clocks of array time). The refresh target is met without it, with 5%
-       to spare.
+       ones they leave unchanged. The refresh target is met without it
+       (19,067 clocks against 20,000 in ``top_refresh_target``), so the
+       margin is now 5%.
    * - Progress proof of a whole refresh and of a scan
-     - The solver's rows have a bounded proof at N <= 4 (``solve_retire_bmc72``:
-       a retire at least every 64 clocks while rows are in flight, so every
-       row within 512 clocks). The sequencer around them, with scans and a
-       refresh that preempts a scan, has a bounded proof of its step and wait
-       gaps over the first 48 clocks only (``slv_gap_bmc48``), which is
-       shorter than one refresh. The whole-refresh bound
-       (``refresh_done_bmc324``, done within 320 clocks at N = 2, K = 16, one
-       beam) and the cover of a finished refresh and scan (``slv_cover140``)
-       were still undecided after 21 and 7 minutes and are failures until a
-       run completes. Unbounded runs with ``abc pdr`` on the solver before the
-       scan did not converge within 20 minutes. On a model with its data cut,
-       a refresh is covered (``refresh_cover208``), but the bound is still
-       undecided with ``abc bmc3`` at 400 clocks (``refresh_cut_bmc404``), and
-       neither ``abc pdr`` nor k-induction proved the step and wait gaps
-       (``slv_walk_prove``). The induction fails on unreachable states of the
-       harness counters, which still need invariants. These are two attempts
-       at the proof. The undecided proofs run with ``make formal-known`` and
-       fail there, and every refresh and scan in simulation ends within its
-       test's clock limit (``slv_time``, ``slv_scan_time_*``,
-       ``top_refresh_target``, ``top_scan_*``).
+     - The solver's rows had a bounded proof at N <= 4 before the PE was split
+       (``solve_retire_bmc72``). On the split and re-timed PE it is undecided:
+       ``abc bmc3`` reached step 53 of 72, ``abc pdr`` proved 1 of about 12
+       assertions in 9 minutes, and each step takes about 1.3 times longer
+       than the one before. The data inputs are already tied off in that
+       harness, so a cut model gains nothing, and k-induction needs helper
+       invariants on the PE's tags and the harness counters. The sequencer has
+       a bounded proof of its step and wait gaps over the first 48 clocks only
+       (``slv_gap_bmc48``). The whole-refresh bound (``refresh_done_bmc324``),
+       the cover of a finished refresh and scan (``slv_cover140``), the cut
+       model's bound (``refresh_cut_bmc404``) and the unbounded gaps
+       (``slv_walk_prove``) are undecided and run under ``make formal-known``.
+       Every refresh and scan in simulation ends within its test's clock
+       limit.
 
 Failing tests
 -------------
@@ -50,21 +43,22 @@ Failing tests
 
    * - Test
      - Reason
-   * - ``top_train_skip``
-     - The scenario expects at least one skipped training frame after a fast
-       change from N = 16, K = 64 to N = 2, K = 16, P = 1, but the array drains
-       in time and nothing is skipped. A refresh under traffic now skips
-       frames (``top_refresh_target_traffic`` counts 20), so the skip path is
-       covered there and by ``trn_release`` and ``trn_hold``.
-   * - ``test_fewer_random_rows_than_elements[3]`` (``make model-test``)
-     - N = 8, K = 16, three random training rows. The loading rows carry u
-       values of the rank-deficient factor in the stream, and in one bin two of
-       them pass the stream range of +-8 X_LOAD (``SGR_X_W``) and saturate. The
-       loaded copy is then 1.8e-3 in norm away from F + sI, and a condition
-       number of 1.6e4 makes the weights miss the float64 solve by 6,372 LSB.
-       The solves themselves agree with a float solve of the loaded copy to
-       0.59 LSB. The scene-based fewer-rows cases and ``top_refresh_few_rows``
-       pass.
+   * - ``top_rand_101``
+     - A scan in a mode that has not trained a row writes one group in the
+       old layout and never ends. With ``TRAIN_EN`` clear across a change from
+       N = 8, K = 16 to N = 6, K = 32, the store keeps the old N and K until
+       the new mode's first row is offered (``ib_sgr``), while control sizes
+       the scan job from the new active mode. The same run also shows tx0 off
+       by 1 to 3 LSB near zero signal around beats 534 to 553, cause unknown.
+       This is a hang, so it blocks a release.
+   * - ``top_rand_1669517862``
+     - A state dump and a scan in a mode that has not trained a row (N = 2,
+       K = 16, M = 6 after N = 4, K = 16) show old, unswept data in the new
+       layout, and the model expects the old state in the dump. The
+       specification does not yet say when the store sweeps if the new mode
+       trains nothing. The rule we intend is that the store sweeps and takes
+       the new N and K once every row of the old mode has retired, whether or
+       not the new mode trains.
 
 Targets not measured or not met
 -------------------------------
@@ -77,133 +71,157 @@ Targets not measured or not met
    * - Training row interval at N = 16 and K = 128
      - Not measurable. K = 128 at N = 16 needs 17,408 state entries and rule 9
        refuses it, so the row interval is measured at K = 16 and K = 64.
-   * - 90% line and branch coverage, with the test plan's cover points
-     - Not measured again since the training core was added. The last figure
-       (99.6% of lines, 89.0% of branches) missed the branch target. There is
-       no test plan with cover points yet. The target is not a CI gate until
-       it is met, because a failing gate would stop every landing.
+   * - Array area (1.3 million cells for the 16 PEs and their glue)
+     - Not met. One PE fell from 166,350 to 131,615 cells
+       (``make synth-ib_sgr_pe``) by structure alone: the u-update delay ring
+       became a shift line, the backward solve's y products use the kappa and
+       kx multipliers, the delay lines shift without enables and the squares
+       use three sub-products. The array is about 2.2 million cells
+       (38,144 outside the PEs, 16 PEs and about 56,500 in the solve queues).
+       The loop study (``make study-loop``) chose an 18-bit PE mantissa, but the
+       RTL keeps 24 bits, because the reciprocal unit's Newton steps, the split
+       PE multipliers and the binary32 packing of the scan are built for 24
+       bits and cannot change through the package alone. d and the trace went
+       from 40 to 38 bits and the stored q exponent from 10 to 8. At an
+       18-bit mantissa the d and q word would fit 64 bits and the state store
+       would take 96 macros instead of 112. This is the first attempt at the
+       budget.
    * - Timing at 480 MHz, slow corner, before placement (``make synth``,
        unit by unit)
-     - The main path meets timing at the unit port budgets, and the
-       feedthroughs between ``ib_bwe`` and ``ib_wst``, from the solver's hold
-       into ``ib_trn`` and ``ib_sgr``, and through the PEs are gone.
-       ``ib_trn`` meets (46 ps, ``make synth-ib_trn``). Not met by ``ib_sgr``
-       (-72 ps, ``make synth-ib_sgr``), where the admission's bin choice
-       searches the offer in the clock it arrives, and by ``ib_sgr_pe``
-       (-854 ps, ``make synth-ib_sgr_pe``), where arithmetic sits between the
-       last register and an output or between an input and the first
-       register. These are the figures of the second attempt (the first gave
-       -704 and -1,179 ps), and the best ``ib_sgr`` run of that attempt gave
-       -33 ps. The remaining paths need the admission's search split over two
-       clocks and the x' subtract moved into the receiving queue. ``ib_slv``
-       was not synthesized. See ``doc/synthesis.rst`` for every unit.
-   * - Whole-block synthesis, layout, fast corner
-     - Not run. The block is about 5.6 million cells and 620 macros, too
-       large for one run here, so ``make synth`` works unit by unit.
+     - Every unit synthesized this round meets: ``ib_sgr`` 386 ps (was -72),
+       ``ib_sgr_pe`` 5 ps (was -854, the worst path is inside the gamma
+       reciprocal), ``ib_slv`` 95 ps (first run -454), ``ib_stg`` 551 ps with
+       its sine table as logic, ``ib_wst`` 511 ps. ``ib_bwe`` was not
+       synthesized again after its front-end change, because the run did not
+       finish on a loaded host, so the new path into its room check is
+       untimed. ``ib_stg`` was not synthesized again after its beam-set
+       shadow (two 3,072-bit flop arrays, 12 macros instead of 15). A full
+       ``make synth`` over every unit was not run.
+   * - Layout (``make pnr``)
+     - ``ib_axw`` and ``ib_ctrl`` close setup and hold after routing with no
+       DRC or antenna violation (``doc/layout.rst``). ``ib_ingress`` was in
+       detailed routing at the end of the session. ``ib_ctn``, ``ib_egress``,
+       ``ib_scn``, ``ib_dmp``, ``ib_wst``, ``ib_stg`` and ``ib_trn`` have not
+       been laid out. ``ib_sgr_pe`` and ``ib_fft`` wait for the array's area.
+       The flow reports the worst slack over WC and BC together, so the
+       setup figures are bounds on the slow corner and the hold figures on the
+       fast corner, not per-corner values. The gate-level test from X has not
+       been run.
+   * - Whole-block synthesis
+     - Not run. The block is about 5 million cells and 590 macros, too large
+       for one run here, so ``make synth`` works unit by unit.
+   * - Mode sweep (``make sweep``)
+     - ``top_sweep_ci`` (28 modes, 27 changes, in CI) and six of the eight
+       parts of ``make sweep`` passed. Parts 7 and 8, about 92 of the 396
+       legal modes, have not been run.
+   * - Mutants of the second campaign (``make mutants-all``)
+     - 220 faults were drawn over every RTL file, one per 100 lines or part of
+       it. CI runs every tenth of them with the first campaign and the rows of
+       this round's fixes. The other 198 have not been run, so the kill
+       figure of the campaign is not known.
 
 CI
 --
 
-Every unit now runs at the top level, so CI should also run ``make formal``
-and ``make coverage``. Neither is in ``.ci/run`` yet. The proofs take well
-over an hour together (``solve_retire_bmc72`` alone took 51 minutes before
-the PE split; after it, two reruns on a loaded host found no failure through
-steps 68 and 70 of 72 but stopped at 48 and 75 minutes, so that proof has
-not been completed on the split PE), and coverage has not been
-measured since the training core was added. Both stay outside CI until they
-fit its time and pass.
+``.ci/run`` runs lint, the tests on the coverage build, the coverage gate,
+the model tests, elaboration, the CI share of the mutants and, beside them,
+the proofs of ``make formal-ci``. A proof joins ``formal-ci`` when it finishes
+within 10 minutes on a loaded host. These stay under ``make formal`` only:
 
-The CI run itself (lint, test, model-test, elab and mutants) took 27 minutes
-18 seconds on a clean clone while a proof ran beside it, over the 20 minutes
-it kept before the scan joined the top level. The new top-level scans account
-for most of the growth (``top_scan_sum_n16`` alone simulates two scans of
-about 187,000 clocks at N = 16, K = 64).
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Last result and run time
+   * - ``sgr_hazard_bmc64``
+     - passes, 34 minutes
+   * - ``sgr_retire_bmc72``
+     - passes, 29 minutes
+   * - ``commit_write_bmc24``
+     - passes, 25 minutes
+   * - ``commit_bank_bmc32``
+     - passes, 10 minutes, at the edge of the budget
+   * - ``conserve_data_bmc36``
+     - not run to the end on this tree (stopped at step 34 of 36 after 8
+       minutes, no failure)
+   * - ``solve_retire_bmc72``
+     - undecided (see above)
+
+``refresh_cover208`` is reached at step 207 of 208, so one more clock of
+solver latency fails it, and ``slv_gap_bmc48`` took 9 minutes 23 seconds
+against the 10-minute budget.
 
 Weaknesses
 ----------
 
-- When control releases a dump hold and a refresh is already latched, the
-  solver lets the training hold fall for at least one clock before the
-  refresh raises it again, so a frame selected after that refresh's boundary
-  can start to train before the refresh takes the array. The refresh then
-  solves on one frame more than the boundary rule gives. No test combines a
-  state dump with a refresh boundary.
+- A refresh latched while a stopped scan drains (solver state ``ST_STOP``)
+  drops the training hold for one clock before it takes the array. No test
+  covers it.
 - A scan holds the array for a whole group of 16 bins (about 47,000 clocks
   at N = 16, K = 64, 256 directions), so training at its legal maximum rate
   gets two frames between groups and skips the rest (27 skipped frames in
   ``top_scan_train_max``). A state dump holds it for up to about 212,000
   clocks.
-
 - Backward solve rows queue up in a chain at N = 4: in the solver proof's
   covers they are admitted one per 6 clocks but retire about one per 11, so
-  all eight row tags fill. The refresh target still holds (``slv_time``,
-  ``top_refresh_target``); PE 0's one-visit backward queue is the likely limit.
-- One PE of the training array is about 167,000 cells, so the array is about
-  2.7 million of the block's 5.6 million cells. It has not been taken apart
-  for area since the solver modes were added, and a chip team would not take
-  the block at this size.
-- The conservation proof is bounded (depth 48 for order, 36 for data), at K = 16
-  and N <= 8, with one generation change, no soft reset and no table traffic.
-  The data proof checks lanes 0 and 3; lanes 1 and 2 are taken to behave alike.
-  Calibration arithmetic is cut from the proof and RAMs start at zero.
-- The commit proofs run at K = 16, N <= 3 and M <= 2 of the reduced build, with
-  the RAM data cut and gather copies left out of the write checks. They found
-  a commit that met a prepared mode change flipping at an old-mode frame,
-  which is fixed.
-- Two cases of the weight store were seen while building the commit proof
-  and are not covered by any test: an engine frame pulse with a mode change in
-  the same clock as the datapath clear is ignored by the store but not by the
-  engine, and a PREPARE accepted before the engine's first frame is undone in
-  the store by that frame's mode-change flag while control stays prepared.
-- The reference model does not model a soft reset under traffic, the timing of
-  the effective freeze and override masks, or egress drops. The top-level reset
-  and overflow tests check those by the testbench's own rules, and the reset
-  tests use scenarios without mode changes in the run.
+  all eight row tags fill. The refresh target still holds.
+- ``ib_sgr_pe`` meets timing with 5 ps to spare, on the unchanged remainder
+  multiply of the gamma reciprocal.
+- The engine's input queue is sized from a bound of 172 of its 256 beats
+  (``bwe_change_burst`` measures 171), which assumes that the corner turn
+  delays a new mode's first frame by at most 192 clocks. At modes where
+  2 N M = 32 P the backlog stays until the mode ends.
+- The weight-store races at a soft reset and at a PREPARE before the engine's
+  first frame are fixed and their unit tests (``wst_clear_change``,
+  ``wst_first_frame``, ``ctrl_first_new``) fail without the fix. The
+  top-level tests of the same sequences (``top_srst_race``,
+  ``top_prepare_first*``) and of a dump that ends with a boundary latched
+  (``top_dump_boundary``) pass with and without the fixes, so they do not
+  show those faults at the ports.
+- A WCOMMIT written after a PREPARE but before control passes the prepare to
+  the weight store (at most a few frames, while weight writes are refused) is
+  dropped.
+- The random regression does not yet draw a soft or hard reset in runs with
+  pauses or several modes, a mode change during a refresh, weight dumps
+  across a mode change, scans under training, periodic scans, busy state
+  reads, refreshes under traffic in runs of several modes, or the reduced
+  build.
+- The conservation proof is bounded (depth 48 for order, 36 for data), at
+  K = 16 and N <= 8, with one generation change, no soft reset and no table
+  traffic. The data proof checks lanes 0 and 3; lanes 1 and 2 are taken to
+  behave alike. Calibration arithmetic is cut from the proof and RAMs start
+  at zero.
+- The commit proofs run at K = 16, N <= 3 and M <= 2 of the reduced build,
+  with the RAM data cut and gather copies left out of the write checks. They
+  do not try a PREPARE before the engine's first frame. Since two slots share
+  a RAM, the check that a slot's RAM reads one bank only is gone, because a
+  shared RAM may read both banks for neighbouring slots.
+- The reference model does not model a soft reset under traffic, the timing
+  of the effective freeze and override masks, or egress drops. The top-level
+  reset and overflow tests check those by the testbench's own rules.
 - Training skips are timing, so the top-level tests that can skip read
-  ``TRAIN_SKIP_CNT`` from the block and let the model choose the skipped frames
-  from that count. Only the count comes from the block, never the state. The
-  end of a mode change at egress is timing too, and the model refuses to
-  write a scenario whose boundary could fall near it.
-- The array and store widths carry more margin than the wordlength study
-  needs: 4 bits on the stream, 8 on u, 14 on d and the trace, and 18 or more on
-  the PE float mantissa (``doc/wordlength.rst``). A first try at narrower
-  widths broke the unit testbenches, which assume the present widths, so the
-  widths stay until both are made generic. Each instance carries 112 state
-  macros, and narrower d words would halve the d banks.
-- The weight banks use 32 of the 64 bits of each of their 64 macros, because
-  every slot has a RAM of its own so that a single weight can be written
-  without a mask. A masked write port on ``ib_ram_1r1w`` would let two slots
-  share a macro and save 32 macros per block.
-- With M = 1 and N = 11 (K = 64, 128) or N = 13 to 15, an engine word spans
-  about two bins, so it waits for a pair that nearly fills the 64-sample ring
-  and the engine input queue can lose a beat now and then. A cycle model of
-  the engine's front end shows this; no test covers these modes yet. Doubling
-  the sample ring to 128 samples clears every legal mode in that model.
-- After a mode change the corner turn can send small frames back to back, and
-  the engine's 64-beat input queue is sized for one frame. This has not been
-  bounded.
+  ``TRAIN_SKIP_CNT`` from the block and let the model choose the skipped
+  frames from that count. The end of a mode change at egress is timing too,
+  and the model refuses to write a scenario whose boundary could fall near
+  it.
 - The state table can only be read while the array is idle, so software must
   clear ``CTRL.TRAIN_EN`` and wait for ``STATUS.TRAIN_BUSY`` to fall.
-- Yosys reads each of the four copies of the steering generator's sine table
-  as a 14,336-bit memory, which the flow's 4,096-bit memory limit refuses.
-  The synthesis of ``ib_stg`` in ``doc/architecture.rst`` was run with
-  ``SYNTH_MEMORY_MAX_BITS=16384`` on the command line, and ``ib_stg`` is not in
-  the default unit list of ``make synth``. The table must be written so that
-  it maps to logic before the block can be laid out.
-- The delay table is not double-buffered, so it cannot be written while a
-  refresh runs, and a host access waits while the solver reads it.
-- Mutants M42 and M44 of the array are equivalent. Each is proved for every
-  input value of its changed line by ``formal/mutant_eq_bmc1.sby``, which
-  restates the line and its widths. An eqy run over ``ib_sgr_rcp`` did not
-  finish in 10 minutes and none was tried over ``ib_sgr_pe``.
-- In the reduced-size build the MODE0 fields and the table address fields are
-  narrower, so an out-of-range N or M can wrap to a legal value, and the table
-  address layout differs from the full-size register map. The reduced build
-  is for layout only.
+- Scan-direction rows of the delay table are refused while a refresh or scan
+  runs. Beam-set rows go to a shadow that each refresh copies at its start.
+- Mutant M42 of the array is equivalent, proved for every input value of its
+  changed line by ``formal/mutant_eq_bmc1.sby``. The line of M44, the other
+  proved one, is gone after the PE re-timing, so M44 left the table, and
+  ``mutant_eq_bmc1`` still restates its old line. The mutant of the macro
+  write mask (``ib_ram_1r1w_macro``) is killed by ``make synth-ram-check``,
+  which the mutant runner cannot apply, so it is not in the table.
+- In the reduced build the table address layout differs from the full-size
+  register map.
 - The analysis history is 1 Mbit (16 x 512 samples per lane), about twice the
   plan, needed for no loss across mode changes at full rate.
-- Round half up biases every forward FFT bin by about half an LSB, so a forward
-  and inverse pair is off by up to 81 LSB of 2^-18 at K = 128. The
+- Round half up biases every forward FFT bin by about half an LSB, so a
+  forward and inverse pair is off by up to 81 LSB of 2^-18 at K = 128. The
   reconstruction target holds with 12 dB to spare.
-- The corner turn cannot stall its source; traffic outside the unit rules would
-  overwrite unread data and only its checker would report it.
+- The corner turn cannot stall its source; traffic outside the unit rules
+  would overwrite unread data and only its checker would report it.
+- The register-file macros have one Liberty view with 50 ps of hold at both
+  corners, so inputs into them sit near zero hold slack after layout.

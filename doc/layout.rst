@@ -136,6 +136,18 @@ at the commit given. Slack and TNS are in ps, WNS first.
      - 0
      - 0
      - 2026-12-21, ``7b1d0aa``
+   * - ``ib_ingress``
+     - 7,065
+     - 0
+     - 985
+     - 42.6%
+     - 271 / 0 (WC)
+     - 27 / 0 (BC)
+     - 275 / 0 (WC)
+     - 27 / 0 (BC)
+     - 0
+     - 0
+     - 2026-12-21, ``f40589a``
 
 ``ib_axw`` took three runs. In the first (``5e61653``) the port delays were
 still counted from the clock port, every input into the register file and
@@ -158,21 +170,17 @@ Units not laid out
    * - Unit
      - Cells (synthesis)
      - Reason
-   * - ``ib_ingress``
-     - 6,432
-     - Still routing when these notes were written. After clock tree
-       synthesis it had 271 ps of setup and 27 ps of hold slack.
    * - ``ib_ctn``
      - 8,700
-     - Still running when these notes were written.
+     - Stopped in global routing to free the host for the session's checks.
    * - ``ib_egress``, ``ib_scn``, ``ib_dmp``, ``ib_wst``
-     - 8,750, 8,815, 9,403, 21,019
-     - Queued behind the runs above, in this order, on the same copy.
+     - 8,750, 8,815, 9,403, 16,729
+     - Not started. They were queued behind the runs above and the queue was
+       stopped at the end of the session.
    * - ``ib_stg``
-     - 24,564
-     - Left for a later session. Its sine table is being rewritten, and as it
-       stands Yosys reads each copy of the table as a memory over the flow's
-       4,096-bit limit, so synthesis needs ``SYNTH_MEMORY_MAX_BITS=16384``.
+     - 21,630
+     - Not started. The copy the runs used predates the sine table written as
+       logic, which it needs under the flow's 4,096-bit memory limit.
    * - ``ib_trn``
      - 53,997
      - Not run for lack of time. At about 30,000 cells an hour it needs
@@ -181,7 +189,7 @@ Units not laid out
      - 37,863
      - A layout needs the 16 PEs, which are not black boxes to the router.
    * - ``ib_sgr_pe`` (one of 16)
-     - 166,350
+     - 131,615
      - Over about 60,000 cells. Follows once the training array's area
        work lands.
    * - ``ib_fft`` (one of 4)
@@ -207,10 +215,11 @@ Units not laid out
      - 457,600
      - Over about 60,000 cells.
    * - ``ib_slv``
-     - not synthesized
-     - No netlist yet.
+     - 59,209
+     - Not started. It sits at the size limit and the array it drives is not
+       laid out.
    * - ``ib_top``
-     - about 5.6 million
+     - about 5 million
      - The whole block, far over one run.
 
 A run of about 60,000 cells takes 18 GB of the build host's 24 GB, which

@@ -9,14 +9,15 @@ with the model. Unit testbenches under ``dv/unit`` cover the units that are
 hard to reach from the ports. Tests are listed in ``dv/**/manifest.toml``, the
 checkers are in ``rtl/chk`` and the proofs in ``formal``.
 
-``make coverage`` builds every test with line, branch and user coverage
-(``dv/run.py --coverage``), runs the whole suite into ``build/coverage``,
-merges the coverage data with ``verilator_coverage`` and writes line and
-branch coverage of the RTL and the hit count of every cover bin to
-``build/coverage/coverage_report.txt``. It fails when coverage is below 90%
-of lines or branches, when a test of the manifests or a module of
-``rtl/ib_top.f`` has no data, or when a bin that no test hits has no reason.
-CI runs it after the other checks.
+``make test`` builds every test with line, branch and user coverage
+(``dv/run.py --coverage``), so the suite that CI runs is the instrumented one.
+``make coverage`` then merges the coverage data of ``build/tests`` with
+``verilator_coverage`` and writes line and branch coverage of the RTL and the
+hit count of every cover bin to ``build/tests/coverage_report.txt``. It fails
+when coverage is below 90% of lines or branches, when a test of the manifests
+or a module of ``rtl/ib_top.f`` has no data, or when a bin that no test hits
+has no reason. A known failing test that stops before it writes its data is
+listed and does not fail the report. CI runs it right after the tests.
 
 The instrumented build stays separate from ``make test`` because of its
 cost. Verilator puts all 25,312 coverage points of ``tb_top`` into one

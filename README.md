@@ -62,23 +62,28 @@ clocked near 480 MHz on ASAP7.
 ## Use
 
 ```
-make lint test model-test elab mutants
+make lint test coverage model-test elab mutants
+make formal-ci
 ```
 
-This is the command CI runs. `lint` runs Verilator -Wall and slang on
-`rtl/ib_top.f` (and Verilator again with the checkers of `rtl/ib_chk.f`),
-`test` builds and runs every self-checking test listed in `dv/**/manifest.toml`,
+These are the commands CI runs, the second beside the first. `lint` runs
+Verilator -Wall and slang on `rtl/ib_top.f` (and Verilator again with the
+checkers of `rtl/ib_chk.f`), `test` builds every self-checking test listed in
+`dv/**/manifest.toml` with line, branch and cover-bin coverage and runs it,
+`coverage` merges that data and fails below 90% of lines or branches,
 `model-test` runs the reference model's own checks against NumPy, `elab` has
 Yosys read the whole design and check it for latches, loops and bad drivers,
-and `mutants` runs the deliberate faults of `dv/mutants.tsv` against their
-tests. `make formal` (the SymbiYosys proofs), `make formal-known` (the
-undecided proofs of `doc/known_issues.rst`), `make coverage`, `make study`,
-`make study-sgr`, `make study-slv` and `make synth` run outside CI. Every
-unit now runs at the top level, but `formal` and `coverage` have not yet
-joined CI (see `doc/known_issues.rst`). A reduced-size build for layout is selected with
+`mutants` runs the CI share of the deliberate faults of `dv/mutants.tsv`
+against their tests, and `formal-ci` runs the SymbiYosys proofs that finish
+within 10 minutes. Outside CI, `make formal` runs every proof, `make
+formal-known` the undecided ones of `doc/known_issues.rst`, `make mutants-all`
+every mutant, `make sweep` the mode sweep, `make regress COUNT=n` n new random
+seeds, `make study`, `make study-sgr`, `make study-slv` and `make study-loop`
+the wordlength studies, `make synth` unit synthesis and `make pnr UNIT=<unit>`
+the layout of one unit. A reduced-size build for layout is selected with
 `+define+IB_REDUCED` (8 elements, 32 bins, 4 beams); the product build is the
-full-size one. The Python tools run from a venv that `make`
-creates with NumPy, SciPy and pytest.
+full-size one. The Python tools run from a venv that `make` creates with
+NumPy, SciPy and pytest.
 
 ## Layout
 
@@ -90,8 +95,8 @@ creates with NumPy, SciPy and pytest.
 | dv/model/ | Bit-exact Python reference model, prototype design, vector writer, wordlength study |
 | dv/tests/cases/ | Scenarios and prototypes written by the project |
 | formal/ | SymbiYosys proofs |
-| doc/ | Specification (`interface.rst`, `architecture.rst`), design review, wordlength study, synthesis, known issues |
-| syn/ | Elaboration, synthesis and timing scripts, SDC |
+| doc/ | Specification (`interface.rst`, `architecture.rst`), design review, verification plan, wordlength study, synthesis, layout, known issues |
+| syn/ | Elaboration, synthesis, timing and layout scripts, flow config, SDC |
 | sw/ | C register header |
 
 ## Measured results
