@@ -91,11 +91,13 @@ def attempt(entry, python, build_root):
         sim = [os.path.join(obj, "sim"), "+verilator+rand+reset+2",
                "+verilator+coverage+file+" + os.path.join(build, "coverage.dat"),
                "+build=" + build] + [expand(arg, build) for arg in entry.get("plusargs", [])]
+        # The coverage counters slow every test, so its wall-clock guard doubles.
+        limit = entry.get("timeout", 600) * (2 if COVERAGE else 1)
         try:
             log.write("$ " + " ".join(sim) + "\n")
             log.flush()
             result = subprocess.run(sim, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                    cwd=build, timeout=entry.get("timeout", 600), text=True)
+                                    cwd=build, timeout=limit, text=True)
         except subprocess.TimeoutExpired:
             return entry, "FAIL (wall-clock time-out)"
         log.write(result.stdout)
