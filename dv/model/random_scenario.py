@@ -338,7 +338,7 @@ class Draw:
             for frame in sorted(rng.sample(waits, min(len(waits), rng.randint(1, 3)))):
                 delays.append({"frame": frame, "row": rng.randrange(im.BEAM_MAX), "element": rng.randrange(im.ELEM_MAX),
                                "value": rng.randrange(-(1 << 17), 1 << 17)})
-            self.spec["delay_writes"] = delays
+            self.spec["delay_pokes"] = delays
             self.notes.append(f"{len(delays)} steering delay writes after refreshes")
         if masks:
             self.spec["mask_at"] = masks
@@ -650,15 +650,15 @@ def draw(rng):
 
 class RandomScenario(vectors.Scenario):
     """The vector writer's scenario with delay table writes at pauses between refreshes
-    (delay_writes: frame, row, element, value)."""
+    (delay_pokes: frame, row, element, value)."""
 
     def refresh_pauses(self):
-        return super().refresh_pauses() | {item["frame"] for item in self.spec.get("delay_writes", [])}
+        return super().refresh_pauses() | {item["frame"] for item in self.spec.get("delay_pokes", [])}
 
     def refresh_steps(self, frame, local, seg, mode):
         super().refresh_steps(frame, local, seg, mode)
         host = self.host
-        for item in self.spec.get("delay_writes", []):
+        for item in self.spec.get("delay_pokes", []):
             if item["frame"] != frame:
                 continue
             host.w(im.TBL_SEL, im.TBL_DELAY)

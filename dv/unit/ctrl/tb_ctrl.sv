@@ -1559,7 +1559,8 @@ module tb_ctrl;
     wr(A_WCOMMIT, 32'h01);
     poll(A_WSTATUS, 32'h0000_0100, 32'h0001_01FF);
 
-    // A stamped commit in flight keeps LAYOUT_READY low after PREPARE
+    // A stamped commit in flight keeps LAYOUT_READY low after PREPARE, and
+    // the store is not prepared until the stamped frame has reached it
     layout_delay = 1;
     acks = commit_acks;
     wr(A_WCOMMIT, 32'h02);
@@ -1567,7 +1568,7 @@ module tb_ctrl;
     stamps = seen_pulses;
     command(CMD_PREPARE, 4'd0);
     rd_check(A_STATUS, 0, ST_LAYOUT_READY);
-    check("store reports ready", 32'(wst_ctrl_layout_ready), 1);
+    check("store prepare held", 32'(wst_ctrl_layout_ready), 0);
     poll(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY);
     check("ready after the stamped commit", seen_pulses, stamps + 1);
 
