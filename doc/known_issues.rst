@@ -181,6 +181,11 @@ Weaknesses
 - A WCOMMIT written after a PREPARE but before control passes the prepare to
   the weight store (at most a few frames, while weight writes are refused) is
   dropped.
+- The bins of ``cg_mode_change`` and ``cg_mode_cmd`` that count a mode
+  change under traffic or a PREPARE followed by COMMIT are unhit although
+  tests do both, so the sampling of those covergroups is wrong. The
+  covergroups were first run this round and have not been checked bin by bin
+  against the tests.
 - The random regression does not yet draw a soft or hard reset in runs with
   pauses or several modes, a mode change during a refresh, weight dumps
   across a mode change, scans under training, periodic scans, busy state

@@ -127,13 +127,15 @@ reasons in ``dv/coverage_waivers.tsv``, which also gives the reason for every
 cover bin that no test can hit. It holds no line or branch exclusion yet,
 because none can be judged before a whole-suite run.
 
-No whole-suite coverage run has completed yet, so there is no figure for the
-gate and ``make coverage`` fails in CI until one passes. The one partial
-measurement (``dv/coverage.py`` over the unit tests that had finished, with
-no top-level test) found 94.5% of lines (2,494 of 2,640) and 96.5% of
-branches (1,384 of 1,434) in the 29 modules that 14 unit tests reach. It
-says nothing about the gate, because the other modules have no data. The last figure measured before
-the training core was added was 99.6% of lines and 89.0% of branches.
+The first whole-suite run on the coverage build (the CI suite of
+``make test``, 211 tests with data) gave 99.4% of lines (5,408 of 5,441) and
+99.3% of branches (6,582 of 6,627) against the gate of 90%
+(``make coverage``). Three files carry no line or branch point at all,
+because they hold only instances and continuous assignments (``ib_afb``,
+``ib_top`` and the generated ``ib_stg_table``), and are excluded for that
+reason. The missed lines sit in ``ib_bwe_sum``, ``ib_ctrl``,
+``ib_ctrl_job``, ``ib_ctrl_regs`` and ``ib_ctrl_scan`` and are listed in the
+report.
 
 Test plan
 ---------
@@ -400,9 +402,8 @@ Registers, resets and interrupts
 Bins no test hits
 -----------------
 
-The hit counts of the bins are not known yet, because no top-level test has
-run with the covergroups compiled in. The bins below can never be hit, and
-``dv/coverage_waivers.tsv`` carries their reasons.
+The same run hit 461 of the 765 cover bins. The bins below can never be
+hit, and ``dv/coverage_waivers.tsv`` carries their reasons.
 
 - ``cg_mode.x_n_p``: every pair with P < ceil(N/4), which rule 6 refuses
   (for example N = 5 with P = 1).
@@ -411,8 +412,12 @@ run with the covergroups compiled in. The bins below can never be hit, and
 - ``cg_apb_error.x_cause_dir``: reads refused for a pstrb, prepared-mode,
   START, STATE or base cause, which only writes can have.
 
-From the test plan we expect no hit, for lack of a top-level test, on the
-mode change during a weight dump or a state dump, the state dump during a
-scan or a refresh, scheduled scans and the saturated main path. Each of
-them needs a top-level test, and each miss will be listed here with the
-first measured report.
+The other 274 unhit bins are listed in the same file with the reason they
+were missed. Most are crosses of N, K, M and P that only ``make sweep``
+reaches outside CI, beams 2 to 7 frozen or overridden during a refresh, the
+job overlaps with a weight dump, soft resets during a dump, saturation of
+the block exponent and the trace, and three or four AXI bursts outstanding.
+The bins of ``cg_mode_change`` and ``cg_mode_cmd`` that count a change under
+traffic or a PREPARE followed by COMMIT are unhit although tests do both,
+so the sampling of those two covergroups is wrong and must be fixed before
+their figures mean anything.

@@ -131,10 +131,11 @@ NumPy, SciPy and pytest.
 | Timing at 480 MHz, slow corner, unit port budgets, before placement | no negative slack | every unit synthesized this round meets (`ib_sgr_pe` 5 ps, `ib_sgr` 386 ps, `ib_slv` 95 ps, `ib_stg` 551 ps, `ib_wst` 511 ps); `ib_bwe` not run again after its front-end change | `make synth-<unit>` |
 | Training array area, 16 PEs and glue | 1.3 million cells | about 2.2 million (131,615 cells a PE) | `make synth-ib_sgr_pe`, `make synth-ib_sgr` |
 | Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met | `ib_axw` 505 / 12 ps, `ib_ctrl` 298 / 21 ps, `ib_ingress` 275 / 27 ps, 0 DRC and 0 antenna each; other units not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
-| Line and branch coverage of the RTL over all tests | 90% each | 99.6% lines, 89.0% branches (missed) | `make coverage` |
+| Line and branch coverage of the RTL over the CI suite | 90% each | 99.4% lines, 99.3% branches; 461 of 765 cover bins hit, every unhit bin listed with its reason | `make coverage` |
 
-The coverage figure predates the training core and was not measured again. Synthesis and timing are
-reported in `doc/synthesis.rst`.
+Synthesis and timing are reported in `doc/synthesis.rst`, layout in
+`doc/layout.rst`, the test plan and coverage in `doc/verification.rst`, and
+every open item in `doc/known_issues.rst`.
 
 ## Tools
 
