@@ -45,7 +45,9 @@ clocked near 480 MHz on ASAP7.
   relative to its trace, solves the MVDR weights of every beam that is neither
   frozen nor overridden on the same PEs, and commits them hitlessly at a frame
   sync. A steering generator forms exp(-j 2 pi f tau) for arbitrary geometry
-  from a delay table of 8 beam sets and 256 scan directions.
+  from a delay table of 8 beam sets and 256 scan directions. Beam-set delays
+  go to a shadow that each refresh takes at its start, so the host can write
+  them at any time.
 - Capon spectrum scan over up to 256 directions of the delay table, per bin
   or summed across bins, from the loaded working copies on the same array
   (P = 2^e_k / s in IEEE-754 binary32). Scans start from the host or every
@@ -112,9 +114,9 @@ NumPy, SciPy and pytest.
 | Training row interval, N = 16 | one row per 12 clocks | 10.9 clocks per row at K = 16 and 11.0 at K = 64 in the array testbench; 8.7 and 10.6 clocks per row while draining at the top level, with no skipped frame at R P = 2 T_row (K = 128 is refused at N = 16 by rule 9) | `make test` (`sgr_rate`, `top_train_rate_k16`, `top_train_rate_k64`) |
 | Trained state against the bit-exact model, N = 16 K = 64, N = 2 K = 128, N = 5 K = 16 and corner cases | bit-exact | bit-exact | `make test` (`top_train_*`, `sgr_*`) |
 | SINR loss of weights solved in float64 from the trained fixed-point factor, two interferers at 50 dB INR | within 0.5 dB | 0.04 dB | `make study-sgr` |
-| Mutants killed | 30, at most 2 waived | 60 of 63 killed, 1 waived and 2 proved equivalent (rows of rewritten lines left the table and were redrawn) | `make mutants`, `make formal` |
-| Stream conservation, calibration through corner turn | proved | bounded proofs pass at depth 48 (order) and 36 (data) | `make formal` |
-| No row hazard in the bin interleave; every admitted row retires within 48 clocks (N <= 4, two PEs a chain) | proved | bounded proofs pass at depth 64 (hazard) and 72 (retire bound) | `make formal` |
+| Mutants killed | 30, at most 2 waived; every mutant of the second campaign killed or proved equivalent | first campaign 60 killed, 1 waived, 1 proved equivalent (M44 left the table when the PE re-timing removed its line); 17 rows of this round's fixes killed; second campaign of 220 faults over every RTL file: the 22 of its CI share killed, 198 not yet run | `make mutants`, `make mutants-all`, `make formal` (`mutant_eq_bmc1`) |
+| Stream conservation, calibration through corner turn | proved | bounded proofs pass at depth 48 (order, in CI); the data proof at depth 36 passed before this round and reached step 34 without failure on this tree | `make formal-ci` (`conserve_order_bmc48`), `make formal` (`conserve_data_bmc36`) |
+| No row hazard in the bin interleave; every admitted row retires within 48 clocks (N <= 4, two PEs a chain) | proved | bounded proofs pass at depth 64 (hazard, 34 minutes) and 72 (retire bound, 29 minutes) on the re-timed array | `make formal` (`sgr_hazard_bmc64`, `sgr_retire_bmc72`) |
 | Weight refresh, N = 16 K = 64 M = 4, a training frame in progress at the boundary | last weight within 20,000 clocks of the update boundary | 19,067 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,785), also under traffic | `make test` (`top_refresh_target`, `top_refresh_target_traffic`) |
 | Output SINR with adapted weights against float64 MVDR weights from the same snapshots, two interferers at 50 dB INR | within 0.5 dB | 5.14 dB against 5.20 dB (0.06 dB) on the output samples, N = 8 K = 32; 0.13 dB at worst over the model's grid | `make test` (`top_refresh_sinr`), `make study-slv` |
 | Residual interference against float64 | within 1 dB | 0.06 dB at N/K = 16/16 on the output samples after the width change (2/128, 4/64 and 8/32 gave 0.00, 0.00 and 0.05 dB before it); 0.31 dB at worst over N in {2, 4, 8, 16} and every K in the model (N = 16, K = 128 is refused by rule 9) | `make test` (`top_refresh_residual_*`), `make study-slv` |
@@ -122,8 +124,8 @@ NumPy, SciPy and pytest.
 | Solved weights against the bit-exact model | bit-exact | bit-exact at N = 5, 16 and an all-zero factor, and at the top level with fewer random training rows than N at N = 8 (3 rows) and N = 16 (5 rows) | `make test` (`slv_exact_*`, `top_refresh_random_rows_*`) |
 | Steering generator against float64 | stated bounds 1.27e-5 rad and 1.39e-5 | 1.19e-5 rad phase and 1.32e-5 magnitude error at worst | `make test` (`stg_accuracy`) |
 | Solver rows (loading, frozen, backward) progress on the array, N <= 4, two PEs a chain | proved | not met on the re-timed PE: undecided at step 53 of 72 (it passed before the PE was split) | `make formal` (`solve_retire_bmc72`) |
-| Solver sequencer progress (refresh, scan, refresh preempting a scan), N = 2, K = 16, one beam, abstract array | every scheduled job finishes within a stated bound | not met: step, wait and event gaps hold over the first 48 clocks and a refresh is covered on a model with its data cut; the whole-refresh bound (`refresh_done_bmc324`, `refresh_cut_bmc404`) and the unbounded gaps (`slv_walk_prove`) are undecided | `make formal` (`slv_gap_bmc48`, `refresh_cover208`), `make formal-known` |
-| Atomic weight commit: one bank per beam and frame, no write into a bank a frame may read, locks, flips only at commit frames | proved | bounded proofs pass at depth 24 to 32 at reduced size | `make formal` (`commit_*`) |
+| Solver sequencer progress (refresh, scan, refresh preempting a scan), N = 2, K = 16, one beam, abstract array | every scheduled job finishes within a stated bound | not met: step, wait and event gaps hold over the first 48 clocks and a refresh is covered on a model with its data cut; the whole-refresh bound (`refresh_done_bmc324`, `refresh_cut_bmc404`) and the unbounded gaps (`slv_walk_prove`) are undecided | `make formal-ci` (`slv_gap_bmc48`, `refresh_cover208`), `make formal-known` |
+| Atomic weight commit: one bank per beam and frame, no write into a bank a frame may read, locks, flips only at commit frames | proved | bounded proofs pass at depth 24 to 32 at reduced size, with two slots a RAM | `make formal-ci` (`commit_lock_bmc32`, `commit_flip_bmc32`, `commit_cover24`), `make formal` (`commit_bank_bmc32`, `commit_write_bmc24`) |
 | Capon peaks of the block's spectrum read from memory against the float64 spectrum of the same snapshots (four-element line array, sources at 60 and 120 degrees, 10 dB SNR, 120 snapshots, 181 directions) | within one grid step | 60 and 120 degrees against 60 and 120 (0 steps) | `make test` (`top_scan_thesis`) |
 | Scan results against the bit-exact model, N = 16 K = 64, 256 directions, per bin and summed | bit-exact | bit-exact; 187,376 clocks per bin and 187,685 summed (`SCAN_CYCLES`) | `make test` (`top_scan_bins_n16`, `top_scan_sum_n16`) |
 | Weight refresh with a scan running at the boundary, N = 16 K = 64 M = 4 | last weight within 20,000 clocks of the update boundary | 18,327 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,045), scan results bit-exact after it | `make test` (`top_scan_refresh`) |
