@@ -75,8 +75,9 @@ PROOFS_KNOWN := refresh_done_bmc324 slv_cover140 refresh_cut_bmc404 slv_walk_pro
 # Proofs of PROOFS that finish within FORMAL_BUDGET seconds each on a loaded
 # host run in CI, three at a time, and a run over the budget fails.
 FORMAL_BUDGET := 600
-PROOFS_CI := conserve_order_bmc48 conserve_cover48 sgr_cover50 mutant_eq_bmc1 \
-  commit_lock_bmc32 commit_flip_bmc32 commit_cover24 solve_cover64 slv_gap_bmc48 refresh_cover208
+# Longest first, so the last proofs to start are the short ones.
+PROOFS_CI := refresh_cover208 solve_cover64 conserve_order_bmc48 commit_lock_bmc32 \
+  sgr_cover50 slv_gap_bmc48 commit_flip_bmc32 conserve_cover48 commit_cover24 mutant_eq_bmc1
 
 .PHONY: formal-ci
 

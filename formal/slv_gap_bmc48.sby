@@ -3,7 +3,7 @@ mode bmc
 depth 48
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -D IB_REDUCED -G N_MAX=2 -G KLOG_TOP=4 -G BEAMS_FV=1 -G TAKE_GAP=2 -G RETIRE_GAP=6 -G READY_GAP=2 -G DRAIN_MAX=4 -G CREDIT_GAP=4 -G SCAN=1 -G BOUND_CHECK=0 -G GAP_CHECK=1 -G EVENT_GAP=12 -G WALK_CHECK=1 -G STEP_GAP=16 -G WAIT_GAP=48 --top ib_refresh_fv ib_pkg.sv ib_sgr_pkg.sv ib_fifo.sv ib_ram_1r1w.sv ib_sgr_pfmul.sv ib_slv_outq.sv ib_slv_out.sv ib_slv_fetch.sv ib_slv_values.sv ib_slv_scan.sv ib_slv.sv ib_refresh_fv.sv
