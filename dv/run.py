@@ -10,6 +10,7 @@ import shlex
 import subprocess
 import sys
 import threading
+import time
 import tomllib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
@@ -56,10 +57,13 @@ def run(cmd, log, cwd):
 
 
 def one(entry, python, build_root):
+    started = time.monotonic()
     try:
-        return attempt(entry, python, build_root)
+        entry, verdict = attempt(entry, python, build_root)
     except OSError as error:
-        return entry, f"FAIL (runner: {error})"
+        verdict = f"FAIL (runner: {error})"
+    entry["seconds"] = time.monotonic() - started
+    return entry, verdict
 
 
 def attempt(entry, python, build_root):
@@ -74,7 +78,8 @@ def attempt(entry, python, build_root):
         if COVERAGE:
             # Verilator puts every cover point of a module in one function, which
             # gcc takes hours over for tb_top unless it is split.
-            cmd += ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500"]
+            cmd += ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500",
+                    os.path.join(ROOT, "dv", "coverage.vlt")]
         cmd += ["-I" + os.path.join(ROOT, "rtl")] + entry.get("vflags", [])
         cmd += sources(entry, build)
         # Tests with the same sources share one model.
@@ -151,7 +156,7 @@ def main():
                 passed += 1
             else:
                 failed += 1
-            print(f"{verdict:28s} {entry['name']}{note}", flush=True)
+            print(f"{verdict:28s} {entry['name']:40s} {entry['seconds']:5.0f} s{note}", flush=True)
             if failed and args.stop_on_fail:
                 for other in jobs:
                     other.cancel()

@@ -3385,62 +3385,181 @@ module tb_ctrl;
     if (rst_n && ctrl_stg_take !== ctrl_slv_start) fail("delay table take apart from a start");
   end
 
-  task automatic test_all();
-    test_regs();
-    restart();
-    test_table();
-    restart();
-    test_mode();
-    restart();
-    test_legal();
-    restart();
-    test_irq_counters();
-    restart();
-    test_srst();
-    restart();
-    test_first_clock();
-    restart();
-    test_train();
-    restart();
-    test_shadow();
-    restart();
-    test_refresh();
-    restart();
-    test_scan();
-    restart();
-    test_dump();
-    restart();
-    test_jobs_abort();
-  endtask
+  // TEST SEQUENCE
+  // Every test runs from an initial block of its own and the blocks take
+  // turns. Verilator inlines each task into its caller, and gcc took about
+  // 13 minutes over one coroutine that held every test.
+  string test_name = "all";
+  int turn = 0;
+  bit ran = 1'b0;
+
+  function automatic bit chosen(input string name, input bit in_all);
+    return test_name == name || (in_all && test_name == "all");
+  endfunction
 
   initial begin
-    string test = "all";
     void'($value$plusargs("build=%s", build));
-    void'($value$plusargs("test=%s", test));
+    void'($value$plusargs("test=%s", test_name));
+    if (!(test_name == "all" || test_name == "regs" || test_name == "table" || test_name == "mode" || test_name == "legal" || test_name == "field_range" || test_name == "first_new" || test_name == "irq" || test_name == "srst" || test_name == "first" || test_name == "train" || test_name == "shadow" || test_name == "refresh" || test_name == "scan" || test_name == "dump" || test_name == "jobs_abort")) begin
+      fail({"unknown test ", test_name});
+    end
     reset_dut();
-    case (test)
-      "regs": test_regs();
-      "table": test_table();
-      "mode": test_mode();
-      "legal": test_legal();
-      "field_range": test_field_range();
-      "first_new": test_first_new();
-      "irq": test_irq_counters();
-      "srst": test_srst();
-      "first": test_first_clock();
-      "train": test_train();
-      "shadow": test_shadow();
-      "refresh": test_refresh();
-      "scan": test_scan();
-      "dump": test_dump();
-      "jobs_abort": test_jobs_abort();
-      "all": test_all();
-      default: fail({"unknown test ", test});
-    endcase
+    turn = 1;
+    wait (turn == 16);
     idle(10);
     if (log.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d mismatches)", log.errors);
     $finish;
+  end
+
+  initial begin
+    wait (turn == 1);
+    if (chosen("regs", 1'b1)) begin
+      if (ran) restart();
+      test_regs();
+      ran = 1'b1;
+    end
+    turn = 2;
+  end
+
+  initial begin
+    wait (turn == 2);
+    if (chosen("table", 1'b1)) begin
+      if (ran) restart();
+      test_table();
+      ran = 1'b1;
+    end
+    turn = 3;
+  end
+
+  initial begin
+    wait (turn == 3);
+    if (chosen("mode", 1'b1)) begin
+      if (ran) restart();
+      test_mode();
+      ran = 1'b1;
+    end
+    turn = 4;
+  end
+
+  initial begin
+    wait (turn == 4);
+    if (chosen("legal", 1'b1)) begin
+      if (ran) restart();
+      test_legal();
+      ran = 1'b1;
+    end
+    turn = 5;
+  end
+
+  initial begin
+    wait (turn == 5);
+    if (chosen("irq", 1'b1)) begin
+      if (ran) restart();
+      test_irq_counters();
+      ran = 1'b1;
+    end
+    turn = 6;
+  end
+
+  initial begin
+    wait (turn == 6);
+    if (chosen("srst", 1'b1)) begin
+      if (ran) restart();
+      test_srst();
+      ran = 1'b1;
+    end
+    turn = 7;
+  end
+
+  initial begin
+    wait (turn == 7);
+    if (chosen("first", 1'b1)) begin
+      if (ran) restart();
+      test_first_clock();
+      ran = 1'b1;
+    end
+    turn = 8;
+  end
+
+  initial begin
+    wait (turn == 8);
+    if (chosen("train", 1'b1)) begin
+      if (ran) restart();
+      test_train();
+      ran = 1'b1;
+    end
+    turn = 9;
+  end
+
+  initial begin
+    wait (turn == 9);
+    if (chosen("shadow", 1'b1)) begin
+      if (ran) restart();
+      test_shadow();
+      ran = 1'b1;
+    end
+    turn = 10;
+  end
+
+  initial begin
+    wait (turn == 10);
+    if (chosen("refresh", 1'b1)) begin
+      if (ran) restart();
+      test_refresh();
+      ran = 1'b1;
+    end
+    turn = 11;
+  end
+
+  initial begin
+    wait (turn == 11);
+    if (chosen("scan", 1'b1)) begin
+      if (ran) restart();
+      test_scan();
+      ran = 1'b1;
+    end
+    turn = 12;
+  end
+
+  initial begin
+    wait (turn == 12);
+    if (chosen("dump", 1'b1)) begin
+      if (ran) restart();
+      test_dump();
+      ran = 1'b1;
+    end
+    turn = 13;
+  end
+
+  initial begin
+    wait (turn == 13);
+    if (chosen("jobs_abort", 1'b1)) begin
+      if (ran) restart();
+      test_jobs_abort();
+      ran = 1'b1;
+    end
+    turn = 14;
+  end
+
+  initial begin
+    wait (turn == 14);
+    if (chosen("field_range", 1'b0)) begin
+      if (ran) restart();
+      test_field_range();
+      ran = 1'b1;
+    end
+    turn = 15;
+  end
+
+  initial begin
+    wait (turn == 15);
+    if (chosen("first_new", 1'b0)) begin
+      if (ran) restart();
+      test_first_new();
+      ran = 1'b1;
+    end
+    turn = 16;
   end
 
   // WATCHDOG

@@ -64,11 +64,12 @@ clocked near 480 MHz on ASAP7.
 ## Use
 
 ```
-make lint test coverage model-test elab mutants
+make lint test coverage elab mutants
+make model-test
 make formal-ci
 ```
 
-These are the commands CI runs, the second beside the first. `lint` runs
+These are the commands CI runs, the last two beside the first. `lint` runs
 Verilator -Wall and slang on `rtl/ib_top.f` (and Verilator again with the
 checkers of `rtl/ib_chk.f`), `test` builds every self-checking test listed in
 `dv/**/manifest.toml` with line, branch and cover-bin coverage and runs it,
