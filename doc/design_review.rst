@@ -7,6 +7,15 @@ case, and the plan was fixed. A second reading of the fixed plan added R1 to
 R6. The last column names the test or run that covers the case, or "planned"
 where that test does not exist yet. Test names are those of ``make test``.
 
+A second review round covered the architecture changes made after design work
+had started: the beam-weighting engine's ring rule and input queue bound, the
+beam-set shadow of the delay table, the weight store's held PREPARE and its
+rules at the first frame and at a clear, the training hold from a state dump to
+a latched refresh, and the rule for when the state store sweeps after a mode
+change. We worked cases through the specification and recomputed the queue
+bound with a small cycle model of the stated ring rule, which gives the
+specification's 172 beats for its listed pair. That round added R7 to R14.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 40 8 30 16
@@ -200,3 +209,106 @@ where that test does not exist yet. Test names are those of ``make test``.
        (a scan at N = 16, K = 64, P = 4, R = 6, every group within two
        training frames), ``slv_scan_hold``; the scheduler's progress proof is
        listed in ``known_issues.rst``
+   * - R7
+     - The queue bound of 172 beats is not the worst pair under its own
+       construction. With the ring rule as stated and the new mode's first frame 192 clocks
+       late, right behind the old mode's last frame and followed back to back,
+       N = 16, K = 32, M = 8, P = 8 changing to N = 16, K = 32, M = 5, P = 5
+       fills the queue to 216 beats, and the backlog stays because the new
+       mode's words fill every clock.
+     - medium
+     - Run the front model over every ordered pair again, restate the bound
+       and its worst pair, and replay that pair in ``bwe_change_burst``. The
+       256-beat queue still holds 216 with 40 to spare, so the RTL can stay.
+     - planned
+   * - R8
+     - The ring rule writes a taken beat in the next clock and issues a word
+       once the ring holds its samples. If a beat taken in clock t serves words
+       only from t + 2, then at N = 15, K = 64, M = 1, P = 4 every pair costs a
+       clock, and the queue grows by about 14 beats a frame and overflows after
+       about 18 frames. If the word in t + 1 reads the ring, it gets the sample
+       64 positions older.
+     - low
+     - State that a pair counts as held from the clock after its last beat is
+       taken, and that a word issued in the clock of the write reads that beat
+       from the holding register.
+     - ``bwe_rate_n11_k64``, ``bwe_rate_n11_k128``, ``bwe_rate_n13``,
+       ``bwe_rate_n14``, ``bwe_rate_n15`` (one beat in the queue, so the built
+       front end forwards); the text is planned
+   * - R9
+     - K = 16, N = 4, M = 2, P = 1. The host writes WCOMMIT for beam 0 and then
+       PREPARE before the frame carrying the commit reaches the engine. The
+       interface says PREPARE drops every ready flag (and a refresh's ready
+       flags not yet flipped), so beam 0 keeps its old weights. The store now
+       takes the PREPARE only after that frame, so beam 0 flips. WSTATUS.READY
+       read in between and a WCOMMIT written in between are not specified.
+     - medium
+     - Specify in the interface that PREPARE reaches the store once every frame
+       carrying an earlier commit has reached the engine, that those beams flip
+       and set COMMIT_DONE, and that a WCOMMIT in that window is refused with
+       PSLVERR instead of being dropped.
+     - planned
+   * - R10
+     - A frame carrying a commit reaches the engine in the clock of a soft
+       reset's clear. The interface drops that commit, and also sets
+       COMMIT_DONE whenever a frame carrying a commit reaches the engine, so
+       the bit after the clear is not defined.
+     - low
+     - State that a commit dropped at the clear flips nothing and does not set
+       COMMIT_DONE, and that control's count of commits in flight is cleared
+       with it.
+     - planned
+   * - R11
+     - U = 1, N = 2, K = 16, P = 1, R = 10. A refresh ends and its commit rides
+       a frame, and the host requests a state dump. The first boundary in the
+       dump's hold is skipped because that commit has not taken effect, but it
+       records the buffers. A frame selected after it fills a buffer. The later
+       boundary that latches the next refresh leaves the records alone, so that
+       buffer trains after the refresh, where without the dump it would train
+       first. The interface says the refresh solves on exactly the frames
+       selected before its boundary.
+     - medium
+     - Record the buffers at the boundary that latches or starts a refresh, so
+       a boundary that control skips leaves the records alone during a hold
+       that began with a mark. Scan groups get the same rule.
+     - planned
+   * - R12
+     - A COMMIT of a mode with TRAIN = 0 aborts a refresh of N = 16, K = 64,
+       P = 4, R = 6 while both training buffers hold rows. When the new mode's
+       first frame reaches the decimator, buffer X is on offer and buffer Y is
+       full but not on offer, because only the oldest full buffer is offered.
+       Y's rows are neither on offer nor in flight, so the sweep rule lets the
+       store sweep and take the new N and K after X. Whether Y's 64 rows are
+       then trained into the new layout, dropped or waited for is not stated.
+     - medium
+     - Count every old-mode row in a training buffer or in flight when the new
+       mode's first frame reaches the decimator, or drop every old buffer then
+       as in R13.
+     - planned
+   * - R13
+     - A (N = 16, K = 64, P = 4, R = 6, TRAIN = 1), then B (N = 2, K = 16,
+       P = 1, TRAIN = 0), then C (N = 4, K = 16, TRAIN = 1). The COMMIT of B
+       aborts a refresh while both buffers hold A rows. B selects no frame, so
+       nothing drops them, and they train for about 1,450 clocks after the
+       commit. B's first sample leaves egress about 900 to 1,300 clocks after
+       the commit, so the COMMIT of C is legal while A rows remain. C takes A's
+       generation bit, so those rows are read with C's N and K, C's first
+       frame does not drop them, and the array sees no generation change
+       before C's rows, so the store never sweeps for C.
+     - high
+     - Drop every old-generation buffer when the first frame of a new mode
+       reaches the decimator, selected or not, and keep the change in flight
+       (rule 11 and MODE_BUSY) until the store has swept for the new mode.
+     - planned
+   * - R14
+     - N = 8, K = 16 changing to N = 6, K = 32, TRAIN = 1 in both, with
+       TRAIN_EN cleared after the old mode's last selected frame. The new
+       mode's first frame reaches the decimator while old rows are in flight,
+       and a soft reset clears the array before they retire. The store ignores
+       the cut rows, so by the sweep rule it never takes the new N and K. The
+       change has ended at the clear, a scan START is accepted, and its first
+       group waits for a sweep that never comes.
+     - high
+     - State that a soft reset sweeps and loads the N and K of the mode in use
+       at its clear, which ends any pending switch.
+     - planned
