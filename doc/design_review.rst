@@ -211,11 +211,12 @@ specification's 172 beats for its listed pair. That round added R7 to R14.
        listed in ``known_issues.rst``
    * - R7
      - The queue bound of 172 beats is not the worst pair under its own
-       construction. With the ring rule as stated and the new mode's first frame 192 clocks
-       late, right behind the old mode's last frame and followed back to back,
-       N = 16, K = 32, M = 8, P = 8 changing to N = 16, K = 32, M = 5, P = 5
-       fills the queue to 216 beats, and the backlog stays because the new
-       mode's words fill every clock.
+       construction. With the ring rule as stated and the new mode's
+       first frame 192 clocks late, right behind the old mode's last
+       frame and followed back to back, N = 16, K = 32, M = 8, P = 8
+       changing to N = 16, K = 32, M = 5, P = 5 fills the queue to 216
+       beats, and the backlog stays because the new mode's words fill
+       every clock.
      - medium
      - Run the front model over every ordered pair again, restate the bound
        and its worst pair, and replay that pair in ``bwe_change_burst``. The
