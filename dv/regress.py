@@ -9,6 +9,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import run  # noqa: E402
 
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "model"))
+from random_scenario import VERSION  # noqa: E402
+
 TOP_FILES = ["dv/top/ib_top_if.sv", "dv/top/ib_top_tb_pkg.sv", "dv/top/ib_axi_mem.sv", "dv/top/tb_top.sv"]
 
 
@@ -19,7 +22,7 @@ def entry(seed):
         "filelists": ["rtl/ib_top.f", "rtl/ib_chk.f"],
         "files": TOP_FILES,
         "vflags": ["--timescale", "1ns/1ps"],
-        "gen": [f"dv/model/random_scenario.py --seed {seed} --out {{build}}"],
+        "gen": [f"dv/model/random_scenario.py --seed {seed} --version {VERSION} --out {{build}}"],
         "plusargs": [f"+seed={seed}"],
         "timeout": 900,
         "dir": os.path.join(run.ROOT, "dv", "top"),

@@ -16,6 +16,7 @@ import vectors  # noqa: E402
 from ib_model import Mode  # noqa: E402
 
 TRIES = 60
+VERSION = 2  # newest generator version, which make regress draws
 CLOCK_BUDGET = 120000  # estimated clocks of one drawn run
 SCAN_BASE_MIN = 0x10000
 MEMORY_TOP = 0x800000
@@ -74,8 +75,9 @@ def scan_clocks(mode, dirs):
 
 # DRAW
 class Draw:
-    def __init__(self, rng):
+    def __init__(self, rng, version=1):
         self.rng = rng
+        self.version = version
         self.spec = {}
         self.bench = {}
         self.notes = []
@@ -247,7 +249,10 @@ class Draw:
         if self.reset_run:
             return
         changes = {}
-        if rng.random() < 0.3:
+        aborted = None
+        if self.version >= 2 and len(self.layout) > 1 and rng.random() < 0.7:
+            aborted = self.abort_boundary(period)
+        if aborted is None and rng.random() < 0.3:
             for frame in rng.sample(self.paused_frames(), 2):
                 changes[frame] = rng.choice([0, period, rng.randint(period, 2 * period)])
             refresh["period_at"] = [{"frame": frame, "value": value} for frame, value in sorted(changes.items())]
@@ -270,6 +275,12 @@ class Draw:
             # A refresh of the last frame would have no frame left for its commit.
             self.layout[-1][2]["frames"] += 1
             self.frames += 1
+        if aborted is not None:
+            if aborted not in [frame for frame, _ in boundaries]:
+                raise ValueError(f"no boundary at frame {aborted} for the change to abort")
+            self.clocks += refresh_clocks(self.segment_of(aborted)[1])
+            boundaries = [item for item in boundaries if item[0] != aborted]
+            self.notes.append(f"mode change at frame {aborted + 1} aborts the refresh of frame {aborted}")
         for frame, mode in boundaries:
             refresh["wait"].append(frame + 1)
             self.clocks += refresh_clocks(mode)
@@ -281,6 +292,42 @@ class Draw:
                           f"override {override:02X} freeze {freeze:02X}"
                           + (f", period changes {changes}" if changes else ""))
         self.refresh_steps(refresh, boundaries)
+
+    def abort_boundary(self, period):
+        """Stretch a mode so that its last frame is a boundary whose refresh still runs when the
+        next mode change is written. The change aborts it, and its tables go in at an earlier pause
+        so that the abort comes at once."""
+        rng = self.rng
+        choices = []
+        for index in range(1, len(self.layout)):
+            _, before, _ = self.layout[index - 1]
+            _, _, seg = self.layout[index]
+            if "prepare_at" in seg or "prepare_at" in self.layout[index - 1][2]:
+                continue
+            if refresh_clocks(before) > 4 * frame_clocks(before) + 1200:
+                choices.append(index)
+        if not choices:
+            return None
+        index = rng.choice(choices)
+        first, before, seg_before = self.layout[index - 1]
+        multiple = max(-(-im.SYN_FRAMES // period), -(-15 // period))
+        frames = period * multiple + 1
+        delta = frames - seg_before["frames"]
+        seg_before["frames"] = frames
+        self.clocks += delta * frame_clocks(before)
+        layout = []
+        start = 0
+        for number, (_, mode, seg) in enumerate(self.layout):
+            if number > index and "prepare_at" in seg:
+                seg["prepare_at"] += delta
+            layout.append((start, mode, seg))
+            start += seg["frames"]
+        self.layout = layout
+        self.frames = start
+        _, _, seg = self.layout[index]
+        seg["during_refresh"] = True
+        seg["tables_at"] = first + im.SYN_FRAMES
+        return first + frames - 1
 
     def refresh_traffic(self, refresh):
         """Refreshes while the traffic runs on, so the commit may ride any frame of a window. The
@@ -354,8 +401,15 @@ class Draw:
             steps = []
             later = [frame for frame, _ in boundaries[1:]] + [self.frames]
             for wait, following in zip(waits, later):
-                _, mode, _ = self.segment_of(wait)
+                first, mode, _ = self.segment_of(wait)
                 need = dump_frames(mode)
+                if self.version >= 2 and wait + need - 1 < self.frames and self.segment_of(wait + need - 1)[0] != first:
+                    # The next mode command aborts the dump, which may have written any of its beats.
+                    start = self.segment_of(wait + need - 1)[0]
+                    if self.segment_of(following)[0] == first or start + 1 >= self.frames:
+                        break
+                    steps.append({"do": "wdump_dropped", "at": start + 1})
+                    continue
                 if wait + need > following or self.segment_of(wait + need - 1)[1] != mode:
                     break
                 steps.append({"do": "wdump_wait", "at": wait + need if wait + need < self.frames else "end"})
@@ -494,6 +548,112 @@ class Draw:
                 break
         self.notes.append("after the traffic: " + ", ".join(described))
 
+    def training_jobs(self):
+        """Drawn from version 2 on: periodic scans between refreshes, a scan while zero frames
+        train, and a state read while the array holds a row."""
+        rng = self.rng
+        if self.version < 2 or not self.train or self.reset_run:
+            return
+        if rng.random() < 0.8:
+            self.periodic_scans()
+        if rng.random() < 0.7:
+            self.grouped_scan()
+        if rng.random() < 0.6:
+            self.busy_read()
+
+    def boundary_frames(self):
+        return {frame for frame, _ in getattr(self, "boundaries", [])}
+
+    def periodic_scans(self):
+        """SCAN_CTRL.PERIOD = 1 from a pause in the last mode, with TRAIN_EN cleared there, so
+        every later boundary starts a scan of the same state as its refresh. The specification
+        does not say where the count of a larger PERIOD starts, so only 1 is drawn."""
+        rng = self.rng
+        refresh = self.spec.get("refresh", {})
+        if "wait" not in refresh or "weight_dump" in self.spec or "train_en_at" in self.spec:
+            return
+        if any(seg.get("during_refresh") for _, _, seg in self.layout):
+            return
+        first, mode, _ = self.layout[-1]
+        boundaries = [frame for frame in self.boundary_frames() if frame > first]
+        frames = [frame for frame in self.paused_frames()
+                  if frame > first + im.SYN_FRAMES and frame not in self.prepared_frames()
+                  and any(boundary >= frame for boundary in boundaries)]
+        if not frames:
+            return
+        frame = rng.choice(frames)
+        self.scan_directions()
+        dirs = rng.randint(1, min(8, self.dirs_max))
+        count = len([boundary for boundary in boundaries if boundary >= frame])
+        self.spec["train_en_at"] = [{"frame": frame, "value": 0}]
+        self.spec["scan_period"] = {"frame": frame, "dirs": dirs, "sum": rng.randint(0, 1), "base": self.base(),
+                                    "limit": 20 * scan_clocks(mode, dirs) + 50000 + 2 * refresh_clocks(mode)}
+        self.clocks += count * scan_clocks(mode, dirs)
+        self.notes.append(f"at frame {frame}: TRAIN_EN cleared and a scan of {dirs} directions at each of "
+                          f"the {count} later boundaries")
+
+    def grouped_scan(self):
+        """A scan while the last mode trains on zero input, checked group by group against a window
+        of trained frame counts. The skip count of the last mode comes from the block."""
+        rng = self.rng
+        if "refresh" in self.spec or "train_en_at" in self.spec or "scan_period" in self.spec:
+            return
+        first, mode, seg = self.layout[-1]
+        if any(item.get("at", "end") != "end" and item["at"] >= first for item in self.spec.get("jobs", [])):
+            return
+        if any(item["frame"] >= first for item in self.spec.get("lambda_at", [])):
+            return
+        zero = im.SYN_FRAMES + rng.randint(0, 3)
+        start = zero + im.SYN_FRAMES
+        self.scan_directions()
+        dirs = rng.randint(1, min(16, self.dirs_max))
+        groups = mode.k // 16
+        need = -(-3 * scan_clocks(mode, dirs) // frame_clocks(mode)) + 2 * groups * mode.r + 4
+        end = start + need
+        if end + 2 > seg["frames"]:
+            added = end + 2 - seg["frames"]
+            seg["frames"] += added
+            self.frames += added
+            self.clocks += added * frame_clocks(mode)
+        seg["signal"]["zero_from"] = zero
+        jobs = [item for item in self.spec.get("jobs", []) if item.get("at", "end") != "end"]
+        jobs += [{"do": "scan", "dirs": dirs, "sum": 0, "base": self.base(), "at": first + start, "groups": True,
+                  "wait": False, "limit": 20 * scan_clocks(mode, dirs) + 50000},
+                 {"do": "scan_wait", "at": first + end}]
+        self.spec["jobs"] = jobs
+        held = len([local for local in range(start, seg["frames"]) if local % mode.r == 0])
+        self.spec["train_skips"] = {"min": 0, "max": max(0, held - im.SKIP_FIRST)}
+        self.clocks += scan_clocks(mode, dirs)
+        self.notes.append(f"at frame {first + start}: scan of {dirs} directions under training, waited at "
+                          f"frame {first + end}, input zero from frame {first + zero}")
+
+    def busy_read(self):
+        """A state read that must answer PSLVERR while half of a frame's rows are still in the
+        array, in the first mode, whose row count the model knows exactly."""
+        rng = self.rng
+        if "window" in self.spec.get("refresh", {}):
+            return
+        first, mode, seg = self.layout[0]
+        if mode.k < 32 or mode.n < 4:
+            return
+        toggles = [item["frame"] for item in self.spec.get("train_en_at", [])]
+        boundaries = self.boundary_frames()
+        frames = []
+        for frame in self.paused_frames():
+            local = frame - first - 1
+            if frame >= first + seg["frames"] or local < 1 or local % mode.r:
+                continue
+            if frame in self.prepared_frames() or frame in boundaries or frame - 1 in boundaries:
+                continue
+            if toggles and frame >= min(toggles):
+                continue
+            frames.append(frame)
+        if not frames:
+            return
+        frame = rng.choice(frames)
+        self.spec["busy_reads"] = [{"frame": frame}]
+        self.notes.append(f"at frame {frame}: state read while the array is busy")
+
     def illegal_mode(self):
         """A mode that breaks one of rules 1 to 8, as MODE0 and MODE1 fields can hold it."""
         rng = self.rng
@@ -534,6 +694,8 @@ class Draw:
         rng = self.rng
         kept = 0
         for (_, before, _), (first, mode, seg) in zip(self.layout, self.layout[1:]):
+            if self.version >= 2 and seg.get("during_refresh"):
+                continue
             if mode.k == before.k and mode.n <= before.n and "prepare_at" not in seg and rng.random() < 0.4:
                 seg["swap"] = False
                 kept += 1
@@ -631,8 +793,8 @@ class Draw:
         self.notes.append("bench " + " ".join(f"{key}={value}" for key, value in sorted(self.bench.items())))
 
 
-def draw(rng):
-    scenario = Draw(rng)
+def draw(rng, version=1):
+    scenario = Draw(rng, version)
     scenario.segments()
     scenario.training()
     scenario.refresh()
@@ -640,24 +802,81 @@ def draw(rng):
     scenario.commits()
     scenario.mid_jobs()
     scenario.end_jobs()
+    scenario.training_jobs()
     scenario.commands()
     scenario.tables()
     scenario.ingress()
     scenario.bench_settings()
     scenario.spec["seed"] = rng.randrange(1 << 30)
+    if version >= 2:
+        scenario.spec["version"] = version
     return scenario
 
 
 class RandomScenario(vectors.Scenario):
     """The vector writer's scenario with delay table writes at pauses between refreshes
-    (delay_pokes: frame, row, element, value)."""
+    (delay_pokes: frame, row, element, value), scans started by SCAN_CTRL.PERIOD (scan_period:
+    frame, dirs, sum, base, limit) and weight dumps that a mode command drops (job wdump_dropped)."""
+
+    def __init__(self, spec, cases=vectors.CASES):
+        super().__init__(spec, cases)
+        self.periodic = spec.get("scan_period")
+        self.scheduled = None
+        if self.periodic:
+            scheduled_scans(self)
 
     def refresh_pauses(self):
-        return super().refresh_pauses() | {item["frame"] for item in self.spec.get("delay_pokes", [])}
+        frames = super().refresh_pauses() | {item["frame"] for item in self.spec.get("delay_pokes", [])}
+        if self.periodic:
+            frames.add(self.periodic["frame"])
+        return frames
+
+    def job_steps(self, frame, local):
+        for item in self.jobs:
+            if item["do"] == "wdump_dropped" and item.get("at", "end") == frame:
+                self.weight_dump_dropped(item)
+        jobs = self.jobs
+        self.jobs = [item for item in jobs if item["do"] != "wdump_dropped"]
+        try:
+            super().job_steps(frame, local)
+        finally:
+            self.jobs = jobs
+
+    def weight_dump_dropped(self, item):
+        """The dump was aborted by the mode command, so each of its beats may or may not have been
+        written, and DUMP_DONE may be set if it ended just before. Only the data of the beats
+        written is checked."""
+        host = self.host
+        if self.model.wdump is not None:
+            raise ValueError(f"{item['name']}: the weight dump still runs")
+        limit = item.get("limit", vectors.JOB_CLOCKS)
+        host.poll(im.JOB_STATUS, 0, im.JOB_WDUMP_BUSY, limit)
+        host.op(f"AXIIDLE {limit}", limit)
+        host.w(im.IRQ_STATUS, im.IRQ_DUMP_DONE)
+        host.memory_check(item["name"])
+
+    def scheduled_wait(self):
+        """Wait for the scan of the boundary just waited for and check its image."""
+        host, model = self.host, self.model
+        name, self.scheduled = self.scheduled, None
+        limit = self.periodic["limit"]
+        model.finish_scan()
+        host.poll(im.JOB_STATUS, 0, im.JOB_SCAN_BUSY, limit)
+        host.r(im.IRQ_STATUS, im.IRQ_SCAN_DONE | im.IRQ_SCAN_ERROR | im.IRQ_AXI_ERROR)
+        host.r(im.SCAN_CNT)
+        host.w(im.IRQ_STATUS, im.IRQ_SCAN_DONE)
+        host.memory_check(name)
 
     def refresh_steps(self, frame, local, seg, mode):
         super().refresh_steps(frame, local, seg, mode)
         host = self.host
+        if self.scheduled is not None:
+            self.scheduled_wait()
+        if self.periodic and self.periodic["frame"] == frame:
+            item = self.periodic
+            host.w(im.SCAN_BASE, item["base"])
+            host.w(im.SCAN_CTRL, (item["sum"] << 1) | ((item["dirs"] - 1) << 8) | (1 << 16))
+            host.r(im.SCAN_CTRL)
         for item in self.spec.get("delay_pokes", []):
             if item["frame"] != frame:
                 continue
@@ -666,6 +885,28 @@ class RandomScenario(vectors.Scenario):
             host.w(im.TBL_DATA, item["value"] & 0xFFFFFF)
             host.w(im.TBL_ADDR, im.delay_addr(item["row"], item["element"]))
             host.r(im.TBL_DATA)
+
+
+def scheduled_scans(scenario):
+    """A scan starts at every boundary that control decides on while SCAN_CTRL.PERIOD is 1."""
+    model = scenario.model
+    update_boundary = model.update_boundary
+
+    def update_counted(segment, frame, weights):
+        count = len(segment.boundaries)
+        update_boundary(segment, frame, weights)
+        if len(segment.boundaries) == count or segment.boundaries[-1][1] == "prepared":
+            return
+        if model.scan_period != 1:
+            return
+        if model.scan is not None:
+            raise ValueError(f"boundary at frame {frame} finds the scheduled scan still running")
+        if model.in_flight or model.prepared is not None or not model.active.train:
+            raise ValueError(f"boundary at frame {frame} cannot start a scan")
+        model.start_scan()
+        scenario.scheduled = f"period{len(scenario.host.images)}_{frame}"
+
+    model.update_boundary = update_counted
 
 
 def watch_banks(model):
@@ -692,11 +933,11 @@ def watch_banks(model):
     model.prepare = prepare_checked
 
 
-def generate(seed, out, budget=CLOCK_BUDGET):
+def generate(seed, out, budget=CLOCK_BUDGET, version=1):
     rng = random.Random(seed)
     refused = []
     for attempt in range(TRIES):
-        candidate = draw(rng)
+        candidate = draw(rng, version)
         if candidate.clocks > budget:
             refused.append(f"{candidate.clocks} clocks")
             continue
@@ -718,7 +959,8 @@ def generate(seed, out, budget=CLOCK_BUDGET):
         candidate.clocks = clocks
         spec["bench"] = candidate.bench
         write(scenario, spec, out)
-        print(f"RANDOM SEED {seed} draw {attempt} ({len(refused)} refused), about {candidate.clocks} clocks")
+        print(f"RANDOM SEED {seed} version {version} draw {attempt} ({len(refused)} refused), "
+              f"about {candidate.clocks} clocks")
         for note in candidate.notes:
             print(f"  {note}")
         return 0
@@ -757,12 +999,14 @@ def main():
     parser.add_argument("--replay", help="a scenario.json written by an earlier draw")
     parser.add_argument("--out", required=True)
     parser.add_argument("--budget", type=int, default=CLOCK_BUDGET)
+    parser.add_argument("--version", type=int, default=1, choices=range(1, VERSION + 1),
+                        help="generator version; seeds of the CI tests keep version 1")
     args = parser.parse_args()
     if args.replay:
         return replay(args.replay, args.out)
     if args.seed is None:
         parser.error("--seed or --replay is required")
-    return generate(args.seed, args.out, args.budget)
+    return generate(args.seed, args.out, args.budget, args.version)
 
 
 if __name__ == "__main__":
