@@ -246,6 +246,8 @@ class Draw:
             refresh["s_floor"] = rng.choice([0x0000, 0x0001, 0x0040, 0x0800])
         if len(self.layout) == 1 and (rng.random() < 0.4 or self.reset_run) and self.refresh_traffic(refresh):
             return
+        if self.version >= 2 and len(self.layout) > 1 and rng.random() < 0.4 and self.refresh_traffic_modes(refresh):
+            return
         if self.reset_run:
             return
         changes = {}
@@ -355,6 +357,46 @@ class Draw:
         self.spec["refresh"] = refresh
         self.notes[0] = f"mode N{mode.n} K{mode.k} M{mode.m} P{p} R{r} x{seg['frames']}"
         self.notes.append(f"refresh under traffic every {period} frames, window {window}, "
+                          f"override {refresh['override']:02X} freeze {refresh['freeze']:02X}")
+        return True
+
+    def refresh_traffic_modes(self, refresh):
+        """Refreshes under traffic in every mode of a run, as in refresh_traffic. One period fits
+        the longest window, and each mode ends at least 16 frames after its last window, so every
+        commit has taken effect before the next change."""
+        rng = self.rng
+        modes = []
+        for _, mode, seg in self.layout:
+            if mode.k > 32 or mode.n > 8:
+                return False
+            p = max(rng.choice([16, 32]), mode.columns)
+            clocks = mode.hop * p
+            window = -(-2 * refresh_clocks(mode) // clocks) + 2
+            r = max(mode.r, -(-2 * refresh_clocks(mode) // clocks))
+            mode = replace(mode, p=p, r=r)
+            if im.legality(mode):
+                return False
+            modes.append((mode, window))
+        window = max(item[1] for item in modes)
+        period = window + im.SYN_FRAMES - 1 + rng.randint(0, 6)
+        layout = []
+        first = 0
+        self.clocks = 0
+        for (_, _, seg), (mode, _) in zip(self.layout, modes):
+            seg.pop("prepare_at", None)
+            seg.update({"p": mode.p, "r": mode.r, "frames": period + window + im.SYN_FRAMES + rng.randint(0, 4)})
+            layout.append((first, mode, seg))
+            first += seg["frames"]
+            self.clocks += seg["frames"] * frame_clocks(mode)
+        self.layout = layout
+        self.frames = first
+        refresh.pop("wait")
+        refresh.update({"update_period": period, "window": window, "counts": {"min_refreshes": len(layout)},
+                        "settle_at": [start + im.SYN_FRAMES for start, _, _ in layout[1:]]})
+        self.spec["refresh"] = refresh
+        self.notes[0] = "modes " + ", ".join(f"N{mode.n} K{mode.k} M{mode.m} P{mode.p} R{mode.r} x{seg['frames']}"
+                                             for _, mode, seg in layout)
+        self.notes.append(f"refresh under traffic in {len(layout)} modes every {period} frames, window {window}, "
                           f"override {refresh['override']:02X} freeze {refresh['freeze']:02X}")
         return True
 

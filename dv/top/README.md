@@ -197,6 +197,22 @@ The draw covers:
 - a reset, soft reset, ENABLE clear or egress overflow in mid-traffic, in runs
   without a pause.
 
+Version 2 of the generator (`--version 2`, which `make regress` draws) adds:
+
+- a mode change written while a refresh runs, which aborts it (the mode before
+  is stretched so that its last frame is a boundary);
+- a weight dump still running at the next mode command, which drops it, so
+  each of its beats may or may not be written (`wdump_dropped`);
+- scans started by `SCAN_CTRL.PERIOD` = 1 at every boundary of the last mode
+  after a pause that clears TRAIN_EN, each waited for with its refresh
+  (`scan_period`);
+- a scan while the last mode trains zero input, checked with `SCANGROUPS`;
+- a state read answering PSLVERR while the first mode's array holds rows;
+- refreshes under traffic in every mode of a run of two or three modes.
+
+The CI seeds and the committed scenarios keep version 1, so they replay as
+before.
+
 The bench settings reach the testbench as extra `meta.txt` lines:
 
 | Key | Meaning |
