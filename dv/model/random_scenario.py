@@ -312,7 +312,7 @@ class Draw:
             return None
         index = rng.choice(choices)
         first, before, seg_before = self.layout[index - 1]
-        multiple = max(-(-im.SYN_FRAMES // period), -(-15 // period))
+        multiple = -(-(im.SYN_FRAMES + 1) // period)
         frames = period * multiple + 1
         delta = frames - seg_before["frames"]
         seg_before["frames"] = frames
@@ -326,9 +326,13 @@ class Draw:
             start += seg["frames"]
         self.layout = layout
         self.frames = start
+        self.notes[0] = "modes " + ", ".join(
+            f"N{mode.n} K{mode.k} M{mode.m} P{mode.p} R{mode.r} x{seg['frames']}" for _, mode, seg in layout)
         _, _, seg = self.layout[index]
         seg["during_refresh"] = True
-        seg["tables_at"] = first + im.SYN_FRAMES
+        # The shadow tables refuse writes until the previous change has ended at egress, which the
+        # settle pause at frame 16 of the mode pins, so they go in one pause later.
+        seg["tables_at"] = first + im.SYN_FRAMES + 1
         return first + frames - 1
 
     def refresh_traffic(self, refresh):
@@ -649,8 +653,8 @@ class Draw:
         start = zero + im.SYN_FRAMES
         self.scan_directions()
         dirs = rng.randint(1, min(16, self.dirs_max))
-        groups = mode.k // 16
-        need = -(-3 * scan_clocks(mode, dirs) // frame_clocks(mode)) + 2 * groups * mode.r + 4
+        # The wait polls for the end, so the scan may outlast the frames left to it.
+        need = -(-scan_clocks(mode, dirs) // frame_clocks(mode)) + 4
         end = start + need
         if end + 2 > seg["frames"]:
             added = end + 2 - seg["frames"]
@@ -688,6 +692,8 @@ class Draw:
             if frame in self.prepared_frames() or frame in boundaries or frame - 1 in boundaries:
                 continue
             if toggles and frame >= min(toggles):
+                continue
+            if "zero_from" in seg["signal"] and frame >= first + seg["signal"]["zero_from"]:
                 continue
             frames.append(frame)
         if not frames:
