@@ -383,6 +383,10 @@ class Draw:
             modes.append((mode, window))
         window = max(item[1] for item in modes)
         period = window + im.SYN_FRAMES - 1 + rng.randint(0, 6)
+        # Every beam is solved, so all valid beams share one bank at each PREPARE and LAYOUT_READY
+        # rises with the source paused.
+        refresh.update({"override": 0, "freeze": 0})
+        self.held = 0
         layout = []
         first = 0
         self.clocks = 0
