@@ -743,12 +743,14 @@ class Scenario:
         host.r_error(im.TBL_DATA)
 
     # REFRESH OUTPUTS
-    def beat_offset(self, segment_index):
-        return sum(segment.complete_samples() for segment in self.model.segments[:segment_index])
+    def beat_offset(self, segment_index, lane):
+        """Beats of one output lane before a segment. A lane carries no beat in a mode with M <= lane."""
+        return sum(segment.complete_samples() for segment, (_, mode, _) in
+                   zip(self.model.segments[:segment_index], self.segments) if mode.m > lane)
 
     def switches(self):
         """Every refresh not waited for, with the beats of each lane that depend on its commit frame:
-        (number, first frame, variants (W, samples, M, 2), mode, beat offset, first sample, count)."""
+        (number, first frame, variants (W, samples, M, 2), mode, segment index, first sample, count)."""
         result = []
         number = 0
         for index, segment in enumerate(self.model.segments):
@@ -763,7 +765,7 @@ class Scenario:
                 if not differ:
                     continue
                 result.append((number - 1, self.first_frame(segment) + refresh.frame + 1, variants,
-                               self.segments[index][1], self.beat_offset(index), differ[0],
+                               self.segments[index][1], index, differ[0],
                                differ[-1] - differ[0] + 1))
         return result
 
@@ -810,7 +812,7 @@ class Scenario:
             first, mode, _ = self.segments[index]
             local = (start - first) * mode.hop
             count = (end - start) * mode.hop
-            beat = self.beat_offset(index) + local
+            beat = self.beat_offset(index, item["beam"] % im.LANES) + local
             host.lines.append(f"POWER {number} {item['beam']} {beat} {count}")
             y = floats[index][local:local + count, item["beam"]]
             want[item["name"]] = (number, float(np.mean(np.abs(y) ** 2)))
@@ -1441,10 +1443,10 @@ class Scenario:
 
     def write_switches(self, out):
         lines = []
-        for number, first_frame, variants, mode, offset, start, count in self.switched:
+        for number, first_frame, variants, mode, index, start, count in self.switched:
             lines.append(f"SWITCH {number} {first_frame} {len(variants)}")
             for lane in range(min(im.LANES, mode.m)):
-                lines.append(f"REGION {lane} {offset + start} {count}")
+                lines.append(f"REGION {lane} {self.beat_offset(index, lane) + start} {count}")
                 for variant, y in enumerate(variants):
                     with open(os.path.join(out, f"sw{number}_{variant}_tx{lane}.txt"), "w") as handle:
                         handle.write("\n".join(tx_lines(y, lane, mode, start, count)) + "\n")
