@@ -648,6 +648,10 @@ class Draw:
         rng = self.rng
         if "refresh" in self.spec or "train_en_at" in self.spec or "scan_period" in self.spec:
             return
+        # SCANGROUPS takes the frames trained before the scan from TRAIN_ROW_CNT, which also counts
+        # the rows of earlier modes.
+        if len(self.layout) > 1:
+            return
         first, mode, seg = self.layout[-1]
         if any(item.get("at", "end") != "end" and item["at"] >= first for item in self.spec.get("jobs", [])):
             return
