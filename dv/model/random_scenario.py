@@ -382,7 +382,7 @@ class Draw:
                 return False
             modes.append((mode, window))
         window = max(item[1] for item in modes)
-        period = window + im.SYN_FRAMES - 1 + rng.randint(0, 6)
+        period = window + im.SYN_FRAMES + rng.randint(0, 6)
         # Every beam is solved, so all valid beams share one bank at each PREPARE and LAYOUT_READY
         # rises with the source paused.
         refresh.update({"override": 0, "freeze": 0})
@@ -392,7 +392,10 @@ class Draw:
         self.clocks = 0
         for (_, _, seg), (mode, _) in zip(self.layout, modes):
             seg.pop("prepare_at", None)
-            seg.update({"p": mode.p, "r": mode.r, "frames": period + window + im.SYN_FRAMES + rng.randint(0, 4)})
+            # A second boundary would come at the change, where the model cannot tell whether the
+            # PREPARE aborts its refresh or finds it done.
+            frames = min(period + window + im.SYN_FRAMES + rng.randint(0, 4), 2 * period)
+            seg.update({"p": mode.p, "r": mode.r, "frames": frames})
             layout.append((first, mode, seg))
             first += seg["frames"]
             self.clocks += seg["frames"] * frame_clocks(mode)
