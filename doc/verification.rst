@@ -42,7 +42,8 @@ coverage data files, and crosses hold every pair of their coverpoints' bins.
 Sampling points:
 
 - From the ports of ``ib_top``: APB completions and PSLVERR (with TBL_SEL as
-  the host wrote it), rx and tx stalls, the AXI4 handshakes, burst lengths,
+  the host wrote it), MODE_CMD writes and the modes written to ``MODE0`` and
+  ``MODE1``, rx and tx stalls, the AXI4 handshakes, burst lengths,
   responses and outstanding count, and the irq pin.
 - From registers inside ``ib_top``, because the testbench does not read them
   at every change: the active mode of both generations (``ACTIVE0/1``),
@@ -50,11 +51,19 @@ Sampling points:
   ``IRQ_STATUS`` set events, ``EFFECTIVE``, ``FREEZE``, ``OVERRIDE`` and
   ``SCAN_CTRL``.
 - From events inside ``ib_top`` that no port or register shows: frame entry,
-  the accepted mode command, the first frame of a new mode, the soft reset
-  start, refresh, scan and dump starts, update boundaries and skips, the
+  the soft reset start, refresh, scan and dump starts, update boundaries and skips, the
   control refusal of a table access, the weight store's check of a host
   weight write, the egress drops, the d = 0 cases of every PE and the
   exponent updates at row admission.
+
+A mode command counts as accepted when ``STATUS.PREPARED`` reads 1 in the
+clock after the write completes and no refusal rule applies (a PREPARE alone
+while prepared, any command while MODE_BUSY or SRST_BUSY is high). A command
+is under traffic when an input beat was taken within 256 + 2P clocks of its
+setup phase, P of the mode in use. The testbench always writes commands with
+the source paused, so a COMMIT after a short pause (the tables loaded at an
+earlier PREPARE) counts as under traffic and one after the tables are loaded
+does not.
 
 .. list-table:: Covergroups
    :header-rows: 1
@@ -67,11 +76,11 @@ Sampling points:
      - N, K, M, P, R and TRAIN of the frame's mode, crosses N x K, N x M,
        N x P, K x M, M x P, N x TRAIN, K x TRAIN, R x TRAIN
    * - ``cg_mode_cmd``
-     - Accepted PREPARE or COMMIT
-     - Command bits, prepared state, refresh, scan, dumps and training
-       running
+     - Clock after an accepted MODE_CMD write
+     - Command bits, and before the write the prepared state, refresh, scan,
+       dumps and training running and traffic
    * - ``cg_mode_change``
-     - First frame of a new mode
+     - ``IRQ_STATUS.MODE_DONE`` event
      - K up and down, N, M and P up and down, R, TRAIN and table swap,
        jobs running at the command, traffic at the command
    * - ``cg_reject_cmd``, ``cg_reject_reg``

@@ -38,9 +38,6 @@ module ib_top_cov
     input logic                    active_gen,
     input logic                    frame_gen,        // generation of the frame entering
     input logic                    frame_enter,
-    input logic                    mode_enter,       // first frame of a new mode taken
-    input logic                    cmd_accept,
-    input logic     [         2:0] cmd_bits,         // MODE_CMD of the accepted write
     input logic                    cmd_reject,
     input logic     [         3:0] cmd_code,
     input logic                    regs_reject,
@@ -284,74 +281,177 @@ module ib_top_cov
     x_r_train: cross cp_r, cp_train;
   endgroup
 
-  // MODE CHANGES
-  // The job state is taken when the command is accepted and the kind of
-  // change when the new mode's first frame enters.
+  // MODE COMMANDS AT THE APB PORT
+  // The command, the shadow and the active mode are followed at the APB
+  // port. Acceptance is judged from STATUS in the clock after the MODE_CMD
+  // write completes, by the refusal rules of the mode change section.
+  typedef struct packed {
+    logic        train;
+    logic [12:0] r;
+    logic [12:0] p;
+    logic [3:0]  m;
+    logic [2:0]  k_log2;
+    logic [4:0]  n;
+    logic        tbl_sel;
+  } port_mode_t;
+
+  localparam int unsigned TRAFFIC_CLOCKS = 256;  // input gap that still counts as traffic
+
   ib_mode_t old_mode;
-  ib_mode_t new_mode;
-  logic [4:0] jobs_at_cmd_q;
-  logic traffic_at_cmd_q;
-  logic rx_active_q;
 
   assign old_mode = mode[active_gen];
-  assign new_mode = mode[!active_gen];
+
+  logic apb_write_done;
+  logic cmd_write_setup;
+  logic cmd_write_done;
+  logic cmd_done_q;
+  logic cmd_taken;
+  logic [2:0] cmd_bits_q;
+  logic [8:0] status_at_cmd_q;
+  logic [4:0] jobs_at_cmd_q;
+  logic traffic_at_cmd_q;
+  logic [31:0] shadow0_q;
+  logic [31:0] shadow1_q;
+  port_mode_t shadow_mode;
+  port_mode_t active_q;
+  port_mode_t change_old_q;
+  port_mode_t change_new_q;
+  logic [4:0] change_jobs_q;
+  logic change_traffic_q;
+  logic rx_active_q;
+  int unsigned rx_idle_q;  // clocks since the last input beat
+  logic rx_traffic;
+
+  assign apb_write_done = apb_done && apb_pwrite && !apb_pslverr;
+  assign cmd_write_setup = apb_psel && !apb_penable && apb_pwrite && apb_paddr[15:8] == '0 &&
+      word_addr == 8'h18;
+  assign cmd_write_done = apb_write_done && apb_paddr[15:8] == '0 && word_addr == 8'h18;
+
+  assign shadow_mode = '{
+          train: shadow0_q[24],
+          r: shadow1_q[28:16],
+          p: shadow1_q[12:0],
+          m: shadow0_q[19:16],
+          k_log2: shadow0_q[10:8],
+          n: shadow0_q[4:0],
+          tbl_sel: active_q.tbl_sel ^ cmd_bits_q[2]
+      };
+
+  assign rx_traffic = rx_idle_q < TRAFFIC_CLOCKS + 2 * int'(active_q.p);
+
+  // A PREPARE alone is refused while prepared, and every command while a
+  // change is in flight or a soft reset drains.
+  assign cmd_taken = cmd_done_q && (cmd_bits_q[1:0] != 2'b00) && status[1] &&
+      !status_at_cmd_q[0] && !status_at_cmd_q[2] &&
+      !(cmd_bits_q[1:0] == 2'b01 && status_at_cmd_q[1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      cmd_done_q <= 1'b0;
+      cmd_bits_q <= '0;
+      status_at_cmd_q <= '0;
       jobs_at_cmd_q <= '0;
       traffic_at_cmd_q <= 1'b0;
+      shadow0_q <= 32'h0001_0404;
+      shadow1_q <= 32'h0001_0001;
+      active_q <= '{train: 1'b0, r: 13'd1, p: 13'd1, m: 4'd1, k_log2: 3'd4, n: 5'd4, tbl_sel: 1'b0};
+      change_old_q <= '0;
+      change_new_q <= '0;
+      change_jobs_q <= '0;
+      change_traffic_q <= 1'b0;
       rx_active_q <= 1'b0;
+      rx_idle_q <= '1;
     end else begin
       rx_active_q <= |(rx_tvalid & rx_tready);
-      if (cmd_accept) begin
+      if (|(rx_tvalid & rx_tready)) begin
+        rx_idle_q <= 0;
+      end else if (rx_idle_q != '1) begin
+        rx_idle_q <= rx_idle_q + 1;
+      end
+
+      // Shadow mode, per byte
+      if (apb_write_done && apb_paddr[15:8] == '0 && word_addr == 8'h10) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          if (apb_pstrb[lane]) shadow0_q[8*lane+:8] <= apb_pwdata[8*lane+:8];
+        end
+      end
+      if (apb_write_done && apb_paddr[15:8] == '0 && word_addr == 8'h14) begin
+        for (int lane = 0; lane < 4; lane++) begin
+          if (apb_pstrb[lane]) shadow1_q[8*lane+:8] <= apb_pwdata[8*lane+:8];
+        end
+      end
+
+      // State before the command
+      if (cmd_write_setup) begin
+        status_at_cmd_q <= status;
         jobs_at_cmd_q <= job_status;
-        traffic_at_cmd_q <= rx_active_q;
+        traffic_at_cmd_q <= rx_traffic;
+      end
+      cmd_done_q <= cmd_write_done;
+      if (cmd_write_done) begin
+        cmd_bits_q <= apb_pwdata[2:0];
+      end
+
+      // Change requested
+      if (cmd_taken && !status_at_cmd_q[1]) begin
+        change_jobs_q <= jobs_at_cmd_q;
+      end else if (cmd_taken) begin
+        change_jobs_q <= change_jobs_q | jobs_at_cmd_q;
+      end
+      if (cmd_taken && cmd_bits_q[1]) begin
+        change_old_q <= active_q;
+        change_new_q <= shadow_mode;
+        change_traffic_q <= traffic_at_cmd_q;
+        active_q <= shadow_mode;
       end
     end
   end
 
-  covergroup cg_mode_cmd @(posedge clk iff cmd_accept);
-    cp_cmd: coverpoint cmd_bits {
+  covergroup cg_mode_cmd @(posedge clk iff cmd_taken);
+    cp_cmd: coverpoint cmd_bits_q {
       bins prepare = {3'b001};
       bins commit = {3'b010};
       bins prepare_commit = {3'b011};
       bins commit_swap = {3'b110};
       bins prepare_commit_swap = {3'b111};
     }
-    cp_prepared: coverpoint status[1] {bins idle = {0}; bins prepared = {1};}
-    cp_refresh: coverpoint job_status[0] {bins during_refresh = {1};}
-    cp_scan: coverpoint job_status[1] {bins during_scan = {1};}
-    cp_wdump: coverpoint job_status[3] {bins during_wdump = {1};}
-    cp_sdump: coverpoint job_status[4] {bins during_sdump = {1};}
-    cp_train: coverpoint status[5] {bins during_training = {1};}
-    x_cmd_prepared: cross cp_cmd, cp_prepared;
-  endgroup
-
-  covergroup cg_mode_change @(posedge clk iff mode_enter);
-    cp_k: coverpoint int'(new_mode.k_log2) - int'(old_mode.k_log2) {
-      bins k_down = {[-3 : -1]}; bins k_same = {0}; bins k_up = {[1 : 3]};
-    }
-    cp_n: coverpoint int'(new_mode.n_elem) - int'(old_mode.n_elem) {
-      bins n_down = {[-14 : -1]}; bins n_same = {0}; bins n_up = {[1 : 14]};
-    }
-    cp_m: coverpoint int'(new_mode.m_beams) - int'(old_mode.m_beams) {
-      bins m_down = {[-7 : -1]}; bins m_same = {0}; bins m_up = {[1 : 7]};
-    }
-    cp_p: coverpoint int'(new_mode.p_period) - int'(old_mode.p_period) {
-      bins p_down = {[-4095 : -1]}; bins p_same = {0}; bins p_up = {[1 : 4095]};
-    }
-    cp_r: coverpoint new_mode.r_decim != old_mode.r_decim {bins r_change = {1};}
-    cp_train: coverpoint {
-      old_mode.train_en, new_mode.train_en
-    } {
-      bins train_on = {2'b01}; bins train_off = {2'b10}; bins train_kept = {2'b11};
-    }
-    cp_swap: coverpoint new_mode.tbl_sel != old_mode.tbl_sel {bins table_swap = {1};}
+    cp_prepared: coverpoint status_at_cmd_q[1] {bins idle = {0}; bins prepared = {1};}
     cp_refresh: coverpoint jobs_at_cmd_q[0] {bins during_refresh = {1};}
     cp_scan: coverpoint jobs_at_cmd_q[1] {bins during_scan = {1};}
     cp_wdump: coverpoint jobs_at_cmd_q[3] {bins during_wdump = {1};}
     cp_sdump: coverpoint jobs_at_cmd_q[4] {bins during_sdump = {1};}
+    cp_train: coverpoint status_at_cmd_q[5] {bins during_training = {1};}
     cp_traffic: coverpoint traffic_at_cmd_q {bins paused = {0}; bins traffic = {1};}
+    x_cmd_prepared: cross cp_cmd, cp_prepared;
+  endgroup
+
+  // The kind of change is taken at the COMMIT and counted at MODE_DONE, when
+  // the new mode's first frame enters.
+  covergroup cg_mode_change @(posedge clk iff irq_set[3]);
+    cp_k: coverpoint int'(change_new_q.k_log2) - int'(change_old_q.k_log2) {
+      bins k_down = {[-3 : -1]}; bins k_same = {0}; bins k_up = {[1 : 3]};
+    }
+    cp_n: coverpoint int'(change_new_q.n) - int'(change_old_q.n) {
+      bins n_down = {[-14 : -1]}; bins n_same = {0}; bins n_up = {[1 : 14]};
+    }
+    cp_m: coverpoint int'(change_new_q.m) - int'(change_old_q.m) {
+      bins m_down = {[-7 : -1]}; bins m_same = {0}; bins m_up = {[1 : 7]};
+    }
+    cp_p: coverpoint int'(change_new_q.p) - int'(change_old_q.p) {
+      bins p_down = {[-4095 : -1]}; bins p_same = {0}; bins p_up = {[1 : 4095]};
+    }
+    cp_r: coverpoint change_new_q.r != change_old_q.r {bins r_change = {1};}
+    cp_train: coverpoint {
+      change_old_q.train, change_new_q.train
+    } {
+      bins train_on = {2'b01}; bins train_off = {2'b10}; bins train_kept = {2'b11};
+    }
+    cp_swap: coverpoint change_new_q.tbl_sel != change_old_q.tbl_sel {bins table_swap = {1};}
+    cp_refresh: coverpoint change_jobs_q[0] {bins during_refresh = {1};}
+    cp_scan: coverpoint change_jobs_q[1] {bins during_scan = {1};}
+    cp_wdump: coverpoint change_jobs_q[3] {bins during_wdump = {1};}
+    cp_sdump: coverpoint change_jobs_q[4] {bins during_sdump = {1};}
+    cp_traffic: coverpoint change_traffic_q {bins paused = {0}; bins traffic = {1};}
     x_k_traffic: cross cp_k, cp_traffic;
   endgroup
 
@@ -634,9 +734,6 @@ bind ib_top ib_top_cov u_cov (
     .active_gen(u_ctrl.active_gen_q),
     .frame_gen(ing_ctrl_gen),
     .frame_enter(ing_ctrl_frame),
-    .mode_enter(u_ctrl.mode_ack),
-    .cmd_accept(u_ctrl.cmd_accept),
-    .cmd_bits(u_ctrl.cmd_bits_s2_q),
     .cmd_reject(u_ctrl.core_cfg_reject),
     .cmd_code(u_ctrl.cmd_code),
     .regs_reject(u_ctrl.regs_reject),
