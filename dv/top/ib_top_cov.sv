@@ -283,8 +283,8 @@ module ib_top_cov
 
   // MODE COMMANDS AT THE APB PORT
   // The command, the shadow and the active mode are followed at the APB
-  // port. Acceptance is judged from STATUS in the clock after the MODE_CMD
-  // write completes, by the refusal rules of the mode change section.
+  // port, and acceptance is judged from STATUS in the clock after the
+  // MODE_CMD write completes.
   typedef struct packed {
     logic        train;
     logic [12:0] r;
@@ -354,7 +354,15 @@ module ib_top_cov
       traffic_at_cmd_q <= 1'b0;
       shadow0_q <= 32'h0001_0404;
       shadow1_q <= 32'h0001_0001;
-      active_q <= '{train: 1'b0, r: 13'd1, p: 13'd1, m: 4'd1, k_log2: 3'd4, n: 5'd4, tbl_sel: 1'b0};
+      active_q <= '{
+          train: 1'b0,
+          r: 13'd1,
+          p: 13'd1,
+          m: 4'd1,
+          k_log2: 3'd4,
+          n: 5'd4,
+          tbl_sel: 1'b0
+      };
       change_old_q <= '0;
       change_new_q <= '0;
       change_jobs_q <= '0;
