@@ -84,7 +84,9 @@ def attempt(entry, python, build_root):
         cmd += sources(entry, build)
         # Tests with the same sources share one model.
         digest = hashlib.sha1(" ".join(cmd).replace(build, "").encode())
-        for path in sources(entry, build):
+        # Included files are not listed, so the test's own folder counts too.
+        included = sorted(glob.glob(os.path.join(entry["dir"], "*.sv*")))
+        for path in sources(entry, build) + included:
             with open(path, "rb") as handle:
                 digest.update(handle.read())
         key = digest.hexdigest()[:12]
