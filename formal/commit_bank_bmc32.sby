@@ -3,7 +3,7 @@ mode bmc
 depth 32
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -D IB_REDUCED -G WRITE_CHECK=0 -G LOCK_CHECK=0 -G FLIP_CHECK=0 --top ib_commit_fv ib_pkg.sv ib_ram_1r1w.sv ib_fifo.sv ib_wst.sv ib_commit_fv.sv
