@@ -7,6 +7,7 @@ module ib_solve_fv
     parameter int unsigned N_MAX = 4,
     parameter int unsigned RETIRE_GAP = 64,  // clocks with rows in flight and no retire
     parameter bit BOUND_CHECK = 1'b1,
+    parameter bit ORDER_CHECK = 1'b1,
     parameter bit FULL_OFFER = 1'b0  // every bin on offer, no drop
 ) (
     input logic clk,
@@ -232,15 +233,22 @@ module ib_solve_fv
   // PROPERTIES
   always_ff @(posedge clk) begin
     a_take_in_mode : assert (!rst_n || !(take && take_bin >= CBIN_W'(BINS)));
-    a_retire_in_flight : assert (!rst_n || !(retire && flight_q == '0));
-    a_flight_rows : assert (!rst_n || flight_q <= COUNT_W'(ROWS));
-    a_idle_empty : assert (!rst_n || idle == (flight_q == '0 && !take));
-    a_retire_order : assert (!rst_n || !watch_retire || retire_bin == watch_bin_q);
-    a_retire_kind : assert (!rst_n || !watch_retire || retire_row.kind == watch_kind_q);
-    a_result_back : assert (!rst_n || !result_valid || back_q);
-    a_no_stale_write : assert (!rst_n || flight_q != '0 || (d_wr_en == '0 && u_wr_en == '0));
-    // the stored state is only read while the solver holds the array
-    a_solve_no_store_write : assert (!rst_n || !solve_q || (d_wr_en == '0 && u_wr_en == '0));
+  end
+
+  // The order and flight checks need far more effort from the solvers than
+  // the retire gap, so each proof can leave them out.
+  if (ORDER_CHECK) begin : g_order
+    always_ff @(posedge clk) begin
+      a_retire_in_flight : assert (!rst_n || !(retire && flight_q == '0));
+      a_flight_rows : assert (!rst_n || flight_q <= COUNT_W'(ROWS));
+      a_idle_empty : assert (!rst_n || idle == (flight_q == '0 && !take));
+      a_retire_order : assert (!rst_n || !watch_retire || retire_bin == watch_bin_q);
+      a_retire_kind : assert (!rst_n || !watch_retire || retire_row.kind == watch_kind_q);
+      a_result_back : assert (!rst_n || !result_valid || back_q);
+      a_no_stale_write : assert (!rst_n || flight_q != '0 || (d_wr_en == '0 && u_wr_en == '0));
+      // the stored state is only read while the solver holds the array
+      a_solve_no_store_write : assert (!rst_n || !solve_q || (d_wr_en == '0 && u_wr_en == '0));
+    end
   end
 
   // A retire comes at least every RETIRE_GAP clocks while rows are in
