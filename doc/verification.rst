@@ -278,8 +278,9 @@ Refresh
      - ``cg_table.x_table_refused`` (delay, refused)
    * - Solver progress
      - ``solve_retire_bmc72``, ``solve_cover64``, ``slv_gap_bmc48``,
-       ``refresh_cover208``; ``refresh_done_bmc324``, ``slv_cover140``,
-       ``refresh_cut_bmc404`` and ``slv_walk_prove`` are undecided
+       ``refresh_cover208``; ``solve_order_bmc72``, ``refresh_done_bmc324``,
+       ``slv_cover140``, ``refresh_cut_bmc404`` and ``slv_walk_prove`` are
+       undecided
        (``doc/known_issues.rst``)
      - None
 
