@@ -3,7 +3,7 @@ mode bmc
 depth 72
 
 [engines]
-smtbmc bitwuzla
+abc bmc3
 
 [script]
 read_slang -G FULL_OFFER=1 --top ib_sgr_fv ib_pkg.sv ib_sgr_pkg.sv ib_ram_1r1w.sv ib_sgr_rcp.sv ib_sgr_pfmul.sv ib_sgr_queue.sv ib_sgr_pe_scalar.sv ib_sgr_pe_update.sv ib_sgr_pe_y.sv ib_sgr_pe_read.sv ib_sgr_pe_stream.sv ib_sgr_pe.sv ib_sgr_adm.sv ib_sgr_chain.sv ib_sgr_fv.sv
