@@ -3,6 +3,7 @@
 import argparse
 import sys
 from functools import lru_cache
+from multiprocessing import Pool
 
 MACS = 32
 RING = 64
@@ -116,10 +117,6 @@ class Engine:
             self.queue.append(beat)
         self.peak = max(self.peak, len(self.queue) - self.taken + (self.head is not None))
 
-    def idle(self):
-        return (self.head is None and self.taken == len(self.queue) and not self.frames
-                and not self.active)
-
 
 def burst_starts(mode, frames, late, after):
     """Frame j is ready at after - late + j T and leaves once the one before has gone."""
@@ -139,10 +136,9 @@ def run(early, schedule):
     for start, mode in schedule:
         stream += [None] * (start - len(stream))
         stream += frame_beats(mode)
+    # The queue only shrinks once the last beat is in.
     for beat in stream:
         engine.step(beat)
-    while not engine.idle():
-        engine.step(None)
     return engine.peak
 
 
@@ -154,9 +150,18 @@ def change(old, new, early, old_frames=3):
     schedule = [(s, old) for s in burst_starts(old, old_frames, 0, 0)]
     after = schedule[-1][0] + len(frame_beats(old))
     period = new[3] << (new[1] - 1)
-    new_frames = 3 + (LATE + period - 1) // period
+
+    # Back-to-back frames win back period - length clocks each, so run until
+    # the new mode is on time again and then three frames more.
+    gain = period - len(frame_beats(new))
+    new_frames = 3 + -(-LATE // (gain if gain else period))
     schedule += [(s, new) for s in burst_starts(new, new_frames, LATE, after)]
     return run(early, schedule)
+
+
+def change_row(args):
+    old, new, early = args
+    return change(old, new, early), old, new
 
 
 def main():
@@ -164,13 +169,22 @@ def main():
     parser.add_argument("--old-rule", action="store_true",
                         help="count ring room from the word that waits")
     parser.add_argument("--changes", action="store_true", help="every pair of legal modes")
+    parser.add_argument("--pair", nargs=8, type=int, metavar="NKMP",
+                        help="one change, old then new N K_LOG2 M P")
+    parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
+    if args.pair:
+        old, new = tuple(args.pair[:4]), tuple(args.pair[4:])
+        print(f"change from {old} to {new}: fill {change(old, new, not args.old_rule)} beats")
+        return 0
     modes = legal_modes()
     early = not args.old_rule
     worst = max((steady(mode, early), mode) for mode in modes)
     print(f"steady state: {len(modes)} modes, worst fill {worst[0]} beats at {worst[1]}")
     if args.changes:
-        worst = max((change(old, new, early), old, new) for old in modes for new in modes)
+        pairs = [(old, new, early) for old in modes for new in modes]
+        with Pool(args.jobs) as pool:
+            worst = max(pool.imap_unordered(change_row, pairs, chunksize=256))
         print(f"mode changes: worst fill {worst[0]} beats from {worst[1]} to {worst[2]}")
     return 0
 
