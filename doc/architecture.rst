@@ -278,6 +278,12 @@ with it has read its window. A word issues once the ring holds every sample up
 to the end of the pair of its last product (the end of the frame for the last
 word of a frame) and no more than one pair is issued ahead of the output.
 
+A pair counts as held from the clock after its last beat is taken, which is the
+clock in which that beat sits in the 337-bit holding register and is written
+into the ring. A word issued in that clock reads its window a clock later, from
+the ring, after the write has landed. It therefore gets the new samples and
+not those 64 positions older, and the holding register needs no read path.
+
 With this rule the queue holds at most one beat at P = S for M = 1 and N = 11,
 13, 14 and 15 (``bwe_rate_*``, ``make test``), so a corner turn at full rate is
 never held back. Counted from the word that waits, the room cost a clock
@@ -292,9 +298,11 @@ The queue holds 256 beats. A frame leaves the corner turn as a burst of S K/2
 beats at one beat a clock, and the engine needs max(S, 2NM/32) clocks a pair,
 so a frame of a mode with P > S leaves a backlog that drains before the next
 frame. After a mode change the corner turn can hold back the first frames of
-the new mode by up to 192 clocks and then send them back to back. In a mode
-whose words fill every clock (2NM = 32P) the engine never makes up that delay,
-so the backlog stays until the mode ends. The sizes are:
+the new mode by up to 192 clocks and then send them back to back until they
+are on time again. Each such frame wins back T - S K/2 clocks (T = P K/2), so
+at N = 16, K = 32, P = 5 it takes twelve frames. In a mode whose words fill
+every clock (2NM = 32P) the engine never makes up that delay, so the backlog
+stays until the mode ends. The sizes are:
 
 .. list-table::
    :header-rows: 1
@@ -306,14 +314,26 @@ so the backlog stays until the mode ends. The sizes are:
      - 29
      - N = 16, K = 32, M = 8, P = 8
    * - Every ordered pair of legal modes at their smallest P, the new mode's
-       first frame 192 clocks late and right behind the old mode's last frame
-     - 172
-     - N = 16, K = 32, M = 8, P = 8 changing to N = 16, K = 32, M = 7, P = 7
+       first frame 192 clocks late and right behind the old mode's last frame,
+       run until the new mode is on time and three frames more
+     - 217
+     - N = 16, K = 32, M = 8, P = 8 changing to N = 16, K = 32, M = 5, P = 5
 
 The counts include the beat at the head and come from the cycle model
-``dv/unit/bwe/front_model.py`` (run by hand, ``--changes`` for the pairs, about
-20 minutes, not part of a make target). ``bwe_change_burst`` (``make test``)
-replays the worst pair on the RTL and measures 171 beats in the queue RAM.
+``dv/unit/bwe/front_model.py`` (run by hand with ``--changes --jobs 2`` for the
+pairs, about 15 minutes, not part of a make target). The queue keeps 39 beats
+to spare, so it stays at 256. ``bwe_change_burst_worst`` (``make test``)
+replays the worst pair on the RTL and measures 216 beats in the queue RAM
+against the bound of 217. ``bwe_change_burst`` replays the change to M = 7,
+P = 7 (172 in the model, 171 in the queue RAM).
+
+The bound covers one change from a mode in steady state. A second change
+during a mode that fills every clock lands on the backlog that mode kept. The
+same model (``--chain``) gives 377 beats for N = 16, K = 32, M = 8, P = 8
+changing to N = 16, K = 32, M = 5, P = 5 and then to N = 16, K = 16, M = 5,
+P = 5. The queue cannot hold that, and no rule in control spaces such changes
+apart. Whether the corner turn can hold back a second
+change by the full 192 clocks behind such a backlog has not been worked out.
 
 The training buffers store a calibration beat as one word in the sample RAM
 of the pair's parity, because bins p and p + K/2 have the same parity. A frame
@@ -468,7 +488,9 @@ Control handshakes
 - During a soft reset ``egr_ctrl_quiet`` is sampled from the second clock of
   hold, and the one-clock clear comes no sooner than the third.
 - The weight store pulses ``wst_ctrl_commit_seen`` for every frame carrying a
-  commit; control tracks up to 255 in flight.
+  commit; control tracks up to 255 in flight. A frame that reaches the engine
+  in the clock of a soft reset's clear flips nothing and gives no pulse, and
+  control clears its count in that clock.
 
 Weight layout
 -------------

@@ -541,7 +541,7 @@ The changes are:
   the one-hot decode of N and M.
 
 The minimum below is what the function needs at full rate across every legal
-mode change.
+mode change from a steady mode (see the input queue bound in the architecture).
 
 .. list-table::
    :header-rows: 1
@@ -553,7 +553,7 @@ mode change.
    * - Input queue
      - 12 ``fakeregfile_128x64``
      - 256 x 337 = 86,272
-     - 172 x 337 = 57,964
+     - 217 x 337 = 73,129
    * - Ring write register
      - Flops
      - 337

@@ -146,17 +146,22 @@ def steady(mode, early, frames=6):
     return run(early, [(s, mode) for s in burst_starts(mode, frames, 0, 0)])
 
 
-def change(old, new, early, old_frames=3):
-    schedule = [(s, old) for s in burst_starts(old, old_frames, 0, 0)]
-    after = schedule[-1][0] + len(frame_beats(old))
-    period = new[3] << (new[1] - 1)
+def chain(modes, early, old_frames=3):
+    schedule = [(s, modes[0]) for s in burst_starts(modes[0], old_frames, 0, 0)]
+    for new in modes[1:]:
+        after = schedule[-1][0] + len(frame_beats(schedule[-1][1]))
+        period = new[3] << (new[1] - 1)
 
-    # Back-to-back frames win back period - length clocks each, so run until
-    # the new mode is on time again and then three frames more.
-    gain = period - len(frame_beats(new))
-    new_frames = 3 + -(-LATE // (gain if gain else period))
-    schedule += [(s, new) for s in burst_starts(new, new_frames, LATE, after)]
+        # Back-to-back frames win back period - length clocks each, so run
+        # until the new mode is on time again and then three frames more.
+        gain = period - len(frame_beats(new))
+        new_frames = 3 + -(-LATE // (gain if gain else period))
+        schedule += [(s, new) for s in burst_starts(new, new_frames, LATE, after)]
     return run(early, schedule)
+
+
+def change(old, new, early):
+    return chain((old, new), early)
 
 
 def change_row(args):
@@ -169,13 +174,15 @@ def main():
     parser.add_argument("--old-rule", action="store_true",
                         help="count ring room from the word that waits")
     parser.add_argument("--changes", action="store_true", help="every pair of legal modes")
-    parser.add_argument("--pair", nargs=8, type=int, metavar="NKMP",
-                        help="one change, old then new N K_LOG2 M P")
+    parser.add_argument("--chain", nargs="+", type=int, metavar="NKMP",
+                        help="modes in turn, each as N K_LOG2 M P")
     parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
-    if args.pair:
-        old, new = tuple(args.pair[:4]), tuple(args.pair[4:])
-        print(f"change from {old} to {new}: fill {change(old, new, not args.old_rule)} beats")
+    if args.chain:
+        if len(args.chain) % 4:
+            parser.error("--chain takes four numbers per mode")
+        modes = [tuple(args.chain[i:i + 4]) for i in range(0, len(args.chain), 4)]
+        print(f"modes {modes}: fill {chain(modes, not args.old_rule)} beats")
         return 0
     modes = legal_modes()
     early = not args.old_rule

@@ -50,6 +50,10 @@ CASES = {
     "change_burst": [
         (2, 4, 1, None, 1), (16, 5, 8, None, 3, 0), (16, 5, 7, None, 5, 192),
     ],
+    # the worst pair of the front model, run until the new mode is on time
+    "change_burst_worst": [
+        (2, 4, 1, None, 1), (16, 5, 8, None, 3, 0), (16, 5, 5, None, 15, 192),
+    ],
     # wide arrays
     "wide": [
         (8, 6, 1, None, 2), (16, 4, 5, None, 2), (8, 5, 4, None, 2), (16, 5, 8, None, 2),
