@@ -210,8 +210,9 @@ The host writes ``MODE0`` and ``MODE1`` (a shadow that nothing reads until a
 command), then writes ``MODE_CMD``.
 
 - ``PREPARE`` checks the shadow. A legal mode enters the prepared state: every
-  ready flag and queued solver write is dropped. If valid beams sit in both
-  banks, the words of the next whole frame are copied into bank 0 as the engine
+  ready flag and queued solver write is dropped (see below for commits already
+  riding a frame). If valid beams sit in both banks, the words of the next
+  whole frame are copied into bank 0 as the engine
   reads them and every beam moves there at the following frame edge; otherwise
   every beam moves at once to the bank of the valid beams. Then
   ``STATUS.LAYOUT_READY`` rises. The copy needs frames to flow, so with ingress
@@ -243,6 +244,26 @@ and 3.
 history. Beams that do not commit at the first frame of the new mode become not
 valid and output zero until their first commit.
 
+A commit that already rides a frame when PREPARE is accepted is not undone.
+The weight store takes the PREPARE only once every frame carrying such a commit
+has reached the engine, so the host sees the following in between:
+
+- At each of those frames every ready beam that is not frozen flips exactly as
+  without the PREPARE, and ``IRQ_STATUS.COMMIT_DONE`` is set.
+- ``WSTATUS.READY`` keeps the bits of beams the host committed until they flip
+  or the store takes the PREPARE, which clears the rest. Bits set by a refresh
+  clear at the abort, a few clocks after the PREPARE, so those beams do not
+  flip.
+- A commit written before the PREPARE that no frame carries yet is dropped.
+  Its beams flip only if a frame of an earlier commit reaches the engine while
+  they are still ready.
+- ``STATUS.LAYOUT_READY`` stays low, and a ``WCOMMIT`` returns PSLVERR.
+
+The wait is at most the few frames between a commit request and its frame
+reaching the engine. A ``WCOMMIT`` is refused with PSLVERR whenever
+LAYOUT_READY is low, that is from an accepted PREPARE (or a COMMIT without
+PREPARE) until the layout is ready, and it commits nothing.
+
 The prepared state of the weight store ends only when the first frame of the
 new mode reaches the engine, or at a soft reset. Frames of the mode in use
 never end it, and that includes the first frame after rst_n, which is a frame
@@ -268,8 +289,9 @@ the table port, and then writes ``WCOMMIT`` with a beam mask.
   beam switches between two whole frames. A flipped beam becomes valid and its
   ready flag clears. ``IRQ_STATUS.COMMIT_DONE`` is set when a frame carrying a
   commit reaches the engine.
-- While a mode change is prepared, a commit waits and rides the first frame of
-  the new mode.
+- While a mode change is prepared and LAYOUT_READY is high, a commit waits and
+  rides the first frame of the new mode. While LAYOUT_READY is low a
+  ``WCOMMIT`` returns PSLVERR and is dropped (see Mode change).
 - A write to a weight of a beam that is not overridden in the effective mask,
   or whose pending bank is locked, or outside the layout of the mode in use
   (element >= N, bin >= K, beam >= M), returns PSLVERR and is dropped. So does a
@@ -357,7 +379,8 @@ not valid (the clear has dropped every ready flag, so nothing flips). When the
 clear discards the new mode's frames before one reaches the engine, the first
 frame after the clear is that mode's first frame and has the same effect. A
 commit riding a frame that reaches the engine in the clock of the clear is
-dropped with the other pending requests.
+dropped with the other pending requests. It flips nothing and does not set
+``IRQ_STATUS.COMMIT_DONE``, and no later frame carries it.
 
 Ingress takes no beat from the second clock after the access phase of the
 write. The beat an output lane offers in the clock after the access phase is

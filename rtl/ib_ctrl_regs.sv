@@ -252,6 +252,7 @@ module ib_ctrl_regs
   logic is_shadow;
   logic is_base;
   logic prepared;
+  logic layout_ready;
   logic scan_trigger;
   logic sdump_trigger;
   logic job_refused;
@@ -264,6 +265,7 @@ module ib_ctrl_regs
   assign is_base = (word == ADDR_SCAN_BASE) || (word == ADDR_WDUMP_BASE) ||
       (word == ADDR_SDUMP_BASE);
   assign prepared = core_status[1];
+  assign layout_ready = core_status[4];
 
   always_comb begin
     unique case (word)
@@ -298,6 +300,12 @@ module ib_ctrl_regs
     // The prepared layout was checked against this shadow, and a COMMIT
     // must not carry a different one into the weight store.
     if (mapped && apb_pwrite && is_shadow && prepared) begin
+      dec_err = 1'b1;
+    end
+    // Until the layout is ready the store either has not taken the prepare,
+    // which would drop the new ready flags, or is gathering and ignores them,
+    // so the commit is refused rather than lost.
+    if (mapped && apb_pwrite && (word == ADDR_WCOMMIT) && !layout_ready) begin
       dec_err = 1'b1;
     end
     if (mapped && apb_pwrite && is_base && apb_pstrb[0] && (apb_pwdata[BASE_LSB-1:0] != '0)) begin

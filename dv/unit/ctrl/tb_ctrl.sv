@@ -1511,6 +1511,7 @@ module tb_ctrl;
     check_mode("layout on commit", ctrl_wst_layout, mode_b0, mode_b1, 1'b0);
 
     // A commit written while requested rides the first frame too
+    poll(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY);
     wr(A_WCOMMIT, 32'h40);
     idle(2);
     check("commit request while requested", 32'(ctrl_ing_commit_req), 1);
@@ -1866,6 +1867,7 @@ module tb_ctrl;
     ing_run = 1'b0;
     set_mode(mode_a0, mode_a1);
     command(CMD_COMMIT, 4'd0);
+    poll(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY);
     wr(A_WCOMMIT, 32'h03);
     idle(2);
     check("mode request pending", 32'(ctrl_ing_mode_req), 1);
@@ -3380,6 +3382,79 @@ module tb_ctrl;
     first_new_at_ack("change after a clear", 1'b1);
   endtask
 
+  // A WCOMMIT between an accepted PREPARE and LAYOUT_READY answers PSLVERR and
+  // commits nothing. A commit already riding a frame still flips.
+  task automatic test_prepare_commit();
+    logic [31:0] mode_a0 = 32'h0002_0404;  // N 4, K 16, M 2
+    logic [31:0] mode_a1 = 32'h0001_0001;
+    int prepares;
+    int commits;
+    int acks;
+    int seen;
+
+    wr(A_CTRL, 1);
+    set_mode(mode_a0, mode_a1);
+
+    // Before the store takes the prepare
+    layout_delay = 1;
+    wr(A_IRQ_STATUS, 32'h10);
+    acks = commit_acks;
+    wr(A_WCOMMIT, 32'h01);
+    while (commit_acks == acks) @(posedge clk);
+    prepares = prepare_pulses;
+    command(CMD_PREPARE, 4'd0);
+    commits = commit_pulses;
+    wr_err(A_WCOMMIT, 32'h02, 4'hF);
+    check("store prepare still held", prepare_pulses, prepares);
+    idle(2);
+    check("refused commit reaches no store", commit_pulses, commits);
+    poll(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY);
+    check("store prepared after the stamped frame", prepare_pulses, prepares + 1);
+    rd_check(A_WSTATUS, 32'h0000_0100, 32'h0000_03FF);
+    rd_check(A_IRQ_STATUS, 32'h10, 32'h10);
+
+    // A commit cut by a clear leaves no count behind, or the next prepare
+    // would wait for it
+    soft_reset();
+    wr(A_IRQ_STATUS, 32'h10);
+    acks = commit_acks;
+    wr(A_WCOMMIT, 32'h04);
+    while (commit_acks == acks) @(posedge clk);
+    seen = seen_pulses;
+    soft_reset();
+    idle(2 * WST_LAT);
+    check("no frame seen after the clear", seen_pulses, seen);
+    rd_check(A_IRQ_STATUS, 0, 32'h10);
+
+    // While the store gathers
+    layout_delay = 200;
+    prepares = prepare_pulses;
+    command(CMD_PREPARE, 4'd0);
+    check("prepare pulse", prepare_pulses, prepares + 1);
+    rd_check(A_STATUS, 0, ST_LAYOUT_READY);
+    commits = commit_pulses;
+    wr_err(A_WCOMMIT, 32'h02, 4'hF);
+    wr_err(A_WCOMMIT, 32'h00, 4'hF);
+    idle(2);
+    check("refused commits reach no store", commit_pulses, commits);
+    poll(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY);
+
+    // Nothing waits for the new mode
+    acks = commit_acks;
+    command(CMD_COMMIT, 4'd0);
+    settle();
+    idle(3 * frame_len);
+    check("no commit rides the new mode", commit_acks, acks);
+    rd_check(A_WSTATUS, 0, 32'h0000_00FF);
+
+    // Accepted again once the layout is ready
+    commits = commit_pulses;
+    wr(A_WCOMMIT, 32'h02);
+    idle(2);
+    check("commit after ready", commit_pulses, commits + 1);
+    layout_delay = 6;
+  endtask
+
   // The delay table copy is taken with every refresh start and nothing else.
   always @(posedge clk) begin
     if (rst_n && ctrl_stg_take !== ctrl_slv_start) fail("delay table take apart from a start");
@@ -3400,12 +3475,12 @@ module tb_ctrl;
   initial begin
     void'($value$plusargs("build=%s", build));
     void'($value$plusargs("test=%s", test_name));
-    if (!(test_name == "all" || test_name == "regs" || test_name == "table" || test_name == "mode" || test_name == "legal" || test_name == "field_range" || test_name == "first_new" || test_name == "irq" || test_name == "srst" || test_name == "first" || test_name == "train" || test_name == "shadow" || test_name == "refresh" || test_name == "scan" || test_name == "dump" || test_name == "jobs_abort")) begin
+    if (!(test_name == "all" || test_name == "regs" || test_name == "table" || test_name == "mode" || test_name == "legal" || test_name == "field_range" || test_name == "first_new" || test_name == "irq" || test_name == "srst" || test_name == "first" || test_name == "train" || test_name == "shadow" || test_name == "refresh" || test_name == "scan" || test_name == "dump" || test_name == "jobs_abort" || test_name == "prepare_commit")) begin
       fail({"unknown test ", test_name});
     end
     reset_dut();
     turn = 1;
-    wait (turn == 16);
+    wait (turn == 17);
     idle(10);
     if (log.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d mismatches)", log.errors);
@@ -3560,6 +3635,16 @@ module tb_ctrl;
       ran = 1'b1;
     end
     turn = 16;
+  end
+
+  initial begin
+    wait (turn == 16);
+    if (chosen("prepare_commit", 1'b0)) begin
+      if (ran) restart();
+      test_prepare_commit();
+      ran = 1'b1;
+    end
+    turn = 17;
   end
 
   // WATCHDOG
