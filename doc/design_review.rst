@@ -218,10 +218,13 @@ specification's 172 beats for its listed pair. That round added R7 to R14.
        beats, and the backlog stays because the new mode's words fill
        every clock.
      - medium
-     - Run the front model over every ordered pair again, restate the bound
-       and its worst pair, and replay that pair in ``bwe_change_burst``. The
-       256-beat queue still holds 216 with 40 to spare, so the RTL can stay.
-     - planned
+     - The front model now runs the new mode until it is on time again. Over
+       every ordered pair the worst is this pair at 217 beats with the head
+       beat, restated in the architecture. The 256-beat queue keeps 39 to
+       spare, so the RTL stays. Two changes in a row are not bounded (see the
+       architecture).
+     - ``bwe_change_burst_worst`` (the pair on the RTL, queue peak checked
+       against 217)
    * - R8
      - The ring rule writes a taken beat in the next clock and issues a word
        once the ring holds its samples. If a beat taken in clock t serves words
@@ -231,11 +234,13 @@ specification's 172 beats for its listed pair. That round added R7 to R14.
        64 positions older.
      - low
      - State that a pair counts as held from the clock after its last beat is
-       taken, and that a word issued in the clock of the write reads that beat
-       from the holding register.
+       taken. A word issued in that clock, the clock of the ring write, reads
+       its window a clock later from the ring, after the write has landed, so
+       the holding register needs no read path.
      - ``bwe_rate_n11_k64``, ``bwe_rate_n11_k128``, ``bwe_rate_n13``,
-       ``bwe_rate_n14``, ``bwe_rate_n15`` (one beat in the queue, so the built
-       front end forwards); the text is planned
+       ``bwe_rate_n14``, ``bwe_rate_n15`` (one beat in the queue, and every
+       output bit-exact, so words issued in the write clock read the new
+       samples)
    * - R9
      - K = 16, N = 4, M = 2, P = 1. The host writes WCOMMIT for beam 0 and then
        PREPARE before the frame carrying the commit reaches the engine. The
@@ -247,8 +252,12 @@ specification's 172 beats for its listed pair. That round added R7 to R14.
      - Specify in the interface that PREPARE reaches the store once every frame
        carrying an earlier commit has reached the engine, that those beams flip
        and set COMMIT_DONE, and that a WCOMMIT in that window is refused with
-       PSLVERR instead of being dropped.
-     - planned
+       PSLVERR instead of being dropped. The refusal covers every clock with
+       LAYOUT_READY low, because the store also ignores a commit while it
+       gathers.
+     - ``ctrl_prepare_commit`` (a stamped frame flips and sets COMMIT_DONE
+       after PREPARE, and WCOMMIT before the store's prepare and while the
+       layout is not ready answers PSLVERR and commits nothing)
    * - R10
      - A frame carrying a commit reaches the engine in the clock of a soft
        reset's clear. The interface drops that commit, and also sets
@@ -258,7 +267,10 @@ specification's 172 beats for its listed pair. That round added R7 to R14.
      - State that a commit dropped at the clear flips nothing and does not set
        COMMIT_DONE, and that control's count of commits in flight is cleared
        with it.
-     - planned
+     - ``wst_clear_change`` (a frame with a commit in the clock of the clear
+       flips nothing and gives no ``wst_ctrl_commit_seen``),
+       ``ctrl_prepare_commit`` (a commit cut by a clear sets no COMMIT_DONE and
+       does not hold back the next PREPARE)
    * - R11
      - U = 1, N = 2, K = 16, P = 1, R = 10. A refresh ends and its commit rides
        a frame, and the host requests a state dump. The first boundary in the
