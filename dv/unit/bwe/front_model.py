@@ -3,6 +3,7 @@
 import argparse
 import sys
 from functools import lru_cache
+from multiprocessing import Pool
 
 MACS = 32
 RING = 64
@@ -116,10 +117,6 @@ class Engine:
             self.queue.append(beat)
         self.peak = max(self.peak, len(self.queue) - self.taken + (self.head is not None))
 
-    def idle(self):
-        return (self.head is None and self.taken == len(self.queue) and not self.frames
-                and not self.active)
-
 
 def burst_starts(mode, frames, late, after):
     """Frame j is ready at after - late + j T and leaves once the one before has gone."""
@@ -139,10 +136,9 @@ def run(early, schedule):
     for start, mode in schedule:
         stream += [None] * (start - len(stream))
         stream += frame_beats(mode)
+    # The queue only shrinks once the last beat is in.
     for beat in stream:
         engine.step(beat)
-    while not engine.idle():
-        engine.step(None)
     return engine.peak
 
 
@@ -150,13 +146,27 @@ def steady(mode, early, frames=6):
     return run(early, [(s, mode) for s in burst_starts(mode, frames, 0, 0)])
 
 
-def change(old, new, early, old_frames=3):
-    schedule = [(s, old) for s in burst_starts(old, old_frames, 0, 0)]
-    after = schedule[-1][0] + len(frame_beats(old))
-    period = new[3] << (new[1] - 1)
-    new_frames = 3 + (LATE + period - 1) // period
-    schedule += [(s, new) for s in burst_starts(new, new_frames, LATE, after)]
+def chain(modes, early, old_frames=3):
+    schedule = [(s, modes[0]) for s in burst_starts(modes[0], old_frames, 0, 0)]
+    for new in modes[1:]:
+        after = schedule[-1][0] + len(frame_beats(schedule[-1][1]))
+        period = new[3] << (new[1] - 1)
+
+        # Back-to-back frames win back period - length clocks each, so run
+        # until the new mode is on time again and then three frames more.
+        gain = period - len(frame_beats(new))
+        new_frames = 3 + -(-LATE // (gain if gain else period))
+        schedule += [(s, new) for s in burst_starts(new, new_frames, LATE, after)]
     return run(early, schedule)
+
+
+def change(old, new, early):
+    return chain((old, new), early)
+
+
+def change_row(args):
+    old, new, early = args
+    return change(old, new, early), old, new
 
 
 def main():
@@ -164,13 +174,24 @@ def main():
     parser.add_argument("--old-rule", action="store_true",
                         help="count ring room from the word that waits")
     parser.add_argument("--changes", action="store_true", help="every pair of legal modes")
+    parser.add_argument("--chain", nargs="+", type=int, metavar="NKMP",
+                        help="modes in turn, each as N K_LOG2 M P")
+    parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
+    if args.chain:
+        if len(args.chain) % 4:
+            parser.error("--chain takes four numbers per mode")
+        modes = [tuple(args.chain[i:i + 4]) for i in range(0, len(args.chain), 4)]
+        print(f"modes {modes}: fill {chain(modes, not args.old_rule)} beats")
+        return 0
     modes = legal_modes()
     early = not args.old_rule
     worst = max((steady(mode, early), mode) for mode in modes)
     print(f"steady state: {len(modes)} modes, worst fill {worst[0]} beats at {worst[1]}")
     if args.changes:
-        worst = max((change(old, new, early), old, new) for old in modes for new in modes)
+        pairs = [(old, new, early) for old in modes for new in modes]
+        with Pool(args.jobs) as pool:
+            worst = max(pool.imap_unordered(change_row, pairs, chunksize=256))
         print(f"mode changes: worst fill {worst[0]} beats from {worst[1]} to {worst[2]}")
     return 0
 
