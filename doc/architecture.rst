@@ -570,19 +570,19 @@ PE float
 ~~~~~~~~
 
 Scalars of the update whose range the block exponent does not bound are held
-as a PE float ``(m, x)`` of value ``m 2^x``, with m zero or in ``[2^23, 2^24)``
-and x a signed exponent of ``PFX_W`` bits (``PF_E_W`` bits for a q in the
-state store). All operations truncate.
+as a PE float ``(m, x)`` of value ``m 2^x``, with m zero or in ``[2^17, 2^18)``
+(``PF_M_W`` = 18 bits) and x a signed exponent of ``PFX_W`` bits (``PF_E_W``
+bits for a q in the state store). All operations truncate.
 
 - ``pf(a)`` for an integer a > 0: with b the bit length of a, ``m = a >>
-  (b - 24)`` and ``x = b - 24`` (a left shift when b < 24). ``pf(0) = (0, 0)``.
-- ``mul(A, B)``: with ``P = A.m B.m``, ``(P >> 24, A.x + B.x + 24)`` when ``P
-  >= 2^47``, else ``(P >> 23, A.x + B.x + 23)``. A zero operand gives zero.
+  (b - 18)`` and ``x = b - 18`` (a left shift when b < 18). ``pf(0) = (0, 0)``.
+- ``mul(A, B)``: with ``P = A.m B.m``, ``(P >> 18, A.x + B.x + 18)`` when ``P
+  >= 2^35``, else ``(P >> 17, A.x + B.x + 17)``. A zero operand gives zero.
 - ``add(A, B)`` for A.x >= B.x: ``S = A.m + (B.m >> (A.x - B.x))``, then ``(S
-  >> 1, A.x + 1)`` when ``S >= 2^24``, else ``(S, A.x)``. A shift of 24 or more
+  >> 1, A.x + 1)`` when ``S >= 2^18``, else ``(S, A.x)``. A shift of 18 or more
   gives zero.
-- ``rcp(A)`` for A.m != 0: ``Q = floor(2^47 / A.m)``; ``(2^23, -46 - A.x)``
-  when ``Q = 2^24``, else ``(Q, -47 - A.x)``. The RTL forms Q from a table seed
+- ``rcp(A)`` for A.m != 0: ``Q = floor(2^35 / A.m)``; ``(2^17, -34 - A.x)``
+  when ``Q = 2^18``, else ``(Q, -35 - A.x)``. The RTL forms Q from a table seed
   and Newton steps and corrects the last bit, so the result is exact (see
   below).
 - ``sh(A, s) = (A.m, A.x + s)``.
@@ -590,17 +590,17 @@ state store). All operations truncate.
   ``rnd(A.m, -A.x)``.
 
 Every PE has its own reciprocal unit, ``ib_sgr_rcp``, which takes one
-operand a clock and answers seven clocks later. With ``f = m 2^-24``:
+operand a clock and answers seven clocks later. With ``f = m 2^-18``:
 
 - A 64-entry table, indexed by the six mantissa bits below the leading one,
-  gives a 10-bit seed y0 of 1/f and its square.
-- The first Newton step, ``y1 = 2 y0 - f y0^2``, uses the top 15 bits of m.
+  gives a 9-bit seed y0 of 1/f and its square.
+- The first Newton step, ``y1 = 2 y0 - f y0^2``, uses the top 14 bits of m.
 - The second step, ``y2 = y1 + y1 (1 - f y1)``, uses all of m.
-- ``floor(2^23 y2)`` is then at most one short of Q, and one remainder test
-  adds the missing unit when ``(Q + 1) m <= 2^47``.
+- ``floor(2^17 y2)`` is then at most one short of Q, and one remainder test
+  adds the missing unit when ``(Q + 1) m <= 2^35``.
 
 Every step truncates, so y2 never exceeds 1/f. The test ``rcp_exhaustive``
-(``make test``) checks all 2^23 mantissas against the division.
+(``make test``) checks all 2^17 mantissas against the division.
 
 SGR update
 ~~~~~~~~~~
@@ -616,7 +616,7 @@ with parts of ``SGR_U_W`` bits and LSB ``2^-SGR_U_FRAC``. lambda is ``L /
 A row of bin k is admitted with the shift s and the new exponent e of the
 next section, and with ``linv = sh(rcp(pf(L)), 16)``. It enters as the stream
 x_0 .. x_{N-1} (the calibrated samples sign-extended to ``SGR_X_W`` bits) with
-the row weight ``w = (2^23, -23)``, which is 1/g. Visit j = 0 .. N-1 reads d_j
+the row weight ``w = (2^17, -17)``, which is 1/g. Visit j = 0 .. N-1 reads d_j
 and u_ji, consumes the stream head ``x_j``, passes ``x'_i`` for i > j to visit
 j + 1 and writes d_j and u_ji back:
 
@@ -937,7 +937,7 @@ The loading is added to a working copy of the factor as N sparse rows
 
 - no shift and no exponent, ``s = 0`` and ``e = 0``, so the row works in the
   bin's scaled units;
-- no forgetting, ``L = 2^16``, so ``lam(v) = v`` and ``linv = (2^23, -23)``;
+- no forgetting, ``L = 2^16``, so ``lam(v) = v`` and ``linv = (2^17, -17)``;
 - the entry weight ``w0 = sh(rcp(s_k), 32)``, which is ``1/g`` for ``g |X_LOAD|^2
   = s_k``. w0 is not tested against 2^PF_W_INF at entry; step 7 applies
   to the weights the visits form as in training. When s_k is zero the row

@@ -859,10 +859,10 @@ loading as a refresh, so P = 2^e_k / s with s from the forward solve of the
 direction's steering vector (``architecture.rst``, section Spectrum scan).
 
 Results are IEEE-754 binary32. Each P is exact: P = r 2^e_k, where r is the
-array's reciprocal of s (a 24-bit mantissa, section Reciprocal), is written
-with the 24 bits of r as its significand. A value of 2^128 or more is +Inf,
-a value below 2^-126 is +0, and s = 0 gives +Inf. No value is negative,
-subnormal or NaN.
+array's reciprocal of s (an 18-bit mantissa, ``architecture.rst``, section PE
+float), is written with the 18 bits of r at the top of its significand and
+zeros in the six bits below. A value of 2^128 or more is +Inf, a value below
+2^-126 is +0, and s = 0 gives +Inf. No value is negative, subnormal or NaN.
 
 Starting a scan
 ~~~~~~~~~~~~~~~

@@ -142,7 +142,7 @@ package ib_pkg;
   localparam int unsigned SGR_D_W = 38;  // d and trace, LSB 2^-36 in the bin's scale
   localparam int unsigned SGR_HEAD = SGR_D_W - 2;  // renormalization target bit length
   localparam int unsigned SGR_UP_GAP = 8;  // low watermark below the target
-  localparam int unsigned PF_M_W = 24;  // PE float mantissa
+  localparam int unsigned PF_M_W = 18;  // PE float mantissa
   localparam int unsigned PF_E_W = 8;  // stored q exponent, signed
   localparam int unsigned PF_W_INF = 40;  // a row weight 1/g at or above 2^40 reads as absorbed
   localparam int unsigned NRG_W = 44;  // row energy, LSB 2^-36

@@ -44,6 +44,7 @@ module ib_scn
   localparam int unsigned CREDIT_W = $clog2(SCN_CREDITS + 1);
   localparam int unsigned BEXP_W = PFX_W + 2;
   localparam int unsigned FRAC_W = 23;
+  localparam int unsigned R_FRAC_W = PF_M_W - 1;  // bits of r below its leading one
   localparam int unsigned F32_BIAS = 127;
   localparam int unsigned ADD_GAP = 3;  // adder issue to its result at the adder input
   localparam int unsigned GAP_W = $clog2(ADD_GAP);
@@ -51,6 +52,9 @@ module ib_scn
 
   if (SIDES != 2 || SCN_CREDITS % WORDS != 0) begin : g_bad_credits
     $error("ib_scn holds exactly two directions of a group");
+  end
+  if (R_FRAC_W > FRAC_W) begin : g_wide_r
+    $error("r is wider than the binary32 significand");
   end
 
   typedef enum logic [1:0] {
@@ -67,20 +71,20 @@ module ib_scn
     logic                    zero;
     logic signed [EXP_W-1:0] exp;
     logic signed [PFX_W-1:0] r_exp;
-    logic [FRAC_W-1:0]       r_frac;
+    logic [R_FRAC_W-1:0]     r_frac;
   } result_t;
 
   function automatic logic [F32_W-1:0] to_binary32(
       input logic zero, input logic signed [EXP_W-1:0] exp, input logic signed [PFX_W-1:0] r_exp,
-      input logic [FRAC_W-1:0] r_frac);
+      input logic [R_FRAC_W-1:0] r_frac);
     logic signed [BEXP_W-1:0] biased;
-    biased = BEXP_W'(r_exp) + BEXP_W'(exp) + BEXP_W'(F32_BIAS + FRAC_W);
+    biased = BEXP_W'(r_exp) + BEXP_W'(exp) + BEXP_W'(F32_BIAS + R_FRAC_W);
     if (zero || biased >= BEXP_W'(255)) begin
       to_binary32 = F32_INF;
     end else if (biased <= BEXP_W'(0)) begin
       to_binary32 = '0;
     end else begin
-      to_binary32 = {1'b0, biased[7:0], r_frac};
+      to_binary32 = {1'b0, biased[7:0], FRAC_W'(r_frac) << (FRAC_W - R_FRAC_W)};
     end
   endfunction
 
@@ -195,7 +199,7 @@ module ib_scn
           zero: slv_scn_res.zero,
           exp: slv_scn_res.exp,
           r_exp: slv_scn_res.r.exp,
-          r_frac: slv_scn_res.r.man[FRAC_W-1:0]
+          r_frac: slv_scn_res.r.man[R_FRAC_W-1:0]
       };
     end
   end

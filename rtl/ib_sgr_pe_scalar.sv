@@ -64,7 +64,7 @@ module ib_sgr_pe_scalar
   localparam int unsigned KXS_W = SGR_X_W + PF_M_W + 1;
   localparam int unsigned BITS_W = 5;
   localparam logic [SGR_D_W-1:0] D_MAX = '1;
-  localparam int signed GAIN_SAT_EXP = SGR_D_W - PF_M_W + 1;  // m << x reaches 2^40
+  localparam int signed GAIN_SAT_EXP = SGR_D_W - PF_M_W + 1;  // m << x reaches 2^SGR_D_W
 
   // The next visit of a row reads the weight at W_AT, at least HOP clocks
   // after this one, and must see the value written at W_WRITE_AT.
@@ -180,7 +180,7 @@ module ib_sgr_pe_scalar
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      power_pf_q[3]   <= pf_of48(PROD_W'(power_s2_q));
+      power_pf_q[3]   <= pf_of48(PF_INT_W'(power_s2_q));
       power_zero_q[3] <= power_s2_q == '0;
     end
     for (int stage = 4; stage <= 13; stage++) begin
@@ -433,7 +433,7 @@ module ib_sgr_pe_scalar
   end
 
   // int(): m << x for x >= 0, rnd(m, -x) otherwise. An exponent of
-  // SGR_D_W - 23 or more is at least 2^40 and saturates d'.
+  // GAIN_SAT_EXP or more is at least 2^SGR_D_W and saturates d'.
   assign right_amount = -gain_product.exp;
   assign rounded = ((PF_M_W + 1)'(gain_product.man) + ((PF_M_W + 1)'(1) << (right_amount - 1)))
       >> right_amount;
@@ -458,7 +458,7 @@ module ib_sgr_pe_scalar
     end
   end
 
-  // S16 d' = min(lam(ds) + c, 2^40 - 1)
+  // S16 d' = min(lam(ds) + c, 2^38 - 1)
   logic [SGR_D_W-1:0] d_new_q[17:D_WRITE_AT];
   logic d_new_zero_q[18:KX_AT];
   logic [SGR_D_W+1:0] d_sum;
@@ -487,7 +487,7 @@ module ib_sgr_pe_scalar
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(valid_q[17]),
-      .in_value(pf_of48(PROD_W'(d_new_q[17]))),
+      .in_value(pf_of48(PF_INT_W'(d_new_q[17]))),
       .out_valid(q_ready),
       .out_value(q_new)
   );

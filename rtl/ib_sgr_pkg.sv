@@ -30,10 +30,11 @@ package ib_sgr_pkg;
   localparam int unsigned UADDR_W = TST_UAW;
   localparam int unsigned PFX_W = 12;  // internal PE float exponent, wide enough for every sum
   localparam int unsigned LZ_W = 6;
-  localparam int unsigned PROD_W = 2 * PF_M_W;  // 48-bit mantissa product
+  localparam int unsigned PROD_W = 2 * PF_M_W;  // mantissa product
+  localparam int unsigned PF_INT_W = 48;  // operands of pf(), |x|^2 below 2^47
   localparam int unsigned POWER_W = 2 * SGR_X_W;  // |x|^2 below 2^47
   localparam int unsigned CVAL_W = SGR_D_W;
-  localparam int unsigned KX_W = PF_M_W + 2;  // kx parts reach +-2^24
+  localparam int unsigned KX_W = PF_M_W + 2;  // kx parts reach +-2^PF_M_W
   localparam int signed W_INF_EXP = PF_W_INF - PF_M_W + 1;  // a weight exponent at or above this is absorbed
   localparam int signed ONE_EXP = 1 - PF_M_W;  // exponent of 1.0
 
@@ -128,24 +129,24 @@ package ib_sgr_pkg;
 
   // HELPERS
   // Leading zeros of a 48-bit word, 48 for zero.
-  function automatic logic [LZ_W-1:0] lead_zeros48(input logic [PROD_W-1:0] value);
-    lead_zeros48 = LZ_W'(PROD_W);
-    for (int bit_index = 0; bit_index < PROD_W; bit_index++) begin
-      if (value[bit_index]) lead_zeros48 = LZ_W'(PROD_W - 1 - bit_index);
+  function automatic logic [LZ_W-1:0] lead_zeros48(input logic [PF_INT_W-1:0] value);
+    lead_zeros48 = LZ_W'(PF_INT_W);
+    for (int bit_index = 0; bit_index < PF_INT_W; bit_index++) begin
+      if (value[bit_index]) lead_zeros48 = LZ_W'(PF_INT_W - 1 - bit_index);
     end
   endfunction
 
-  // pf() of an unsigned integer below 2^48: top 24 bits, truncated.
-  function automatic ib_sgr_pf_t pf_of48(input logic [PROD_W-1:0] value);
+  // pf() of an unsigned integer below 2^48: top PF_M_W bits, truncated.
+  function automatic ib_sgr_pf_t pf_of48(input logic [PF_INT_W-1:0] value);
     logic [LZ_W-1:0] zeros;
     zeros = lead_zeros48(value);
-    pf_of48.man = PF_M_W'((value << zeros) >> (PROD_W - PF_M_W));
+    pf_of48.man = PF_M_W'((value << zeros) >> (PF_INT_W - PF_M_W));
     pf_of48.exp = (value == '0) ? '0 :
-        PFX_W'($signed({1'b0, LZ_W'(PF_M_W)}) - $signed({1'b0, zeros}));
+        PFX_W'($signed({1'b0, LZ_W'(PF_INT_W - PF_M_W)}) - $signed({1'b0, zeros}));
   endfunction
 
   // Mantissa product normalization of mul(): the exponent sum excludes the
-  // 23 or 24 added here.
+  // PF_M_W - 1 or PF_M_W added here.
   function automatic ib_sgr_pf_t pf_norm_product(input logic [PROD_W-1:0] product,
                                                  input logic signed [PFX_W-1:0] exp_sum);
     if (product[PROD_W-1]) begin

@@ -1,4 +1,4 @@
-// PE float reciprocal, exact floor(2^47 / m), one result a clock.
+// PE float reciprocal, exact floor(2^35 / m), one result a clock.
 module ib_sgr_rcp
   import ib_pkg::*;
   import ib_sgr_pkg::*;
@@ -15,28 +15,28 @@ module ib_sgr_rcp
 
   // SEED AND STEP WIDTHS
   // A 64-entry seed of 1/f and its square, a first Newton step
-  // y1 = 2 y0 - f y0^2 on 15 bits of f, a second step y2 = y1 + y1 (1 - f y1)
+  // y1 = 2 y0 - f y0^2 on 14 bits of f, a second step y2 = y1 + y1 (1 - f y1)
   // on the full mantissa, and a remainder test that adds the last unit. Every
-  // step truncates, so y2 never exceeds 1/f and is at most one unit short,
-  // which an exhaustive run over all 2^23 mantissas confirms.
+  // step truncates, so y2 never exceeds 1/f and is at most one unit short over
+  // all 2^17 mantissas. The widths are the narrowest that pass that run.
   localparam int unsigned IDX_W = 6;
   localparam int unsigned SEEDS = 2 ** IDX_W;
-  localparam int unsigned Y0_F = 9;  // seed fraction bits
+  localparam int unsigned Y0_F = 8;  // seed fraction bits
   localparam int unsigned Y0_W = Y0_F + 1;
-  localparam int unsigned YSQ_F = 16;
+  localparam int unsigned YSQ_F = 14;
   localparam int unsigned YSQ_W = YSQ_F + 2;
-  localparam int unsigned F1_W = 15;  // mantissa bits of the first step
+  localparam int unsigned F1_W = 14;  // mantissa bits of the first step
   localparam int unsigned ACC_W = F1_W + YSQ_F + 2;
-  localparam int unsigned Y1_F = 19;
+  localparam int unsigned Y1_F = 14;
   localparam int unsigned Y1_W = Y1_F + 1;
-  localparam int unsigned MY_W = PF_M_W + Y1_W;  // f y1 at 2^-(24 + Y1_F)
+  localparam int unsigned MY_W = PF_M_W + Y1_W;  // f y1 at 2^-(PF_M_W + Y1_F)
   localparam int unsigned SPLIT = Y1_W / 2;
-  localparam int unsigned E_F = 30;  // second step error, floor
-  localparam int unsigned E_W = 18;
-  localparam int unsigned Y1H_F = 16;  // y1 fraction bits in the second product
+  localparam int unsigned E_F = 18;  // second step error, floor
+  localparam int unsigned E_W = 6;
+  localparam int unsigned Y1H_F = 10;  // y1 fraction bits in the second product
   localparam int unsigned Y1H_W = Y1H_F + 1;
   localparam int unsigned SECOND_W = Y1_W + E_F + Y1H_F - Y1_F + 2;
-  localparam int unsigned Q_W = PF_M_W + 1;  // floor(2^47 / m) reaches 2^24
+  localparam int unsigned Q_W = PF_M_W + 1;  // floor(2^35 / m) reaches 2^18
   localparam int unsigned HALF_M = PF_M_W / 2;
   localparam int unsigned CHECK_W = Q_W + PF_M_W;
   localparam int unsigned STAGES = 7;
@@ -159,7 +159,7 @@ module ib_sgr_rcp
   end
 
   // STAGES 6 AND 7: REMAINDER TEST
-  // The next integer is the answer when (estimate + 1) m still fits in 2^47.
+  // The next integer is the answer when (estimate + 1) m still fits in 2^35.
   logic [Q_W-1:0] next_s5;
   logic [Q_W+HALF_M-1:0] check_high_s6_q;
   logic [Q_W+HALF_M-1:0] check_low_s6_q;
@@ -181,7 +181,7 @@ module ib_sgr_rcp
   assign quotient = Q_W'(estimate_s6_q) + Q_W'(check <= (CHECK_W'(1) << (2 * PF_M_W - 1)));
 
   // OUTPUT
-  // Only m = 2^23 gives 2^24, which renormalizes to 2^23 one exponent up.
+  // Only m = 2^17 gives 2^18, which renormalizes to 2^17 one exponent up.
   always_ff @(posedge clk) begin
     if (valid_q[5]) begin
       if (zero_q[5]) begin

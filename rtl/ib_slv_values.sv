@@ -106,9 +106,9 @@ module ib_slv_values
   assign slv_tst_bin = CBIN_W'({values_group_q, item_q[ITEM_W-1:1]});
   assign value_exp = tst_slv_exp[value_item_q[0][0]];
   assign value_trace = tst_slv_trace[value_item_q[0][0]];
-  assign trace_pf = pf_of48(PROD_W'(value_trace));
-  assign eps_pf = pf_of48(PROD_W'(eps));
-  assign floor_pf = pf_of48(PROD_W'(floor));
+  assign trace_pf = pf_of48(PF_INT_W'(value_trace));
+  assign eps_pf = pf_of48(PF_INT_W'(eps));
+  assign floor_pf = pf_of48(PF_INT_W'(floor));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -240,7 +240,7 @@ module ib_slv_values
     rcp_operand = PF_ZERO;
     if (setup_issue) begin
       rcp_issue   = 1'b1;
-      rcp_operand = pf_of48(PROD_W'(n_elem));
+      rcp_operand = pf_of48(PF_INT_W'(n_elem));
     end else if (value_valid_q[VALUE_LAT]) begin
       rcp_issue = 1'b1;
       rcp_kind = RCP_W0;

@@ -15,7 +15,8 @@ import sgr  # noqa: E402
 EXP_MIN, EXP_MAX = sgr.EXP_MIN, sgr.EXP_MAX  # block exponent e_k
 REXP_MIN, REXP_MAX = -2048, 2047  # reciprocal exponent, 12-bit signed
 MAN_TOP = 1 << (sgr.PF_M_W - 1)
-OFFSET = scan.F32_MAN_W + scan.F32_BIAS  # biased exponent = r exponent + e_k + OFFSET
+PAD = scan.F32_MAN_W + 1 - sgr.PF_M_W  # zero bits below r in the binary32 significand
+OFFSET = sgr.PF_M_W - 1 + scan.F32_BIAS  # biased exponent = r exponent + e_k + OFFSET
 
 # Actions after the start of a scan: (code, argument)
 NONE = (0, 0)
@@ -107,16 +108,21 @@ def draw_values(rng, dirs, bins, kind):
         biased[edge < 0.02] = rng.choice([-3, 0], size=int((edge < 0.02).sum()))
         zero[(edge >= 0.02) & (edge < 0.025)] = True
         if kind == "ties":
-            # Odd mantissas and exponents at most one apart, so most sums
-            # drop exactly one set bit and fall halfway.
+            # Odd mantissas, and every odd bin PAD + 1 exponents below the
+            # even ones, so the LSB of r in an odd bin sits half an LSB below
+            # the running sum and most sums fall halfway.
             man |= 1
-        if kind == "carry" and bins > 1:
-            # An all-ones first bin plus half an LSB or more rounds up past
-            # the top of the significand, so the exponent must step.
+            biased[:, 1::2] -= PAD + 1
+        if kind == "carry" and bins > 2:
+            # An all-ones first bin, a second bin that fills the PAD zero bits
+            # below it, and a third of half an LSB or more, which rounds up
+            # past the top of the significand, so the exponent must step.
             biased[:, 0] = np.clip(centre, 25, 253)
             man[:, 0] = 2 * MAN_TOP - 1
-            biased[:, 1] = biased[:, 0] - 24
-            zero[:, :2] = False
+            biased[:, 1] = biased[:, 0] - sgr.PF_M_W
+            man[:, 1] = ((1 << PAD) - 1) << (sgr.PF_M_W - PAD)
+            biased[:, 2] = biased[:, 0] - 24
+            zero[:, :3] = False
     r_exp = np.zeros((dirs, bins), dtype=np.int64)
     for k in range(bins):
         for d in range(dirs):
@@ -138,8 +144,8 @@ def words_of(zero, ek, r_exp, man):
     words = np.zeros((dirs, bins), dtype=np.uint32)
     for d in range(dirs):
         for k in range(bins):
-            words[d, k] = scan.binary32((int(man[d, k]), int(r_exp[d, k])), int(ek[d, k]),
-                                        bool(zero[d, k]))
+            r = (int(man[d, k]) << PAD, int(r_exp[d, k]) - PAD)
+            words[d, k] = scan.binary32(r, int(ek[d, k]), bool(zero[d, k]))
     return words
 
 
