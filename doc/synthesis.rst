@@ -711,9 +711,9 @@ has N K = 1,408 (N = 11, K = 128), and the most u entries, K N (N - 1)/2 =
      - 64 x 88 = 5,632
      - 64 x 88 = 5,632
    * - State d and q banks, 16
-     - 32 ``fakeregfile_128x64``
-     - 16 x 128 x 74 = 151,552
-     - 1,408 x 40 = 56,320
+     - 16 ``fakeregfile_128x64``
+     - 16 x 128 x 64 = 131,072
+     - 1,408 x 38 = 53,504
    * - State u banks, 16
      - 80 ``fakeregfile_128x64``
      - 16 x 640 x 48 = 491,520
@@ -735,19 +735,17 @@ entries per PE, because PE i keeps N - 1 entries per bin for rows i and
 N - 1 - i, and 64 bins at N = 11 need 640. Their words use 48 of the 64 macro
 bits.
 
-The d and q banks are the one buffer kept above 1.5 times its minimum, at 2.7
+The d and q banks are the one buffer kept above 1.5 times its minimum, at 2.4
 times. Two reasons add up:
 
-- Each word keeps q = 1/d (34 bits) beside d, so a visit needs no reciprocal
-  of the stored d. Without q the d banks would take 16 macros instead of 32.
+- Each word keeps q = 1/d (26 bits) beside the 38 bits of d, so a visit needs
+  no reciprocal of the stored d. With the 18-bit mantissa the pair fills one
+  64-bit macro word, so each bank is one macro. The 24-bit mantissa made the
+  word 70 bits and took two.
 - Every PE reads its own bank in the same clock, and PE i holds rows i and
   N - 1 - i of every bin of its chain. A bank therefore needs 128 entries for
   K = 128, although at N = 11 only PEs 0 to 5 of a chain hold rows, so the 16
   banks hold 2,048 entries for the 1,408 needed.
-
-The d words carry 14 bits more than the wordlength study needs
-(``doc/wordlength.rst``). A d of 26 bits with its q fits one 64-bit word and
-would halve the d banks to 16 macros. ``doc/known_issues.rst`` lists it.
 
 Training array area
 ~~~~~~~~~~~~~~~~~~~

@@ -373,8 +373,8 @@ all three EPS values of the accuracy cases.
      - ``PF_M_W``
      - 24
      - 17
-     - 18 (not yet in the RTL)
-     - The RTL keeps 24 bits for now, see below.
+     - 18
+     -
    * - Stored q exponent
      - ``PF_E_W``
      - 10
@@ -392,7 +392,7 @@ all three EPS values of the accuracy cases.
      - ``ib_sgr_rcp``
      - 24
      - 22
-     - 24
+     - 18, exact
      -
    * - Loading row element
      - ``X_LOAD_LOG``
@@ -410,21 +410,21 @@ all three EPS values of the accuracy cases.
      - PE float
      - 24
      - 17
-     - 24
-     - Formed by the PE float multiplier and reciprocal, so a narrower word
-       saves nothing.
+     - 18
+     - Formed by the PE float multiplier and reciprocal, so the word follows
+       the mantissa.
    * - s of the forward solve
      - PE float
      - 24
      - 17
-     - 24
+     - 18
      - Formed by the PE float adder, as above.
    * - Scan result 1/s
      - PE float
      - 24
      - 6 or less
-     - 24
-     - Written out as binary32, so a narrower word saves nothing.
+     - 18
+     - Formed by the reciprocal, as above, and written out as binary32.
 
 The four targets alone allow far narrower words. With only them as the
 measure, the stream passes down to 18 bits, u to 17, d to 25, the mantissa to
@@ -450,14 +450,14 @@ Notes on the blocks:
   renormalization keeps T within 8 bits of the target, so at d = 37 they keep
   12 to 20 bits.
 - At the chosen 38 bits of d, an 18-bit mantissa and an 8-bit exponent, the
-  stored d and q word of the state store would be 64 bits, one macro column. The RTL keeps
-  the 24-bit mantissa for now because the reciprocal unit, the split
-  multipliers of the PEs and the binary32 packing of the scan are built for
-  24 bits. The d word is therefore 70 bits and the state store still takes
-  112 macros (two 128 x 64 macros for d and five for u in each of the 16 PEs).
-  With ``PF_M_W = 18`` it would take 96.
-- The stored q exponent runs from 1 - PF_M_W - SGR_D_W to 1 - PF_M_W, so -61
-  to -23 at the chosen widths, which 7 bits hold.
+  stored d and q word of the state store is 64 bits, one macro column. The
+  state store takes 96 macros (one 128 x 64 macro for d and five for u in
+  each of the 16 PEs), where the 70-bit word of a 24-bit mantissa took 112.
+- The reciprocal unit keeps its two Newton steps at the narrower mantissa.
+  Its internal widths are the narrowest that give the exact quotient over
+  all 2^17 mantissas (``rcp_exhaustive``).
+- The stored q exponent runs from 1 - PF_M_W - SGR_D_W to 1 - PF_M_W, so -55
+  to -17 at the chosen widths, which 7 bits hold.
 
 At the chosen widths every mode passes:
 
