@@ -189,7 +189,7 @@ Units not laid out
      - 37,863
      - A layout needs the 16 PEs, which are not black boxes to the router.
    * - ``ib_sgr_pe`` (one of 16)
-     - 131,615
+     - 107,837
      - Over about 60,000 cells. Follows once the training array's area
        work lands.
    * - ``ib_fft`` (one of 4)

@@ -272,11 +272,11 @@ counts include the macros.
      - 479
      - 11
    * - ``ib_sgr_pe`` (one of sixteen, see below)
-     - 131,615
+     - 107,837
      - 2 ``fakeregfile_128x64``
-     - 5
-     - 5
-     - 5
+     - 140
+     - 140
+     - 140
      - 11
    * - ``ib_slv`` (see below)
      - 59,209
@@ -300,11 +300,11 @@ counts include the macros.
      - 1,391
      - -20
    * - ``ib_scn``
-     - 8,815
+     - 7,775
      - 2 ``fakeregfile_128x64``
-     - 551
-     - 551
-     - 947
+     - 596
+     - 596
+     - 858
      - 11
    * - ``ib_dmp``
      - 9,403
@@ -330,10 +330,10 @@ entries in four macros and its loading values, reciprocals and steering
 buffers in flops. These rows are not in the totals below.
 
 With four FFTs and eight engines the units outside the training array add
-up to about 2.9 million cells and 562 macros. The array adds 2.7 million cells
-and 32 macros, nearly all of it in its 16 PEs, so the block comes to about 5.6
-million cells and 594 macros. The partial sums of the engines take 144 macros,
-two sets of nine per engine, and the state store takes 112. The RAM macros of
+up to about 2.9 million cells and 546 macros. The array adds 1.8 million cells
+and 32 macros, nearly all of it in its 16 PEs, so the block comes to about 4.7
+million cells and 578 macros. The partial sums of the engines take 144 macros,
+two sets of nine per engine, and the state store takes 96. The RAM macros of
 the units outside the array are:
 
 .. list-table::
@@ -343,8 +343,8 @@ the units outside the array are:
      - Count
      - Used by
    * - ``fakeregfile_128x64``
-     - 392
-     - ``ib_afb`` (128), ``ib_tst`` (112), ``ib_wst`` (32), engines (32),
+     - 376
+     - ``ib_afb`` (128), ``ib_tst`` (96), ``ib_wst`` (32), engines (32),
        ``ib_sfb`` (28), ``ib_ctn`` (20), ``ib_trn`` (20), ``ib_bwe`` (12),
        FFTs (8)
    * - ``fakeregfile_64x64``
@@ -751,9 +751,10 @@ Training array area
 ~~~~~~~~~~~~~~~~~~~
 
 The design budget of the array is 1.3 million cells for its 16 PEs and their
-glue, about 80,000 per PE. The wordlength study is the larger lever, because
-the PE float mantissa carries 18 or more bits of margin. The structure was
-reviewed first, and the table gives the PE by part as it was, from
+glue, about 80,000 per PE. Two rounds of work took one PE from 166,350 to
+107,837 cells (``make synth-ib_sgr_pe``, flat): the structure first, to
+131,615, and then the 18-bit PE float mantissa that the wordlength study
+chose. The table gives the PE by part as it was before both, from
 ``make synth-ib_sgr_pe SYN_UNITS=ib_sgr_pe SYNTH_HIERARCHICAL=1``, which keeps
 every submodule. That run is 173,513 cells against 166,350 for the flat run,
 because no logic is merged across the module boundaries.
@@ -836,13 +837,36 @@ schedule, and the unit tests stay bit-exact.
   part written as ``h 2^12 + l`` it is now ``h^2``, ``h l`` and ``l^2``, three
   quarters of the partial products.
 
-The flat ``make synth-ib_sgr_pe`` gives 131,615 cells, against 166,350.
-A run with every change but the shift line, when the delay was still a ring
-of 27 entries, gave 142,586. The hierarchical split was not repeated after
-the changes, so the parts after are not measured.
-The complex products of the x stream and the u update could each drop a
-fourth of their partial products with the three-multiply form, at the cost
-of a pre-add in the clock of the head multiplexer, and were left as they are.
+The flat ``make synth-ib_sgr_pe`` gave 131,615 cells after these changes,
+against 166,350. A run with every change but the shift line, when the delay
+was still a ring of 27 entries, gave 142,586. The hierarchical split was not
+repeated after the changes, so the parts after are not measured.
+
+We then carried the study's mantissa into the RTL. ``PF_M_W`` fell from 24
+to 18 bits (``doc/wordlength.rst``), and every multiplier that takes a
+mantissa shrinks with it:
+
+- the four PE float multipliers, from 24 x 24 to 18 x 18 bits;
+- the two reciprocal units, whose seed, Newton steps and remainder test now
+  use the narrowest widths that stay exact over all 2^17 mantissas (the
+  four products went from 15 x 18, 24 x 20, 17 x 18 and 25 x 24 bits to
+  14 x 16, 18 x 15, 11 x 6 and 19 x 18);
+- the kx products, a stream part times the 18-bit mantissa of kap, which
+  also form the y products of the backward solve;
+- the u update, whose kx operand falls from 26 to 20 bits.
+
+The stream, u and d keep their widths. The delay lines that carry pf(p)
+and gam and the d working copy lose 6 bits a word. The stored d and q
+word falls from 70 to 64 bits, so the state store takes 96 macros instead of
+112.
+
+``make synth-ib_sgr_pe`` now gives 107,837 cells, 12,354 of them flops, with
+140 ps of slack at 480 MHz. The worst path runs from the pop index of the
+forward queue into the stream's partial products, where the reciprocal held
+the worst path before with 5 ps. The complex products of the x stream and
+the u update could each drop a fourth of their partial products with the
+three-multiply form, at the cost of a pre-add in the clock of the head
+multiplexer, and were left as they are.
 
 The standalone PE run has the default queue depths (16 forward and one
 backward entry). In the array the forward queue of PE i holds 16 - i + 6
@@ -855,10 +879,15 @@ returning backward solve stream. These 114 entries a chain are the whole
 difference. We kept them, because a backward visit reserves room for its
 whole output and the solve pacing sets the refresh time.
 
-The array is therefore about 2.2 million cells: 38,144 for ``ib_sgr``
-without PEs, 16 PEs of 131,615 and 56,500 for the deeper queues. That is
-0.9 million over the budget, which the wordlength narrowing is to close. At
-the budget the PE must come to about 76,000 cells.
+The array is therefore about 1.8 million cells: 38,144 for ``ib_sgr``
+without PEs (measured with the 24-bit mantissa), 16 PEs of 107,837 and
+56,500 for the deeper queues. That is 0.5 million over the budget. At the
+budget the PE must come to about 76,000 cells, about 32,000 below the
+present figure. The largest parts left are the complex products of the x
+stream and the u update, the delay lines in flops (the x_j line of the
+scalar path, 26 x 48 bits, and the u update line, 27 x 96 bits) and the
+deeper solve queues. Each delay line is below the 4,096 bits at which the
+RAM wrapper maps to a macro.
 
 Findings
 --------
