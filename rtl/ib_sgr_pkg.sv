@@ -31,7 +31,7 @@ package ib_sgr_pkg;
   localparam int unsigned PFX_W = 12;  // internal PE float exponent, wide enough for every sum
   localparam int unsigned LZ_W = 6;
   localparam int unsigned PROD_W = 2 * PF_M_W;  // mantissa product
-  localparam int unsigned PF_INT_W = 48;  // operands of pf(), |x|^2 below 2^47
+  localparam int unsigned PF_INT_W = 48;  // operands of pf()
   localparam int unsigned POWER_W = 2 * SGR_X_W;  // |x|^2 below 2^47
   localparam int unsigned CVAL_W = SGR_D_W;
   localparam int unsigned KX_W = PF_M_W + 2;  // kx parts reach +-2^PF_M_W
