@@ -265,11 +265,11 @@ counts include the macros.
      - 574
      - -20
    * - ``ib_sgr`` without PEs (see below)
-     - 38,144
+     - 30,982
      - none
-     - 386
-     - 386
-     - 479
+     - 382
+     - 382
+     - 633
      - 11
    * - ``ib_sgr_pe`` (one of sixteen, see below)
      - 107,837
@@ -279,11 +279,11 @@ counts include the macros.
      - 140
      - 11
    * - ``ib_slv`` (see below)
-     - 59,209
+     - 52,156
      - 4 ``fakeregfile_128x64``
-     - 95
-     - 95
-     - 757
+     - 55
+     - 55
+     - 849
      - 42
    * - ``ib_stg`` (see below)
      - 21,630
@@ -879,9 +879,9 @@ returning backward solve stream. These 114 entries a chain are the whole
 difference. We kept them, because a backward visit reserves room for its
 whole output and the solve pacing sets the refresh time.
 
-The array is therefore about 1.8 million cells: 38,144 for ``ib_sgr``
-without PEs (measured with the 24-bit mantissa), 16 PEs of 107,837 and
-56,500 for the deeper queues. That is 0.5 million over the budget. At the
+The array is therefore about 1.8 million cells: 30,982 for ``ib_sgr``
+without PEs (38,144 with the 24-bit mantissa), 16 PEs of 107,837 and 56,500
+for the deeper queues. That is 0.5 million over the budget. At the
 budget the PE must come to about 76,000 cells, about 32,000 below the
 present figure. The largest parts left are the complex products of the x
 stream and the u update, the delay lines in flops (the x_j line of the
@@ -1083,9 +1083,11 @@ unless the row says so.
      - Fixed in the RTL: the reciprocal operand leaves through a register,
        and its answer is read a clock later. The first run of
        ``make synth-ib_slv`` had 59,500 cells and -454 ps. After the four
-       fixes the worst path is the fetch count to ``slv_stg_req_valid`` at
-       95 ps, and the worst register path is the first product of the
-       loading value at 757 ps.
+       fixes the worst path was the fetch count to ``slv_stg_req_valid`` at
+       95 ps, and the worst register path the first product of the loading
+       value at 757 ps. With the 18-bit mantissa the unit is 52,156 cells,
+       and its worst path runs from the fetch's offer flags to
+       ``slv_sgr_avail`` at 55 ps.
 
 Not run
 -------

@@ -478,27 +478,28 @@ At the chosen widths every mode passes:
      - 16 to 128
      - 0.002
      - 0.002
-     - 0.0008
+     - 0.0010
    * - 8
      - 16, 32, 64, 128
-     - 0.029, 0.047, 0.022, 0.054
-     - 0.124, 0.086, 0.054, 0.157
-     - 0.0013
+     - 0.064, 0.038, 0.002, 0.054
+     - 0.184, 0.078, 0.005, 0.152
+     - 0.0015
    * - 16
      - 16, 32, 64
-     - 0.099, 0.128, 0.112
-     - 0.222, 0.307, 0.291
-     - 0.0021
+     - -0.007, 0.084, 0.051
+     - 0.017, 0.175, 0.140
+     - 0.0015
 
 The Capon peaks of seeds 1 to 3 fall on the float64 peaks in every run, and
-the solver accuracy cases stay within 0.71 LSB.
+the solver accuracy cases stay within 0.79 LSB.
 
 ``make study-loop`` (``dv/model/study_loop.py``) prints the sweeps, the
 narrowest widths and the check, and ``--check-only`` runs only the check. The
 narrowest widths above combine two runs: the four targets were swept with d at
 40 bits and ``X_LOAD = 2^16``, and the solver accuracy cases (with all three
 EPS values) at the package widths of this section. The check table is one run
-of ``make study-loop`` with ``--check-only``.
+of ``make study-loop`` with ``--check-only`` at the package widths, with the
+18-bit mantissa. The sweeps were run while the package still had 24 bits.
 
 Reproducing
 -----------
