@@ -1009,9 +1009,11 @@ unless the row says so.
        registered first and searched in the next clock, and the choice is
        still checked at the take. Takes of a chain are at least N + 2 clocks
        apart, so the choice sees every take before the next one. The worst
-       path of ``make synth-ib_sgr`` is now the offer through that check to
-       the row table at 386 ps, and the worst register path is inside the
-       1/lambda reciprocal at 479 ps.
+       path of ``make synth-ib_sgr`` was then the offer through that check to
+       the row table at 386 ps, and the worst register path was inside the
+       1/lambda reciprocal at 479 ps. With the 18-bit mantissa the worst
+       path runs from the offer to the admission's busy flags at 382 ps, and
+       the reciprocal's remainder test has 633 ps.
    * - ``ib_sgr_pe``
      - ``back_phase``, ``cfg`` and the room inputs through the visit choice to
        ``out_reserve_dest``, ``out_push_data`` and the other outputs
@@ -1054,9 +1056,11 @@ unless the row says so.
        shares (-428 ps). The y multiply had always taken linv from the row
        table in the clock of the head pop, and that path was hidden behind the
        worse ones. The PE now reads linv a clock ahead, beside the row tag of
-       the visit. ``make synth-ib_sgr_pe`` now meets with 5 ps on its worst
-       path, the remainder test multiply inside the reciprocal of gam, which
-       did not change. Every port path has more.
+       the visit. ``make synth-ib_sgr_pe`` then met with 5 ps on its worst
+       path, the remainder test multiply inside the reciprocal of gam. With
+       the 18-bit mantissa that multiply is 19 x 18 bits, and the PE meets
+       with 140 ps, from the forward queue's pop index into the stream's
+       partial products.
    * - ``ib_slv``
      - ``ctrl_slv_eps`` and ``tst_slv_trace`` to the first product of the
        loading value

@@ -138,7 +138,9 @@ def test_results_are_the_solver_values(elements, bins):
             values = [tuple(int(part) for part in value) for value in steering[direction, k]]
             _, s = slv.forward(copy, values)
             assert not zero and exp == state.e[k]
-            assert r == sgr.pf_rcp(s)
+            man, x = sgr.pf_rcp(s)
+            pad = scan.F32_MAN_W + 1 - sgr.PF_M_W
+            assert r == (man << pad, x - pad)
 
 
 def test_spectrum_against_float64():

@@ -15,10 +15,12 @@ import sgr  # noqa: E402
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 FULL = (1 << 19) - 1
 LAMBDAS = [0x8000, 0xFF00, 0xFFFF]
+M = sgr.PF_M_W
+TOP = 1 << (M - 1)  # smallest normalized mantissa
 
 
 def pf_random(rng):
-    return (int(rng.integers(1 << 23, 1 << 24)), int(rng.integers(-60, 60)))
+    return (int(rng.integers(TOP, 2 * TOP)), int(rng.integers(-60, 60)))
 
 
 def gaussian_row(rng, n, rms):
@@ -50,12 +52,12 @@ def test_constants_match_package():
 # PE FLOAT
 def test_pf_of_truncates():
     rng = np.random.default_rng(1)
-    values = [1, 2, 3, (1 << 23) - 1, 1 << 23, (1 << 24) - 1, 1 << 24, (1 << 47) + 12345]
+    values = [1, 2, 3, TOP - 1, TOP, 2 * TOP - 1, 2 * TOP, (1 << 47) + 12345]
     values += [int(v) for v in rng.integers(1, 1 << 62, 300, dtype=np.int64)]
     assert sgr.pf_of(0) == (0, 0)
     for a in values:
         m, x = sgr.pf_of(a)
-        assert (1 << 23) <= m < (1 << 24)
+        assert TOP <= m < 2 * TOP
         value = sgr.pf_value((m, x))
         assert value <= a < value + Fraction(2) ** x
 
@@ -66,32 +68,32 @@ def test_pf_mul_add_against_rationals():
         a, b = pf_random(rng), pf_random(rng)
         exact = sgr.pf_value(a) * sgr.pf_value(b)
         m, x = sgr.pf_mul(a, b)
-        assert (1 << 23) <= m < (1 << 24)
+        assert TOP <= m < 2 * TOP
         assert sgr.pf_value((m, x)) <= exact < sgr.pf_value((m, x)) + Fraction(2) ** x
 
         b = (b[0], a[1] - int(rng.integers(0, 30)))
         exact = sgr.pf_value(a) + sgr.pf_value(b)
         m, x = sgr.pf_add(a, b)
-        assert (1 << 23) <= m < (1 << 24)
+        assert TOP <= m < 2 * TOP
         assert sgr.pf_value((m, x)) <= exact < sgr.pf_value((m, x)) + 2 * Fraction(2) ** x
         assert sgr.pf_add(b, a) == (m, x)
-    assert sgr.pf_mul((0, 0), (1 << 23, 5)) == (0, 0)
-    assert sgr.pf_add((1 << 23, 30), (1 << 23, 6)) == (1 << 23, 30)
-    assert sgr.pf_add((1 << 23, 30), ((1 << 24) - 1, 7)) == ((1 << 23) + 1, 30)
+    assert sgr.pf_mul((0, 0), (TOP, 5)) == (0, 0)
+    assert sgr.pf_add((TOP, 30), (TOP, 30 - M)) == (TOP, 30)
+    assert sgr.pf_add((TOP, 30), (2 * TOP - 1, 31 - M)) == (TOP + 1, 30)
 
 
 def test_pf_rcp_is_floor_of_quotient():
     rng = np.random.default_rng(3)
-    mantissas = [1 << 23, (1 << 23) + 1, (1 << 23) + 2, 3 << 22, (1 << 24) - 2, (1 << 24) - 1]
-    mantissas += [int(v) for v in rng.integers(1 << 23, 1 << 24, 3000)]
+    mantissas = [TOP, TOP + 1, TOP + 2, 3 << (M - 2), 2 * TOP - 2, 2 * TOP - 1]
+    mantissas += [int(v) for v in rng.integers(TOP, 2 * TOP, 3000)]
     for m in mantissas:
         x = int(rng.integers(-40, 40))
         rm, rx = sgr.pf_rcp((m, x))
-        assert (1 << 23) <= rm < (1 << 24)
-        assert rm * Fraction(2) ** (rx + 47 + x) == (1 << 47) // m
+        assert TOP <= rm < 2 * TOP
+        assert rm * Fraction(2) ** (rx + 2 * M - 1 + x) == (1 << (2 * M - 1)) // m
         exact = 1 / sgr.pf_value((m, x))
         assert sgr.pf_value((rm, rx)) <= exact < sgr.pf_value((rm, rx)) + Fraction(2) ** rx
-    assert sgr.pf_rcp((1 << 23, -23)) == (1 << 23, -23)
+    assert sgr.pf_rcp((TOP, 1 - M)) == (TOP, 1 - M)
 
 
 def test_pf_sh_and_int():
@@ -136,6 +138,11 @@ def test_state_words():
 
 
 # ZERO DIAGONAL CASES
+def u_bound(ratio):
+    """One LSB of u, or the mantissa's truncation of kap when that is larger."""
+    return max(2.0 ** -sgr.SGR_U_FRAC, abs(ratio) * 2.0 ** (1 - M))
+
+
 def test_swept_row_is_absorbed_at_first_nonzero_element():
     state = sgr.TrainState(4, 2)
     x = [(3000, -1200), (-4500, 700), (100, 2500), (-2000, -2999)]
@@ -147,7 +154,7 @@ def test_swept_row_is_absorbed_at_first_nonzero_element():
     ratio = to_complex(x) / complex(*x[0])
     for i in range(1, 4):
         got = complex(*u[0][i]) / (1 << sgr.SGR_U_FRAC)
-        assert abs(got - ratio[i]) <= 2.0 ** -sgr.SGR_U_FRAC
+        assert abs(got - ratio[i]) <= u_bound(ratio[i])
     assert all(u[j][i] == sgr.ZERO for j in range(1, 4) for i in range(4))
 
 
@@ -156,11 +163,13 @@ def test_zero_diagonal_and_zero_head_passes_the_row():
     x = [(0, 0), (-4500, 700), (100, 2500), (-2000, -2999)]
     _, exp = state.train_row(0, x, 0xFF00)
     d, u, _, _ = state.factor(0)
-    assert d[0] == 0 and d[1] == sgr.rnd(sgr.row_energy(x[1:2]), exp) and d[2:] == [0, 0]
+    # The gain of the row's first visit is exactly 1, so d is pf(p) scaled.
+    power = sgr.pf_sh(sgr.pf_of(sgr.row_energy(x[1:2])), -exp)
+    assert d[0] == 0 and d[1] == sgr.pf_int(power) and d[2:] == [0, 0]
     assert all(u[0][i] == sgr.ZERO for i in range(4))
     ratio = to_complex(x) / complex(*x[1])
     for i in range(2, 4):
-        assert abs(complex(*u[1][i]) / (1 << sgr.SGR_U_FRAC) - ratio[i]) <= 2.0 ** -sgr.SGR_U_FRAC
+        assert abs(complex(*u[1][i]) / (1 << sgr.SGR_U_FRAC) - ratio[i]) <= u_bound(ratio[i])
 
 
 def test_absorbed_row_changes_nothing_but_lambda():

@@ -23,6 +23,7 @@ WEIGHT_ERROR_LSB = 1.0  # per part: the final rounding plus half an LSB for the 
 GAIN_DB = 0.05
 SINR_LOSS_DB = 0.5
 RESIDUAL_DB = 1.0
+TOP = 1 << (sgr.PF_M_W - 1)  # smallest normalized mantissa
 LAMBDA = 0xFF00
 
 
@@ -97,16 +98,16 @@ def test_loading_against_rationals():
         if want == 0:
             assert got == sgr.ZERO
             continue
-        assert (1 << 23) <= got[0] < 1 << 24
+        assert TOP <= got[0] < 2 * TOP
         value = sgr.pf_value(got)
-        assert value <= want and want - value <= want * Fraction(4, 1 << 23)
+        assert value <= want and want - value <= want * Fraction(4, TOP)
 
 
 def test_loading_zero_cases():
     assert slv.loading(0, 0, 0x10, 0, 4) == sgr.ZERO
     assert slv.loading(1 << 30, 0, 0, 0, 4) == sgr.ZERO
-    assert slv.loading(0, -3, 0x10, 1, 4) == (1 << 23, -20)
-    assert slv.loading(1 << 30, 5, 0, 1, 4) == (1 << 23, -28)
+    assert slv.loading(0, -3, 0x10, 1, 4) == (TOP, 4 - sgr.PF_M_W)
+    assert slv.loading(1 << 30, 5, 0, 1, 4) == (TOP, -4 - sgr.PF_M_W)
 
 
 @pytest.mark.parametrize("elements,rows", [(8, 1), (8, 3), (8, 5), (8, 7), (16, 3), (16, 9), (16, 15)])
@@ -259,7 +260,7 @@ def test_forward_and_backward_solve_the_copy():
     a = np.array([complex(re, im) for re, im in steering]) * slv.STEER_SCALE
     assert np.max(np.abs(unit.T @ zc - a)) <= elements
     exact = sum(abs(value) ** 2 / d for value, d in zip(zc, copy.d))
-    assert abs(float(sgr.pf_value(s)) - exact) <= exact * 2.0 ** -19
+    assert abs(float(sgr.pf_value(s)) - exact) <= exact * 2.0 ** (5 - sgr.PF_M_W)
 
     # backward: conj(U) v = y with y = z 2^38 / (d s), in LSBs of 2^-20
     v = slv.backward(copy, z, s)
