@@ -258,11 +258,11 @@ counts include the macros.
      - 519
      - -20
    * - ``ib_tst``
-     - 93,228
-     - 112 ``fakeregfile_128x64``
-     - 50
-     - 50
-     - 574
+     - 89,711
+     - 96 ``fakeregfile_128x64``
+     - 138
+     - 138
+     - 564
      - -20
    * - ``ib_sgr`` without PEs (see below)
      - 30,982
@@ -983,11 +983,12 @@ unless the row says so.
        ``older_q`` drives its 33 loads unbuffered.
    * - ``ib_tst``
      - ``sgr_tst_adm_req`` to ``energy_bits_s1_q`` in ``ib_tst_adm``
-     - +50 ps
+     - +138 ps
      - The bit length of the 44-bit row energy is found in the clock the
-       admission request arrives, which uses all but 50 ps of the 1,250 ps
-       input budget. It meets, and the path between the units also has the
-       output slack of the array's request register.
+       admission request arrives, which uses all but 138 ps of the 1,250 ps
+       input budget (50 ps in the run with the 24-bit mantissa). It meets,
+       and the path between the units also has the output slack of the
+       array's request register.
    * - ``ib_sgr``
      - ``slv_sgr_hold`` to ``sgr_slv_rd_en``, ``sgr_trn_take`` and
        ``sgr_trn_rd_en``
