@@ -986,7 +986,7 @@ unless the row says so.
      - +138 ps
      - The bit length of the 44-bit row energy is found in the clock the
        admission request arrives, which uses all but 138 ps of the 1,250 ps
-       input budget (50 ps in the run with the 24-bit mantissa). It meets,
+       input budget (50 ps in the earlier run, with the same logic). It meets,
        and the path between the units also has the output slack of the
        array's request register.
    * - ``ib_sgr``
