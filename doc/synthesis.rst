@@ -258,32 +258,32 @@ counts include the macros.
      - 519
      - -20
    * - ``ib_tst``
-     - 93,228
-     - 112 ``fakeregfile_128x64``
-     - 50
-     - 50
-     - 574
+     - 89,711
+     - 96 ``fakeregfile_128x64``
+     - 138
+     - 138
+     - 564
      - -20
    * - ``ib_sgr`` without PEs (see below)
-     - 38,144
+     - 30,982
      - none
-     - 386
-     - 386
-     - 479
+     - 382
+     - 382
+     - 633
      - 11
    * - ``ib_sgr_pe`` (one of sixteen, see below)
-     - 131,615
+     - 107,837
      - 2 ``fakeregfile_128x64``
-     - 5
-     - 5
-     - 5
+     - 140
+     - 140
+     - 140
      - 11
    * - ``ib_slv`` (see below)
-     - 59,209
+     - 52,156
      - 4 ``fakeregfile_128x64``
-     - 95
-     - 95
-     - 757
+     - 55
+     - 55
+     - 849
      - 42
    * - ``ib_stg`` (see below)
      - 21,630
@@ -300,11 +300,11 @@ counts include the macros.
      - 1,391
      - -20
    * - ``ib_scn``
-     - 8,815
+     - 7,775
      - 2 ``fakeregfile_128x64``
-     - 551
-     - 551
-     - 947
+     - 596
+     - 596
+     - 858
      - 11
    * - ``ib_dmp``
      - 9,403
@@ -330,10 +330,10 @@ entries in four macros and its loading values, reciprocals and steering
 buffers in flops. These rows are not in the totals below.
 
 With four FFTs and eight engines the units outside the training array add
-up to about 2.9 million cells and 562 macros. The array adds 2.7 million cells
-and 32 macros, nearly all of it in its 16 PEs, so the block comes to about 5.6
-million cells and 594 macros. The partial sums of the engines take 144 macros,
-two sets of nine per engine, and the state store takes 112. The RAM macros of
+up to about 2.9 million cells and 546 macros. The array adds 1.8 million cells
+and 32 macros, nearly all of it in its 16 PEs, so the block comes to about 4.7
+million cells and 578 macros. The partial sums of the engines take 144 macros,
+two sets of nine per engine, and the state store takes 96. The RAM macros of
 the units outside the array are:
 
 .. list-table::
@@ -343,8 +343,8 @@ the units outside the array are:
      - Count
      - Used by
    * - ``fakeregfile_128x64``
-     - 392
-     - ``ib_afb`` (128), ``ib_tst`` (112), ``ib_wst`` (32), engines (32),
+     - 376
+     - ``ib_afb`` (128), ``ib_tst`` (96), ``ib_wst`` (32), engines (32),
        ``ib_sfb`` (28), ``ib_ctn`` (20), ``ib_trn`` (20), ``ib_bwe`` (12),
        FFTs (8)
    * - ``fakeregfile_64x64``
@@ -711,9 +711,9 @@ has N K = 1,408 (N = 11, K = 128), and the most u entries, K N (N - 1)/2 =
      - 64 x 88 = 5,632
      - 64 x 88 = 5,632
    * - State d and q banks, 16
-     - 32 ``fakeregfile_128x64``
-     - 16 x 128 x 74 = 151,552
-     - 1,408 x 40 = 56,320
+     - 16 ``fakeregfile_128x64``
+     - 16 x 128 x 64 = 131,072
+     - 1,408 x 38 = 53,504
    * - State u banks, 16
      - 80 ``fakeregfile_128x64``
      - 16 x 640 x 48 = 491,520
@@ -735,27 +735,26 @@ entries per PE, because PE i keeps N - 1 entries per bin for rows i and
 N - 1 - i, and 64 bins at N = 11 need 640. Their words use 48 of the 64 macro
 bits.
 
-The d and q banks are the one buffer kept above 1.5 times its minimum, at 2.7
+The d and q banks are the one buffer kept above 1.5 times its minimum, at 2.4
 times. Two reasons add up:
 
-- Each word keeps q = 1/d (34 bits) beside d, so a visit needs no reciprocal
-  of the stored d. Without q the d banks would take 16 macros instead of 32.
+- Each word keeps q = 1/d (26 bits) beside the 38 bits of d, so a visit needs
+  no reciprocal of the stored d. With the 18-bit mantissa the pair fills one
+  64-bit macro word, so each bank is one macro. The 24-bit mantissa made the
+  word 70 bits and took two.
 - Every PE reads its own bank in the same clock, and PE i holds rows i and
   N - 1 - i of every bin of its chain. A bank therefore needs 128 entries for
   K = 128, although at N = 11 only PEs 0 to 5 of a chain hold rows, so the 16
   banks hold 2,048 entries for the 1,408 needed.
 
-The d words carry 14 bits more than the wordlength study needs
-(``doc/wordlength.rst``). A d of 26 bits with its q fits one 64-bit word and
-would halve the d banks to 16 macros. ``doc/known_issues.rst`` lists it.
-
 Training array area
 ~~~~~~~~~~~~~~~~~~~
 
 The design budget of the array is 1.3 million cells for its 16 PEs and their
-glue, about 80,000 per PE. The wordlength study is the larger lever, because
-the PE float mantissa carries 18 or more bits of margin. The structure was
-reviewed first, and the table gives the PE by part as it was, from
+glue, about 80,000 per PE. Two rounds of work took one PE from 166,350 to
+107,837 cells (``make synth-ib_sgr_pe``, flat): the structure first, to
+131,615, and then the 18-bit PE float mantissa that the wordlength study
+chose. The table gives the PE by part as it was before both, from
 ``make synth-ib_sgr_pe SYN_UNITS=ib_sgr_pe SYNTH_HIERARCHICAL=1``, which keeps
 every submodule. That run is 173,513 cells against 166,350 for the flat run,
 because no logic is merged across the module boundaries.
@@ -838,13 +837,36 @@ schedule, and the unit tests stay bit-exact.
   part written as ``h 2^12 + l`` it is now ``h^2``, ``h l`` and ``l^2``, three
   quarters of the partial products.
 
-The flat ``make synth-ib_sgr_pe`` gives 131,615 cells, against 166,350.
-A run with every change but the shift line, when the delay was still a ring
-of 27 entries, gave 142,586. The hierarchical split was not repeated after
-the changes, so the parts after are not measured.
-The complex products of the x stream and the u update could each drop a
-fourth of their partial products with the three-multiply form, at the cost
-of a pre-add in the clock of the head multiplexer, and were left as they are.
+The flat ``make synth-ib_sgr_pe`` gave 131,615 cells after these changes,
+against 166,350. A run with every change but the shift line, when the delay
+was still a ring of 27 entries, gave 142,586. The hierarchical split was not
+repeated after the changes, so the parts after are not measured.
+
+We then carried the study's mantissa into the RTL. ``PF_M_W`` fell from 24
+to 18 bits (``doc/wordlength.rst``), and every multiplier that takes a
+mantissa shrinks with it:
+
+- the four PE float multipliers, from 24 x 24 to 18 x 18 bits;
+- the two reciprocal units, whose seed, Newton steps and remainder test now
+  use the narrowest widths that stay exact over all 2^17 mantissas (the
+  four products went from 15 x 18, 24 x 20, 17 x 18 and 25 x 24 bits to
+  14 x 16, 18 x 15, 11 x 6 and 19 x 18);
+- the kx products, a stream part times the 18-bit mantissa of kap, which
+  also form the y products of the backward solve;
+- the u update, whose kx operand falls from 26 to 20 bits.
+
+The stream, u and d keep their widths. The delay lines that carry pf(p)
+and gam and the d working copy lose 6 bits a word. The stored d and q
+word falls from 70 to 64 bits, so the state store takes 96 macros instead of
+112.
+
+``make synth-ib_sgr_pe`` now gives 107,837 cells, 12,354 of them flops, with
+140 ps of slack at 480 MHz. The worst path runs from the pop index of the
+forward queue into the stream's partial products, where the reciprocal held
+the worst path before with 5 ps. The complex products of the x stream and
+the u update could each drop a fourth of their partial products with the
+three-multiply form, at the cost of a pre-add in the clock of the head
+multiplexer, and were left as they are.
 
 The standalone PE run has the default queue depths (16 forward and one
 backward entry). In the array the forward queue of PE i holds 16 - i + 6
@@ -857,10 +879,15 @@ returning backward solve stream. These 114 entries a chain are the whole
 difference. We kept them, because a backward visit reserves room for its
 whole output and the solve pacing sets the refresh time.
 
-The array is therefore about 2.2 million cells: 38,144 for ``ib_sgr``
-without PEs, 16 PEs of 131,615 and 56,500 for the deeper queues. That is
-0.9 million over the budget, which the wordlength narrowing is to close. At
-the budget the PE must come to about 76,000 cells.
+The array is therefore about 1.8 million cells: 30,982 for ``ib_sgr``
+without PEs (38,144 with the 24-bit mantissa), 16 PEs of 107,837 and 56,500
+for the deeper queues. That is 0.5 million over the budget. At the
+budget the PE must come to about 76,000 cells, about 32,000 below the
+present figure. The largest parts left are the complex products of the x
+stream and the u update, the delay lines in flops (the x_j line of the
+scalar path, 26 x 48 bits, and the u update line, 27 x 96 bits) and the
+deeper solve queues. Each delay line is below the 4,096 bits at which the
+RAM wrapper maps to a macro.
 
 Findings
 --------
@@ -956,11 +983,12 @@ unless the row says so.
        ``older_q`` drives its 33 loads unbuffered.
    * - ``ib_tst``
      - ``sgr_tst_adm_req`` to ``energy_bits_s1_q`` in ``ib_tst_adm``
-     - +50 ps
+     - +138 ps
      - The bit length of the 44-bit row energy is found in the clock the
-       admission request arrives, which uses all but 50 ps of the 1,250 ps
-       input budget. It meets, and the path between the units also has the
-       output slack of the array's request register.
+       admission request arrives, which uses all but 138 ps of the 1,250 ps
+       input budget (50 ps in the earlier run, with the same logic). It meets,
+       and the path between the units also has the output slack of the
+       array's request register.
    * - ``ib_sgr``
      - ``slv_sgr_hold`` to ``sgr_slv_rd_en``, ``sgr_trn_take`` and
        ``sgr_trn_rd_en``
@@ -982,9 +1010,11 @@ unless the row says so.
        registered first and searched in the next clock, and the choice is
        still checked at the take. Takes of a chain are at least N + 2 clocks
        apart, so the choice sees every take before the next one. The worst
-       path of ``make synth-ib_sgr`` is now the offer through that check to
-       the row table at 386 ps, and the worst register path is inside the
-       1/lambda reciprocal at 479 ps.
+       path of ``make synth-ib_sgr`` was then the offer through that check to
+       the row table at 386 ps, and the worst register path was inside the
+       1/lambda reciprocal at 479 ps. With the 18-bit mantissa the worst
+       path runs from the offer to the admission's busy flags at 382 ps, and
+       the reciprocal's remainder test has 633 ps.
    * - ``ib_sgr_pe``
      - ``back_phase``, ``cfg`` and the room inputs through the visit choice to
        ``out_reserve_dest``, ``out_push_data`` and the other outputs
@@ -1027,9 +1057,11 @@ unless the row says so.
        shares (-428 ps). The y multiply had always taken linv from the row
        table in the clock of the head pop, and that path was hidden behind the
        worse ones. The PE now reads linv a clock ahead, beside the row tag of
-       the visit. ``make synth-ib_sgr_pe`` now meets with 5 ps on its worst
-       path, the remainder test multiply inside the reciprocal of gam, which
-       did not change. Every port path has more.
+       the visit. ``make synth-ib_sgr_pe`` then met with 5 ps on its worst
+       path, the remainder test multiply inside the reciprocal of gam. With
+       the 18-bit mantissa that multiply is 19 x 18 bits, and the PE meets
+       with 140 ps, from the forward queue's pop index into the stream's
+       partial products.
    * - ``ib_slv``
      - ``ctrl_slv_eps`` and ``tst_slv_trace`` to the first product of the
        loading value
@@ -1056,9 +1088,11 @@ unless the row says so.
      - Fixed in the RTL: the reciprocal operand leaves through a register,
        and its answer is read a clock later. The first run of
        ``make synth-ib_slv`` had 59,500 cells and -454 ps. After the four
-       fixes the worst path is the fetch count to ``slv_stg_req_valid`` at
-       95 ps, and the worst register path is the first product of the
-       loading value at 757 ps.
+       fixes the worst path was the fetch count to ``slv_stg_req_valid`` at
+       95 ps, and the worst register path the first product of the loading
+       value at 757 ps. With the 18-bit mantissa the unit is 52,156 cells,
+       and its worst path runs from the fetch's offer flags to
+       ``slv_sgr_avail`` at 55 ps.
 
 Not run
 -------
