@@ -1,0 +1,153 @@
+// Changed lines of the second campaign's equivalent mutants against their originals.
+module ib_mutant_eq2_fv
+  import ib_pkg::*;
+#(
+    // Widths as ib_afb_ctrl, ib_afb_lane and ib_afb_wr declare them
+    localparam int unsigned BANKS   = 2 * TAPS,
+    localparam int unsigned BANK_W  = $clog2(BANKS),
+    localparam int unsigned HIST_AW = $clog2(512),
+    localparam int unsigned PROD_W  = IN_W + COEF_W,
+    localparam int unsigned SUM_W   = PROD_W + $clog2(TAPS)
+) (
+    input logic clk,
+
+    // HOST READ FLAG (M088)
+    input logic table_rd,
+    input logic table_wr,
+
+    // BANK LOOP (M089)
+    input logic [BANK_W-1:0] desc_bank,
+    input logic [BANK_W-1:0] desc_age,
+    input logic [HIST_AW-1:1] rbase[BANKS],
+    input logic [HIST_AW-1:1] row_offset,
+    input logic [BANK_W-1:0] pbank,
+    input logic [1:0] rotate,
+
+    // LANE LOOPS (M090, M091)
+    input logic active,
+    input logic [LANES-1:0] lane_en,
+    input logic [1:0] beat_low,
+    input logic [BANKS-1:0] gate_in,
+    input logic [LANES-1:0][1:0] take_in,
+
+    // ROUNDING BIAS (M093)
+    input logic signed [SUM_W-1:0] value,
+
+    // BANK STROBE (M096)
+    input logic [BANK_W-1:0] bank_q
+);
+
+  // HOST READ FLAG
+  // The register path never raises rd and wr together (ib_ctrl_chk), and a
+  // request is taken only with one of them.
+  always_comb begin
+    if ((table_rd || table_wr) && !(table_rd && table_wr)) begin
+      a_m088_equal : assert ((table_rd && !table_wr) == (table_rd || !table_wr));
+    end
+  end
+
+  // BANK LOOP
+  function automatic logic [BANK_W-1:0] rotl(input logic [BANK_W-1:0] value,
+                                             input logic [1:0] amount);
+    rotl = (value << amount) | (value >> (BANK_W'(BANK_W) - BANK_W'(amount)));
+  endfunction
+
+  logic [BANKS-1:0][HIST_AW-1:1] hist_gold;
+  logic [BANKS-1:0] gate_gold;
+  logic [BANKS-1:0][BANK_W-1:0] sel_gold;
+  logic [BANKS-1:0][HIST_AW-1:1] hist_mutant;
+  logic [BANKS-1:0] gate_mutant;
+  logic [BANKS-1:0][BANK_W-1:0] sel_mutant;
+
+  always_comb begin
+    for (int bank = 0; bank < BANKS; bank++) begin
+      logic [BANK_W-1:0] distance;
+      logic [BANK_W-1:0] branch;
+      distance = desc_bank - BANK_W'(bank);
+      branch = ~distance;
+      hist_gold[bank] = rbase[bank] + row_offset;
+      gate_gold[bank] = distance > desc_age;
+      sel_gold[bank] = pbank ^ rotl(branch, rotate);
+    end
+  end
+
+  always_comb begin
+    for (int bank = 0; bank <= BANKS; bank++) begin
+      logic [BANK_W-1:0] distance;
+      logic [BANK_W-1:0] branch;
+      distance = desc_bank - BANK_W'(bank);
+      branch = ~distance;
+      hist_mutant[bank] = rbase[bank] + row_offset;
+      gate_mutant[bank] = distance > desc_age;
+      sel_mutant[bank] = pbank ^ rotl(branch, rotate);
+    end
+  end
+
+  always_comb begin
+    a_m089_hist : assert (hist_gold == hist_mutant);
+    a_m089_gate : assert (gate_gold == gate_mutant);
+    a_m089_sel : assert (sel_gold == sel_mutant);
+  end
+
+  // LANE LOOPS
+  logic [LANES-1:0][1:0] take_gold;
+  logic [LANES-1:0][1:0] take_mutant;
+  logic [LANES-1:0][BANKS-1:0][1:0] lane_take_gold;
+  logic [LANES-1:0][BANKS-1:0][1:0] lane_take_mutant;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      take_gold[lane] = (active && lane_en[lane]) ? {beat_low[0], !beat_low[0]} : 2'b00;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane <= LANES; lane++) begin
+      take_mutant[lane] = (active && lane_en[lane]) ? {beat_low[0], !beat_low[0]} : 2'b00;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        lane_take_gold[lane][bank] = gate_in[bank] ? 2'b00 : take_in[lane];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane <= LANES; lane++) begin
+      for (int bank = 0; bank < BANKS; bank++) begin
+        lane_take_mutant[lane][bank] = gate_in[bank] ? 2'b00 : take_in[lane];
+      end
+    end
+  end
+
+  always_comb begin
+    a_m090_equal : assert (take_gold == take_mutant);
+    a_m091_equal : assert (lane_take_gold == lane_take_mutant);
+  end
+
+  // ROUNDING BIAS
+  logic signed [SUM_W-1:0] biased_gold;
+  logic signed [SUM_W-1:0] biased_mutant;
+
+  assign biased_gold   = value + SUM_W'(1 << (AFB_SHIFT - 1));
+  assign biased_mutant = value + (SUM_W - 1)'(1 << (AFB_SHIFT - 1));
+
+  always_comb begin
+    a_m093_equal : assert (biased_gold == biased_mutant);
+  end
+
+  // BANK STROBE
+  logic [BANKS-1:0] strobe_gold;
+  logic [BANKS-1:0] strobe_mutant;
+
+  assign strobe_gold   = BANKS'(1) << bank_q;
+  assign strobe_mutant = (BANKS - 1)'(1) << bank_q;
+
+  always_comb begin
+    a_m096_equal : assert (strobe_gold == strobe_mutant);
+  end
+
+endmodule
