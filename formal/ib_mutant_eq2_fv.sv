@@ -1,6 +1,7 @@
 // Changed lines of the second campaign's equivalent mutants against their originals.
 module ib_mutant_eq2_fv
   import ib_pkg::*;
+  import ib_axw_pkg::*;
 #(
     // Widths as ib_afb_ctrl, ib_afb_lane and ib_afb_wr declare them
     localparam int unsigned BANKS   = 2 * TAPS,
@@ -34,7 +35,10 @@ module ib_mutant_eq2_fv
     input logic signed [SUM_W-1:0] value,
 
     // BANK STROBE (M096)
-    input logic [BANK_W-1:0] bank_q
+    input logic [BANK_W-1:0] bank_q,
+
+    // CHUNK OFFSET STEP (M099)
+    input logic [AXW_CHUNK_W-1:0] read_lo_q
 );
 
   // HOST READ FLAG
@@ -148,6 +152,17 @@ module ib_mutant_eq2_fv
 
   always_comb begin
     a_m096_equal : assert (strobe_gold == strobe_mutant);
+  end
+
+  // CHUNK OFFSET STEP
+  logic [AXW_CHUNK_W-1:0] read_lo_gold;
+  logic [AXW_CHUNK_W-1:0] read_lo_mutant;
+
+  assign read_lo_gold = read_lo_q + AXW_CHUNK_W'(1);
+  assign read_lo_mutant = read_lo_q + (AXW_CHUNK_W - 1)'(1);
+
+  always_comb begin
+    a_m099_equal : assert (read_lo_gold == read_lo_mutant);
   end
 
 endmodule

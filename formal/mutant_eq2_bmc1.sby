@@ -6,9 +6,10 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang --top ib_mutant_eq2_fv ib_pkg.sv ib_mutant_eq2_fv.sv
+read_slang --top ib_mutant_eq2_fv ib_pkg.sv ib_axw_pkg.sv ib_mutant_eq2_fv.sv
 prep -top ib_mutant_eq2_fv
 
 [files]
 ../rtl/ib_pkg.sv
+../rtl/ib_axw_pkg.sv
 ib_mutant_eq2_fv.sv
