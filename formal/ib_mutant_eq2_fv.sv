@@ -158,7 +158,7 @@ module ib_mutant_eq2_fv
   logic [AXW_CHUNK_W-1:0] read_lo_gold;
   logic [AXW_CHUNK_W-1:0] read_lo_mutant;
 
-  assign read_lo_gold = read_lo_q + AXW_CHUNK_W'(1);
+  assign read_lo_gold   = read_lo_q + AXW_CHUNK_W'(1);
   assign read_lo_mutant = read_lo_q + (AXW_CHUNK_W - 1)'(1);
 
   always_comb begin
