@@ -130,8 +130,10 @@ module tb_dmp;
     return h ^ (h >> 13);
   endfunction
 
+  longint state_region = STATE_REGION;  // +state_region moves the state dumps
+
   function automatic int region_of(longint addr);
-    if (addr >= STATE_REGION) return 2;
+    if (addr >= state_region) return 2;
     if (addr >= WEIGHT_REGION) return 1;
     return 0;
   endfunction
@@ -706,7 +708,7 @@ module tb_dmp;
   endfunction
 
   task automatic start_state_dump();
-    sd_base = STATE_REGION + longint'(sd_checked + sd_aborted) * 32'h8000;
+    sd_base = state_region + longint'(sd_checked + sd_aborted) * 32'h8000;
     sd_n = mode_n;
     sd_k = mode_k;
     table_seed <= $urandom;
@@ -885,6 +887,7 @@ module tb_dmp;
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "weight";
     void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("state_region=%h", state_region));
     void'($urandom(seed));
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
