@@ -38,7 +38,10 @@ module ib_mutant_eq2_fv
     input logic [BANK_W-1:0] bank_q,
 
     // CHUNK OFFSET STEP (M099)
-    input logic [AXW_CHUNK_W-1:0] read_lo_q
+    input logic [AXW_CHUNK_W-1:0] read_lo_q,
+
+    // BIT REVERSAL (M162)
+    input logic [PAIR_W-1:0] pair
 );
 
   // HOST READ FLAG
@@ -163,6 +166,26 @@ module ib_mutant_eq2_fv
 
   always_comb begin
     a_m099_equal : assert (read_lo_gold == read_lo_mutant);
+  end
+
+  // BIT REVERSAL
+  logic [PAIR_W-1:0] reverse_gold;
+  logic [PAIR_W-1:0] reverse_mutant;
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < PAIR_W; bit_index++) begin
+      reverse_gold[bit_index] = pair[PAIR_W-1-bit_index];
+    end
+  end
+
+  always_comb begin
+    for (int bit_index = 0; bit_index <= PAIR_W; bit_index++) begin
+      reverse_mutant[bit_index] = pair[PAIR_W-1-bit_index];
+    end
+  end
+
+  always_comb begin
+    a_m162_equal : assert (reverse_gold == reverse_mutant);
   end
 
   // UPPER BEAM OF A LANE
