@@ -66,7 +66,7 @@ model-test: $(PYTHON)
 # FORMAL
 # Bounded proofs state their depth in their names; an undecided run fails.
 PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
-  sgr_hazard_bmc64 sgr_retire_bmc72 sgr_cover50 mutant_eq_bmc1 mutant_eq2_bmc1 mutant_seq_bmc4 \
+  sgr_hazard_bmc64 sgr_retire_bmc72 sgr_cover50 mutant_eq_bmc1 mutant_eq2_bmc1 mutant_seq_prove \
   commit_bank_bmc32 commit_write_bmc24 commit_lock_bmc32 commit_flip_bmc32 commit_cover24 \
   solve_retire_bmc72 solve_cover64 slv_gap_bmc48 refresh_cover208
 # Known failing (undecided) proofs, listed in doc/known_issues.rst
@@ -75,7 +75,7 @@ PROOFS_KNOWN := refresh_done_bmc324 slv_cover140 refresh_cut_bmc404 slv_walk_pro
 # Proofs of PROOFS that finish within FORMAL_BUDGET seconds each on a loaded
 # host run in CI, three at a time, and a run over the budget fails.
 FORMAL_BUDGET := 600
-PROOFS_CI := conserve_order_bmc48 conserve_cover48 sgr_cover50 mutant_eq_bmc1 mutant_eq2_bmc1 mutant_seq_bmc4 \
+PROOFS_CI := conserve_order_bmc48 conserve_cover48 sgr_cover50 mutant_eq_bmc1 mutant_eq2_bmc1 mutant_seq_prove \
   commit_lock_bmc32 commit_flip_bmc32 commit_cover24 solve_cover64 slv_gap_bmc48 refresh_cover208
 
 .PHONY: formal-ci

@@ -8,7 +8,12 @@ module ib_mutant_seq_fv
     // MODE ENTRY (M111)
     input logic [NCNT_W-1:0] free_n_elem,
     input logic [KLOG_W-1:0] free_k_log2,
-    input logic [MCNT_W-1:0] free_m_beams
+    input logic [MCNT_W-1:0] free_m_beams,
+
+    // SOFT RESET SEQUENCE (M130)
+    input logic free_srst_start,
+    input logic free_quiet,
+    input logic free_idle
 );
 
   // STEPS
@@ -51,6 +56,73 @@ module ib_mutant_seq_fv
   always_comb begin
     if (age_q >= 2'd2) begin
       a_m111_step_s1 : assert (geom.step_s1[PTR_W-1] == 1'b0);
+    end
+  end
+
+  // SOFT RESET SEQUENCE
+  // Both copies of the ib_ctrl sequence start from reset and see the same
+  // inputs. The mutant resets the armed flag high.
+  // verilator lint_off PROCASSINIT
+  logic start_q = 1'b1;
+  // verilator lint_on PROCASSINIT
+  logic rst_n;
+  logic busy_gold_q;
+  logic armed_gold_q;
+  logic clear_gold_q;
+  logic busy_mutant_q;
+  logic armed_mutant_q;
+  logic clear_mutant_q;
+
+  always_ff @(posedge clk) start_q <= 1'b0;
+  assign rst_n = !start_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_gold_q  <= 1'b0;
+      armed_gold_q <= 1'b0;
+      clear_gold_q <= 1'b0;
+    end else if (free_srst_start) begin
+      busy_gold_q  <= 1'b1;
+      armed_gold_q <= 1'b0;
+      clear_gold_q <= 1'b0;
+    end else if (clear_gold_q) begin
+      busy_gold_q  <= 1'b0;
+      armed_gold_q <= 1'b0;
+      clear_gold_q <= 1'b0;
+    end else begin
+      armed_gold_q <= busy_gold_q;
+      clear_gold_q <= busy_gold_q && armed_gold_q && free_quiet && free_idle;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy_mutant_q  <= 1'b0;
+      armed_mutant_q <= 1'b1;
+      clear_mutant_q <= 1'b0;
+    end else if (free_srst_start) begin
+      busy_mutant_q  <= 1'b1;
+      armed_mutant_q <= 1'b0;
+      clear_mutant_q <= 1'b0;
+    end else if (clear_mutant_q) begin
+      busy_mutant_q  <= 1'b0;
+      armed_mutant_q <= 1'b0;
+      clear_mutant_q <= 1'b0;
+    end else begin
+      armed_mutant_q <= busy_mutant_q;
+      clear_mutant_q <= busy_mutant_q && armed_mutant_q && free_quiet && free_idle;
+    end
+  end
+
+  // The armed flag is read only together with busy, which resets low, and
+  // it matches from the first clock after reset.
+  always_comb begin
+    if (!start_q) begin
+      a_m130_busy : assert (busy_gold_q == busy_mutant_q);
+      a_m130_clear : assert (clear_gold_q == clear_mutant_q);
+    end
+    if (age_q >= 2'd2) begin
+      a_m130_armed : assert (armed_gold_q == armed_mutant_q);
     end
   end
 

@@ -2070,6 +2070,32 @@ module tb_ctrl;
     check_mode("entry 1 after reset", ctrl_mode[1], RESET_MODE0, RESET_MODE1, 1'b0);
   endtask
 
+  // COMMAND IN THE FIRST CLOCK
+  task automatic test_first_cmd();
+    logic [31:0] data;
+    logic [31:0] status;
+    bit first_err;
+    bit err;
+    int waits;
+
+    rst_n = 1'b0;
+    idle(3);
+    first_access(1'b1, A_MODE_CMD, CMD_COMMIT, data, first_err, waits);
+    check("first MODE_CMD waits", waits, 2);
+    rd(A_MODE_STATUS, status);
+
+    // The same command well after reset ends alike
+    rst_n = 1'b0;
+    idle(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    idle(10);
+    apb(1'b1, A_MODE_CMD, CMD_COMMIT, 4'hF, data, err, waits);
+    check("later MODE_CMD waits", waits, 2);
+    check("first MODE_CMD error", 32'(first_err), 32'(err));
+    rd_check(A_MODE_STATUS, status);
+  endtask
+
   // TRAINING REGISTERS
   int skip_count = 0;
   int row_count = 0;
@@ -3428,6 +3454,7 @@ module tb_ctrl;
       "irq": test_irq_counters();
       "srst": test_srst();
       "first": test_first_clock();
+      "first_cmd": test_first_cmd();
       "train": test_train();
       "shadow": test_shadow();
       "refresh": test_refresh();

@@ -1,5 +1,5 @@
 [options]
-mode bmc
+mode prove
 depth 4
 
 [engines]
