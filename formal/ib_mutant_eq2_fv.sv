@@ -41,7 +41,10 @@ module ib_mutant_eq2_fv
     input logic [AXW_CHUNK_W-1:0] read_lo_q,
 
     // BIT REVERSAL (M162)
-    input logic [PAIR_W-1:0] pair
+    input logic [PAIR_W-1:0] pair,
+
+    // REORDER BASE STEP (M164)
+    input logic [KLOG_W-1:0] wr_k_log2
 );
 
   // HOST READ FLAG
@@ -186,6 +189,23 @@ module ib_mutant_eq2_fv
 
   always_comb begin
     a_m162_equal : assert (reverse_gold == reverse_mutant);
+  end
+
+  // REORDER BASE STEP
+  localparam int unsigned ROB_AW = $clog2(2 * HALF_MAX);
+
+  function automatic logic [PAIR_W-1:0] last_pair(input logic [KLOG_W-1:0] k_log2);
+    last_pair = PAIR_W'((HALF_MAX >> (KLOG_W'(KLOG_MAX) - k_log2)) - 1);
+  endfunction
+
+  logic [ROB_AW-1:0] step_gold;
+  logic [ROB_AW-1:0] step_mutant;
+
+  assign step_gold   = ROB_AW'(last_pair(wr_k_log2)) + ROB_AW'(1);
+  assign step_mutant = (ROB_AW - 1)'(last_pair(wr_k_log2)) + ROB_AW'(1);
+
+  always_comb begin
+    a_m164_equal : assert (step_gold == step_mutant);
   end
 
   // UPPER BEAM OF A LANE

@@ -13,7 +13,21 @@ module ib_mutant_seq_fv
     // SOFT RESET SEQUENCE (M130)
     input logic free_srst_start,
     input logic free_quiet,
-    input logic free_idle
+    input logic free_idle,
+
+    // COMMIT REQUEST SYNCHRONIZER (M171)
+    input logic free_clear,
+    input logic free_commit_req,
+    input logic free_frame_start,
+    input logic free_release,
+
+    // SCAN JOB STATE (M187)
+    input logic free_scan_start,
+    input logic free_finish,
+    input logic free_go,
+    input logic free_req_ready,
+    input logic free_done,
+    input logic free_fed_last
 );
 
   // STEPS
@@ -123,6 +137,149 @@ module ib_mutant_seq_fv
     end
     if (age_q >= 2'd2) begin
       a_m130_armed : assert (armed_gold_q == armed_mutant_q);
+    end
+  end
+
+  // COMMIT REQUEST SYNCHRONIZER
+  // The ib_ingress commit flops in both forms. The mutant sets the second
+  // stage on a datapath clear, while the arm flag clears with it.
+  logic req_gold_q1;
+  logic req_gold_q2;
+  logic commit_armed_gold_q;
+  logic req_mutant_q1;
+  logic req_mutant_q2;
+  logic commit_armed_mutant_q;
+  logic take_gold;
+  logic take_mutant;
+  logic [1:0] since_clear_q;
+
+  assign take_gold   = free_frame_start && req_gold_q2 && commit_armed_gold_q;
+  assign take_mutant = free_frame_start && req_mutant_q2 && commit_armed_mutant_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_gold_q1 <= 1'b0;
+      req_gold_q2 <= 1'b0;
+      commit_armed_gold_q <= 1'b0;
+    end else if (free_clear) begin
+      req_gold_q1 <= 1'b0;
+      req_gold_q2 <= 1'b0;
+      commit_armed_gold_q <= 1'b0;
+    end else begin
+      req_gold_q1 <= free_commit_req;
+      req_gold_q2 <= req_gold_q1;
+      if (free_release && take_gold) begin
+        commit_armed_gold_q <= 1'b0;
+      end else if (!req_gold_q2) begin
+        commit_armed_gold_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_mutant_q1 <= 1'b0;
+      req_mutant_q2 <= 1'b0;
+      commit_armed_mutant_q <= 1'b0;
+    end else if (free_clear) begin
+      req_mutant_q1 <= 1'b0;
+      req_mutant_q2 <= 1'b1;
+      commit_armed_mutant_q <= 1'b0;
+    end else begin
+      req_mutant_q1 <= free_commit_req;
+      req_mutant_q2 <= req_mutant_q1;
+      if (free_release && take_mutant) begin
+        commit_armed_mutant_q <= 1'b0;
+      end else if (!req_mutant_q2) begin
+        commit_armed_mutant_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      since_clear_q <= 2'd2;
+    end else if (free_clear) begin
+      since_clear_q <= 2'd0;
+    end else if (since_clear_q != 2'd2) begin
+      since_clear_q <= since_clear_q + 2'd1;
+    end
+  end
+
+  // The two forms differ for two clocks after a clear, in which neither can
+  // take a commit, and agree from then on.
+  always_comb begin
+    a_m171_take : assert (take_gold == take_mutant);
+    a_m171_first : assert (req_gold_q1 == req_mutant_q1);
+    if (since_clear_q == 2'd0) begin
+      a_m171_cleared :
+      assert (!req_gold_q2 && req_mutant_q2 && !commit_armed_gold_q && !commit_armed_mutant_q);
+    end
+    if (since_clear_q == 2'd1) begin
+      a_m171_after : assert (!req_gold_q2 && !req_mutant_q2 && !commit_armed_mutant_q);
+    end
+    if (since_clear_q == 2'd2) begin
+      a_m171_same :
+      assert (req_gold_q2 == req_mutant_q2 && commit_armed_gold_q == commit_armed_mutant_q);
+    end
+  end
+
+  // SCAN JOB STATE
+  // The ib_scn job sequence with its branch conditions left free. The mutant
+  // sets the fed flag on a clear. It is read only in the data state, which is
+  // entered from the request state, and that entry clears it.
+  typedef enum logic [1:0] {
+    JOB_WAIT,
+    JOB_REQ,
+    JOB_DATA,
+    JOB_IDLE
+  } job_e;
+
+  job_e job_q;
+  logic fed_gold_q;
+  logic fed_mutant_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_q <= JOB_IDLE;
+      fed_gold_q <= 1'b0;
+      fed_mutant_q <= 1'b0;
+    end else if (free_clear) begin
+      job_q <= JOB_IDLE;
+      fed_gold_q <= 1'b0;
+      fed_mutant_q <= 1'b1;
+    end else if (free_scan_start) begin
+      job_q <= JOB_WAIT;
+    end else if (free_finish) begin
+      job_q <= JOB_IDLE;
+    end else begin
+      unique case (job_q)
+        JOB_WAIT: begin
+          if (free_go) job_q <= JOB_REQ;
+        end
+        JOB_REQ: begin
+          if (free_req_ready) begin
+            job_q <= JOB_DATA;
+            fed_gold_q <= 1'b0;
+            fed_mutant_q <= 1'b0;
+          end
+        end
+        JOB_DATA: begin
+          if (free_done) begin
+            job_q <= JOB_WAIT;
+          end else if (free_fed_last) begin
+            fed_gold_q   <= 1'b1;
+            fed_mutant_q <= 1'b1;
+          end
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  always_comb begin
+    if (job_q == JOB_DATA) begin
+      a_m187_fed : assert (fed_gold_q == fed_mutant_q);
     end
   end
 
