@@ -44,7 +44,12 @@ module ib_mutant_eq2_fv
     input logic [PAIR_W-1:0] pair,
 
     // REORDER BASE STEP (M164)
-    input logic [KLOG_W-1:0] wr_k_log2
+    input logic [KLOG_W-1:0] wr_k_log2,
+
+    // PROTOTYPE READ ENABLE (M196)
+    input logic engine_rd,
+    input logic host_hit,
+    input logic host_wr_q
 );
 
   // HOST READ FLAG
@@ -206,6 +211,15 @@ module ib_mutant_eq2_fv
 
   always_comb begin
     a_m164_equal : assert (step_gold == step_mutant);
+  end
+
+  // PROTOTYPE READ ENABLE
+  // The mutant reads in every clock the original reads, at the same address,
+  // and each reader samples the word only in the clock after its own read.
+  always_comb begin
+    if (engine_rd || (host_hit && !host_wr_q)) begin
+      a_m196_superset : assert (engine_rd || (host_hit || !host_wr_q));
+    end
   end
 
   // UPPER BEAM OF A LANE

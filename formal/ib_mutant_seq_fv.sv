@@ -27,7 +27,13 @@ module ib_mutant_seq_fv
     input logic free_go,
     input logic free_req_ready,
     input logic free_done,
-    input logic free_fed_last
+    input logic free_fed_last,
+
+    // FLUSH ADDRESS (M197)
+    input logic free_arm,
+    input logic [3:0] free_arm_total,
+    input logic free_skid_room,
+    input logic [PAIR_W-1:0] free_last_addr
 );
 
   // STEPS
@@ -280,6 +286,44 @@ module ib_mutant_seq_fv
   always_comb begin
     if (job_q == JOB_DATA) begin
       a_m187_fed : assert (fed_gold_q == fed_mutant_q);
+    end
+  end
+
+  // FLUSH ADDRESS
+  // The ib_sfb flush counters in both forms. The address is read only while
+  // a flush reads, which needs samples left, and only an arm that also
+  // zeroes the address sets them.
+  logic [3:0] flush_left_q;
+  logic [PAIR_W-1:0] flush_addr_gold_q;
+  logic [PAIR_W-1:0] flush_addr_mutant_q;
+  logic flush_rd;
+
+  assign flush_rd = flush_left_q != '0 && free_skid_room;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_left_q <= '0;
+      flush_addr_gold_q <= '0;
+      flush_addr_mutant_q <= '0;
+    end else if (free_clear) begin
+      flush_left_q <= '0;
+      flush_addr_gold_q <= '0;
+      flush_addr_mutant_q <= '1;
+    end else if (free_arm) begin
+      flush_left_q <= free_arm_total;
+      flush_addr_gold_q <= '0;
+      flush_addr_mutant_q <= '0;
+    end else if (flush_rd) begin
+      flush_left_q <= flush_left_q - 4'd1;
+      flush_addr_gold_q <= (flush_addr_gold_q == free_last_addr) ? '0 : flush_addr_gold_q + PAIR_W'(1);
+      flush_addr_mutant_q <= (flush_addr_mutant_q == free_last_addr) ? '0 :
+          flush_addr_mutant_q + PAIR_W'(1);
+    end
+  end
+
+  always_comb begin
+    if (flush_left_q != '0) begin
+      a_m197_addr : assert (flush_addr_gold_q == flush_addr_mutant_q);
     end
   end
 
