@@ -33,7 +33,13 @@ module ib_mutant_seq_fv
     input logic free_arm,
     input logic [3:0] free_arm_total,
     input logic free_skid_room,
-    input logic [PAIR_W-1:0] free_last_addr
+    input logic [PAIR_W-1:0] free_last_addr,
+
+    // OUTPUT QUEUE GENERATION (M198)
+    input logic free_stage_valid,
+    input logic free_out_en,
+    input logic free_stage_gen,
+    input logic free_out_ready
 );
 
   // STEPS
@@ -324,6 +330,63 @@ module ib_mutant_seq_fv
   always_comb begin
     if (flush_left_q != '0) begin
       a_m197_addr : assert (flush_addr_gold_q == flush_addr_mutant_q);
+    end
+  end
+
+  // OUTPUT QUEUE GENERATION
+  // The ib_sfb head generation in both forms beside a small output queue.
+  // The generation is read only when a sample leaves the queue, a clear
+  // empties the queue, and every sample enters with a write of the
+  // generation.
+  logic outq_push;
+  logic outq_valid;
+  logic outq_data;
+  logic [3:0] outq_count;
+  logic queue_gen_gold_q;
+  logic queue_gen_mutant_q;
+  logic pushed_q;  // a sample entered since the last clear
+
+  assign outq_push = free_stage_valid && free_out_en;
+
+  ib_sfb_outq #(
+      .WIDTH(1),
+      .DEPTH(4)
+  ) u_outq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(free_clear),
+      .in_valid(outq_push),
+      .in_data(1'b0),
+      .out_valid(outq_valid),
+      .out_ready(free_out_ready),
+      .out_data(outq_data),
+      .count(outq_count)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_gen_gold_q <= 1'b0;
+      queue_gen_mutant_q <= 1'b0;
+      pushed_q <= 1'b0;
+    end else if (free_clear) begin
+      queue_gen_gold_q <= 1'b0;
+      queue_gen_mutant_q <= 1'b1;
+      pushed_q <= 1'b0;
+    end else begin
+      if (free_stage_valid) begin
+        queue_gen_gold_q   <= free_stage_gen;
+        queue_gen_mutant_q <= free_stage_gen;
+      end
+      if (outq_push) pushed_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!pushed_q) begin
+      a_m198_empty : assert (outq_count == '0 && !outq_valid);
+    end
+    if (pushed_q) begin
+      a_m198_same : assert (queue_gen_gold_q == queue_gen_mutant_q);
     end
   end
 
