@@ -49,7 +49,16 @@ module ib_mutant_eq2_fv
     // PROTOTYPE READ ENABLE (M196)
     input logic engine_rd,
     input logic host_hit,
-    input logic host_wr_q
+    input logic host_wr_q,
+
+    // TAKEN BIN LOOP (M283)
+    input logic [CHAINS-1:0][CBIN_MAX-1:0] avail_in,
+    input logic [CHAINS-1:0] take,
+    input logic [CHAINS-1:0][CBIN_W-1:0] take_bin,
+
+    // ENERGY SQUARE (M288)
+    input logic signed [2*DP_W-DP_W/2-1:0] square_high,
+    input logic signed [DP_W/2+DP_W:0] square_low
 );
 
   // HOST READ FLAG
@@ -220,6 +229,46 @@ module ib_mutant_eq2_fv
     if (engine_rd || (host_hit && !host_wr_q)) begin
       a_m196_superset : assert (engine_rd || (host_hit || !host_wr_q));
     end
+  end
+
+  // TAKEN BIN LOOP
+  logic [CHAINS-1:0][CBIN_MAX-1:0] avail_gold;
+  logic [CHAINS-1:0][CBIN_MAX-1:0] avail_mutant;
+
+  always_comb begin
+    avail_gold = avail_in;
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      if (take[chain]) begin
+        avail_gold[chain][take_bin[chain]] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    avail_mutant = avail_in;
+    for (int chain = 0; chain <= CHAINS; chain++) begin
+      if (take[chain]) begin
+        avail_mutant[chain][take_bin[chain]] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    a_m283_equal : assert (avail_gold == avail_mutant);
+  end
+
+  // ENERGY SQUARE
+  localparam int unsigned SPLIT = DP_W / 2;
+  localparam int unsigned SQ_W = 2 * DP_W - 1;
+
+  logic [SQ_W-1:0] square_gold;
+  logic [SQ_W-1:0] square_mutant;
+
+  assign square_gold   = SQ_W'(((SQ_W + 1)'(square_high) <<< SPLIT) + (SQ_W + 1)'(square_low));
+  assign square_mutant = SQ_W'(((SQ_W - 1)'(square_high) <<< SPLIT) + (SQ_W + 1)'(square_low));
+
+  always_comb begin
+    a_m288_equal : assert (square_gold == square_mutant);
   end
 
   // UPPER BEAM OF A LANE

@@ -39,7 +39,14 @@ module ib_mutant_seq_fv
     input logic free_stage_valid,
     input logic free_out_en,
     input logic free_stage_gen,
-    input logic free_out_ready
+    input logic free_out_ready,
+
+    // TRAINING FRAME PHASE (M281)
+    input logic free_in_frame,
+    input logic free_frame_gen,
+    input logic [PERIOD_W-1:0] free_r_decim,
+    input logic free_train,
+    input logic [UPD_W-1:0] free_period
 );
 
   // STEPS
@@ -387,6 +394,91 @@ module ib_mutant_seq_fv
     end
     if (pushed_q) begin
       a_m198_same : assert (queue_gen_gold_q == queue_gen_mutant_q);
+    end
+  end
+
+  // TRAINING FRAME PHASE
+  // The ib_trn phase and period counters in both forms. The mutant resets
+  // the started flag high. Both counters reset to zero and move only on a
+  // frame, so the first frame sees zero either way.
+  logic started_gold_q;
+  logic started_mutant_q;
+  logic frame_gen_gold_q;
+  logic frame_gen_mutant_q;
+  logic [PERIOD_W-1:0] phase_gold_q;
+  logic [PERIOD_W-1:0] phase_mutant_q;
+  logic [UPD_W-1:0] since_gold_q;
+  logic [UPD_W-1:0] since_mutant_q;
+  logic new_gold;
+  logic new_mutant;
+  logic [PERIOD_W-1:0] in_phase_gold;
+  logic [PERIOD_W-1:0] in_phase_mutant;
+  logic [UPD_W-1:0] in_since_gold;
+  logic [UPD_W-1:0] in_since_mutant;
+  logic boundary_gold;
+  logic boundary_mutant;
+
+  assign new_gold = !started_gold_q || free_frame_gen != frame_gen_gold_q;
+  assign new_mutant = !started_mutant_q || free_frame_gen != frame_gen_mutant_q;
+  assign in_phase_gold = new_gold ? '0 : phase_gold_q;
+  assign in_phase_mutant = new_mutant ? '0 : phase_mutant_q;
+  assign in_since_gold = new_gold ? '0 : since_gold_q;
+  assign in_since_mutant = new_mutant ? '0 : since_mutant_q;
+  assign boundary_gold = free_train && free_period != '0 && in_since_gold >= free_period;
+  assign boundary_mutant = free_train && free_period != '0 && in_since_mutant >= free_period;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      started_gold_q <= 1'b0;
+      started_mutant_q <= 1'b1;
+      frame_gen_gold_q <= 1'b0;
+      frame_gen_mutant_q <= 1'b0;
+      phase_gold_q <= '0;
+      phase_mutant_q <= '0;
+      since_gold_q <= '0;
+      since_mutant_q <= '0;
+    end else if (free_clear) begin
+      started_gold_q <= 1'b0;
+      started_mutant_q <= 1'b0;
+      frame_gen_gold_q <= 1'b0;
+      frame_gen_mutant_q <= 1'b0;
+      phase_gold_q <= '0;
+      phase_mutant_q <= '0;
+      since_gold_q <= '0;
+      since_mutant_q <= '0;
+    end else if (free_in_frame) begin
+      started_gold_q <= 1'b1;
+      started_mutant_q <= 1'b1;
+      frame_gen_gold_q <= free_frame_gen;
+      frame_gen_mutant_q <= free_frame_gen;
+      phase_gold_q <= (in_phase_gold + PERIOD_W'(1) == free_r_decim) ? '0 :
+          in_phase_gold + PERIOD_W'(1);
+      phase_mutant_q <= (in_phase_mutant + PERIOD_W'(1) == free_r_decim) ? '0 :
+          in_phase_mutant + PERIOD_W'(1);
+      if (boundary_gold || !free_train) begin
+        since_gold_q <= UPD_W'(1);
+      end else if (in_since_gold != '1) begin
+        since_gold_q <= in_since_gold + UPD_W'(1);
+      end
+      if (boundary_mutant || !free_train) begin
+        since_mutant_q <= UPD_W'(1);
+      end else if (in_since_mutant != '1) begin
+        since_mutant_q <= in_since_mutant + UPD_W'(1);
+      end
+    end
+  end
+
+  always_comb begin
+    a_m281_phase : assert (in_phase_gold == in_phase_mutant);
+    a_m281_since : assert (in_since_gold == in_since_mutant);
+    if (!started_gold_q) begin
+      a_m281_idle :
+      assert (phase_gold_q == '0 && phase_mutant_q == '0 && since_gold_q == '0 &&
+                            since_mutant_q == '0 && !frame_gen_mutant_q);
+    end else begin
+      a_m281_same :
+      assert (started_mutant_q && frame_gen_gold_q == frame_gen_mutant_q &&
+                            phase_gold_q == phase_mutant_q && since_gold_q == since_mutant_q);
     end
   end
 
