@@ -58,7 +58,11 @@ module ib_mutant_eq2_fv
 
     // ENERGY SQUARE (M288)
     input logic signed [2*DP_W-DP_W/2-1:0] square_high,
-    input logic signed [DP_W/2+DP_W:0] square_low
+    input logic signed [DP_W/2+DP_W:0] square_low,
+
+    // TRACE SATURATION (M292)
+    input logic [$clog2(SGR_D_W+1)-1:0] trace_len,
+    input logic [SHIFT_W-2:0] up_amount
 );
 
   // HOST READ FLAG
@@ -269,6 +273,19 @@ module ib_mutant_eq2_fv
 
   always_comb begin
     a_m288_equal : assert (square_gold == square_mutant);
+  end
+
+  // TRACE SATURATION
+  localparam int unsigned TOP_W = 7;
+
+  logic sat_gold;
+  logic sat_mutant;
+
+  assign sat_gold   = (TOP_W'(trace_len) + TOP_W'(up_amount)) > TOP_W'(SGR_D_W);
+  assign sat_mutant = ((TOP_W - 1)'(trace_len) + TOP_W'(up_amount)) > TOP_W'(SGR_D_W);
+
+  always_comb begin
+    a_m292_equal : assert (sat_gold == sat_mutant);
   end
 
   // UPPER BEAM OF A LANE
