@@ -46,7 +46,10 @@ module ib_mutant_seq_fv
     input logic free_frame_gen,
     input logic [PERIOD_W-1:0] free_r_decim,
     input logic free_train,
-    input logic [UPD_W-1:0] free_period
+    input logic [UPD_W-1:0] free_period,
+
+    // WEIGHT TABLE PORT (M301)
+    input logic free_tbl_req
 );
 
   // STEPS
@@ -479,6 +482,61 @@ module ib_mutant_seq_fv
       a_m281_same :
       assert (started_mutant_q && frame_gen_gold_q == frame_gen_mutant_q &&
                             phase_gold_q == phase_mutant_q && since_gold_q == since_mutant_q);
+    end
+  end
+
+  // WEIGHT TABLE PORT
+  // The ib_wst port flops in both forms. The mutant resets the busy flag
+  // high. The request comes from a register of ib_ctrl that resets low, so
+  // the port sees no request in the first clock and the flag clears at the
+  // first edge.
+  logic tbl_hit;
+  logic tbl_busy_gold_q;
+  logic tbl_busy_mutant_q;
+  logic [3:1] tbl_gold_q;
+  logic [3:1] tbl_mutant_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_hit <= 1'b0;
+    end else begin
+      tbl_hit <= free_tbl_req;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_busy_gold_q <= 1'b0;
+      tbl_busy_mutant_q <= 1'b1;
+      tbl_gold_q <= '0;
+      tbl_mutant_q <= '0;
+    end else if (free_clear) begin
+      tbl_busy_gold_q <= 1'b0;
+      tbl_busy_mutant_q <= 1'b0;
+      tbl_gold_q <= '0;
+      tbl_mutant_q <= '0;
+    end else begin
+      if (tbl_hit && !tbl_busy_gold_q) begin
+        tbl_busy_gold_q <= 1'b1;
+      end else if (tbl_busy_gold_q && !tbl_hit && tbl_gold_q == '0) begin
+        tbl_busy_gold_q <= 1'b0;
+      end
+      if (tbl_hit && !tbl_busy_mutant_q) begin
+        tbl_busy_mutant_q <= 1'b1;
+      end else if (tbl_busy_mutant_q && !tbl_hit && tbl_mutant_q == '0) begin
+        tbl_busy_mutant_q <= 1'b0;
+      end
+      tbl_gold_q   <= {tbl_gold_q[2:1], tbl_hit && !tbl_busy_gold_q};
+      tbl_mutant_q <= {tbl_mutant_q[2:1], tbl_hit && !tbl_busy_mutant_q};
+    end
+  end
+
+  always_comb begin
+    a_m301_stages : assert (tbl_gold_q == tbl_mutant_q);
+    if (age_q >= 2'd2) begin
+      a_m301_busy : assert (tbl_busy_gold_q == tbl_busy_mutant_q);
+    end else begin
+      a_m301_first : assert (!tbl_hit);
     end
   end
 

@@ -136,6 +136,19 @@ module tb_wst;
     errors++;
   endtask
 
+  // ACK PER REQUEST
+  // Under +ack_check every weight-table ack must follow a request within 8
+  // clocks, from the first clock after reset on.
+  bit ack_check = 1'b0;
+  int since_request = 100;
+
+  always @(posedge clk) begin
+    if (ack_check && rst_n && wst_ctrl_tbl_rsp.ack && since_request > 8) begin
+      fail("weight table ack without a request");
+    end
+    since_request = (ctrl_tbl_req.wr || ctrl_tbl_req.rd) ? 0 : since_request + 1;
+  end
+
   // READ CHECK
   // Every slot of a valid beam must return that beam's weight from the bank
   // its generation names, two clocks after the read.
@@ -860,6 +873,36 @@ module tb_wst;
     frames(2, 1'b0, 1'b0);
   endtask
 
+  // The last beam, at N = 2 and M = 8
+  task automatic run_beam_last();
+    set_layout(2, 4, 8);
+    read_n = 2;
+    read_k = 16;
+    read_m = 8;
+    frames(1, 1'b0, 1'b1);
+    fill_beam(7, 50);
+    commit(8'b1000_0000);
+    frames(3, 1'b1, 1'b0);
+    if (!m_valid[7]) begin
+      fail("beam 7 must be valid after its commit");
+    end
+  endtask
+
+  // Host weights at K = 128, where bins of the upper half walk past 64
+  task automatic run_k128();
+    set_layout(2, 7, 1);
+    read_n = 2;
+    read_k = 128;
+    read_m = 1;
+    frames(1, 1'b0, 1'b1);
+    fill_beam(0, 60);
+    commit(8'b0000_0001);
+    frames(3, 1'b1, 1'b0);
+    if (!m_valid[0]) begin
+      fail("beam 0 must be valid after its commit");
+    end
+  endtask
+
   task automatic run_abort();
     set_layout(4, 4, 4);
     read_n = 4;
@@ -943,6 +986,7 @@ module tb_wst;
     if (!$value$plusargs("test=%s", test_name)) begin
       test_name = "commit";
     end
+    ack_check = $test$plusargs("ack_check");
     for (int bank = 0; bank < 2; bank++) begin
       for (int index = 0; index < ENTRIES; index++) begin
         mirror[bank][index] = 'x;
@@ -964,6 +1008,8 @@ module tb_wst;
       "solver": run_solver();
       "solver_flow": run_solver_flow();
       "abort": run_abort();
+      "beam_last": run_beam_last();
+      "k128": run_k128();
       default: fail({"unknown test ", test_name});
     endcase
     repeat (10) @(negedge clk);
