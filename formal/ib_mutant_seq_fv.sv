@@ -49,7 +49,11 @@ module ib_mutant_seq_fv
     input logic [UPD_W-1:0] free_period,
 
     // WEIGHT TABLE PORT (M301)
-    input logic free_tbl_req
+    input logic free_tbl_req,
+
+    // ROW READ COUNT (M209)
+    input logic free_take,
+    input logic [NCNT_W-1:0] free_row_n
 );
 
   // STEPS
@@ -537,6 +541,56 @@ module ib_mutant_seq_fv
       a_m301_busy : assert (tbl_busy_gold_q == tbl_busy_mutant_q);
     end else begin
       a_m301_first : assert (!tbl_hit);
+    end
+  end
+
+  // ROW READ COUNT
+  // The ib_sgr_adm row read flops in both forms. The mutant sets the count
+  // on a clear, but the read enable clears with it and only a take raises it
+  // again, and a take reloads the count.
+  logic rd_en_gold_q;
+  logic rd_en_mutant_q;
+  logic [NCNT_W-1:0] rd_left_gold_q;
+  logic [NCNT_W-1:0] rd_left_mutant_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_en_gold_q   <= 1'b0;
+      rd_left_gold_q <= '0;
+    end else if (free_clear) begin
+      rd_en_gold_q   <= 1'b0;
+      rd_left_gold_q <= '0;
+    end else if (free_take) begin
+      rd_en_gold_q   <= 1'b1;
+      rd_left_gold_q <= free_row_n - NCNT_W'(1);
+    end else if (rd_left_gold_q != '0) begin
+      rd_left_gold_q <= rd_left_gold_q - NCNT_W'(1);
+    end else begin
+      rd_en_gold_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_en_mutant_q   <= 1'b0;
+      rd_left_mutant_q <= '0;
+    end else if (free_clear) begin
+      rd_en_mutant_q   <= 1'b0;
+      rd_left_mutant_q <= '1;
+    end else if (free_take) begin
+      rd_en_mutant_q   <= 1'b1;
+      rd_left_mutant_q <= free_row_n - NCNT_W'(1);
+    end else if (rd_left_mutant_q != '0) begin
+      rd_left_mutant_q <= rd_left_mutant_q - NCNT_W'(1);
+    end else begin
+      rd_en_mutant_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    a_m209_enable : assert (rd_en_gold_q == rd_en_mutant_q);
+    if (rd_en_gold_q) begin
+      a_m209_left : assert (rd_left_gold_q == rd_left_mutant_q);
     end
   end
 
