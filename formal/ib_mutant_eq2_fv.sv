@@ -62,7 +62,11 @@ module ib_mutant_eq2_fv
 
     // TRACE SATURATION (M292)
     input logic [$clog2(SGR_D_W+1)-1:0] trace_len,
-    input logic [SHIFT_W-2:0] up_amount
+    input logic [SHIFT_W-2:0] up_amount,
+
+    // FIRST RESERVE COUNT (M213)
+    input logic solve_back,
+    input logic [NCNT_W-1:0] reserve_n
 );
 
   // HOST READ FLAG
@@ -286,6 +290,23 @@ module ib_mutant_eq2_fv
 
   always_comb begin
     a_m292_equal : assert (sat_gold == sat_mutant);
+  end
+
+  // FIRST RESERVE COUNT
+  // The count is zero or the mode's element count of at most 16, which the
+  // 5-bit wire of the mutant still holds.
+  localparam int unsigned QCNT_W = $clog2(2 * ELEM_MAX + 1);
+
+  logic [QCNT_W-1:0] reserve_gold;
+  logic [QCNT_W-2:0] reserve_mutant;
+
+  assign reserve_gold   = solve_back ? '0 : QCNT_W'(reserve_n);
+  assign reserve_mutant = solve_back ? '0 : QCNT_W'(reserve_n);
+
+  always_comb begin
+    if (reserve_n <= NCNT_W'(ELEM_MAX)) begin
+      a_m213_equal : assert (reserve_gold == QCNT_W'(reserve_mutant));
+    end
   end
 
   // UPPER BEAM OF A LANE
