@@ -2072,6 +2072,32 @@ module tb_ctrl;
     check_mode("entry 1 after reset", ctrl_mode[1], RESET_MODE0, RESET_MODE1, 1'b0);
   endtask
 
+  // COMMAND IN THE FIRST CLOCK
+  task automatic test_first_cmd();
+    logic [31:0] data;
+    logic [31:0] status;
+    bit first_err;
+    bit err;
+    int waits;
+
+    rst_n = 1'b0;
+    idle(3);
+    first_access(1'b1, A_MODE_CMD, CMD_COMMIT, data, first_err, waits);
+    check("first MODE_CMD waits", waits, 2);
+    rd(A_MODE_STATUS, status);
+
+    // The same command well after reset ends alike
+    rst_n = 1'b0;
+    idle(3);
+    @(negedge clk);
+    rst_n = 1'b1;
+    idle(10);
+    apb(1'b1, A_MODE_CMD, CMD_COMMIT, 4'hF, data, err, waits);
+    check("later MODE_CMD waits", waits, 2);
+    check("first MODE_CMD error", 32'(first_err), 32'(err));
+    rd_check(A_MODE_STATUS, status);
+  endtask
+
   // TRAINING REGISTERS
   int skip_count = 0;
   int row_count = 0;
@@ -3475,12 +3501,13 @@ module tb_ctrl;
   initial begin
     void'($value$plusargs("build=%s", build));
     void'($value$plusargs("test=%s", test_name));
-    if (!(test_name == "all" || test_name == "regs" || test_name == "table" || test_name == "mode" || test_name == "legal" || test_name == "field_range" || test_name == "first_new" || test_name == "irq" || test_name == "srst" || test_name == "first" || test_name == "train" || test_name == "shadow" || test_name == "refresh" || test_name == "scan" || test_name == "dump" || test_name == "jobs_abort" || test_name == "prepare_commit")) begin
+    if (!(test_name == "all" || test_name == "regs" || test_name == "table" || test_name == "mode" || test_name == "legal" || test_name == "field_range" || test_name == "first_new" || test_name == "irq" || test_name == "srst" || test_name == "first" || test_name == "train" || test_name == "shadow" || test_name == "refresh" || test_name == "scan" || test_name == "dump" || test_name == "jobs_abort" || test_name == "prepare_commit"
+        || test_name == "first_cmd")) begin
       fail({"unknown test ", test_name});
     end
     reset_dut();
     turn = 1;
-    wait (turn == 17);
+    wait (turn == 18);
     idle(10);
     if (log.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d mismatches)", log.errors);
@@ -3645,6 +3672,16 @@ module tb_ctrl;
       ran = 1'b1;
     end
     turn = 17;
+  end
+
+  initial begin
+    wait (turn == 17);
+    if (chosen("first_cmd", 1'b0)) begin
+      if (ran) restart();
+      test_first_cmd();
+      ran = 1'b1;
+    end
+    turn = 18;
   end
 
   // WATCHDOG
