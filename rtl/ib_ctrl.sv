@@ -96,6 +96,7 @@ module ib_ctrl
     output logic        [DIR_W-1:0] ctrl_slv_scan_last_dir,
     output logic                    ctrl_slv_scan_stop,
     output logic                    ctrl_slv_hold,
+    output logic                    ctrl_slv_gen,
     input  logic                    slv_ctrl_scan_busy,
     // The scan ends at the scan unit's done, so the solver's own done is
     // not needed.
@@ -854,5 +855,6 @@ module ib_ctrl
   assign ctrl_stg_take = ctrl_slv_start;
   assign ctrl_job_clear = abort_q || srst_busy_q;
   assign ctrl_dmp_mode = active_mode;
+  assign ctrl_slv_gen = active_gen_q;
 
 endmodule

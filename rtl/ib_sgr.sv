@@ -12,6 +12,8 @@ module ib_sgr
 
     // TRAINING BUFFER
     input  ib_trn_offer_t [CHAINS-1:0]             trn_sgr_offer,
+    input  logic                                   trn_sgr_gen_valid,
+    input  logic                                   trn_sgr_gen,
     output logic          [CHAINS-1:0]             sgr_trn_take,
     output logic          [CHAINS-1:0][CBIN_W-1:0] sgr_trn_take_bin,
     output logic          [CHAINS-1:0]             sgr_trn_rd_en,
@@ -65,6 +67,7 @@ module ib_sgr
     output logic                          sgr_tst_sweep,
     output logic                          sgr_tst_gen,
     output logic                          sgr_tst_idle,
+    output logic                          sgr_slv_settled,     // no change pending or settling
     output logic [CHAINS-1:0]             sgr_ctrl_row
 );
 
@@ -90,9 +93,11 @@ module ib_sgr
   end
 
   // GENERATION CHANGE
-  // An offer of the other generation stops admission. Once every row in
-  // flight has retired the store sweeps, the generation flips, and admission
-  // goes on in the new mode after the mode registers have settled.
+  // The decimator names the generation to train in, which moves on only
+  // once the old mode's buffers are released. A change stops admission, and
+  // once every row in flight has retired the store sweeps, the generation
+  // flips, and admission goes on in the new mode after the mode registers
+  // have settled. This runs whether or not the new mode offers a row.
   logic [CHAINS-1:0] chain_idle;
   logic change_wanted;
   logic change_q;
@@ -101,15 +106,7 @@ module ib_sgr
   logic [SETTLE_W-1:0] settle_q;
   logic flip;
 
-  always_comb begin
-    change_wanted = 1'b0;
-    for (int chain = 0; chain < CHAINS; chain++) begin
-      if (!slv_sgr_hold && trn_sgr_offer[chain].avail != '0
-          && trn_sgr_offer[chain].gen != gen_q) begin
-        change_wanted = 1'b1;
-      end
-    end
-  end
+  assign change_wanted = !slv_sgr_hold && trn_sgr_gen_valid && trn_sgr_gen != gen_q;
 
   assign flip = change_q && idle_q && !sweep_q && settle_q == '0;
 
@@ -139,8 +136,9 @@ module ib_sgr
   end
 
   assign sgr_tst_sweep = sweep_q;
-  assign sgr_tst_gen   = gen_q;
-  assign sgr_tst_idle  = idle_q;
+  assign sgr_tst_gen = gen_q;
+  assign sgr_tst_idle = idle_q;
+  assign sgr_slv_settled = !change_wanted && !change_q && !sweep_q && settle_q == '0;
 
   // LAMBDA RECIPROCAL
   // linv = sh(rcp(pf(L)), 16) is formed continuously from the register, and

@@ -19,6 +19,7 @@ module ib_slv
     input  logic [   DIR_W-1:0] ctrl_slv_scan_last_dir,
     input  logic                ctrl_slv_scan_stop,
     input  logic                ctrl_slv_hold,
+    input  logic                ctrl_slv_gen,            // generation of the active mode
     output logic                slv_ctrl_scan_busy,
     output logic                slv_ctrl_scan_done,
     output logic                slv_ctrl_held,
@@ -49,6 +50,8 @@ module ib_slv
     input  logic        [NCNT_W-1:0]               sgr_slv_n_elem,
     input  logic        [KLOG_W-1:0]               sgr_slv_k_log2,
     input  logic                                   sgr_tst_idle,
+    input  logic                                   sgr_tst_gen,
+    input  logic                                   sgr_slv_settled,
 
     // STATE STORE
     output logic [CBIN_W-1:0]              slv_tst_bin,
@@ -409,9 +412,15 @@ module ib_slv
 
   // SEQUENCE
   logic [1:0] settle_q;  // clocks in ST_STOP or ST_SCAN_WAIT, so a take of the last offer is counted
+  logic store_ready;
   logic drained;
 
-  assign drained = drain_settle_q == '0 && !early_q && !trn_slv_early && sgr_tst_idle;
+  // Every job waits until the store has swept into the active mode, because
+  // control sizes scans, dumps and weight writes from that mode while the
+  // rows and the state table follow the store.
+  assign store_ready = sgr_tst_gen == ctrl_slv_gen && sgr_slv_settled;
+  assign drained = drain_settle_q == '0 && !early_q && !trn_slv_early && sgr_tst_idle
+      && store_ready;
   assign wait_done = settle_q == 2'd3 && array_empty && recip_idle && values_quiet && fetch_quiet
       && !slv_scn_valid && forward_left_q[0] == '0 && forward_left_q[1] == '0;
   assign scan_group_end = state_q == ST_SCAN_WAIT && wait_done && !stop && scan_steps_done;

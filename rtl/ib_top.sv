@@ -143,6 +143,8 @@ module ib_top
   logic [CHAINS-1:0][CBIN_W-1:0] sgr_trn_rd_bin;
   logic [CHAINS-1:0][ELEM_W-1:0] sgr_trn_rd_elem;
   ib_trn_elem_t [CHAINS-1:0] trn_sgr_rd_data;
+  logic trn_sgr_gen_valid;
+  logic trn_sgr_gen;
   logic [CHAINS-1:0] sgr_tst_adm_valid;
   ib_adm_req_t [CHAINS-1:0] sgr_tst_adm_req;
   ib_adm_t [CHAINS-1:0] tst_sgr_adm;
@@ -163,6 +165,7 @@ module ib_top
   logic [CHAINS-1:0][CBIN_W-1:0] sgr_tst_retire_bin;
   logic sgr_tst_sweep;
   logic sgr_tst_gen;
+  logic sgr_slv_settled;
 
   logic ctrl_wst_abort;
   logic ctrl_wst_first_new;
@@ -225,6 +228,7 @@ module ib_top
   logic [DIR_W-1:0] ctrl_slv_scan_last_dir;
   logic ctrl_slv_scan_stop;
   logic ctrl_slv_hold;
+  logic ctrl_slv_gen;
   logic slv_ctrl_scan_busy;
   logic slv_ctrl_scan_done;
   logic slv_ctrl_held;
@@ -364,6 +368,7 @@ module ib_top
       .ctrl_slv_scan_last_dir(ctrl_slv_scan_last_dir),
       .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
       .ctrl_slv_hold(ctrl_slv_hold),
+      .ctrl_slv_gen(ctrl_slv_gen),
       .slv_ctrl_scan_busy(slv_ctrl_scan_busy),
       .slv_ctrl_scan_done(slv_ctrl_scan_done),
       .slv_ctrl_held(slv_ctrl_held),
@@ -507,6 +512,8 @@ module ib_top
       .sgr_trn_rd_bin(sgr_trn_rd_bin),
       .sgr_trn_rd_elem(sgr_trn_rd_elem),
       .trn_sgr_rd_data(trn_sgr_rd_data),
+      .trn_sgr_gen_valid(trn_sgr_gen_valid),
+      .trn_sgr_gen(trn_sgr_gen),
       .trn_ctrl_skip(trn_ctrl_skip),
       .trn_ctrl_busy(trn_ctrl_busy),
       .trn_ctrl_boundary(trn_ctrl_boundary),
@@ -527,6 +534,8 @@ module ib_top
       .sgr_trn_rd_bin(sgr_trn_rd_bin),
       .sgr_trn_rd_elem(sgr_trn_rd_elem),
       .trn_sgr_rd_data(trn_sgr_rd_data),
+      .trn_sgr_gen_valid(trn_sgr_gen_valid),
+      .trn_sgr_gen(trn_sgr_gen),
       .sgr_tst_adm_valid(sgr_tst_adm_valid),
       .sgr_tst_adm_req(sgr_tst_adm_req),
       .tst_sgr_adm(tst_sgr_adm),
@@ -566,6 +575,7 @@ module ib_top
       .sgr_slv_n_elem(sgr_slv_n_elem),
       .sgr_slv_k_log2(sgr_slv_k_log2),
       .sgr_tst_idle(sgr_tst_idle),
+      .sgr_slv_settled(sgr_slv_settled),
       .sgr_ctrl_row(sgr_ctrl_row)
   );
 
@@ -703,6 +713,7 @@ module ib_top
       .ctrl_slv_scan_last_dir(ctrl_slv_scan_last_dir),
       .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
       .ctrl_slv_hold(ctrl_slv_hold),
+      .ctrl_slv_gen(ctrl_slv_gen),
       .slv_ctrl_scan_busy(slv_ctrl_scan_busy),
       .slv_ctrl_scan_done(slv_ctrl_scan_done),
       .slv_ctrl_held(slv_ctrl_held),
@@ -729,6 +740,8 @@ module ib_top
       .sgr_slv_n_elem(sgr_slv_n_elem),
       .sgr_slv_k_log2(sgr_slv_k_log2),
       .sgr_tst_idle(sgr_tst_idle),
+      .sgr_tst_gen(sgr_tst_gen),
+      .sgr_slv_settled(sgr_slv_settled),
       .slv_tst_bin(slv_tst_bin),
       .tst_slv_exp(tst_slv_exp),
       .tst_slv_trace(tst_slv_trace),

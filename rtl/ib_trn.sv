@@ -24,6 +24,8 @@ module ib_trn
     input  logic          [CHAINS-1:0][CBIN_W-1:0] sgr_trn_rd_bin,
     input  logic          [CHAINS-1:0][ELEM_W-1:0] sgr_trn_rd_elem,
     output ib_trn_elem_t  [CHAINS-1:0]             trn_sgr_rd_data,
+    output logic                                   trn_sgr_gen_valid,
+    output logic                                   trn_sgr_gen,        // generation to train in
 
     output logic trn_ctrl_skip,
     output logic trn_ctrl_busy,
@@ -446,6 +448,16 @@ module ib_trn
         (state_q[older_q] == BUF_FULL && !(hold_q && late_q[older_q]))
         ? avail_q[older_q][chain] : '0;
   end
+
+  // TRAINING GENERATION
+  // The older buffer that holds rows decides first, so an old frame whose
+  // copy is still finishing keeps the array in its mode until it is offered
+  // and released. With both buffers free the last frame at the input decides.
+  logic held;
+
+  assign held = state_q[older_q] != BUF_FREE;
+  assign trn_sgr_gen_valid = held || started_q;
+  assign trn_sgr_gen = held ? buf_mode_q[older_q].gen : frame_gen_q;
 
   // SAMPLE AND ENERGY RAMS, ONE SET PER CHAIN
   logic [KLOG_W-1:0] rd_half_log;

@@ -236,6 +236,8 @@ module ib_sgr_chk
   assert property (!$stable(sgr_tst_gen) |-> sgr_tst_sweep);
   a_idle_empty :
   assert property (sgr_tst_idle |-> busy_q == '0);
+  a_generation_held :
+  assert property (slv_sgr_hold |-> $stable(sgr_tst_gen));
 
   // SOLVER
   // The stored state is only read while the solver holds the array, and the

@@ -25,6 +25,9 @@ module ib_slv_chk
     input logic slv_trn_hold,
     input logic slv_trn_mark,
     input logic slv_sgr_hold,
+    input logic ctrl_slv_gen,
+    input logic sgr_tst_gen,
+    input logic sgr_slv_settled,
     input logic slv_sgr_back,
     input logic [CHAINS-1:0][CBIN_MAX-1:0] slv_sgr_avail,
     input logic slv_stg_req_valid,
@@ -193,6 +196,11 @@ module ib_slv_chk
   a_start_idle :
   assert property (ctrl_slv_start && !job_busy && !ctrl_slv_abort |=> slv_trn_hold);
 
+  // STORE MODE
+  // Every job takes the array in the active mode, after the store has swept.
+  a_take_store_mode :
+  assert property ($rose(slv_sgr_hold) |-> $past(sgr_tst_gen == ctrl_slv_gen && sgr_slv_settled));
+
 endmodule
 
 bind ib_slv ib_slv_chk #(
@@ -216,6 +224,9 @@ bind ib_slv ib_slv_chk #(
     .slv_trn_hold(slv_trn_hold),
     .slv_trn_mark(slv_trn_mark),
     .slv_sgr_hold(slv_sgr_hold),
+    .ctrl_slv_gen(ctrl_slv_gen),
+    .sgr_tst_gen(sgr_tst_gen),
+    .sgr_slv_settled(sgr_slv_settled),
     .slv_sgr_back(slv_sgr_back),
     .slv_sgr_avail(slv_sgr_avail),
     .slv_stg_req_valid(slv_stg_req_valid),

@@ -19,6 +19,8 @@ module ib_trn_chk
     input logic                                   mark,
     input logic                                   boundary,
     input logic                                   frame,
+    input logic                                   gen_valid,
+    input logic                                   gen,
 
     input logic [BUFFERS-1:0][         1:0] state_q,
     input logic [BUFFERS-1:0][  OWED_W-1:0] owed_q,
@@ -108,6 +110,15 @@ module ib_trn_chk
   a_state_code :
   assert property (state_q[0] != 2'd3 && state_q[1] != 2'd3);
 
+  // TRAINING GENERATION
+  // The older buffer is the one that holds rows, and the generation named to
+  // the array is that of every row on offer.
+  a_older_held :
+  assert property (state_q != '0 |-> state_q[older_q] != 2'd0);
+  a_gen_on_offer :
+  assert property (offer[0].avail != '0 || offer[1].avail != '0 |-> gen_valid
+                   && gen == offer[0].gen);
+
 endmodule
 
 bind ib_trn ib_trn_chk #(
@@ -127,6 +138,8 @@ bind ib_trn ib_trn_chk #(
     .mark(slv_trn_mark),
     .boundary(trn_ctrl_boundary),
     .frame(in_frame),
+    .gen_valid(trn_sgr_gen_valid),
+    .gen(trn_sgr_gen),
     .state_q(state_q),
     .owed_q(owed_q),
     .older_q(older_q),

@@ -62,6 +62,10 @@ class Script:
     def drain(self):
         self.stim.write("I\n")
 
+    def frame_without_rows(self):
+        """A frame of the mode reaches the decimator and none of it is selected."""
+        self.stim.write(f"G {self.gen}\n")
+
     def wait(self, clocks):
         self.stim.write(f"W {clocks}\n")
 
@@ -217,11 +221,38 @@ def case_corner(script):
     script.check()
 
 
+def case_idle(script):
+    """Mode changes in which the new mode offers no row still sweep and flip."""
+    script.mode(4, 4)
+    script.noise_frames(3)
+    script.check()
+
+    script.mode(2, 5)
+    script.frame_without_rows()
+    script.check()
+    script.noise_frames(2)
+    script.check()
+
+    # seen while rows of the old mode still wait in both buffers
+    script.mode(9, 4)
+    script.noise_frames(3)
+    script.mode(6, 6)
+    script.frame_without_rows()
+    script.check()
+
+    # back to a mode that trains, after one more change without rows
+    script.mode(3, 7)
+    script.frame_without_rows()
+    script.mode(5, 4)
+    script.noise_frames(2)
+    script.check()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--case", choices=["low", "mid", "high", "rate", "corner"], required=True)
+    parser.add_argument("--case", choices=["low", "mid", "high", "rate", "corner", "idle"], required=True)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     script = Script(args.out, args.seed)
@@ -233,6 +264,8 @@ def main():
         case_sweep(script, [12, 13, 14, 15, 16])
     elif args.case == "rate":
         case_rate(script)
+    elif args.case == "idle":
+        case_idle(script)
     else:
         case_corner(script)
     script.close()

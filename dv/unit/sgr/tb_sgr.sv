@@ -19,6 +19,9 @@ module tb_sgr;
   ib_tbl_req_t                               ctrl_tbl_req;
   ib_tbl_rsp_t                               tst_ctrl_tbl_rsp;
   ib_trn_offer_t [  CHAINS-1:0]              trn_sgr_offer;
+  logic                                      trn_sgr_gen_valid;
+  logic                                      trn_sgr_gen;
+  logic                                      sgr_slv_settled;
   logic          [  CHAINS-1:0]              sgr_trn_take;
   logic          [  CHAINS-1:0][ CBIN_W-1:0] sgr_trn_take_bin;
   logic          [  CHAINS-1:0]              sgr_trn_rd_en;
@@ -55,6 +58,8 @@ module tb_sgr;
       .ctrl_mode(ctrl_mode),
       .ctrl_sgr_lambda(ctrl_sgr_lambda),
       .trn_sgr_offer(trn_sgr_offer),
+      .trn_sgr_gen_valid(trn_sgr_gen_valid),
+      .trn_sgr_gen(trn_sgr_gen),
       .sgr_trn_take(sgr_trn_take),
       .sgr_trn_take_bin(sgr_trn_take_bin),
       .sgr_trn_rd_en(sgr_trn_rd_en),
@@ -100,6 +105,7 @@ module tb_sgr;
       .sgr_slv_n_elem(),
       .sgr_slv_k_log2(),
       .sgr_tst_idle(sgr_tst_idle),
+      .sgr_slv_settled(sgr_slv_settled),
       .sgr_ctrl_row(sgr_ctrl_row)
   );
 
@@ -174,6 +180,8 @@ module tb_sgr;
   int n_elem = 2;
   ib_trn_elem_t rd_pipe[CHAINS][TRN_RD_LAT];
   logic offer_gen = 1'b0;
+  bit frame_seen = 0;  // a frame reached the decimator since the last reset or clear
+  logic frame_gen = 1'b0;  // generation of that frame
 
   // BIN TRACKING
   bit busy[CHAINS][CBIN_MAX];
@@ -217,6 +225,7 @@ module tb_sgr;
 
     if (!rst_n) begin
       buffers.delete();
+      frame_seen = 0;
       foreach (busy[c, b]) begin
         busy[c][b] = 0;
       end
@@ -399,6 +408,7 @@ module tb_sgr;
       end
       if (ctrl_dp_clear) begin
         buffers.delete();
+        frame_seen = 0;
         foreach (busy[c, b]) begin
           busy[c][b] = 0;
         end
@@ -424,6 +434,10 @@ module tb_sgr;
       offer_gen = offer.gen;
       trn_sgr_offer[c] <= offer;
     end
+
+    // generation to train in, from the oldest buffer or the last frame
+    trn_sgr_gen_valid <= rst_n && (buffers.size() > 0 || frame_seen);
+    trn_sgr_gen <= (buffers.size() > 0) ? buffers[0].gen : frame_gen;
   end
 
   for (genvar c = 0; c < CHAINS; c++) begin : g_rd
@@ -563,6 +577,8 @@ module tb_sgr;
 
   task automatic push(input frame_c frame);
     int waited = 0;
+    frame_seen = 1;
+    frame_gen = frame.gen;
     pending.push_back(frame);
     while (pending.size() > 0) begin
       @(posedge clk);
@@ -667,6 +683,19 @@ module tb_sgr;
         "W": begin
           void'($sscanf(line, "W %d", count));
           repeat (count) @(posedge clk);
+        end
+        "G": begin
+          int waited = 0;
+          void'($sscanf(line, "G %d", gen));
+          frame_seen = 1;
+          frame_gen  = 1'(gen);
+          while (sgr_tst_gen != 1'(gen) && waited <= DRAIN_LIMIT) begin
+            @(posedge clk);
+            waited++;
+          end
+          if (sgr_tst_gen != 1'(gen)) begin
+            fail($sformatf("no flip to generation %0d after a frame without rows", gen));
+          end
         end
         "I": drain();
         "C": begin

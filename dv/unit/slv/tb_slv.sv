@@ -49,6 +49,7 @@ module tb_slv;
   logic                                       sgr_tst_sweep;
   logic                                       sgr_tst_gen;
   logic                                       sgr_tst_idle;
+  logic                                       sgr_slv_settled;
   logic          [  CHAINS-1:0]               sgr_ctrl_row;
   ib_tbl_req_t                                ctrl_tbl_req = '0;
   ib_tbl_rsp_t                                tst_ctrl_tbl_rsp;
@@ -120,6 +121,8 @@ module tb_slv;
       .sgr_trn_rd_bin(sgr_trn_rd_bin),
       .sgr_trn_rd_elem(sgr_trn_rd_elem),
       .trn_sgr_rd_data(trn_sgr_rd_data),
+      .trn_sgr_gen_valid(1'b1),
+      .trn_sgr_gen(1'b0),
       .sgr_tst_adm_valid(sgr_tst_adm_valid),
       .sgr_tst_adm_req(sgr_tst_adm_req),
       .tst_sgr_adm(tst_sgr_adm),
@@ -159,6 +162,7 @@ module tb_slv;
       .sgr_tst_sweep(sgr_tst_sweep),
       .sgr_tst_gen(sgr_tst_gen),
       .sgr_tst_idle(sgr_tst_idle),
+      .sgr_slv_settled(sgr_slv_settled),
       .sgr_ctrl_row(sgr_ctrl_row)
   );
 
@@ -210,6 +214,7 @@ module tb_slv;
       .ctrl_slv_scan_last_dir(ctrl_slv_scan_last_dir),
       .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
       .ctrl_slv_hold(ctrl_slv_hold),
+      .ctrl_slv_gen(1'b0),
       .slv_ctrl_scan_busy(slv_ctrl_scan_busy),
       .slv_ctrl_scan_done(slv_ctrl_scan_done),
       .slv_ctrl_held(slv_ctrl_held),
@@ -236,6 +241,8 @@ module tb_slv;
       .sgr_slv_n_elem(sgr_slv_n_elem),
       .sgr_slv_k_log2(sgr_slv_k_log2),
       .sgr_tst_idle(sgr_tst_idle),
+      .sgr_tst_gen(sgr_tst_gen),
+      .sgr_slv_settled(sgr_slv_settled),
       .slv_tst_bin(slv_tst_bin),
       .tst_slv_exp(tst_slv_exp),
       .tst_slv_trace(tst_slv_trace),

@@ -53,6 +53,18 @@ CASES = {
         dict(n=5, k_log2=4, p=2, r=1, train=1, frames=10, pace=(0.02, 0.2), clear=(3, 12)),
         dict(n=4, k_log2=5, p=1, r=1, train=1, frames=6, pace=(0.5, 1.0)),
     ],
+    "change": [
+        dict(n=2, k_log2=4, p=1, r=4, train=1, frames=5, pace=(0.9, 1.0)),
+        dict(n=4, k_log2=4, p=1, r=1, train=0, frames=4, pace=(0.3, 0.6)),
+        dict(n=4, k_log2=4, p=1, r=1, train=1, frames=3, pace=(0.3, 0.6)),
+        dict(n=6, k_log2=5, p=2, r=1, train=0, frames=8, pace=(0.3, 0.6)),
+        dict(n=3, k_log2=4, p=1, r=2, train=1, frames=4, pace=(0.5, 0.9)),
+        dict(n=4, k_log2=4, p=1, r=1, train=1, frames=2, pace=(0.02, 0.2), same=True),
+        dict(n=7, k_log2=4, p=2, r=1, train=1, frames=10, pace=(0.3, 0.8), en=[(0, 0, 0)]),
+        dict(n=8, k_log2=5, p=2, r=1, train=1, frames=3, pace=(0.5, 0.9), en=[(0, 0, 1)]),
+        dict(n=2, k_log2=4, p=1, r=1, train=1, frames=2, pace=(0.05, 0.3), clear=(1, 3)),
+        dict(n=5, k_log2=4, p=2, r=1, train=0, frames=4, pace=(0.5, 0.9)),
+    ],
     "hold": [
         dict(n=4, k_log2=4, p=2, r=1, train=1, frames=60, pace=(0.5, 0.9)),
         dict(n=8, k_log2=5, p=2, r=2, train=1, frames=40, pace=(0.6, 1.0)),

@@ -31,6 +31,8 @@ module tb_trn;
   logic          [CHAINS-1:0][CBIN_W-1:0] sgr_trn_rd_bin = '0;
   logic          [CHAINS-1:0][ELEM_W-1:0] sgr_trn_rd_elem = '0;
   ib_trn_elem_t  [CHAINS-1:0]             trn_sgr_rd_data;
+  logic                                   trn_sgr_gen_valid;
+  logic                                   trn_sgr_gen;
   logic                                   trn_ctrl_skip;
   logic                                   trn_ctrl_busy;
   logic                                   slv_trn_hold = 1'b0;
@@ -57,6 +59,8 @@ module tb_trn;
       .sgr_trn_rd_bin(sgr_trn_rd_bin),
       .sgr_trn_rd_elem(sgr_trn_rd_elem),
       .trn_sgr_rd_data(trn_sgr_rd_data),
+      .trn_sgr_gen_valid(trn_sgr_gen_valid),
+      .trn_sgr_gen(trn_sgr_gen),
       .trn_ctrl_skip(trn_ctrl_skip),
       .trn_ctrl_busy(trn_ctrl_busy),
       .trn_ctrl_boundary(trn_ctrl_boundary),
@@ -436,6 +440,47 @@ module tb_trn;
     end
   endtask
 
+  // TRAINING GENERATION
+  // The generation named to the array covers every row on offer, follows the
+  // last frame once no buffer is held, and moves at most once for every
+  // generation change at the input.
+  int  gen_changes_in = 0;
+  int  gen_changes_out = 0;
+  bit  gen_seen_in = 1'b0;
+  bit  gen_last_in = 1'b0;
+  bit  gen_seen_out = 1'b0;
+  bit  gen_last_out = 1'b0;
+  bit  frame_seen = 1'b0;  // a frame started since reset or the last clear
+  int  empty_run = 0;
+
+  task automatic check_gen(input logic [CHAINS-1:0][CBIN_MAX-1:0] avail);
+    int index;
+    index = head();
+    if (trn_sgr_gen_valid) begin
+      if (gen_seen_out && trn_sgr_gen != gen_last_out) gen_changes_out++;
+      gen_seen_out = 1'b1;
+      gen_last_out = trn_sgr_gen;
+    end
+    if (gen_changes_out > gen_changes_in) begin
+      fail($sformatf("array generation moved %0d times for %0d changes at the input",
+                     gen_changes_out, gen_changes_in));
+      gen_changes_out = gen_changes_in;
+    end
+    if ((avail[0] != '0 || avail[1] != '0)
+        && (!trn_sgr_gen_valid || trn_sgr_gen != buffers[index].gen)) begin
+      fail($sformatf("rows of generation %0d on offer while the array is sent to %0d (valid %0d)",
+                     buffers[index].gen, trn_sgr_gen, trn_sgr_gen_valid));
+    end
+    empty_run = (buffers.size() == 0) ? empty_run + 1 : 0;
+    if (empty_run >= 3 && frame_seen && (!trn_sgr_gen_valid || trn_sgr_gen != gen_last_in)) begin
+      fail($sformatf("no buffer held: array generation %0d (valid %0d), last frame %0d",
+                     trn_sgr_gen, trn_sgr_gen_valid, gen_last_in));
+    end
+    if (empty_run >= 3 && !frame_seen && trn_sgr_gen_valid) begin
+      fail("array generation valid with no frame since the clear");
+    end
+  endtask
+
   // Busy follows the buffers within a clock or two of the model.
   int busy_run = 0;
   bit busy_last = 1'b0;
@@ -651,6 +696,7 @@ module tb_trn;
       mark_hold = 1'b0;
       array_held = 1'b0;
       hold_rise_at = 0;
+      frame_seen = 1'b0;
     end else if (line.substr(0, 0) == "B") begin
       void'($sscanf(
           line,
@@ -698,6 +744,10 @@ module tb_trn;
       if (first != 0 && sof != 0) begin
         int n_elem, k_log2;
         last_first_frame = frame;
+        if (gen_seen_in && 1'(gen) != gen_last_in) gen_changes_in++;
+        gen_seen_in = 1'b1;
+        gen_last_in = 1'(gen);
+        frame_seen = 1'b1;
         n_elem = int'(ctrl_mode[gen].n_elem);
         k_log2 = int'(ctrl_mode[gen].k_log2);
         frame_beats[frame] = ((n_elem + 3) / 4) << (k_log2 - 1);
@@ -757,6 +807,7 @@ module tb_trn;
       check_skip();
       check_busy();
       check_early();
+      check_gen(avail);
       next_clock_line(line);
       if (line == "") begin
         cal_ctn_valid = 1'b0;
@@ -786,6 +837,8 @@ module tb_trn;
              frames_finished);
     $display("%0d rows taken, %0d elements checked", rows_taken, reads_checked);
     $display("%0d update boundaries seen, %0d due", boundaries_seen, boundaries_due);
+    $display("%0d generation changes at the input, %0d of the array's generation", gen_changes_in,
+             gen_changes_out);
     if (ctrl_trn_period != '0 && boundaries_due == 0) fail("no update boundary was due");
     if (hold_on || mark_on) begin
       $display("%0d holds, %0d clocks a full late buffer waited, %0d released on the hold's fall",
