@@ -817,21 +817,19 @@ class IbModel:
         return sum(segment.mode.k * len(segment.trained()) for segment in self.segments)
 
     def rows_range(self):
-        """Fewest and most retired rows. Rows still buffered when the next mode's first frame
-        is selected are dropped, so the last two trained frames of such a mode may count less."""
+        """Fewest and most retired rows. Rows still on offer when the next mode's first frame
+        reaches the decimator may be dropped, so the last two trained frames of every mode but
+        the last may count less."""
         high = self.rows_total()
         low = high
-        training = [segment for segment in self.segments if segment.trained()]
-        for segment in training[:-1]:
+        for segment in self.segments[:-1]:
             low -= segment.mode.k * min(2, len(segment.trained()))
         return low, high
 
     def store_segment(self):
-        """The segment whose state the store holds: the newest that trained a row."""
-        for segment in reversed(self.segments):
-            if segment.trained():
-                return segment
-        return None
+        """The segment whose state the store holds. A mode change sweeps the store into the new
+        mode's layout once the old rows have retired, whether or not the new mode trains."""
+        return self.segments[-1] if self.segments else None
 
     def train_state(self):
         segment = self.store_segment()

@@ -174,8 +174,9 @@ def model_scan(model, last_dir, base, summed=False, state=None):
     delays, fc_fs, eps, floor = model_inputs(model, last_dir)
     mode = model.active
     state = model.train_state() if state is None else state
-    # A store that still holds another mode's state reads as swept to this mode's solver.
-    if state is None or isinstance(state, sgr.TrainState) and (state.n, state.k) != (mode.n, mode.k):
+    if state is None:
         state = sgr.TrainState(mode.n, mode.k)
+    if isinstance(state, sgr.TrainState) and (state.n, state.k) != (mode.n, mode.k):
+        raise ValueError(f"state of N = {state.n}, K = {state.k} scanned in N = {mode.n}, K = {mode.k}")
     words = spectrum(state, delays, fc_fs, eps, floor, model.active.k)
     return words, image(words, base, summed)

@@ -478,7 +478,7 @@ class Scenario:
         host = host or self.host
         mode = self.store_mode(host.model)
         if mode is None:
-            raise ValueError("state read before any row was trained")
+            raise ValueError("state read before the first frame")
         columns = im.ELEM_MAX if item.get("full") else mode.n
         host.w(im.TBL_SEL, im.TBL_STATE)
         for bin_index in item["bins"]:
