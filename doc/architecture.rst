@@ -515,8 +515,10 @@ frame being copied finish, so no half frame is ever trained.
 A buffer offers its rows once the whole frame is written. Row k holds the
 calibrated samples ``X'[n][k]`` for n = 0 .. N-1 and its energy
 ``E = sum_n (re^2 + im^2)``, exact in LSBs of 2^-36. A buffer is free again
-when the array has read every row of it. When a frame of a new generation is
-selected, buffers that still hold rows of the old generation are dropped.
+when the array has read every row of it. Buffers that still hold rows of the
+old generation when the first frame of a new mode reaches the decimator may be
+dropped or left for the array to take, because the sweep of section Array and
+interleave clears their rows either way.
 
 The array takes one row per ``T_row(N) = ceil((N + 8)/2)`` clocks at least, so
 with ``R P >= 2 T_row(N)`` (rule 10) a frame's rows are read before the frame
@@ -811,9 +813,12 @@ take. Takes of a chain are at least N + 2 clocks apart, which covers the
 extra clock.
 A bin has a busy flag, set at admission and cleared when the row's last state
 write lands, and only idle bins are admitted. A row's generation selects the
-mode (N, K). When the next row on offer has another generation, the array stops
-admitting, lets every row in flight retire, has the store sweep, and goes on in
-the new mode.
+mode (N, K). Once the first frame of a new mode has reached the decimator and
+every row of the old mode that was on offer or in flight has retired, the store
+sweeps and takes the new mode's N and K. This happens whether or not the new
+mode trains a row, so a mode with ``CTRL.TRAIN_EN`` clear or TRAIN = 0 still
+reads as swept in its own layout. Rows of the new mode, scan groups and state
+dumps take the array only after the sweep.
 
 State layout and sweep
 ~~~~~~~~~~~~~~~~~~~~~~

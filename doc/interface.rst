@@ -240,7 +240,8 @@ fields and refuses N above 8, K_LOG2 above 5 and M above 4 with codes 1, 2
 and 3.
 ``STATUS.MODE_BUSY`` is high while a change is in flight (rule 11). When the first frame of the new mode enters,
 ``IRQ_STATUS.MODE_DONE`` is set. Both filter banks start the new mode with zero
-history. Beams that do not commit at the first frame of the new mode become not
+history, and the state store is swept into the new mode's layout (section State
+table). Beams that do not commit at the first frame of the new mode become not
 valid and output zero until their first commit.
 
 The prepared state of the weight store ends only when the first frame of the
@@ -720,10 +721,19 @@ State table
 ~~~~~~~~~~~
 
 The state table shows the stored D, U, block exponent e and trace T of every
-bin, in the units of ``architecture.rst`` (section Training), for the mode the
-array trains. After a mode change that is the new mode once the rows of the old
-one have retired and the store has swept. Control forwards every state table
-access to the state store, also while a mode change is in flight.
+bin, in the units of ``architecture.rst`` (section Training), in the layout of
+the mode the store holds. Control forwards every state table access to the
+state store, also while a mode change is in flight.
+
+After a mode change the store sweeps and takes the new mode's N and K once
+every row of the old mode that was on offer or in flight has retired. It does
+so whether or not the new mode trains a row, and also when the new mode has
+TRAIN = 0. Rows of the old mode that are still on offer when the first frame
+of the new mode reaches the training decimator may be trained or dropped,
+because the sweep clears them either way, so ``TRAIN_ROW_CNT`` may or may not
+count them. A scan group or a state dump of the new mode takes the array only
+after the sweep. It therefore always sees the new layout, and the swept state
+in every bin that no row of the new mode has reached.
 
 .. list-table::
    :header-rows: 1
@@ -897,7 +907,8 @@ increasing g. For each group it takes the array, loads the 16 working
 copies and runs the directions in increasing order, 16 bins each.
 
 - A group takes the array once the training frames waiting when it asks have
-  been issued. It therefore waits for at most two training frames. Frames
+  been issued, and in a new mode only after the sweep of section State table.
+  It therefore waits for at most two training frames. Frames
   selected while the scan holds the array wait in the training buffers, and
   one selected while both are full is skipped and counted in
   ``TRAIN_SKIP_CNT``. Between two groups the array is released, so training
