@@ -731,9 +731,9 @@ so whether or not the new mode trains a row, and also when the new mode has
 TRAIN = 0. Rows of the old mode that are still on offer when the first frame
 of the new mode reaches the training decimator may be trained or dropped,
 because the sweep clears them either way, so ``TRAIN_ROW_CNT`` may or may not
-count them. A scan group or a state dump of the new mode takes the array only
-after the sweep. It therefore always sees the new layout, and the swept state
-in every bin that no row of the new mode has reached.
+count them. A refresh, a scan group or a state dump of the new mode takes the
+array only after the sweep. It therefore always sees the new layout, and the
+swept state in every bin that no row of the new mode has reached.
 
 .. list-table::
    :header-rows: 1
