@@ -433,6 +433,7 @@ module ib_slv
         ST_IDLE: refresh_take = 1'b1;
         ST_DRAIN: refresh_take = job_q != JOB_REFRESH;
         ST_SCAN_WAIT: refresh_take = wait_done && !stop;
+        ST_STOP: refresh_take = wait_done;
         ST_HELD: refresh_take = !ctrl_slv_hold;
         default: refresh_take = 1'b0;
       endcase
@@ -484,12 +485,14 @@ module ib_slv
         stopped_state_q <= state_q;
         settle_q <= '0;
       end else if (refresh_take) begin
-        // From a scan group the training hold stays up, so the frames that
-        // waited behind the group train before the refresh takes the array.
+        // From a scan group, a stopped job or a dump the training hold stays
+        // up, so the frames that waited behind it train before the refresh
+        // takes the array.
         job_q <= JOB_REFRESH;
         state_q <= ST_DRAIN;
         slv_trn_hold <= 1'b1;
         slv_sgr_hold <= 1'b0;
+        slv_sgr_back <= 1'b0;
       end else begin
         case (state_q)
           ST_IDLE: begin

@@ -135,6 +135,10 @@ class Script:
     def stop(self):
         self.stim.write("S\n")
 
+    def stop_running(self):
+        """Stop the scan and go on at once, while the stopped group drains."""
+        self.stim.write("K\n")
+
     def abort(self):
         self.stim.write("A\n")
 
@@ -194,6 +198,23 @@ def scan_case(args, angles):
         script.wait(400)
         script.hold(100, wait=True)
         script.scan_end()
+    elif args.case == "scan_stop_refresh":
+        # a refresh asked for while a stopped scan group drains, then a full scan
+        script = Script(args.out, args.seed, 6, 4)
+        script.scene(5, range(script.k), [(2.0 ** 14, -25.0)])
+        script.scan(59, eps, floor)
+        script.wait(1500)
+        script.stop_running()
+        script.refresh([1, 3], eps, floor, angles, exact=True)
+        script.scan_end(complete=False)
+        script.scan(59, eps, floor)
+        script.wait(900)
+        script.stop_running()
+        script.wait(2)
+        script.refresh([0], eps, floor, angles, exact=True)
+        script.scan_end(complete=False)
+        script.scan(19, eps, floor)
+        script.scan_end()
     else:
         # a stop and an abort in the middle of scans, then a full scan and a refresh
         script = Script(args.out, args.seed, 6, 4)
@@ -227,7 +248,7 @@ def main():
     parser.add_argument("--case", required=True,
                         choices=sorted(CASES) + sorted(SCANS) + ["abort", "zero", "hold_refresh",
                                                                  "scan_refresh", "scan_hold",
-                                                                 "scan_stop"])
+                                                                 "scan_stop", "scan_stop_refresh"])
     parser.add_argument("--exact", action="store_true", help="also expect the bit-exact model's weights")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)

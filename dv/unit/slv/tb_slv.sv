@@ -1008,6 +1008,13 @@ module tb_slv;
           ctrl_slv_scan_stop <= 1'b0;
           end_bound("scan stop");
         end
+        "K": begin
+          // a stop whose drain the next command runs into
+          @(posedge clk);
+          ctrl_slv_scan_stop <= 1'b1;
+          @(posedge clk);
+          ctrl_slv_scan_stop <= 1'b0;
+        end
         "A": begin
           @(posedge clk);
           ctrl_slv_abort <= 1'b1;
