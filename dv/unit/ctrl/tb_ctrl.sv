@@ -166,6 +166,7 @@ module tb_ctrl;
   logic [DIR_W-1:0] ctrl_slv_scan_last_dir;
   logic ctrl_slv_scan_stop;
   logic ctrl_slv_hold;
+  logic ctrl_slv_gen;
   logic slv_ctrl_scan_busy;
   logic slv_ctrl_scan_done;
   logic slv_ctrl_held;
@@ -261,6 +262,7 @@ module tb_ctrl;
       .ctrl_slv_scan_last_dir(ctrl_slv_scan_last_dir),
       .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
       .ctrl_slv_hold(ctrl_slv_hold),
+      .ctrl_slv_gen(ctrl_slv_gen),
       .slv_ctrl_scan_busy(slv_ctrl_scan_busy),
       .slv_ctrl_scan_done(slv_ctrl_scan_done),
       .slv_ctrl_held(slv_ctrl_held),
