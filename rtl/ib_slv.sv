@@ -412,15 +412,15 @@ module ib_slv
 
   // SEQUENCE
   logic [1:0] settle_q;  // clocks in ST_STOP or ST_SCAN_WAIT, so a take of the last offer is counted
-  logic store_ready;
   logic drained;
+  logic store_ready;
+
+  assign drained = drain_settle_q == '0 && !early_q && !trn_slv_early && sgr_tst_idle;
 
   // Every job waits until the store has swept into the active mode, because
   // control sizes scans, dumps and weight writes from that mode while the
   // rows and the state table follow the store.
   assign store_ready = sgr_tst_gen == ctrl_slv_gen && sgr_slv_settled;
-  assign drained = drain_settle_q == '0 && !early_q && !trn_slv_early && sgr_tst_idle
-      && store_ready;
   assign wait_done = settle_q == 2'd3 && array_empty && recip_idle && values_quiet && fetch_quiet
       && !slv_scn_valid && forward_left_q[0] == '0 && forward_left_q[1] == '0;
   assign scan_group_end = state_q == ST_SCAN_WAIT && wait_done && !stop && scan_steps_done;
@@ -508,7 +508,7 @@ module ib_slv
             if (job_q == JOB_HOLD && !ctrl_slv_hold) begin
               slv_trn_hold <= 1'b0;
               state_q <= ST_IDLE;
-            end else if (drained) begin
+            end else if (drained && store_ready) begin
               slv_sgr_hold <= 1'b1;
               case (job_q)
                 JOB_HOLD: state_q <= ST_HELD;
