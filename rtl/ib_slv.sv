@@ -19,6 +19,7 @@ module ib_slv
     input  logic [   DIR_W-1:0] ctrl_slv_scan_last_dir,
     input  logic                ctrl_slv_scan_stop,
     input  logic                ctrl_slv_hold,
+    input  logic                ctrl_slv_gen,            // generation of the active mode
     output logic                slv_ctrl_scan_busy,
     output logic                slv_ctrl_scan_done,
     output logic                slv_ctrl_held,
@@ -49,6 +50,8 @@ module ib_slv
     input  logic        [NCNT_W-1:0]               sgr_slv_n_elem,
     input  logic        [KLOG_W-1:0]               sgr_slv_k_log2,
     input  logic                                   sgr_tst_idle,
+    input  logic                                   sgr_tst_gen,
+    input  logic                                   sgr_slv_settled,
 
     // STATE STORE
     output logic [CBIN_W-1:0]              slv_tst_bin,
@@ -410,8 +413,14 @@ module ib_slv
   // SEQUENCE
   logic [1:0] settle_q;  // clocks in ST_STOP or ST_SCAN_WAIT, so a take of the last offer is counted
   logic drained;
+  logic store_ready;
 
   assign drained = drain_settle_q == '0 && !early_q && !trn_slv_early && sgr_tst_idle;
+
+  // Every job waits until the store has swept into the active mode, because
+  // control sizes scans, dumps and weight writes from that mode while the
+  // rows and the state table follow the store.
+  assign store_ready = sgr_tst_gen == ctrl_slv_gen && sgr_slv_settled;
   assign wait_done = settle_q == 2'd3 && array_empty && recip_idle && values_quiet && fetch_quiet
       && !slv_scn_valid && forward_left_q[0] == '0 && forward_left_q[1] == '0;
   assign scan_group_end = state_q == ST_SCAN_WAIT && wait_done && !stop && scan_steps_done;
@@ -424,6 +433,7 @@ module ib_slv
         ST_IDLE: refresh_take = 1'b1;
         ST_DRAIN: refresh_take = job_q != JOB_REFRESH;
         ST_SCAN_WAIT: refresh_take = wait_done && !stop;
+        ST_STOP: refresh_take = wait_done;
         ST_HELD: refresh_take = !ctrl_slv_hold;
         default: refresh_take = 1'b0;
       endcase
@@ -475,12 +485,14 @@ module ib_slv
         stopped_state_q <= state_q;
         settle_q <= '0;
       end else if (refresh_take) begin
-        // From a scan group the training hold stays up, so the frames that
-        // waited behind the group train before the refresh takes the array.
+        // From a scan group, a stopped job or a dump the training hold stays
+        // up, so the frames that waited behind it train before the refresh
+        // takes the array.
         job_q <= JOB_REFRESH;
         state_q <= ST_DRAIN;
         slv_trn_hold <= 1'b1;
         slv_sgr_hold <= 1'b0;
+        slv_sgr_back <= 1'b0;
       end else begin
         case (state_q)
           ST_IDLE: begin
@@ -496,7 +508,7 @@ module ib_slv
             if (job_q == JOB_HOLD && !ctrl_slv_hold) begin
               slv_trn_hold <= 1'b0;
               state_q <= ST_IDLE;
-            end else if (drained) begin
+            end else if (drained && store_ready) begin
               slv_sgr_hold <= 1'b1;
               case (job_q)
                 JOB_HOLD: state_q <= ST_HELD;
