@@ -368,7 +368,8 @@ def test_boundary_outcomes():
                                 counts={"min_refreshes": 1}, top={"train_en": 0},
                                 segments=[{"n": 4, "k": 16, "m": 2, "p": 4, "r": 4, "train": 1, "frames": 38}])
     outcomes = [outcome for _, outcome in scenario.model.segments[0].boundaries]
-    assert scenario.model.train_state() is None
+    state, swept = scenario.model.train_state(), sgr.TrainState(4, 16)
+    assert (state.d, state.u, state.e, state.t) == (swept.d, swept.u, swept.e, swept.t)
     assert outcomes[:2] == ["refresh", "skip"] and set(outcomes[2:]) == {"either"}
     assert not scenario.model.counts_known
 
