@@ -814,8 +814,8 @@ extra clock.
 A bin has a busy flag, set at admission and cleared when the row's last state
 write lands, and only idle bins are admitted. A row's generation selects the
 mode (N, K). Once the first frame of a new mode has reached the decimator and
-every row of the old mode that was on offer or in flight has retired, the store
-sweeps and takes the new mode's N and K. This happens whether or not the new
+every row of the old mode that was in a training buffer or in flight has
+retired or been dropped, the store sweeps and takes the new mode's N and K. This happens whether or not the new
 mode trains a row, so a mode with ``CTRL.TRAIN_EN`` clear or TRAIN = 0 still
 reads as swept in its own layout. Rows of the new mode, refreshes, scan groups
 and state dumps take the array only after the sweep.

@@ -726,12 +726,12 @@ the mode the store holds. Control forwards every state table access to the
 state store, also while a mode change is in flight.
 
 After a mode change the store sweeps and takes the new mode's N and K once
-every row of the old mode that was on offer or in flight has retired. It does
-so whether or not the new mode trains a row, and also when the new mode has
-TRAIN = 0. Rows of the old mode that are still on offer when the first frame
-of the new mode reaches the training decimator may be trained or dropped,
-because the sweep clears them either way, so ``TRAIN_ROW_CNT`` may or may not
-count them. A refresh, a scan group or a state dump of the new mode takes the
+every row of the old mode that was in a training buffer or in flight has
+retired or been dropped. It does so whether or not the new mode trains a row,
+and also when the new mode has TRAIN = 0. Rows of the old mode that are still
+in a training buffer when the first frame of the new mode reaches the training
+decimator may be trained or dropped, because the sweep clears them either way,
+so ``TRAIN_ROW_CNT`` may or may not count them. A refresh, a scan group or a state dump of the new mode takes the
 array only after the sweep. It therefore always sees the new layout, and the
 swept state in every bin that no row of the new mode has reached.
 

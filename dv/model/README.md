@@ -62,7 +62,7 @@ The illegal scenario soft-resets the block after every PREPARE that is taken, so
 
 ## Training
 
-A frame is selected when its index f since the mode start has `f mod R = 0`, its mode has TRAIN set and CTRL.TRAIN_EN is set when the model takes the frame. Each selected frame that is not skipped trains every bin once with the calibrated samples X' and the LAMBDA in force, through `sgr.TrainState`. The store holds the mode of the newest frame taken, so a mode change sweeps the state into the new layout whether or not the new mode trains a row, and a scan, a state dump or a state read in a mode that has trained nothing sees the swept state (`IbModel.store_segment` gives the segment). Rows of the old mode that were still on offer when the new mode's first frame arrived may be dropped, so TRAIN_ROW_CNT after any change is checked as a range, with the last two trained frames of every mode but the last allowed to drop.
+A frame is selected when its index f since the mode start has `f mod R = 0`, its mode has TRAIN set and CTRL.TRAIN_EN is set when the model takes the frame. Each selected frame that is not skipped trains every bin once with the calibrated samples X' and the LAMBDA in force, through `sgr.TrainState`. The store holds the mode of the newest frame taken, so a mode change sweeps the state into the new layout whether or not the new mode trains a row, and a scan, a state dump or a state read in a mode that has trained nothing sees the swept state (`IbModel.store_segment` gives the segment). Rows of the old mode that were still in a training buffer when the new mode's first frame arrived may be dropped, so TRAIN_ROW_CNT after any change is checked as a range, with the last two trained frames of every mode but the last allowed to drop.
 
 Skips depend on timing. The model follows the rule of the specification: skipped frames are consecutive selected frames, starting with the third selected frame after a mode start or a soft reset. A scenario either states the count per segment (`skips`) or gives a range (`train_skips`). With a range, the host program reads TRAIN_SKIP_CNT first and every later read that depends on the count carries one expected value per count in the range. Only the count comes from the block, never the state. The scenarios of `top_train_mode_change`, `top_train_skip` and `top_train_soft_reset` take the count from the block.
 
