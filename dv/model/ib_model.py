@@ -817,9 +817,9 @@ class IbModel:
         return sum(segment.mode.k * len(segment.trained()) for segment in self.segments)
 
     def rows_range(self):
-        """Fewest and most retired rows. Rows still in a training buffer when the next mode's first frame
-        reaches the decimator may be dropped, so the last two trained frames of every mode but
-        the last may count less."""
+        """Fewest and most retired rows. Rows still in a training buffer when the next mode's
+        first frame reaches the decimator may be dropped, so the last two trained frames of every
+        mode but the last may count less."""
         high = self.rows_total()
         low = high
         for segment in self.segments[:-1]:
