@@ -81,6 +81,7 @@ module ib_ctrl
     // REFRESH JOBS
     output logic [   UPD_W-1:0] ctrl_trn_period,
     input  logic                trn_ctrl_boundary,
+    output logic                ctrl_trn_take,
     output logic                ctrl_slv_start,
     output logic [BEAM_MAX-1:0] ctrl_slv_beams,
     output logic                ctrl_slv_abort,
@@ -207,6 +208,7 @@ module ib_ctrl
   logic job_done;
   logic [CNT_W-1:0] job_refresh_cycles;
   logic job_boundary;
+  logic job_take;
   logic job_commit_effect;
   logic job_commit_wait;
 
@@ -660,6 +662,7 @@ module ib_ctrl
       .job_done(job_done),
       .job_refresh_cycles(job_refresh_cycles),
       .job_boundary(job_boundary),
+      .job_take(job_take),
       .job_commit_effect(job_commit_effect),
       .job_commit_wait(job_commit_wait)
   );
@@ -856,5 +859,6 @@ module ib_ctrl
   assign ctrl_job_clear = abort_q || srst_busy_q;
   assign ctrl_dmp_mode = active_mode;
   assign ctrl_slv_gen = active_gen_q;
+  assign ctrl_trn_take = job_take;
 
 endmodule

@@ -46,6 +46,7 @@ module ib_ctrl_job
     output logic             job_done,
     output logic [CNT_W-1:0] job_refresh_cycles,
     output logic             job_boundary,        // a boundary that control decides on
+    output logic             job_take,            // a boundary that starts or latches a refresh
     output logic             job_commit_effect,   // the refresh's flips have passed the engine
     output logic             job_commit_wait      // commit requested, not yet in effect
 );
@@ -210,6 +211,7 @@ module ib_ctrl_job
   assign job_done = (job_q == JOB_SOLVE) && slv_ctrl_done;
   assign job_refresh_cycles = cycles_q;
   assign job_boundary = boundary;
+  assign job_take = take;
   assign job_commit_effect = (job_q == JOB_FLIP) && (job_d == JOB_IDLE) && !core_abort;
   assign job_commit_wait = (job_q == JOB_COMMIT) || (job_q == JOB_RIDE) || (job_q == JOB_FLIP);
 

@@ -182,6 +182,7 @@ module ib_top
 
   logic [UPD_W-1:0] ctrl_trn_period;
   logic trn_ctrl_boundary;
+  logic ctrl_trn_take;
   logic trn_slv_early;
   logic slv_trn_hold;
   logic ctrl_slv_start;
@@ -355,6 +356,7 @@ module ib_top
       .wst_ctrl_slv_busy(wst_ctrl_slv_busy),
       .ctrl_trn_period(ctrl_trn_period),
       .trn_ctrl_boundary(trn_ctrl_boundary),
+      .ctrl_trn_take(ctrl_trn_take),
       .ctrl_slv_start(ctrl_slv_start),
       .ctrl_slv_beams(ctrl_slv_beams),
       .ctrl_slv_abort(ctrl_slv_abort),
@@ -517,6 +519,7 @@ module ib_top
       .trn_ctrl_skip(trn_ctrl_skip),
       .trn_ctrl_busy(trn_ctrl_busy),
       .trn_ctrl_boundary(trn_ctrl_boundary),
+      .ctrl_trn_take(ctrl_trn_take),
       .trn_slv_early(trn_slv_early)
   );
 

@@ -30,6 +30,7 @@ module ib_trn
     output logic trn_ctrl_skip,
     output logic trn_ctrl_busy,
     output logic trn_ctrl_boundary,
+    input  logic ctrl_trn_take,  // the boundary in this clock starts or latches a refresh
     output logic trn_slv_early  // a buffer filled before the last boundary or mark still holds rows
 );
 
@@ -234,7 +235,8 @@ module ib_trn
     assign release_now[buffer] = state_q[buffer] == BUF_FULL && avail_q[buffer] == '0
         && owed_q[buffer] == '0;
     assign drop_now[buffer] = state_q[buffer] == BUF_FILL && frame_s1_q
-        && (copying[buffer] || buf_mode_q[buffer].gen != sel_gen_q);
+        && (copying[buffer] || buf_mode_q[buffer].gen != sel_gen_q
+        || buf_mode_q[buffer].gen != frame_gen_q);
     assign free_now[buffer] = state_q[buffer] == BUF_FREE || release_now[buffer]
         || drop_now[buffer];
   end
@@ -358,7 +360,11 @@ module ib_trn
             end
           end
         end
-        if (in_pick && cal_ctn_blk.tag.gen != buf_mode_q[buffer].gen) begin
+        // Rows of an older mode are dropped once a frame of another
+        // generation arrives, selected or not, so they cannot outlive a
+        // mode that trains nothing and alias the generation after it.
+        if ((in_frame && cal_ctn_blk.tag.gen != buf_mode_q[buffer].gen)
+            || (started_q && frame_gen_q != buf_mode_q[buffer].gen)) begin
           avail_q[buffer] <= '0;
         end
 
@@ -383,30 +389,21 @@ module ib_trn
 
   // HOLD FOR THE SOLVER
   // The buffer of the boundary frame is allocated in the clock of the pulse,
-  // so the flags are cleared before that allocation sets its own. A boundary
-  // during a refresh hold is skipped by control and clears nothing. A scan
-  // group or a dump hold asks with a mark, and the first boundary during
-  // such a hold marks as usual, because the refresh it starts takes over
-  // the hold.
-  logic mark_hold_q;  // the hold in force was asked for with a mark
+  // so the flags are cleared before that allocation sets its own. Only a
+  // boundary that control takes marks. One that control skips, for example
+  // during a refresh hold or before the last commit has taken effect, clears
+  // nothing, so the refresh that a later boundary latches still solves on the
+  // frames selected before it. A scan group or a dump hold asks with a mark.
   logic mark_now;
 
-  assign mark_now = slv_trn_mark || (boundary_q && (!slv_trn_hold || mark_hold_q));
+  assign mark_now = slv_trn_mark || (boundary_q && ctrl_trn_take);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mark_hold_q <= 1'b0;
       late_q <= '0;
     end else if (ctrl_dp_clear) begin
-      mark_hold_q <= 1'b0;
       late_q <= '0;
     end else begin
-      if (slv_trn_mark) begin
-        mark_hold_q <= 1'b1;
-      end else if (!slv_trn_hold || boundary_q) begin
-        mark_hold_q <= 1'b0;
-      end
-
       for (int buffer = 0; buffer < BUFFERS; buffer++) begin
         if (alloc_en && alloc_buf == 1'(buffer)) begin
           late_q[buffer] <= 1'b1;

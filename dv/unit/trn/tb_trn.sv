@@ -37,6 +37,8 @@ module tb_trn;
   logic                                   trn_ctrl_busy;
   logic                                   slv_trn_hold = 1'b0;
   logic                                   slv_trn_mark = 1'b0;
+  logic                                   ctrl_trn_take;
+  logic                                   take_hold_q = 1'b0;
   logic                                   trn_slv_early;
 
   ib_trn u_dut (
@@ -64,6 +66,7 @@ module tb_trn;
       .trn_ctrl_skip(trn_ctrl_skip),
       .trn_ctrl_busy(trn_ctrl_busy),
       .trn_ctrl_boundary(trn_ctrl_boundary),
+      .ctrl_trn_take(ctrl_trn_take),
       .trn_slv_early(trn_slv_early)
   );
 
@@ -557,6 +560,21 @@ module tb_trn;
     end
   endtask
 
+  // CONTROL'S TAKE
+  // Control takes a boundary outside a hold, or the first one in a hold
+  // raised with a mark, which is the rule these tests were written for.
+  always_ff @(posedge clk) begin
+    if (!rst_n || ctrl_dp_clear) begin
+      take_hold_q <= 1'b0;
+    end else if (slv_trn_mark) begin
+      take_hold_q <= 1'b1;
+    end else if (!slv_trn_hold || trn_ctrl_boundary) begin
+      take_hold_q <= 1'b0;
+    end
+  end
+
+  assign ctrl_trn_take = !slv_trn_hold || take_hold_q;
+
   // The decimator samples the pulse with the hold driven in the same clock,
   // so this runs after the solver step. The boundary frame's own buffer
   // stays late.
@@ -751,6 +769,10 @@ module tb_trn;
         n_elem = int'(ctrl_mode[gen].n_elem);
         k_log2 = int'(ctrl_mode[gen].k_log2);
         frame_beats[frame] = ((n_elem + 3) / 4) << (k_log2 - 1);
+        // A frame of another generation drops the old rows, selected or not.
+        foreach (buffers[i]) begin
+          if (buffers[i].gen != 1'(gen)) buffers[i].dropped = 1'b1;
+        end
         if (sel != 0) begin
           frame_start(frame, 1'(gen), n_elem, k_log2);
         end
