@@ -537,10 +537,14 @@ frame being copied finish, so no half frame is ever trained.
 A buffer offers its rows once the whole frame is written. Row k holds the
 calibrated samples ``X'[n][k]`` for n = 0 .. N-1 and its energy
 ``E = sum_n (re^2 + im^2)``, exact in LSBs of 2^-36. A buffer is free again
-when the array has read every row of it. Buffers that still hold rows of the
-old generation when the first frame of a new mode reaches the decimator may be
-dropped or left for the array to take, because the sweep of section Array and
-interleave clears their rows either way.
+when the array has read every row of it. When a frame of another generation
+reaches the decimator, selected or not, the buffers of the old generation drop
+the rows the array has not yet taken, and a buffer still being filled is
+dropped whole. Rows already taken still retire, and the sweep of section Array
+and interleave clears them. Old rows therefore never outlive the first frame
+of the next mode. Without this a mode with TRAIN = 0 would leave them on
+offer, and the mode after it, which has the same one-bit generation, would
+take them as its own.
 
 The array takes one row per ``T_row(N) = ceil((N + 8)/2)`` clocks at least, so
 with ``R P >= 2 T_row(N)`` (rule 10) a frame's rows are read before the frame
@@ -569,11 +573,13 @@ done with them.
 A scan group or a dump hold has no boundary of its own. The solver raises the
 hold for it with a one-clock ``slv_trn_mark``, which records the buffers as a
 boundary does but is not counted as one and gives no ``trn_ctrl_boundary``
-pulse. A boundary during a refresh hold is skipped by control and leaves the
-records as they are. The first boundary during a hold that began with a mark
-records the buffers as usual, so the frames that waited behind a scan group
-train before the refresh that the boundary starts. Later boundaries in the
-same hold leave the records alone.
+pulse. A boundary records the buffers only when control takes it, that is
+when it starts a refresh or has the solver latch one (``ctrl_trn_take``, in
+the clock of the pulse). A boundary that control skips, during a refresh hold
+or while the last refresh's commit has not taken effect, leaves the records as
+they are. So the frames that waited behind a scan group or a dump train before
+the refresh, and a frame selected after a skipped boundary trains before the
+refresh that a later boundary latches, as it would without the hold.
 
 The decimator masks its offer with the hold registered one clock, so no path
 runs from the solver through the decimator into the array. In the clock the

@@ -281,10 +281,10 @@ specification's 172 beats for its listed pair. That round added R7 to R14.
        first. The interface says the refresh solves on exactly the frames
        selected before its boundary.
      - medium
-     - Record the buffers at the boundary that latches or starts a refresh, so
-       a boundary that control skips leaves the records alone during a hold
-       that began with a mark. Scan groups get the same rule.
-     - planned
+     - Fixed as proposed. Control gives the decimator ``ctrl_trn_take`` in the
+       clock of the pulse, and only a boundary it takes records the buffers.
+     - planned (a top-level dump across a skipped boundary); ``trn_hold``
+       and ``trn_mark`` drive the take as the old rule did
    * - R12
      - A COMMIT of a mode with TRAIN = 0 aborts a refresh of N = 16, K = 64,
        P = 4, R = 6 while both training buffers hold rows. When the new mode's
@@ -294,10 +294,9 @@ specification's 172 beats for its listed pair. That round added R7 to R14.
        store sweep and take the new N and K after X. Whether Y's 64 rows are
        then trained into the new layout, dropped or waited for is not stated.
      - medium
-     - Count every old-mode row in a training buffer or in flight when the new
-       mode's first frame reaches the decimator, or drop every old buffer then
-       as in R13.
-     - planned
+     - A frame of another generation drops every old buffer at the decimator,
+       selected or not (R13), so the second buffer's rows are dropped too.
+     - ``trn_change_gen``
    * - R13
      - A (N = 16, K = 64, P = 4, R = 6, TRAIN = 1), then B (N = 2, K = 16,
        P = 1, TRAIN = 0), then C (N = 4, K = 16, TRAIN = 1). The COMMIT of B
@@ -309,10 +308,13 @@ specification's 172 beats for its listed pair. That round added R7 to R14.
        frame does not drop them, and the array sees no generation change
        before C's rows, so the store never sweeps for C.
      - high
-     - Drop every old-generation buffer when the first frame of a new mode
-       reaches the decimator, selected or not, and keep the change in flight
-       (rule 11 and MODE_BUSY) until the store has swept for the new mode.
-     - planned
+     - Fixed by the first half of the proposal: old buffers drop their untaken
+       rows, and a buffer being filled is dropped whole, when a frame of
+       another generation reaches the decimator. Old rows therefore end with
+       the first frame of B, long before C can be committed. MODE_BUSY is not
+       extended.
+     - ``trn_change_gen`` (changes to TRAIN = 0 and with TRAIN_EN clear);
+       no top-level test of the three-mode sequence
    * - R14
      - N = 8, K = 16 changing to N = 6, K = 32, TRAIN = 1 in both, with
        TRAIN_EN cleared after the old mode's last selected frame. The new
@@ -322,6 +324,8 @@ specification's 172 beats for its listed pair. That round added R7 to R14.
        change has ended at the clear, a scan START is accepted, and its first
        group waits for a sweep that never comes.
      - high
-     - State that a soft reset sweeps and loads the N and K of the mode in use
-       at its clear, which ends any pending switch.
-     - planned
+     - The store now takes its generation from the decimator, which names the
+       generation of the first frame after the clear, so no old row has to
+       retire. Until that frame arrives a job waits, so a scan started after a
+       soft reset with no input waits for input.
+     - ``trn_change_gen`` (soft reset case), ``top_rand_101``

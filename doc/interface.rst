@@ -751,10 +751,10 @@ state store, also while a mode change is in flight.
 After a mode change the store sweeps and takes the new mode's N and K once
 every row of the old mode that was in a training buffer or in flight has
 retired or been dropped. It does so whether or not the new mode trains a row,
-and also when the new mode has TRAIN = 0. Rows of the old mode that are still
-in a training buffer when the first frame of the new mode reaches the training
-decimator may be trained or dropped, because the sweep clears them either way,
-so ``TRAIN_ROW_CNT`` may or may not count them. A refresh, a scan group or a state dump of the new mode takes the
+and also when the new mode has TRAIN = 0. Rows of the old mode that the array
+has not taken when the first frame of the new mode reaches the training
+decimator are dropped. Rows it has taken still train and are then swept, so
+``TRAIN_ROW_CNT`` may or may not count them. A refresh, a scan group or a state dump of the new mode takes the
 array only after the sweep. It therefore always sees the new layout, and the
 swept state in every bin that no row of the new mode has reached.
 
