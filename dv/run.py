@@ -6,6 +6,7 @@ import concurrent.futures
 import glob
 import hashlib
 import os
+import re
 import shlex
 import subprocess
 import sys
@@ -15,6 +16,9 @@ import tomllib
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 LOCKS = {}
 COVERAGE = False
+DROP = []
+ADD = []
+EXTRA_VFLAGS = []
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-initial", "unique", "--x-assign", "unique", "-O2",
@@ -46,6 +50,8 @@ def sources(entry, build):
                 if line:
                     files.append(os.path.join(ROOT, line))
     files += [os.path.join(ROOT, item) for item in entry.get("files", [])]
+    files = [item for item in files if not any(re.search(drop, item) for drop in DROP)]
+    files += [os.path.abspath(item) for item in ADD]
     return [expand(item, build) for item in files]
 
 
@@ -75,7 +81,7 @@ def attempt(entry, python, build_root):
             # Verilator puts every cover point of a module in one function, which
             # gcc takes hours over for tb_top unless it is split.
             cmd += ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500"]
-        cmd += ["-I" + os.path.join(ROOT, "rtl")] + entry.get("vflags", [])
+        cmd += ["-I" + os.path.join(ROOT, "rtl")] + entry.get("vflags", []) + EXTRA_VFLAGS
         cmd += sources(entry, build)
         # Tests with the same sources share one model.
         digest = hashlib.sha1(" ".join(cmd).replace(build, "").encode())
@@ -118,9 +124,17 @@ def main():
     parser.add_argument("--root", help="source tree to build from (a mutant copy)")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and cover-bin coverage")
+    # Gate-level runs swap a unit's RTL for its netlist and the cell models.
+    parser.add_argument("--drop", action="append", default=[],
+                        help="leave out every source whose path matches this expression")
+    parser.add_argument("--add", action="append", default=[], help="add this source file")
+    parser.add_argument("--vflag", action="append", default=[], help="add this Verilator flag")
     args = parser.parse_args()
     global COVERAGE
     COVERAGE = args.coverage
+    DROP.extend(args.drop)
+    ADD.extend(args.add)
+    EXTRA_VFLAGS.extend(args.vflag)
     args.build = os.path.abspath(args.build)
     if args.root:
         ROOT = os.path.abspath(args.root)

@@ -2541,4 +2541,8 @@ module tb_top;
 
 endmodule
 
+// The cover points read the internals of ib_ctrl, which a gate-level run
+// replaces with its netlist.
+`ifndef IB_GATE_CTRL
 `include "dv/top/ib_top_cov.sv"
+`endif
