@@ -102,3 +102,4 @@ clean:
 
 include syn/synth.mk
 include syn/pnr.mk
+include syn/gate.mk

@@ -1,0 +1,37 @@
+# GATE-LEVEL RUNS
+# The synthesized netlist of ib_ctrl runs with the platform's
+# cell models. ib_ctrl replaces its RTL in one top-level test, and both start
+# from X in Icarus to show that reset leaves every output known.
+GATE_BUILD ?= $(abspath $(BUILD))/gate
+GATE_TEST ?= top_axi_err
+GATE_UNITS := ib_ctrl
+GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v))
+GATE_MODELS = $(GATE_CELLS) $(GATE_CELL_DIR)/empty.v
+# Verilator takes the library's flops from dv/gate/asap7_dff_nba.v, because it
+# updates the sequential primitives of the library in the active region, which
+# at zero delay lets a flop's new value through the next flop in the same clock.
+GATE_VERILATOR_MODELS = $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) \
+  $(GATE_CELL_DIR)/empty.v dv/gate/asap7_dff_nba.v
+gate_netlist = $(SYN_BUILD)/$(1)/results/asap7/$(1)/base/1_2_yosys.v
+
+.PHONY: gate gate-top $(addprefix gate-reset-,$(GATE_UNITS))
+
+gate: gate-top $(addprefix gate-reset-,$(GATE_UNITS))
+
+# The RTL of ib_ctrl and its checker leave the build, and the cover points
+# that read its internals are compiled out (IB_GATE_CTRL).
+gate-top: synth-ib_ctrl $(PYTHON)
+	test -n "$(GATE_CELLS)"
+	$(PYTHON) dv/run.py $(GATE_TEST) -j 1 --python $(PYTHON) --build $(GATE_BUILD)/tests \
+	  --drop '/rtl/(chk/)?ib_ctrl[a-z_]*\.sv$$' --add $(call gate_netlist,ib_ctrl) \
+	  $(addprefix --add ,$(GATE_VERILATOR_MODELS)) --vflag=+define+IB_GATE_CTRL
+
+$(addprefix gate-reset-,$(GATE_UNITS)): gate-reset-%: synth-%
+	test -n "$(GATE_CELLS)"
+	mkdir -p $(GATE_BUILD)
+	iverilog -g2012 -o $(GATE_BUILD)/$*_reset.vvp rtl/ib_pkg.sv dv/gate/tb_gate_$(*:ib_%=%).sv \
+	  $(call gate_netlist,$*) $(GATE_MODELS) > $(GATE_BUILD)/$*_reset.build.log 2>&1
+	vvp -n $(GATE_BUILD)/$*_reset.vvp | tee $(GATE_BUILD)/$*_reset.log
+	grep -q "TEST PASSED" $(GATE_BUILD)/$*_reset.log
+	! grep -q "TEST FAILED" $(GATE_BUILD)/$*_reset.log
