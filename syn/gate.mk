@@ -1,10 +1,10 @@
 # GATE-LEVEL RUNS
-# The synthesized netlist of ib_ctrl runs with the platform's
+# The synthesized netlists of ib_ctrl and ib_ingress run with the platform's
 # cell models. ib_ctrl replaces its RTL in one top-level test, and both start
 # from X in Icarus to show that reset leaves every output known.
 GATE_BUILD ?= $(abspath $(BUILD))/gate
 GATE_TEST ?= top_axi_err
-GATE_UNITS := ib_ctrl
+GATE_UNITS := ib_ctrl ib_ingress
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v))
 GATE_MODELS = $(GATE_CELLS) $(GATE_CELL_DIR)/empty.v
