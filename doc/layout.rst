@@ -225,3 +225,77 @@ Units not laid out
 A run of about 60,000 cells takes 18 GB of the build host's 24 GB, which
 other work shares, so a larger unit is laid out only at a reduced size or
 after its area comes down.
+
+Gate-level runs
+---------------
+
+``make gate`` runs the synthesized netlists of ``ib_ctrl`` and
+``ib_ingress`` with the cell models of the platform (``*RVT*.v`` and
+``empty.v`` in ``platforms/asap7/verilog/stdcell`` of the flow). It runs
+``make synth-ib_ctrl`` and ``make synth-ib_ingress`` first and takes the
+Yosys netlist of each (``build/syn/<unit>/results/asap7/<unit>/base/1_2_yosys.v``).
+These netlists are not placed and the models carry no delays, so the runs
+check the mapping and the reset, not timing. Netlists, models and logs stay
+in ``build/``. A whole netlist of ``ib_top`` is far too large to simulate
+here, so only these two units are run.
+
+- ``make gate-top`` builds the top-level testbench with the netlist of
+  ``ib_ctrl`` in place of its RTL and runs ``top_axi_err`` (set by
+  ``GATE_TEST``). The test starts scans and state dumps whose bursts the
+  AXI4 memory answers with SLVERR and DECERR, checks the interrupt pin, the
+  job status and the error status, and compares every output sample and
+  every written word with the model bit for bit, as it does on the RTL. The
+  RTL of ``ib_ctrl``, its checker and the top-level cover points, which read
+  its internals, are left out of this build (``IB_GATE_CTRL``).
+- ``make gate-reset-ib_ctrl`` and ``make gate-reset-ib_ingress`` start a
+  netlist from X in Icarus (``dv/gate/tb_gate_ctrl.sv`` and
+  ``dv/gate/tb_gate_ingress.sv``). Every flop, every input and ``rst_n``
+  start at X. Reset is asserted for two clocks with the inputs still X, and
+  then the inputs take the values that the other units show while they are
+  in reset. From then on every output must be 0 or 1 at every falling edge
+  of the clock, through eight clocks of reset, the idle clocks after it and
+  the traffic given in the table.
+
+Verilator updates the sequential primitives of the cell models in the active
+region, so at zero delay the new value of a flop passes through the next flop
+in the same clock. We saw this on a chain of three library flops, and in the
+first top-level run, where every table write ended with PSLVERR. The
+top-level run therefore takes the one flop of the ``ib_ctrl`` netlist,
+``DFFASRHQNx1_ASAP7_75t_R``, from ``dv/gate/asap7_dff_nba.v``, which updates
+like an RTL flop, and every other cell from the library. Icarus orders the
+primitives correctly, so the runs from X use the library models unchanged.
+All three runs below passed in one ``make gate`` on 2026-12-21.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Netlist
+     - Stimulus after reset
+     - Result
+   * - ``make gate-top``
+     - ``ib_ctrl``, 7,514 cells, 1,329 flops with asynchronous reset or set
+     - ``top_axi_err``: four failed and two clean jobs, 78 bursts with four
+       error responses, interrupt pin checks
+     - Passes, bit-exact with the model as on the RTL (137 us simulated)
+   * - ``make gate-reset-ib_ctrl``
+     - ``ib_ctrl``, as above
+     - 200 idle clocks, an APB read of every offset from 0x000 to 0x0FC,
+       reset values of ID, VERSION, LAMBDA, EPS and S_FLOOR, 200 idle clocks
+     - Passes. All 41 outputs, ``apb_prdata`` included, are known at every
+       clock from the first clock of reset with known inputs.
+   * - ``make gate-reset-ib_ingress``
+     - ``ib_ingress``, 6,432 cells, 75 flops with asynchronous reset and
+       1,195 without, most of them in the alignment FIFOs
+     - 100 idle clocks, then ``ctrl_dp_hold`` low and six frames at N = 4,
+       K = 16 and P = 1 on all four lanes, with the frame sync on the first
+       snapshot of each
+     - Passes. ``rx_tready`` and every ``ing_ctrl_*`` and ``ing_afb_valid``
+       output are known at every clock, ingress locks and releases all 48
+       columns.
+
+``ing_afb_col`` and ``ing_afb_data`` of ingress are data qualified by
+``ing_afb_valid``, and they stay X after reset until the first column is
+released. They are checked only while ``ing_afb_valid`` is high, and the
+analysis filter bank registers them only under that valid. Every output of
+``ib_ctrl`` is a control output or register read data, and none may be X.

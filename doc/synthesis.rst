@@ -174,11 +174,11 @@ counts include the macros.
      - Internal (ps)
      - Hold (ps)
    * - ``ib_ctrl``
-     - 4,663
+     - 7,514
      - none
-     - 450
-     - 450
-     - 1,167
+     - 351
+     - 351
+     - 1,074
      - 22
    * - ``ib_ingress``
      - 6,432
