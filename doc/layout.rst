@@ -178,7 +178,7 @@ Units not laid out
      - Not started. They were queued behind the runs above and the queue was
        stopped at the end of the session.
    * - ``ib_stg``
-     - 21,630
+     - 54,885
      - Not started. The copy the runs used predates the sine table written as
        logic, which it needs under the flow's 4,096-bit memory limit.
    * - ``ib_trn``

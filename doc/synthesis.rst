@@ -286,11 +286,11 @@ counts include the macros.
      - 757
      - 42
    * - ``ib_stg`` (see below)
-     - 21,630
-     - 15 ``fakeregfile_128x64``
-     - 551
-     - 551
-     - 711
+     - 54,885
+     - 12 ``fakeregfile_128x64``
+     - 590
+     - 590
+     - 729
      - 11
    * - ``ib_axw``
      - 2,055
@@ -316,8 +316,11 @@ counts include the macros.
 
 ``ib_slv``, ``ib_stg``, ``ib_axw``, ``ib_scn`` and ``ib_dmp`` are in the
 default unit list, so ``make synth`` covers every unit. ``ib_stg`` runs with
-the default memory limit, because its sine table is written as logic. Its delay table is 528 words of
-eight 24-bit entries, 82% of the macro bits. The writer's buffer holds two
+the default memory limit, because its sine table is written as logic. The
+scan-direction rows of its delay table are 512 words of eight 24-bit entries,
+which fill their 12 macros exactly. The beam-set rows are kept twice in flops,
+as the host's shadow and as the copy that a refresh takes at its start (3,072
+bits each), which took the unit from 21,630 to 54,885 cells. The writer's buffer holds two
 bursts of 16 beats, so one burst fills while the other drains. The scan
 unit's running sums (256 x 32 bits) take two macros at half their width, and
 its 32 results are held in 1,024 flops, the credit window the solver is
@@ -1068,8 +1071,8 @@ Not run
   a module of its own. The paths between the PEs and the rest of the array
   are timed only through the port budgets of the PE run.
 - ``ib_top`` as one netlist, for the size reason given above.
-- A passing ``make synth`` over the whole default list. ``ib_stg`` needs the
-  larger memory limit, and the other units were not rerun together.
+- A passing ``make synth`` over the whole default list. The units were run
+  one at a time with ``make synth-<unit>``, and not all on the same tree.
 - ``ib_sfb`` with its engines. The paths between ``ib_sfb`` and its engines
   are timed only through the port budgets of the engine run.
 - Placement, wires and the fast corner. Hold is checked at the slow corner
