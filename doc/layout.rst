@@ -240,11 +240,14 @@ in ``build/``. A whole netlist of ``ib_top`` is far too large to simulate
 here, so only these two units are run.
 
 - ``make gate-top`` builds the top-level testbench with the netlist of
-  ``ib_ctrl`` in place of its RTL and runs ``top_axi_err`` (set by
-  ``GATE_TEST``). The test starts scans and state dumps whose bursts the
-  AXI4 memory answers with SLVERR and DECERR, checks the interrupt pin, the
-  job status and the error status, and compares every output sample and
-  every written word with the model bit for bit, as it does on the RTL. The
+  ``ib_ctrl`` in place of its RTL and runs ``top_axi_err``,
+  ``top_refresh_regs`` and ``top_train_regs`` (set by ``GATE_TEST``).
+  ``top_axi_err`` starts scans and state dumps whose bursts the AXI4 memory
+  answers with SLVERR and DECERR, checks the interrupt pin, the job status
+  and the error status, and compares every output sample and every written
+  word with the model bit for bit, as it does on the RTL. The other two check
+  reset values, byte strobes, read-only and clear-on-write registers,
+  interrupt enables, the table port and a soft reset. The
   RTL of ``ib_ctrl``, its checker and the top-level cover points, which read
   its internals, are left out of this build (``IB_GATE_CTRL``).
 - ``make gate-reset-ib_ctrl`` and ``make gate-reset-ib_ingress`` start a
@@ -264,7 +267,8 @@ top-level run therefore takes the one flop of the ``ib_ctrl`` netlist,
 ``DFFASRHQNx1_ASAP7_75t_R``, from ``dv/gate/asap7_dff_nba.v``, which updates
 like an RTL flop, and every other cell from the library. Icarus orders the
 primitives correctly, so the runs from X use the library models unchanged.
-All three runs below passed in one ``make gate`` on 2026-12-21.
+The runs below passed with ``make gate`` on 2026-12-21, and
+``make gate-top`` passed again once the two register tests were added.
 
 .. list-table::
    :header-rows: 1
@@ -277,7 +281,8 @@ All three runs below passed in one ``make gate`` on 2026-12-21.
      - ``ib_ctrl``, 7,514 cells, 1,329 flops with asynchronous reset or set
      - ``top_axi_err``: four failed and two clean jobs, 78 bursts with four
        error responses, interrupt pin checks
-     - Passes, bit-exact with the model as on the RTL (137 us simulated)
+     - Passes, bit-exact with the model as on the RTL (137 us simulated).
+       ``top_refresh_regs`` and ``top_train_regs`` pass.
    * - ``make gate-reset-ib_ctrl``
      - ``ib_ctrl``, as above
      - 200 idle clocks, an APB read of every offset from 0x000 to 0x0FC,

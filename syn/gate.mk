@@ -3,7 +3,7 @@
 # cell models. ib_ctrl replaces its RTL in one top-level test, and both start
 # from X in Icarus to show that reset leaves every output known.
 GATE_BUILD ?= $(abspath $(BUILD))/gate
-GATE_TEST ?= top_axi_err
+GATE_TEST ?= top_axi_err top_refresh_regs top_train_regs
 GATE_UNITS := ib_ctrl ib_ingress
 GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELLS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v))
