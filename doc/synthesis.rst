@@ -216,11 +216,11 @@ counts include the macros.
      - 1,468
      - 64
    * - ``ib_bwe``
-     - 457,600
-     - 6 ``fakeregfile_64x64``
-     - 90
-     - 90
-     - 132
+     - 458,635
+     - 12 ``fakeregfile_128x64``
+     - 81
+     - 81
+     - 81
      - -20
    * - ``ib_wst``
      - 16,729
