@@ -104,3 +104,4 @@ clean:
 
 include syn/synth.mk
 include syn/pnr.mk
+include syn/gate.mk
