@@ -20,45 +20,28 @@ Features not built
        (19,067 clocks against 20,000 in ``top_refresh_target``), so the
        margin is now 5%.
    * - Progress proof of a whole refresh and of a scan
-     - The solver's rows had a bounded proof at N <= 4 before the PE was split
-       (``solve_retire_bmc72``). On the split and re-timed PE it is undecided:
-       ``abc bmc3`` reached step 53 of 72, ``abc pdr`` proved 1 of about 12
-       assertions in 9 minutes, and each step takes about 1.3 times longer
-       than the one before. The data inputs are already tied off in that
-       harness, so a cut model gains nothing, and k-induction needs helper
-       invariants on the PE's tags and the harness counters. The sequencer has
-       a bounded proof of its step and wait gaps over the first 48 clocks only
-       (``slv_gap_bmc48``). The whole-refresh bound (``refresh_done_bmc324``),
-       the cover of a finished refresh and scan (``slv_cover140``), the cut
-       model's bound (``refresh_cut_bmc404``) and the unbounded gaps
-       (``slv_walk_prove``) are undecided and run under ``make formal-known``.
-       Every refresh and scan in simulation ends within its test's clock
-       limit.
+     - The solver's row proof is split. Its retire gap (a retire at least
+       every 64 clocks while rows are in flight, N <= 4) passes at depth 72
+       with ``abc bmc3`` (``solve_retire_bmc72``, in ``make formal-ci``). Its
+       order and flight checks (``solve_order_bmc72``) are undecided: each
+       alone reaches step 50 to 60 of 72 with ``abc bmc3`` and ``abc pdr``
+       proves none in 8 minutes, and k-induction needs invariants on the row
+       tags and the harness counters. The sequencer's step, wait and event
+       gaps hold over the first 48 clocks (``slv_gap_bmc48``, ``abc bmc3``).
+       The whole-refresh bound (``refresh_done_bmc324``, step 99 in 7 minutes
+       with ``abc bmc3``), the cover of a finished refresh and scan
+       (``slv_cover140``), the cut model's bound (``refresh_cut_bmc404``,
+       frame 403 undecided after 20 minutes) and the unbounded gaps
+       (``slv_walk_prove``, ``abc pdr`` 20 minutes) are undecided and run
+       under ``make formal-known``. Every refresh and scan in simulation ends
+       within its test's clock limit.
 
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Reason
-   * - ``top_rand_101``
-     - A scan in a mode that has not trained a row writes one group in the
-       old layout and never ends. With ``TRAIN_EN`` clear across a change from
-       N = 8, K = 16 to N = 6, K = 32, the store keeps the old N and K until
-       the new mode's first row is offered (``ib_sgr``), while control sizes
-       the scan job from the new active mode. The same run also shows tx0 off
-       by 1 to 3 LSB near zero signal around beats 534 to 553, cause unknown.
-       This is a hang, so it blocks a release.
-   * - ``top_rand_1669517862``
-     - A state dump and a scan in a mode that has not trained a row (N = 2,
-       K = 16, M = 6 after N = 4, K = 16) show old, unswept data in the new
-       layout, and the model expects the old state in the dump. The
-       specification does not yet say when the store sweeps if the new mode
-       trains nothing. The rule we intend is that the store sweeps and takes
-       the new N and K once every row of the old mode has retired, whether or
-       not the new mode trains.
+None. ``top_rand_101`` and ``top_rand_1669517862`` failed because the store
+kept the old N and K when the new mode trained no row. The store now sweeps
+into the active mode at every mode change, and both pass.
 
 Targets not measured or not met
 -------------------------------
@@ -72,41 +55,40 @@ Targets not measured or not met
      - Not measurable. K = 128 at N = 16 needs 17,408 state entries and rule 9
        refuses it, so the row interval is measured at K = 16 and K = 64.
    * - Array area (1.3 million cells for the 16 PEs and their glue)
-     - Not met. One PE fell from 166,350 to 131,615 cells
-       (``make synth-ib_sgr_pe``) by structure alone: the u-update delay ring
-       became a shift line, the backward solve's y products use the kappa and
-       kx multipliers, the delay lines shift without enables and the squares
-       use three sub-products. The array is about 2.2 million cells
-       (38,144 outside the PEs, 16 PEs and about 56,500 in the solve queues).
-       The loop study (``make study-loop``) chose an 18-bit PE mantissa, but the
-       RTL keeps 24 bits, because the reciprocal unit's Newton steps, the split
-       PE multipliers and the binary32 packing of the scan are built for 24
-       bits and cannot change through the package alone. d and the trace went
-       from 40 to 38 bits and the stored q exponent from 10 to 8. At an
-       18-bit mantissa the d and q word would fit 64 bits and the state store
-       would take 96 macros instead of 112. This is the first attempt at the
-       budget.
+     - Not met after two attempts. One PE fell from 166,350 to 131,615 cells
+       by structure (the u-update ring became a shift line, the backward
+       solve's y products use the kappa and kx multipliers, delay lines
+       shift without enables, squares use three sub-products) and to 107,837
+       cells with the loop study's 18-bit PE mantissa, now in the RTL
+       (reciprocal, multipliers, a 64-bit d and q word and so 96 state
+       macros instead of 112, scan packing), ``make synth-ib_sgr_pe``. The
+       array is about 1.8 million cells (30,982 outside the PEs, 16 PEs and
+       about 56,500 in the solve queues), against 1.3 million. The largest
+       parts left are the x-stream and u-update complex products and the flop
+       delay lines of x_j and of the u update.
    * - Timing at 480 MHz, slow corner, before placement (``make synth``,
        unit by unit)
-     - Every unit synthesized this round meets: ``ib_sgr`` 386 ps (was -72),
-       ``ib_sgr_pe`` 5 ps (was -854, the worst path is inside the gamma
-       reciprocal), ``ib_slv`` 95 ps (first run -454), ``ib_stg`` 551 ps with
-       its sine table as logic, ``ib_wst`` 511 ps. ``ib_bwe`` was not
-       synthesized again after its front-end change, because the run did not
-       finish on a loaded host, so the new path into its room check is
-       untimed. ``ib_stg`` was not synthesized again after its beam-set
-       shadow (two 3,072-bit flop arrays, 12 macros instead of 15). A full
-       ``make synth`` over every unit was not run.
+     - Every unit synthesized meets. This round: ``ib_sgr_pe`` 140 ps
+       (107,837 cells, worst path the forward queue pop index into the stream
+       products), ``ib_sgr`` 382 ps, ``ib_slv`` 55 ps, ``ib_scn`` 596 ps,
+       ``ib_tst`` 138 ps with 96 macros, ``ib_bwe`` 81 ps after its front-end
+       change (458,635 cells, 12 macros), ``ib_stg`` 590 ps with its beam-set
+       shadow (54,885 cells), ``ib_ctrl`` 351 ps (7,514 cells). A full
+       ``make synth`` over every unit in one run was not done; each unit was
+       run on its own.
    * - Layout (``make pnr``)
-     - ``ib_axw`` and ``ib_ctrl`` close setup and hold after routing with no
-       DRC or antenna violation (``doc/layout.rst``). ``ib_ingress`` was in
-       detailed routing at the end of the session. ``ib_ctn``, ``ib_egress``,
-       ``ib_scn``, ``ib_dmp``, ``ib_wst``, ``ib_stg`` and ``ib_trn`` have not
-       been laid out. ``ib_sgr_pe`` and ``ib_fft`` wait for the array's area.
-       The flow reports the worst slack over WC and BC together, so the
-       setup figures are bounds on the slow corner and the hold figures on the
-       fast corner, not per-corner values. The gate-level test from X has not
-       been run.
+     - ``ib_axw``, ``ib_ctrl``, ``ib_ingress`` and ``ib_egress`` close setup
+       and hold after routing with no DRC or antenna violation
+       (``doc/layout.rst``). ``ib_ctn``, ``ib_scn``, ``ib_dmp``, ``ib_wst``,
+       ``ib_stg``, ``ib_trn`` and ``ib_slv`` have not been laid out, and the
+       units over about 60,000 cells (the PE, the FFT, calibration, the state
+       store, both filter banks and the engine) need a reduced size that has
+       not been set up. The flow reports the worst slack over WC and BC
+       together, so the setup figures are bounds on the slow corner and the
+       hold figures on the fast corner, not per-corner values. ``make gate``
+       runs the ``ib_ctrl`` netlist in ``top_axi_err``, ``top_refresh_regs``
+       and ``top_train_regs`` and starts ``ib_ctrl`` and ``ib_ingress`` from
+       X in Icarus, and all pass. No routed netlist has been simulated.
    * - Whole-block synthesis
      - Not run. The block is about 5 million cells and 590 macros, too large
        for one run here, so ``make synth`` works unit by unit.
@@ -116,9 +98,14 @@ Targets not measured or not met
        legal modes, have not been run.
    * - Mutants of the second campaign (``make mutants-all``)
      - 220 faults were drawn over every RTL file, one per 100 lines or part of
-       it. CI runs every tenth of them with the first campaign and the rows of
-       this round's fixes. The other 198 have not been run, so the kill
-       figure of the campaign is not known.
+       it. 149 have been run: 119 killed (22 of them the CI share), 23
+       proved equivalent (``mutant_eq2_bmc1``, ``mutant_seq_prove``), 1
+       waived (M191), 4 survive (listed under Weaknesses) and 2 left the
+       table because they do not build (M173, M222). M204, a killed CI row,
+       left it too, because the store change removed its line. The other 71
+       have not
+       been run: the control, array and solver rows M127 to M147, M228 to
+       M244 and M246 to M264, and the 18 rows that name top-level tests.
 
 CI
 --
@@ -157,9 +144,13 @@ against the 10-minute budget.
 Weaknesses
 ----------
 
-- A refresh latched while a stopped scan drains (solver state ``ST_STOP``)
-  drops the training hold for one clock before it takes the array. No test
-  covers it.
+- Two mode changes in a row can overflow the engine's input queue. At modes
+  where 2 N M = 32 P the backlog after a change never drains, so a second
+  change adds to it: the front model (``dv/unit/bwe/front_model.py --chain
+  16 5 8 8 16 5 5 5 16 4 5 5``) reaches 377 beats against the queue's 256,
+  and the queue cannot stall its source. Nothing in control spaces changes
+  apart. No test runs such a sequence. This can drop samples in a legal
+  sequence of modes, so it blocks a release.
 - A scan holds the array for a whole group of 16 bins (about 47,000 clocks
   at N = 16, K = 64, 256 directions), so training at its legal maximum rate
   gets two frames between groups and skips the rest (27 skipped frames in
@@ -168,12 +159,10 @@ Weaknesses
 - Backward solve rows queue up in a chain at N = 4: in the solver proof's
   covers they are admitted one per 6 clocks but retire about one per 11, so
   all eight row tags fill. The refresh target still holds.
-- ``ib_sgr_pe`` meets timing with 5 ps to spare, on the unchanged remainder
-  multiply of the gamma reciprocal.
-- The engine's input queue is sized from a bound of 172 of its 256 beats
-  (``bwe_change_burst`` measures 171), which assumes that the corner turn
-  delays a new mode's first frame by at most 192 clocks. At modes where
-  2 N M = 32 P the backlog stays until the mode ends.
+- The engine's input queue is sized from a bound of 217 of its 256 beats for
+  one mode change from a steady mode (``bwe_change_burst_worst`` measures
+  216, N = 16, K = 32, M = 8, P = 8 to M = 5, P = 5), which assumes that the
+  corner turn delays a new mode's first frame by at most 192 clocks.
 - The weight-store races at a soft reset and at a PREPARE before the engine's
   first frame are fixed and their unit tests (``wst_clear_change``,
   ``wst_first_frame``, ``ctrl_first_new``) fail without the fix. The
@@ -181,19 +170,39 @@ Weaknesses
   ``top_prepare_first*``) and of a dump that ends with a boundary latched
   (``top_dump_boundary``) pass with and without the fixes, so they do not
   show those faults at the ports.
-- A WCOMMIT written after a PREPARE but before control passes the prepare to
-  the weight store (at most a few frames, while weight writes are refused) is
-  dropped.
-- The bins of ``cg_mode_change`` and ``cg_mode_cmd`` that count a mode
-  change under traffic or a PREPARE followed by COMMIT are unhit although
-  tests do both, so the sampling of those covergroups is wrong. The
-  covergroups were first run this round and have not been checked bin by bin
-  against the tests.
-- The random regression does not yet draw a soft or hard reset in runs with
-  pauses or several modes, a mode change during a refresh, weight dumps
-  across a mode change, scans under training, periodic scans, busy state
-  reads, refreshes under traffic in runs of several modes, or the reduced
-  build.
+- After a soft reset, a refresh, scan or state dump waits until the first
+  frame after the reset reaches the training decimator, because the store
+  takes the active mode's generation from that frame. A scan started after a
+  soft reset with no input waits for input.
+- A mode with TRAIN = 0 may have K N (N + 1) / 2 above the store's 8,704
+  entries (rule 9 applies to training modes only), and the store then takes
+  that N and K. Every bin reads as swept, but no test reads the state table
+  in such a mode.
+- Review row R11 (a boundary skipped during a dump's hold) is fixed in the
+  RTL, but no top-level test runs that sequence. The decimator's unit tests
+  drive control's take with the rule they were written for.
+- Survivors of the second mutant campaign: M212 (``ib_sgr_chain.sv``, the last
+  PE's room select falls out of range and reads 0, the value that PE gets
+  anyway, so no two-state simulation can see it), M216 (``ib_sgr_pe.sv``,
+  ``back_q`` reset high for one clock, not analysed), M224
+  (``ib_sgr_pe_scalar.sv``, a narrower magnitude that differs only for the
+  most negative input, probably equivalent but not checked) and M226
+  (``ib_sgr_pe_scalar.sv``, ``man != '1``, not analysed). The unit tests of
+  the array tie the solver's data to zero, so its solve paths are only
+  exercised by the solver tests.
+- Gate-level runs (``make gate``) cover only ``ib_ctrl`` and ``ib_ingress``,
+  before placement and with no delays. In Verilator the library's flop is
+  replaced by ``dv/gate/asap7_dff_nba.v``, because the primitive races at
+  zero delay.
+- The mode command and mode change bins are sampled at the APB port, STATUS
+  and MODE_DONE. No CI test writes a mode command during a state dump,
+  changes from a training mode to one without, writes an accepted COMMIT
+  without a PREPARE, or writes PREPARE and COMMIT in one write.
+- The random regression (generator version 2, ``make regress``) does not yet
+  draw a soft or hard reset in runs with pauses or several modes, or the
+  reduced build. It draws ``SCAN_CTRL.PERIOD`` = 1 only, because the
+  specification does not say where the PERIOD count starts, and grouped scans
+  under training only in runs of one mode.
 - The conservation proof is bounded (depth 48 for order, 36 for data), at
   K = 16 and N <= 8, with one generation change, no soft reset and no table
   traffic. The data proof checks lanes 0 and 3; lanes 1 and 2 are taken to

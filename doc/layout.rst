@@ -148,6 +148,18 @@ at the commit given. Slack and TNS are in ps, WNS first.
      - 0
      - 0
      - 2026-12-21, ``f40589a``
+   * - ``ib_egress``
+     - 10,802
+     - 4
+     - 2,321
+     - 42.7%
+     - 546 / 0 (WC)
+     - 20 / 0 (BC)
+     - 563 / 0 (WC)
+     - 9 / 0 (BC)
+     - 0
+     - 0
+     - 2026-12-21, ``ca16897``
 
 ``ib_axw`` took three runs. In the first (``5e61653``) the port delays were
 still counted from the clock port, every input into the register file and
@@ -173,14 +185,11 @@ Units not laid out
    * - ``ib_ctn``
      - 8,700
      - Stopped in global routing to free the host for the session's checks.
-   * - ``ib_egress``, ``ib_scn``, ``ib_dmp``, ``ib_wst``
-     - 8,750, 8,815, 9,403, 16,729
-     - Not started. They were queued behind the runs above and the queue was
-       stopped at the end of the session.
-   * - ``ib_stg``
-     - 54,885
-     - Not started. The copy the runs used predates the sine table written as
-       logic, which it needs under the flow's 4,096-bit memory limit.
+   * - ``ib_scn``, ``ib_dmp``, ``ib_wst``, ``ib_stg``
+     - 7,775, 9,403, 16,729, 54,885
+     - Queued behind ``ib_egress``, whose routing took 99 minutes on a host
+       shared with other builds. ``ib_dmp`` was in progress at the end of
+       the session and the queue was then stopped.
    * - ``ib_trn``
      - 53,997
      - Not run for lack of time. At about 30,000 cells an hour it needs
