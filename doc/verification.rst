@@ -353,7 +353,9 @@ Scan, dumps and AXI4 writer
      - ``top_wdump``, ``top_sdump``, ``dmp_*``
      - ``cg_jobs.cp_wdump_start``, ``cg_irq.cp_dump_done``
    * - State dump during a scan or a refresh, dumps together
-     - ``dmp_mixed``, ``ctrl_dump``; no top-level test
+     - ``top_sdump_scan`` (a state dump started while a scan runs, both
+       images bit-exact), ``dmp_mixed``, ``ctrl_dump``; a state dump during
+       a refresh and the two dumps together have no top-level test of their own
      - ``cg_jobs.cp_scan_sdump``, ``cg_jobs.cp_refresh_sdump``,
        ``cg_jobs.cp_wdump_sdump``, ``cg_jobs.cp_sdump_start_scan``
    * - SLVERR and DECERR, sticky AXI_ERROR, failed job, SCAN_ERROR

@@ -1171,7 +1171,10 @@ class Scenario:
             host.op("IRQPIN 0")
             host.w(im.IRQ_ENABLE, 0)
         self.clear_errors(item)
-        host.memory_check(item["name"])
+        # A dump that ends inside a running scan leaves its beats to the scan's check, which
+        # then compares both images, so no scan beat is taken for a stray write.
+        if item.get("check", True):
+            host.memory_check(item["name"])
 
     def weight_dump_wait(self, item):
         """The dump reads one frame for every 32 weights at most, so it is waited for at a pause
