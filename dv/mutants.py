@@ -290,6 +290,9 @@ def run_one(row, python, build):
                             capture_output=True, text=True)
     if "FAIL (build)" in result.stdout:
         return "no build"
+    # The generators and the runner are not under test, so their failure is no kill.
+    if "FAIL (generator)" in result.stdout or "FAIL (runner" in result.stdout:
+        return "no run"
     if "FAIL (wall-clock" in result.stdout:
         return "time-out"
     return "killed" if re.search(r"^FAIL\s", result.stdout, re.M) else "survived"
@@ -310,6 +313,8 @@ def main():
     running.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     running.add_argument("-j", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
+    if args.command == "run" and os.sep in args.python:
+        args.python = os.path.abspath(args.python)
     if args.command == "draw":
         draw(args.per_kind, dict(item.split("=", 1) for item in args.test), args.only)
         return 0

@@ -143,6 +143,9 @@ def main():
     ADD.extend(args.add)
     EXTRA_VFLAGS.extend(args.vflag)
     args.build = os.path.abspath(args.build)
+    # Generators run from the source tree, which for a mutant is a copy without the venv.
+    if os.sep in args.python:
+        args.python = os.path.abspath(args.python)
     if args.root:
         ROOT = os.path.abspath(args.root)
     tests = [t for t in load_tests() if not args.names or t["name"] in args.names]

@@ -33,6 +33,14 @@ module tb_top;
   logic         axi_bvalid;
   logic         axi_bready;
 
+  // ENGINE QUEUE PEAK
+  // Read inside the engine, because no port shows the fill of its input queue.
+  int engine_peak = 0;
+  int engine_peak_max;
+
+  always @(posedge clk)
+    if (bus.rst_n && int'(u_dut.u_bwe.in_count) > engine_peak) engine_peak = int'(u_dut.u_bwe.in_count);
+
   ib_top u_dut (
       .clk(clk),
       .rst_n(bus.rst_n),
@@ -2534,6 +2542,10 @@ module tb_top;
     else run_vectors();
 
     finish_memory();
+    $display("ENGINE QUEUE PEAK %0d beats", engine_peak);
+    if ($value$plusargs("engine_peak_max=%d", engine_peak_max) && engine_peak > engine_peak_max)
+      tb_log::error($sformatf("engine input queue reached %0d beats, above %0d", engine_peak,
+                              engine_peak_max));
     if (tb_log::errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", tb_log::errors);
     $finish;

@@ -117,7 +117,7 @@ NumPy, SciPy and pytest.
 | SINR loss of weights solved in float64 from the trained fixed-point factor, two interferers at 50 dB INR | within 0.5 dB | 0.04 dB | `make study-sgr` |
 | Mutants killed | 30, at most 2 waived; every mutant of the second campaign killed or proved equivalent | first campaign 60 killed, 1 waived, 1 proved equivalent; 23 rows of the fixes of the last two rounds killed; second campaign of 220 faults over every RTL file: 149 run, 119 killed, 23 proved equivalent, 1 waived, 4 survive, 3 left the table; 71 not yet run | `make mutants`, `make mutants-all`, `make formal` (`mutant_eq_bmc1`, `mutant_eq2_bmc1`, `mutant_seq_prove`) |
 | Stream conservation, calibration through corner turn | proved | bounded proofs pass at depth 48 (order, in CI) and 36 (data, 20 minutes with Bitwuzla) | `make formal-ci` (`conserve_order_bmc48`), `make formal` (`conserve_data_bmc36`) |
-| No row hazard in the bin interleave; every admitted row retires within 48 clocks (N <= 4, two PEs a chain) | proved | bounded proofs pass at depth 64 (hazard, 22 minutes) and 72 (retire bound, 16 minutes) with `abc bmc3` | `make formal` (`sgr_hazard_bmc64`, `sgr_retire_bmc72`) |
+| No row hazard in the bin interleave; every admitted row retires within 48 clocks (N <= 4, two PEs a chain) | proved | bounded proofs pass at depth 64 (hazard, 21 minutes) and 72 (retire bound, 19 minutes) with `abc bmc3` | `make formal` (`sgr_hazard_bmc64`, `sgr_retire_bmc72`) |
 | Weight refresh, N = 16 K = 64 M = 4, a training frame in progress at the boundary | last weight within 20,000 clocks of the update boundary | 19,067 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,785), also under traffic | `make test` (`top_refresh_target`, `top_refresh_target_traffic`) |
 | Output SINR with adapted weights against float64 MVDR weights from the same snapshots, two interferers at 50 dB INR | within 0.5 dB | 5.14 dB against 5.20 dB (0.06 dB) on the output samples, N = 8 K = 32; 0.13 dB at worst over the model's grid | `make test` (`top_refresh_sinr`), `make study-slv` |
 | Residual interference against float64 | within 1 dB | 0.06 dB at N/K = 16/16 on the output samples after the width change (2/128, 4/64 and 8/32 gave 0.00, 0.00 and 0.05 dB before it); 0.31 dB at worst over N in {2, 4, 8, 16} and every K in the model (N = 16, K = 128 is refused by rule 9) | `make test` (`top_refresh_residual_*`), `make study-slv` |
