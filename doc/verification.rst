@@ -343,6 +343,10 @@ Scan, dumps and AXI4 writer
      - ``top_scan_train_max``, ``top_scan_refresh``, ``slv_scan_refresh``
      - ``cg_jobs.cp_train_scan``, ``cg_jobs.cp_refresh_scan``,
        ``cg_jobs.cp_refresh_start_scan``
+   * - Steering values within the phase and magnitude bounds, every
+       quarter-wave table entry in every quadrant
+     - ``stg_accuracy``, ``stg_sweep``, ``stg_table``
+     - None
    * - Scheduled scans (PERIOD)
      - ``ctrl_scan``; no top-level test
      - ``cg_jobs.cp_scan_start`` (scheduled)

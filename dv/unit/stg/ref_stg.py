@@ -23,6 +23,7 @@ TURN_W = FCFS_FRAC + DELAY_FRAC
 KLOG_MIN = 4
 KLOG_MAX = 7
 ONE_SAMPLE = 1 << DELAY_FRAC
+TABLE_BITS = 9  # quarter-wave sine table index
 
 
 def table_addr(row, elem, junk=0):
@@ -314,8 +315,12 @@ def shadow_case(rng, out):
 
 
 # ACCURACY CASE
-def accuracy_case(rng, out, count):
-    """Random requests over the whole FC_FS and delay range, plus a phase sweep at quadrant edges."""
+def accuracy_case(rng, out, count, sweep=False):
+    """Random requests over the whole FC_FS and delay range, plus a phase sweep at quadrant edges.
+
+    With sweep, only the phase requests are made, one for every table entry in
+    every quadrant.
+    """
     entries = {}
     loads = []
 
@@ -326,8 +331,9 @@ def accuracy_case(rng, out, count):
 
     one_entry = (BEAM_ROWS - 1, (1 << ELEM_BITS) - 1)
     load(*one_entry, ONE_SAMPLE)
-    for _ in range(1500):
-        load(int(rng.integers(DELAY_ROWS)), int(rng.integers(1 << ELEM_BITS)), draw_tau(rng))
+    if not sweep:
+        for _ in range(1500):
+            load(int(rng.integers(DELAY_ROWS)), int(rng.integers(1 << ELEM_BITS)), draw_tau(rng))
     keys = [key for key in entries if key != one_entry]
 
     requests = []
@@ -346,10 +352,17 @@ def accuracy_case(rng, out, count):
     # With tau one sample and bin 0, the rounded phase of chain 0 is f_c/Fs mod 1.
     theta_w = 24
     targets = []
-    for quadrant in range(4):
-        base = quadrant << (theta_w - 2)
-        targets += [(base + offset) % (1 << theta_w) for offset in range(-64, 64)]
-    targets += [int(value) for value in rng.integers(1 << theta_w, size=2000)]
+    if sweep:
+        fraction_w = theta_w - 2 - TABLE_BITS
+        for quadrant in range(4):
+            for index in range(1 << TABLE_BITS):
+                fraction = int(rng.integers(1 << fraction_w))
+                targets.append((quadrant << (theta_w - 2)) | (index << fraction_w) | fraction)
+    else:
+        for quadrant in range(4):
+            base = quadrant << (theta_w - 2)
+            targets += [(base + offset) % (1 << theta_w) for offset in range(-64, 64)]
+        targets += [int(value) for value in rng.integers(1 << theta_w, size=2000)]
     for theta in targets:
         k_log2 = int(rng.integers(KLOG_MIN, KLOG_MAX + 1))
         whole = int(rng.integers(-100, 100)) << FCFS_FRAC
@@ -367,7 +380,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--case", choices=["table", "rmw", "shadow", "accuracy"], required=True)
+    parser.add_argument("--case", choices=["table", "rmw", "shadow", "accuracy", "sweep"],
+                        required=True)
     parser.add_argument("--count", type=int, default=20000)
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
@@ -378,6 +392,8 @@ def main():
         rmw_case(rng, args.out)
     elif args.case == "shadow":
         shadow_case(rng, args.out)
+    elif args.case == "sweep":
+        accuracy_case(rng, args.out, 0, sweep=True)
     else:
         accuracy_case(rng, args.out, args.count)
 
