@@ -225,8 +225,9 @@ Mode change
      - ``ctrl_jobs_abort`` (state dump), ``dmp_clear`` (both dumps
        cleared); no top-level test
      - ``cg_mode_cmd.cp_wdump``, ``cg_mode_cmd.cp_sdump``
-   * - Change during training, state swept
-     - ``top_train_mode_change``, ``top_train_skip`` (known issue)
+   * - Change during training, state swept, old buffers held to release
+     - ``top_train_mode_change``, ``trn_change_gen``, ``top_train_skip``
+       (known issue)
      - ``cg_mode_cmd.cp_train``
    * - MODE0/1 write while prepared, further PREPARE refused (code 11)
      - ``top_legality``, ``top_train_mode_change``, ``ctrl_shadow``

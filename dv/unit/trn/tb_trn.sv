@@ -444,9 +444,11 @@ module tb_trn;
   endtask
 
   // TRAINING GENERATION
-  // The generation named to the array covers every row on offer, follows the
-  // last frame once no buffer is held, and moves at most once for every
-  // generation change at the input.
+  // The generation named to the array is that of the oldest buffer still
+  // held, follows the last frame once no buffer is held, and moves at most
+  // once for every generation change at the input. A buffer of the old mode
+  // still being filled or with element reads due therefore keeps the old
+  // generation until it is released.
   int  gen_changes_in = 0;
   int  gen_changes_out = 0;
   bit  gen_seen_in = 1'b0;
@@ -473,6 +475,10 @@ module tb_trn;
         && (!trn_sgr_gen_valid || trn_sgr_gen != buffers[index].gen)) begin
       fail($sformatf("rows of generation %0d on offer while the array is sent to %0d (valid %0d)",
                      buffers[index].gen, trn_sgr_gen, trn_sgr_gen_valid));
+    end
+    if (index >= 0 && (!trn_sgr_gen_valid || trn_sgr_gen != buffers[index].gen)) begin
+      fail($sformatf("frame %0d of generation %0d held while the array is sent to %0d (valid %0d)",
+                     buffers[index].frame, buffers[index].gen, trn_sgr_gen, trn_sgr_gen_valid));
     end
     empty_run = (buffers.size() == 0) ? empty_run + 1 : 0;
     if (empty_run >= 3 && frame_seen && (!trn_sgr_gen_valid || trn_sgr_gen != gen_last_in)) begin
