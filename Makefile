@@ -68,7 +68,7 @@ model-test: $(PYTHON)
 PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
   sgr_hazard_bmc64 sgr_retire_bmc72 sgr_cover50 mutant_eq_bmc1 mutant_eq2_bmc1 mutant_seq_prove \
   commit_bank_bmc32 commit_write_bmc24 commit_lock_bmc32 commit_flip_bmc32 commit_cover24 \
-  solve_retire_bmc72 solve_order_bmc72 solve_cover64 slv_gap_bmc48 refresh_cover208
+  solve_retire_bmc72 solve_order_bmc72 solve_cover64 slv_gap_bmc48 refresh_cover208 mutant_m295_bmc1
 # Known failing (undecided) proofs, listed in doc/known_issues.rst
 PROOFS_KNOWN := refresh_done_bmc324 slv_cover140 refresh_cut_bmc404 slv_walk_prove
 
@@ -78,7 +78,7 @@ FORMAL_BUDGET := 600
 # Longest first, so the last proofs to start are the short ones.
 PROOFS_CI := refresh_cover208 solve_cover64 conserve_order_bmc48 commit_lock_bmc32 \
   commit_bank_bmc32 sgr_cover50 slv_gap_bmc48 commit_flip_bmc32 conserve_cover48 commit_cover24 \
-  solve_retire_bmc72 mutant_eq_bmc1 mutant_eq2_bmc1 mutant_seq_prove
+  solve_retire_bmc72 mutant_eq_bmc1 mutant_eq2_bmc1 mutant_seq_prove mutant_m295_bmc1
 
 .PHONY: formal-ci
 

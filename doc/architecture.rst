@@ -335,6 +335,36 @@ P = 5. The queue cannot hold that, and no rule in control spaces such changes
 apart. Whether the corner turn can hold back a second
 change by the full 192 clocks behind such a backlog has not been worked out.
 
+At the top level the same chains stay far below both figures. The top
+testbench prints the queue's peak fill (``ENGINE QUEUE PEAK``) at the end of
+every run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Modes (N, K, M, P)
+     - Peak
+   * - ``top_change_chain``
+     - (16, 32, 8, 8), (16, 32, 5, 5), (16, 16, 5, 5), 30 frames each
+     - 51
+   * - ``top_change_chain_short_pause``
+     - the same, with the tables and weights kept after the first change, so
+       the host stops the source for about 30 clocks at each PREPARE
+     - 66
+   * - ``top_change_chain_long``
+     - eight changes among the three modes, every ordered pair
+     - 95
+   * - ``top_change_chain_long_short_pause``
+     - the same with short pauses
+     - 95
+   * - ``top_sweep_ci``
+     - 28 modes, every M = 1 mode with N = 11 (K >= 64) or N = 13 to 15
+     - 95
+
+These runs show no overflow, but they bound nothing. The chained case stays
+open until the corner turn's delay behind a backlog is bounded.
+
 The training buffers store a calibration beat as one word in the sample RAM
 of the pair's parity, because bins p and p + K/2 have the same parity. A frame
 needs ceil(N/4) K/4 words per chain, 96 at most when K N <= 1,408, and a frame

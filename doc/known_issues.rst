@@ -124,22 +124,18 @@ within 10 minutes on a loaded host. These stay under ``make formal`` only:
    * - Proof
      - Last result and run time
    * - ``sgr_hazard_bmc64``
-     - passes, 34 minutes
+     - passes, 20 minutes 36 seconds (``abc bmc3``)
    * - ``sgr_retire_bmc72``
-     - passes, 29 minutes
+     - passes, 18 minutes 31 seconds (``abc bmc3``)
    * - ``commit_write_bmc24``
-     - passes, 25 minutes
-   * - ``commit_bank_bmc32``
-     - passes, 10 minutes, at the edge of the budget
+     - passes, 19 minutes (Bitwuzla)
    * - ``conserve_data_bmc36``
-     - not run to the end on this tree (stopped at step 34 of 36 after 8
-       minutes, no failure)
-   * - ``solve_retire_bmc72``
-     - undecided (see above)
+     - passes, 20 minutes (Bitwuzla)
+   * - ``solve_order_bmc72``
+     - undecided (see above), so ``make formal`` fails
 
 ``refresh_cover208`` is reached at step 207 of 208, so one more clock of
-solver latency fails it, and ``slv_gap_bmc48`` took 9 minutes 23 seconds
-against the 10-minute budget.
+solver latency fails it.
 
 Weaknesses
 ----------
@@ -149,8 +145,13 @@ Weaknesses
   change adds to it: the front model (``dv/unit/bwe/front_model.py --chain
   16 5 8 8 16 5 5 5 16 4 5 5``) reaches 377 beats against the queue's 256,
   and the queue cannot stall its source. Nothing in control spaces changes
-  apart. No test runs such a sequence. This can drop samples in a legal
-  sequence of modes, so it blocks a release.
+  apart. The model takes the new mode's first frame as 192 clocks late and
+  right behind the old mode's last one at every change. At the top level,
+  with the real corner turn, the same chain and one of eight changes among
+  such modes peak at 51 to 95 beats (``top_change_chain*``, in CI), so the
+  model's assumption is far from what the corner turn does, but no bound
+  for a chain has been derived. Until one is, a legal sequence of modes may
+  drop samples, so this blocks a release.
 - A scan holds the array for a whole group of 16 bins (about 47,000 clocks
   at N = 16, K = 64, 256 directions), so training at its legal maximum rate
   gets two frames between groups and skips the rest (27 skipped frames in
