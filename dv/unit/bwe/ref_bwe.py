@@ -28,6 +28,12 @@ CASES = {
         (4, 5, 8, 2, 2), ("clear", 9), (4, 5, 8, 2, 2), (5, 4, 5, None, 2), ("clear", 3),
         (5, 4, 5, None, 2), (16, 4, 4, 4, 2),
     ],
+    # hard reset in the middle of a frame, then traffic again; the unreset
+    # stage registers still hold the cut frame's last word, so a stage valid
+    # that leaves reset high would replay it
+    "reset": [
+        (4, 5, 8, 2, 2), ("reset", 9), (4, 5, 8, 2, 2), (16, 4, 4, 4, 2),
+    ],
     # real weight store: flags follow commits, frames of three words or more
     "store": [
         (16, 4, 4, 4, 4), (2, 6, 8, 1, 4), (5, 5, 5, None, 3), (3, 4, 4, None, 3),
@@ -114,8 +120,8 @@ def main():
     gen = 1
     index = -1
     for entry in CASES[args.case]:
-        if entry[0] == "clear":
-            # a partial frame of the mode in use, cut by a soft reset
+        if entry[0] in ("clear", "reset"):
+            # a partial frame of the mode in use, cut by a soft or hard reset
             stim.append(f"W {len(expect)}")
             stim.append("P")
             lanes_used = [4 * c + lane < n_elem for c in range(slots) for lane in range(4)]
@@ -127,8 +133,13 @@ def main():
                             f"{lane_en} {values}")
             flags.append(f"{int(rng.integers(0, 256)):02x} {int(rng.integers(0, 256)):02x} 0 "
                          f"{int(prev_gen != gen)} 00")
-            prev_gen = gen
-            stim.append(f"C {len(flags)}")
+            if entry[0] == "clear":
+                prev_gen = gen
+                stim.append(f"C {len(flags)}")
+            else:
+                # a hard reset forgets the generation, so the next frame is a mode change
+                prev_gen = None
+                stim.append(f"R {len(flags)}")
             continue
         n_elem, k_log2, m_beams, period, frames = entry[:5]
         late = entry[5] if len(entry) > 5 else None

@@ -319,14 +319,19 @@ module tb_bwe;
         end
       end else if (kind == "P") begin
         ignore_out = 1;
-      end else if (kind == "C") begin
-        // soft reset, then drop the flags of the cut frame
+      end else if (kind == "C" || kind == "R") begin
+        // soft or hard reset, then drop the flags of the cut frame
         void'($fscanf(stim_fd, "%d", wait_count));
         ctn_bwe_valid <= 1'b0;
         repeat (6) @(posedge clk);
-        ctrl_dp_clear <= 1'b1;
+        if (kind == "C") begin
+          ctrl_dp_clear <= 1'b1;
+        end else begin
+          rst_n <= 1'b0;
+        end
         @(posedge clk);
         ctrl_dp_clear <= 1'b0;
+        rst_n <= 1'b1;
         @(posedge clk);
         ignore_out = 0;
         skip_count = 1;
