@@ -344,7 +344,8 @@ Scan, dumps and AXI4 writer
      - ``cg_jobs.cp_train_scan``, ``cg_jobs.cp_refresh_scan``,
        ``cg_jobs.cp_refresh_start_scan``
    * - Scheduled scans (PERIOD)
-     - ``ctrl_scan``; no top-level test
+     - ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255); no
+       top-level test
      - ``cg_jobs.cp_scan_start`` (scheduled)
    * - START refused (code 13), misaligned base (code 12)
      - ``top_scan_bins_n16``, ``top_sdump``, ``ctrl_scan``, ``ctrl_dump``

@@ -3066,6 +3066,34 @@ module tb_ctrl;
     rd_check(A_SCAN_CNT, 0);
   endtask
 
+  // PERIOD counts past 128
+  task automatic test_scan_period();
+    int count;
+    train_mode();
+    scan_len = 30;
+    count = scan_starts;
+    wr(A_SCAN_CTRL, 32'h0081_0000);
+    repeat (128) boundary();
+    idle(4);
+    check("no scan before boundary 129", scan_starts, count);
+    boundary();
+    idle(4);
+    check("scan at boundary 129", scan_starts, count + 1);
+    wait_irq(IRQ_SCAN_DONE);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    wr(A_SCAN_CTRL, 32'h00FF_0000);
+    repeat (254) boundary();
+    idle(4);
+    check("no scan before boundary 255", scan_starts, count + 1);
+    boundary();
+    idle(4);
+    check("scan at boundary 255", scan_starts, count + 2);
+    wait_irq(IRQ_SCAN_DONE);
+    rd_check(A_SCAN_CNT, 2);
+    wr(A_SCAN_CTRL, 0);
+  endtask
+
   task automatic test_dump();
     logic [31:0] data;
     bit err;
@@ -3504,12 +3532,12 @@ module tb_ctrl;
     void'($value$plusargs("build=%s", build));
     void'($value$plusargs("test=%s", test_name));
     if (!(test_name == "all" || test_name == "regs" || test_name == "table" || test_name == "mode" || test_name == "legal" || test_name == "field_range" || test_name == "first_new" || test_name == "irq" || test_name == "srst" || test_name == "first" || test_name == "train" || test_name == "shadow" || test_name == "refresh" || test_name == "scan" || test_name == "dump" || test_name == "jobs_abort" || test_name == "prepare_commit"
-        || test_name == "first_cmd")) begin
+        || test_name == "first_cmd" || test_name == "scan_period")) begin
       fail({"unknown test ", test_name});
     end
     reset_dut();
     turn = 1;
-    wait (turn == 18);
+    wait (turn == 19);
     idle(10);
     if (log.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d mismatches)", log.errors);
@@ -3684,6 +3712,16 @@ module tb_ctrl;
       ran = 1'b1;
     end
     turn = 18;
+  end
+
+  initial begin
+    wait (turn == 18);
+    if (chosen("scan_period", 1'b0)) begin
+      if (ran) restart();
+      test_scan_period();
+      ran = 1'b1;
+    end
+    turn = 19;
   end
 
   // WATCHDOG
