@@ -349,7 +349,8 @@ Scan, dumps and AXI4 writer
      - ``stg_accuracy``, ``stg_sweep``, ``stg_table``
      - None
    * - Scheduled scans (PERIOD)
-     - ``ctrl_scan``; no top-level test
+     - ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255); no
+       top-level test
      - ``cg_jobs.cp_scan_start`` (scheduled)
    * - START refused (code 13), misaligned base (code 12)
      - ``top_scan_bins_n16``, ``top_sdump``, ``ctrl_scan``, ``ctrl_dump``
