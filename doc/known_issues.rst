@@ -127,8 +127,6 @@ within 10 minutes on a loaded host. These stay under ``make formal`` only:
      - passes, 20 minutes 36 seconds (``abc bmc3``)
    * - ``sgr_retire_bmc72``
      - passes, 18 minutes 31 seconds (``abc bmc3``)
-   * - ``conserve_data_bmc36``
-     - passes, 20 minutes (Bitwuzla)
    * - ``solve_order_bmc72``
      - undecided (see above), so ``make formal`` fails
 
