@@ -323,6 +323,9 @@ Training
    * - d = 0 with x_j != 0 absorbs, d = 0 with x_j = 0 passes
      - ``top_train_muted``, ``sgr_corner``, ``top_train_zero_bin``
      - ``cg_pe_d_zero.cp_case``
+   * - Stream part saturated at -2^23 as a visit head
+     - ``sgr_stream_bottom``
+     - None
    * - State table reads, busy read refused, TRAIN_BUSY
      - ``top_train_busy_read``, ``tst_table``
      - ``cg_apb_error.x_cause_dir`` (tbl_state)

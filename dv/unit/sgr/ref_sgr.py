@@ -221,6 +221,48 @@ def case_corner(script):
     script.check()
 
 
+def stream_heads(state, k, x):
+    """Head of each visit of a row, from the u words the row meets."""
+    stream = list(x)
+    heads = []
+    for j in range(state.n):
+        heads.append(stream[j])
+        for i in range(j + 1, state.n):
+            product = sgr.cmul(stream[j], state.u[k][j][i])
+            stream[i] = (sgr.sat(stream[i][0] - sgr.rnd(product[0], sgr.SGR_U_FRAC), sgr.SGR_X_W),
+                         sgr.sat(stream[i][1] - sgr.rnd(product[1], sgr.SGR_U_FRAC), sgr.SGR_X_W))
+    return heads
+
+
+def case_bottom(script):
+    """A row far off the trained covariance drives a stream part to the negative limit."""
+    rng = script.rng
+    script.mode(4, 4)
+
+    # x1 follows 7.5 x0 and x2 follows 7.5 of the x1 innovation, so u01 and u12 near 7.5
+    def chained():
+        parts = [(2.0 ** level) * complex(*rng.standard_normal(2)) for level in (14, 14, 12, 12)]
+        values = [parts[0], 7.5 * parts[0] + parts[1], 7.5 * parts[1] + parts[2], parts[3]]
+        return [(int(np.clip(round(v.real), -FULL - 1, FULL)),
+                 int(np.clip(round(v.imag), -FULL - 1, FULL))) for v in values]
+
+    for _ in range(12):
+        script.frame({k: chained() for k in range(script.k)})
+
+    # The visit 2 head saturates at -2^23 in its real part only, which is the
+    # one value whose magnitude needs the full part width.
+    bottom = -(1 << (sgr.SGR_X_W - 1))
+    rows = {}
+    for k in range(0, script.k, 3):
+        rows[k] = [(-FULL - 1, 0), (FULL, 0), (0, 0), (FULL, FULL)]
+        head = stream_heads(script.state, k, rows[k])[2]
+        if head[0] != bottom or head[1] == bottom:
+            raise RuntimeError(f"bin {k}: visit 2 head {head} is not at the real limit")
+    script.frame(rows)
+    script.noise_frames(2, low=10, high=14)
+    script.check()
+
+
 def case_idle(script):
     """Mode changes in which the new mode offers no row still sweep and flip."""
     script.mode(4, 4)
@@ -252,7 +294,8 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--case", choices=["low", "mid", "high", "rate", "corner", "idle"], required=True)
+    parser.add_argument("--case", choices=["low", "mid", "high", "rate", "corner", "idle", "bottom"],
+                        required=True)
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     script = Script(args.out, args.seed)
@@ -266,6 +309,8 @@ def main():
         case_rate(script)
     elif args.case == "idle":
         case_idle(script)
+    elif args.case == "bottom":
+        case_bottom(script)
     else:
         case_corner(script)
     script.close()
