@@ -19,15 +19,11 @@ or a module of ``rtl/ib_top.f`` has no data, or when a bin that no test hits
 has no reason. A known failing test that stops before it writes its data is
 listed and does not fail the report. CI runs it right after the tests.
 
-The instrumented build stays separate from ``make test`` because of its
-cost. Verilator puts all 25,312 coverage points of ``tb_top`` into one
-registration function of 5.5 MB, and gcc at the default ``-Os`` for such
-code had spent 35 minutes of CPU on that file alone, still unfinished, where
-the whole plain build of ``tb_top`` takes about 10 minutes of CPU (2,001 s
-of wall time on a loaded host). Every top-level mutant of ``make mutants``
-would pay the same cost if ``dv/run.py`` always instrumented. Splitting that
-function (``--output-split-cfuncs``) or compiling it at ``-O0`` has not been
-tried yet.
+Verilator puts every coverage point of ``tb_top`` (about 25,000) into one
+registration function, which gcc takes hours over, so ``dv/run.py`` splits
+the generated code (``--output-split-cfuncs 500``) and the instrumented
+build costs little more than the plain one. Mutant runs build without
+coverage.
 
 Coverage model
 --------------
