@@ -2018,9 +2018,11 @@ module tb_ctrl;
     apb_penable = 1'b1;
     for (int step = 0; step < 4; step++) begin
       check("pready in reset", 32'(apb_pready), 0);
+      check("aborts in reset", 32'({ctrl_slv_abort, ctrl_wst_abort, ctrl_job_clear}), 0);
       @(negedge clk);
     end
     rst_n = 1'b1;
+    check("aborts in the first clock", 32'({ctrl_slv_abort, ctrl_wst_abort, ctrl_job_clear}), 0);
     waits = 0;
     while (!apb_pready && waits < 20) begin
       @(negedge clk);
