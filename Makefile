@@ -71,7 +71,7 @@ PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
   solve_retire_bmc72 solve_order_bmc72 solve_cover64 slv_gap_bmc48 refresh_cover208 mutant_m295_bmc1 \
   mutant_m095_prove mutant_m165_bmc1 mutant_m084_bmc1 mutant_m205_prove mutant_m235_bmc1 \
   mutant_m58_bmc1 mutant_m265_prove mutant_m212_prove mutant_m216_prove \
-  mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1
+  mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove
 # Known failing (undecided) proofs, listed in doc/known_issues.rst
 PROOFS_KNOWN := refresh_done_bmc324 slv_cover140 refresh_cut_bmc404 slv_walk_prove
 
@@ -85,7 +85,7 @@ PROOFS_CI := refresh_cover208 conserve_data_bmc36 solve_cover64 conserve_order_b
   solve_retire_bmc72 mutant_eq_bmc1 mutant_eq2_bmc1 mutant_seq_prove mutant_m295_bmc1 \
   mutant_m095_prove mutant_m165_bmc1 mutant_m084_bmc1 mutant_m205_prove mutant_m235_bmc1 \
   mutant_m58_bmc1 mutant_m265_prove mutant_m212_prove mutant_m216_prove \
-  mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1
+  mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove
 
 .PHONY: formal-ci
 
