@@ -79,7 +79,7 @@ PROOFS_KNOWN := refresh_done_bmc324 slv_cover140 refresh_cut_bmc404 slv_walk_pro
 # host run in CI, three at a time, and a run over the budget fails.
 FORMAL_BUDGET := 600
 # Longest first, so the last proofs to start are the short ones.
-PROOFS_CI := refresh_cover208 conserve_data_bmc36 solve_cover64 conserve_order_bmc48 commit_write_bmc24 \
+PROOFS_CI := refresh_cover208 solve_cover64 conserve_order_bmc48 commit_write_bmc24 \
   commit_lock_bmc32 \
   commit_bank_bmc32 sgr_cover50 slv_gap_bmc48 commit_flip_bmc32 conserve_cover48 commit_cover24 \
   solve_retire_bmc72 mutant_eq_bmc1 mutant_eq2_bmc1 mutant_seq_prove mutant_m295_bmc1 \

@@ -127,6 +127,10 @@ within 10 minutes on a loaded host. These stay under ``make formal`` only:
      - passes, 20 minutes 36 seconds (``abc bmc3``)
    * - ``sgr_retire_bmc72``
      - passes, 18 minutes 31 seconds (``abc bmc3``)
+   * - ``conserve_data_bmc36``
+     - passes, 6 minutes 30 seconds (Bitwuzla) at a load of about 28 on the
+       8-core host, but over the budget of 10 minutes at a load of 50, so
+       it stays out of ``formal-ci``
    * - ``solve_order_bmc72``
      - undecided (see above), so ``make formal`` fails
 
