@@ -275,6 +275,9 @@ Refresh
      - ``top_refresh_few_rows``, ``top_refresh_zero_bin``,
        ``top_refresh_jammer``
      - ``cg_renorm.cp_shift``
+   * - Solver weight queues full at N = 16 behind a slow weight store
+     - ``slv_n16_k16``
+     - None
    * - Boundary skipped: refresh running, commit pending, weight dump
        running
      - ``top_refresh_period1``, ``top_wdump``, ``ctrl_refresh``
@@ -340,7 +343,8 @@ Scan, dumps and AXI4 writer
        ``scn_*``, ``slv_scan_*``
      - ``cg_scan.*``, ``cg_irq.cp_scan_done``
    * - Scan under training, refresh preempting a scan
-     - ``top_scan_train_max``, ``top_scan_refresh``, ``slv_scan_refresh``
+     - ``top_scan_train_max``, ``top_scan_refresh``, ``slv_scan_refresh``,
+       ``slv_scan_late_refresh``
      - ``cg_jobs.cp_train_scan``, ``cg_jobs.cp_refresh_scan``,
        ``cg_jobs.cp_refresh_start_scan``
    * - Steering values within the phase and magnitude bounds, every

@@ -132,6 +132,9 @@ class Script:
     def wait(self, clocks):
         self.stim.write(f"T {clocks}\n")
 
+    def wait_direction(self, direction):
+        self.stim.write(f"W {direction}\n")
+
     def stop(self):
         self.stim.write("S\n")
 
@@ -182,6 +185,14 @@ def scan_case(args, angles):
         script.scan(23, eps, floor)
         script.wait(3700)
         script.refresh([4], eps, floor, angles, exact=True)
+        script.scan_end()
+    elif args.case == "scan_late_refresh":
+        # a refresh taken past direction 128, so the group resumes in the upper half
+        script = Script(args.out, args.seed, 4, 4)
+        script.scene(6, range(script.k), [(2.0 ** 14, -35.0)])
+        script.scan(220, eps, floor)
+        script.wait_direction(170)
+        script.refresh([2], eps, floor, angles, exact=True)
         script.scan_end()
     elif args.case == "scan_hold":
         # a hold while idle, a hold asked for during a group with a refresh behind it
@@ -238,6 +249,7 @@ CASES = {
     "n4": (4, 4, 6, [(2.0 ** 14, 40.0)], [0, 1], 0x0010, 0x0001),
     "n16": (16, 6, 20, [(2.0 ** 15, -30.0), (2.0 ** 14, 50.0)], [0, 1, 2, 3], 0x0010, 0x0001),
     "n5": (5, 5, 4, [(2.0 ** 13, 20.0)], [1, 4, 6], 0x0100, 0x0100),
+    "n16_k16": (16, 4, 20, [(2.0 ** 15, 15.0)], [1, 4, 6], 0x0010, 0x0001),
 }
 
 
@@ -248,7 +260,8 @@ def main():
     parser.add_argument("--case", required=True,
                         choices=sorted(CASES) + sorted(SCANS) + ["abort", "zero", "hold_refresh",
                                                                  "scan_refresh", "scan_hold",
-                                                                 "scan_stop", "scan_stop_refresh"])
+                                                                 "scan_stop", "scan_stop_refresh",
+                                                                 "scan_late_refresh"])
     parser.add_argument("--exact", action="store_true", help="also expect the bit-exact model's weights")
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)

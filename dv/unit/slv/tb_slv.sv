@@ -1001,6 +1001,12 @@ module tb_slv;
           void'($fscanf(stim_fd, " %d", value));
           repeat (value) @(posedge clk);
         end
+        "W": begin
+          // until the scan walk has reached a direction
+          void'($fscanf(stim_fd, " %d", value));
+          wait (int'(u_slv.scan_dir) >= value);
+          @(posedge clk);
+        end
         "S": begin
           @(posedge clk);
           ctrl_slv_scan_stop <= 1'b1;
