@@ -186,6 +186,10 @@ Modes and data path
      - ``fft_saturate``; no top-level test checks a saturated output
        against the model (``sat_n4_k32_m2.json`` is not in a manifest)
      - None
+   * - RAMs built from ASAP7 macros (``IB_ASAP7_MACROS``), data under random
+       traffic and the macro count of every shape
+     - ``ram_macro``, ``mutant_eq_m180``
+     - None
 
 Mode change
 ~~~~~~~~~~~

@@ -26,7 +26,11 @@ module ib_ram_1r1w_check #(
 
   assign mismatches = mismatch_count;
 
+  // Both ports start idle, because the first edge comes before the first
+  // stimulus and random initial values would read a word never written.
   initial begin
+    wr_en = 1'b0;
+    rd_en = 1'b0;
     ref_valid = 1'b0;
     fill_count = 0;
     mismatch_count = 0;

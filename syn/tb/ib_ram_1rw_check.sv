@@ -22,7 +22,10 @@ module ib_ram_1rw_check #(
 
   assign mismatches = mismatch_count;
 
+  // The port starts idle, because the first edge comes before the first
+  // stimulus and random initial values would read a word never written.
   initial begin
+    en = 1'b0;
     ref_valid = 1'b0;
     fill_count = 0;
     mismatch_count = 0;
