@@ -72,7 +72,8 @@ PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
   mutant_m095_prove mutant_m165_bmc1 mutant_m084_bmc1 mutant_m205_prove mutant_m235_bmc1 \
   mutant_m58_bmc1 mutant_m265_prove mutant_m212_prove mutant_m216_prove \
   mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove \
-  mutant_m252_prove mutant_m253_bmc1 mutant_m256_prove mutant_m180_bmc12
+  mutant_m252_prove mutant_m253_bmc1 mutant_m256_prove mutant_m180_bmc12 \
+  mutant_m229_bmc1 mutant_m230_bmc1 mutant_m233_bmc1 mutant_m234_bmc1 mutant_m237_bmc1 mutant_m238_bmc1
 # Known failing (undecided) proofs, listed in doc/known_issues.rst
 PROOFS_KNOWN := refresh_done_bmc324 slv_cover140 refresh_cut_bmc404 slv_walk_prove
 
@@ -87,7 +88,8 @@ PROOFS_CI := refresh_cover208 mutant_m180_bmc12 solve_cover64 conserve_order_bmc
   mutant_m095_prove mutant_m165_bmc1 mutant_m084_bmc1 mutant_m205_prove mutant_m235_bmc1 \
   mutant_m58_bmc1 mutant_m265_prove mutant_m212_prove mutant_m216_prove \
   mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove \
-  mutant_m252_prove mutant_m253_bmc1 mutant_m256_prove
+  mutant_m252_prove mutant_m253_bmc1 mutant_m256_prove \
+  mutant_m229_bmc1 mutant_m230_bmc1 mutant_m233_bmc1 mutant_m234_bmc1 mutant_m237_bmc1 mutant_m238_bmc1
 
 .PHONY: formal-ci
 

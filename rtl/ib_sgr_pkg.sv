@@ -82,13 +82,6 @@ package ib_sgr_pkg;
     logic signed [EXP_W-1:0]   exp;
   } ib_sgr_row_t;
 
-  // Visit announce from a producer to the queue it fills
-  typedef struct packed {
-    logic [ROW_W-1:0]   tag;
-    logic [CBIN_W-1:0]  bin;
-    logic [UADDR_W-1:0] ubase;  // b (N - 1)
-  } ib_sgr_visit_t;
-
   // Destination of a visit's output stream
   typedef enum logic [1:0] {
     DEST_NONE = 2'd0,
