@@ -160,6 +160,18 @@ at the commit given. Slack and TNS are in ps, WNS first.
      - 0
      - 0
      - 2026-12-21, ``ca16897``
+   * - ``ib_scn``
+     - 8,613
+     - 2
+     - 1,726
+     - 41.7%
+     - 438 / 0 (WC)
+     - 20 / 0 (BC)
+     - 437 / 0 (WC)
+     - 7 / 0 (BC)
+     - 0
+     - 0
+     - 2026-12-21, ``14b1382``
 
 ``ib_axw`` took three runs. In the first (``5e61653``) the port delays were
 still counted from the clock port, every input into the register file and
@@ -184,12 +196,17 @@ Units not laid out
      - Reason
    * - ``ib_ctn``
      - 8,700
-     - Stopped in global routing to free the host for the session's checks.
-   * - ``ib_scn``, ``ib_dmp``, ``ib_wst``, ``ib_stg``
-     - 7,775, 9,403, 16,729, 54,885
-     - Queued behind ``ib_egress``, whose routing took 99 minutes on a host
-       shared with other builds. ``ib_dmp`` was in progress at the end of
-       the session and the queue was then stopped.
+     - Not closed after two attempts. The first was stopped in global
+       routing to free the host. The second (``14b1382``) met timing after
+       clock tree synthesis (setup 605 ps at WC, hold 20 ps at BC, no
+       violating path), but the detailed router was killed by the host's
+       memory limit after 1 hour 43 minutes, at 70% of its second pass with
+       2,419 violations left, while other builds shared the host. It needs
+       a run on a host of its own.
+   * - ``ib_dmp``, ``ib_wst``, ``ib_stg``
+     - 9,403, 16,729, 54,885
+     - Queued behind ``ib_scn`` on a host shared with other builds.
+       ``ib_dmp`` was in progress at the end of the session.
    * - ``ib_trn``
      - 53,997
      - Not run for lack of time. At about 30,000 cells an hour it needs
