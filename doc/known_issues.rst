@@ -77,10 +77,13 @@ Targets not measured or not met
        ``make synth`` over every unit in one run was not done; each unit was
        run on its own.
    * - Layout (``make pnr``)
-     - ``ib_axw``, ``ib_ctrl``, ``ib_ingress`` and ``ib_egress`` close setup
-       and hold after routing with no DRC or antenna violation
-       (``doc/layout.rst``). ``ib_ctn``, ``ib_scn``, ``ib_dmp``, ``ib_wst``,
-       ``ib_stg``, ``ib_trn`` and ``ib_slv`` have not been laid out, and the
+     - ``ib_axw``, ``ib_ctrl``, ``ib_ingress``, ``ib_egress`` and ``ib_scn``
+       close setup and hold after routing with no DRC or antenna violation
+       (``doc/layout.rst``). ``ib_ctn`` missed after two attempts: the
+       second met timing after clock tree synthesis (605 ps setup, 20 ps
+       hold) but its detailed routing was killed by the host's memory limit
+       with 2,419 violations left. ``ib_dmp``, ``ib_wst``, ``ib_stg``,
+       ``ib_trn`` and ``ib_slv`` have not been laid out, and the
        units over about 60,000 cells (the PE, the FFT, calibration, the state
        store, both filter banks and the engine) need a reduced size that has
        not been set up. The flow reports the worst slack over WC and BC
@@ -96,16 +99,26 @@ Targets not measured or not met
      - ``top_sweep_ci`` (28 modes, 27 changes, in CI) and six of the eight
        parts of ``make sweep`` passed. Parts 7 and 8, about 92 of the 396
        legal modes, have not been run.
-   * - Mutants of the second campaign (``make mutants-all``)
-     - 220 faults were drawn over every RTL file, one per 100 lines or part of
-       it. 149 have been run: 119 killed (22 of them the CI share), 23
-       proved equivalent (``mutant_eq2_bmc1``, ``mutant_seq_prove``), 1
-       waived (M191), 4 survive (listed under Weaknesses) and 2 left the
-       table because they do not build (M173, M222). M204, a killed CI row,
-       left it too, because the store change removed its line. The other 71
-       have not
-       been run: the control, array and solver rows M127 to M147, M228 to
-       M244 and M246 to M264, and the 18 rows that name top-level tests.
+   * - Mutants (``make mutants-all``)
+     - Until this round the runner started each test's generator with the
+       venv's Python as a relative path, from the mutant's copy of the tree,
+       which holds no venv. Every row whose tests generate vectors failed
+       before its simulation and was counted as killed, in CI too. The
+       runner now passes the Python by its absolute path and counts a
+       generator or runner failure as no kill, and every row was run again.
+       Of the 300 rows, 247 are killed, 48 are proved equivalent (the
+       ``mutant_*`` proofs of ``make formal``, all in ``formal-ci``), 2 are
+       waived (M07, M191) and 3 are listed survivors whose reasons were
+       found by reading the RTL and are not proved (M261, M262, M273, under
+       Weaknesses). The rerun found 50 survivors, the four listed before
+       among them. New tests kill 13 (``bwe_reset``, ``stg_sweep``,
+       ``ctrl_scan_period``, ``sgr_stream_bottom``,
+       ``slv_scan_late_refresh``, ``slv_n16_k16``, ``ram_macro`` and
+       ``top_refresh_freeze_m8``), stronger checks in existing tests kill 3
+       (the generation check of ``tb_trn``, the abort check of
+       ``ctrl_first_clock``), existing tests added to their rows kill 6,
+       24 are proved equivalent and 3 are listed. M240 and M285 left the
+       table because their lines are gone.
 
 CI
 --
@@ -182,15 +195,20 @@ Weaknesses
 - Review row R11 (a boundary skipped during a dump's hold) is fixed in the
   RTL, but no top-level test runs that sequence. The decimator's unit tests
   drive control's take with the rule they were written for.
-- Survivors of the second mutant campaign: M212 (``ib_sgr_chain.sv``, the last
-  PE's room select falls out of range and reads 0, the value that PE gets
-  anyway, so no two-state simulation can see it), M216 (``ib_sgr_pe.sv``,
-  ``back_q`` reset high for one clock, not analysed), M224
-  (``ib_sgr_pe_scalar.sv``, a narrower magnitude that differs only for the
-  most negative input, probably equivalent but not checked) and M226
-  (``ib_sgr_pe_scalar.sv``, ``man != '1``, not analysed). The unit tests of
-  the array tie the solver's data to zero, so its solve paths are only
-  exercised by the solver tests.
+- Three mutants survive with reasons found by reading the RTL, not proved.
+  M261 (``ib_slv_scan.sv``, the last scan direction latched in every clock
+  but the start): control loads the direction a clock before the start and
+  holds it to the end of the scan, so the two forms differ only in the clock
+  after the start, when no walk step compares it. M262 (``ib_slv_values.sv``,
+  the retire index port one chain short): Verilator then gives chain 1 the
+  index of chain 0, and both chains retire rows of the same beam or
+  direction in step, so no test run sees a difference. M273 (``ib_top.sv``,
+  lane 3's FFT valid cut): only lane 0's valid is read. The array's unit
+  tests tie the solver's data to zero, so the array rows also list solver
+  tests.
+- The array package's ``KX_W`` leaves a spare bit: its comment gives the kx
+  parts a range of 2^PF_M_W, while the proof of M233 bounds them to
+  2^18 - 1.
 - Gate-level runs (``make gate``) cover only ``ib_ctrl`` and ``ib_ingress``,
   before placement and with no delays. In Verilator the library's flop is
   replaced by ``dv/gate/asap7_dff_nba.v``, because the primitive races at
@@ -229,9 +247,7 @@ Weaknesses
 - Mutant M42 of the array is equivalent, proved for every input value of its
   changed line by ``formal/mutant_eq_bmc1.sby``. The line of M44, the other
   proved one, is gone after the PE re-timing, so M44 left the table, and
-  ``mutant_eq_bmc1`` still restates its old line. The mutant of the macro
-  write mask (``ib_ram_1r1w_macro``) is killed by ``make synth-ram-check``,
-  which the mutant runner cannot apply, so it is not in the table.
+  ``mutant_eq_bmc1`` still restates its old line.
 - In the reduced build the table address layout differs from the full-size
   register map.
 - The analysis history is 1 Mbit (16 x 512 samples per lane), about twice the

@@ -206,7 +206,13 @@ Mode change
      - ``cg_mode_change.cp_k``, ``cg_mode_change.x_k_traffic``
    * - N, M and P changes
      - ``top_kchange_fast``, ``top_train_mode_change``,
-       ``top_refresh_kchange``, ``top_scan_mode_change``
+       ``top_refresh_kchange``, ``top_scan_mode_change``, ``top_sweep_ci``
+   * - Changes in a row among modes that fill every engine clock, with the
+       engine input queue's peak printed
+     - ``top_change_chain``, ``top_change_chain_long``,
+       ``top_change_chain_short_pause``, ``top_change_chain_long_short_pause``,
+       ``bwe_change_burst_worst``
+     - ``cg_mode_change.cp_m``, ``cp_k``; no bin for the queue's fill
      - ``cg_mode_change.cp_n``, ``cp_m``, ``cp_p``
    * - R and TRAIN changes, table swap
      - ``top_train_mode_change``, ``top_kchange``
@@ -227,7 +233,6 @@ Mode change
      - ``cg_mode_cmd.cp_wdump``, ``cg_mode_cmd.cp_sdump``
    * - Change during training, state swept, old buffers held to release
      - ``top_train_mode_change``, ``trn_change_gen``, ``top_train_skip``
-       (known issue)
      - ``cg_mode_cmd.cp_train``
    * - MODE0/1 write while prepared, further PREPARE refused (code 11)
      - ``top_legality``, ``top_train_mode_change``, ``ctrl_shadow``

@@ -109,14 +109,14 @@ NumPy, SciPy and pytest.
 | Reconstruction with unity weights, N = 4, K = 64 | error 60 dB below the signal | 77.7 dB SNR, peak error 8 LSB | `make test` (`top_recon`) |
 | Dropped samples at full input rate | 0 | 0 in every top-level scenario that stays within the sink allowance, including N = 16 K = 64 M = 4 P = 4, N = 4 K = 128 M = 4 P = 1, N = 2 K = 16 M = 8 P = 1, N = 5 K = 32 M = 6 P = 2, N = 8 K = 64 M = 8 P = 4 and K changes under traffic | `make test` (`top_*`) |
 | Mode sweep at full input rate, every legal N, K and M with P at its smallest legal value, changed under traffic | 0 dropped, bit-exact | 0 dropped and bit-exact over 28 modes and 27 changes (the M = 1 modes with N = 11 and 13 to 15, each followed by K = 16) in CI, and over 276 more modes in 6 of the 8 parts of the rest; 92 of the 396 modes not run | `make test` (`top_sweep_ci`), `make sweep` |
-| Engine input queue after the worst legal mode change from a steady mode | within its 256 beats | 216 beats (bound 217, N = 16 K = 32 M = 8 P = 8 to M = 5 P = 5); two changes in a row can exceed it (known issue) | `make test` (`bwe_change_burst_worst`) |
+| Engine input queue after the worst legal mode change from a steady mode | within its 256 beats | 216 beats (bound 217, N = 16 K = 32 M = 8 P = 8 to M = 5 P = 5); at the top level up to eight changes in a row among modes that fill every clock peak at 95 beats, but no bound for a chain of changes is derived (known issue) | `make test` (`bwe_change_burst_worst`, `top_change_chain*`) |
 | Output SINR loss of the fixed-point chain against float64, two interferers at 50 dB INR | within 0.5 dB | 0.16 dB | `make study` |
 | Reconstruction of the bit-exact model at the specified widths, K = 16 to 128 | 60 dB | 77.8 dB to 72.4 dB | `make study` |
 | Training row interval, N = 16 | one row per 12 clocks | 10.9 clocks per row at K = 16 and 11.0 at K = 64 in the array testbench; 8.7 and 10.6 clocks per row while draining at the top level, with no skipped frame at R P = 2 T_row (K = 128 is refused at N = 16 by rule 9) | `make test` (`sgr_rate`, `top_train_rate_k16`, `top_train_rate_k64`) |
 | Trained state against the bit-exact model, N = 16 K = 64, N = 2 K = 128, N = 5 K = 16 and corner cases | bit-exact | bit-exact | `make test` (`top_train_*`, `sgr_*`) |
 | SINR loss of weights solved in float64 from the trained fixed-point factor, two interferers at 50 dB INR | within 0.5 dB | 0.04 dB | `make study-sgr` |
-| Mutants killed | 30, at most 2 waived; every mutant of the second campaign killed or proved equivalent | first campaign 60 killed, 1 waived, 1 proved equivalent; 23 rows of the fixes of the last two rounds killed; second campaign of 220 faults over every RTL file: 149 run, 119 killed, 23 proved equivalent, 1 waived, 4 survive, 3 left the table; 71 not yet run | `make mutants`, `make mutants-all`, `make formal` (`mutant_eq_bmc1`, `mutant_eq2_bmc1`, `mutant_seq_prove`) |
-| Stream conservation, calibration through corner turn | proved | bounded proofs pass at depth 48 (order, in CI) and 36 (data, 20 minutes with Bitwuzla) | `make formal-ci` (`conserve_order_bmc48`), `make formal` (`conserve_data_bmc36`) |
+| Mutants killed | 30, at most 2 waived; every mutant of the second campaign killed or proved equivalent | 300 rows over every RTL file, all run with the corrected runner: 247 killed, 48 proved equivalent, 2 waived, 3 survive with reasons not proved (M261, M262, M273); the CI share is 57 of the killed rows | `make mutants`, `make mutants-all`, `make formal-ci` (`mutant_*`) |
+| Stream conservation, calibration through corner turn | proved | bounded proofs pass at depth 48 (order) and 36 (data, 6.5 minutes with Bitwuzla, over the CI budget on a loaded host) | `make formal-ci` (`conserve_order_bmc48`), `make formal` (`conserve_data_bmc36`) |
 | No row hazard in the bin interleave; every admitted row retires within 48 clocks (N <= 4, two PEs a chain) | proved | bounded proofs pass at depth 64 (hazard, 21 minutes) and 72 (retire bound, 19 minutes) with `abc bmc3` | `make formal` (`sgr_hazard_bmc64`, `sgr_retire_bmc72`) |
 | Weight refresh, N = 16 K = 64 M = 4, a training frame in progress at the boundary | last weight within 20,000 clocks of the update boundary | 19,067 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,785), also under traffic | `make test` (`top_refresh_target`, `top_refresh_target_traffic`) |
 | Output SINR with adapted weights against float64 MVDR weights from the same snapshots, two interferers at 50 dB INR | within 0.5 dB | 5.14 dB against 5.20 dB (0.06 dB) on the output samples, N = 8 K = 32; 0.13 dB at worst over the model's grid | `make test` (`top_refresh_sinr`), `make study-slv` |
@@ -126,14 +126,14 @@ NumPy, SciPy and pytest.
 | Steering generator against float64 | stated bounds 1.27e-5 rad and 1.39e-5 | 1.19e-5 rad phase and 1.32e-5 magnitude error at worst | `make test` (`stg_accuracy`) |
 | Solver rows (loading, frozen, backward) progress on the array, N <= 4, two PEs a chain | proved | a retire at least every 64 clocks while rows are in flight, depth 72 (`abc bmc3`); the order and flight checks of the same harness are undecided | `make formal-ci` (`solve_retire_bmc72`), `make formal` (`solve_order_bmc72`) |
 | Solver sequencer progress (refresh, scan, refresh preempting a scan), N = 2, K = 16, one beam, abstract array | every scheduled job finishes within a stated bound | not met: step, wait and event gaps hold over the first 48 clocks and a refresh is covered on a model with its data cut; the whole-refresh bound (`refresh_done_bmc324`, `refresh_cut_bmc404`) and the unbounded gaps (`slv_walk_prove`) are undecided | `make formal-ci` (`slv_gap_bmc48`, `refresh_cover208`), `make formal-known` |
-| Atomic weight commit: one bank per beam and frame, no write into a bank a frame may read, locks, flips only at commit frames | proved | bounded proofs pass at depth 24 to 32 at reduced size, with two slots a RAM (`commit_write_bmc24` 19 minutes) | `make formal-ci` (`commit_lock_bmc32`, `commit_flip_bmc32`, `commit_bank_bmc32`, `commit_cover24`), `make formal` (`commit_write_bmc24`) |
+| Atomic weight commit: one bank per beam and frame, no write into a bank a frame may read, locks, flips only at commit frames | proved | bounded proofs pass at depth 24 to 32 at reduced size, with two slots a RAM | `make formal-ci` (`commit_write_bmc24`, `commit_lock_bmc32`, `commit_flip_bmc32`, `commit_bank_bmc32`, `commit_cover24`) |
 | Capon peaks of the block's spectrum read from memory against the float64 spectrum of the same snapshots (four-element line array, sources at 60 and 120 degrees, 10 dB SNR, 120 snapshots, 181 directions) | within one grid step | 60 and 120 degrees against 60 and 120 (0 steps) | `make test` (`top_scan_thesis`) |
 | Scan results against the bit-exact model, N = 16 K = 64, 256 directions, per bin and summed | bit-exact | bit-exact; 187,376 clocks per bin and 187,685 summed (`SCAN_CYCLES`) | `make test` (`top_scan_bins_n16`, `top_scan_sum_n16`) |
 | Weight refresh with a scan running at the boundary, N = 16 K = 64 M = 4 | last weight within 20,000 clocks of the update boundary | 18,327 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,045), scan results bit-exact after it | `make test` (`top_scan_refresh`) |
 | AXI4 writer throughput | one beat a clock | 1.000 beats a clock at up to 40 clocks of response latency | `make test` (`axw_rate`) |
 | Timing at 480 MHz, slow corner, unit port budgets, before placement | no negative slack | every unit synthesized meets (this round `ib_sgr_pe` 140 ps, `ib_sgr` 382 ps, `ib_slv` 55 ps, `ib_scn` 596 ps, `ib_tst` 138 ps, `ib_bwe` 81 ps, `ib_stg` 590 ps, `ib_ctrl` 351 ps) | `make synth-<unit>` |
 | Training array area, 16 PEs and glue | 1.3 million cells | about 1.8 million (107,837 cells a PE at the 18-bit mantissa); not met | `make synth-ib_sgr_pe`, `make synth-ib_sgr` |
-| Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met | `ib_axw` 505 / 12 ps, `ib_ctrl` 298 / 21 ps, `ib_ingress` 275 / 27 ps, `ib_egress` 563 / 9 ps, 0 DRC and 0 antenna each; other units not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
+| Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met | `ib_axw` 505 / 12 ps, `ib_ctrl` 298 / 21 ps, `ib_ingress` 275 / 27 ps, `ib_egress` 563 / 9 ps, `ib_scn` 437 / 7 ps, 0 DRC and 0 antenna each; `ib_ctn` missed after two attempts (routing stopped by the host's memory); other units not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
 | Synthesized netlist in a top-level test, and from X through reset | passes, every control output known | `ib_ctrl` netlist passes `top_axi_err`, `top_refresh_regs` and `top_train_regs`; `ib_ctrl` and `ib_ingress` leave reset with every control output known in Icarus | `make gate` |
 | Line and branch coverage of the RTL over the CI suite | 90% each | 99.4% lines, 99.3% branches; 461 of 765 cover bins hit, every unhit bin listed with its reason | `make coverage` |
 
