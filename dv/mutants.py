@@ -2,6 +2,7 @@
 """Draw one-line RTL faults into dv/mutants.tsv and run each against its test."""
 
 import argparse
+import glob
 import os
 import random
 import re
@@ -288,6 +289,11 @@ def run_one(row, python, build):
                              "--python", python, "--build", os.path.join(build, row["id"]),
                              "-j", "1", "--stop-on-fail"] + row["test"].split("+"),
                             capture_output=True, text=True)
+    # A row leaves only its test logs, because the copies and models of every
+    # row together outgrow the disk.
+    shutil.rmtree(copy, ignore_errors=True)
+    for model in glob.glob(os.path.join(build, row["id"], "obj-*")):
+        shutil.rmtree(model, ignore_errors=True)
     if "FAIL (build)" in result.stdout:
         return "no build"
     # The generators and the runner are not under test, so their failure is no kill.
