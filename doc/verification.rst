@@ -132,15 +132,15 @@ reasons in ``dv/coverage_waivers.tsv``, which also gives the reason for every
 cover bin that no test can hit. It holds no line or branch exclusion yet,
 because none can be judged before a whole-suite run.
 
-The first whole-suite run on the coverage build (the CI suite of
-``make test``, 211 tests with data) gave 99.4% of lines (5,408 of 5,441) and
-99.3% of branches (6,582 of 6,627) against the gate of 90%
+The latest whole-suite run on the coverage build (the CI suite of
+``make test``, 241 tests with data) gave 99.4% of lines (5,404 of 5,435) and
+99.4% of branches (6,579 of 6,621) against the gate of 90%
 (``make coverage``). Three files carry no line or branch point at all,
 because they hold only instances and continuous assignments (``ib_afb``,
 ``ib_top`` and the generated ``ib_stg_table``), and are excluded for that
-reason. The missed lines sit in ``ib_bwe_sum``, ``ib_ctrl``,
-``ib_ctrl_job``, ``ib_ctrl_regs`` and ``ib_ctrl_scan`` and are listed in the
-report.
+reason. The missed lines sit in ``ib_bwe_sum``, the control files,
+the solver files, ``ib_trn``, ``ib_tst_adm`` and ``ib_wst`` and are listed
+in the report.
 
 Test plan
 ---------
@@ -434,7 +434,7 @@ Registers, resets and interrupts
 Bins no test hits
 -----------------
 
-The same run hit 461 of the 765 cover bins. The bins below can never be
+The same run hit 506 of the 767 cover bins. The bins below can never be
 hit, and ``dv/coverage_waivers.tsv`` carries their reasons.
 
 - ``cg_mode.x_n_p``: every pair with P < ceil(N/4), which rule 6 refuses
@@ -444,7 +444,7 @@ hit, and ``dv/coverage_waivers.tsv`` carries their reasons.
 - ``cg_apb_error.x_cause_dir``: reads refused for a pstrb, prepared-mode,
   START, STATE or base cause, which only writes can have.
 
-The other 274 unhit bins are listed in the same file with the reason they
+The other unhit bins are listed in the same file with the reason they
 were missed. Most are crosses of N, K, M and P that only ``make sweep``
 reaches outside CI, beams 2 to 7 frozen or overridden during a refresh, the
 job overlaps with a weight dump, soft resets during a dump, saturation of

@@ -135,7 +135,7 @@ NumPy, SciPy and pytest.
 | Training array area, 16 PEs and glue | 1.3 million cells | about 1.8 million (107,837 cells a PE at the 18-bit mantissa); not met | `make synth-ib_sgr_pe`, `make synth-ib_sgr` |
 | Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met | `ib_axw` 505 / 12 ps, `ib_ctrl` 298 / 21 ps, `ib_ingress` 275 / 27 ps, `ib_egress` 563 / 9 ps, `ib_scn` 437 / 7 ps, 0 DRC and 0 antenna each; `ib_ctn` missed after two attempts (routing stopped by the host's memory); other units not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
 | Synthesized netlist in a top-level test, and from X through reset | passes, every control output known | `ib_ctrl` netlist passes `top_axi_err`, `top_refresh_regs` and `top_train_regs`; `ib_ctrl` and `ib_ingress` leave reset with every control output known in Icarus | `make gate` |
-| Line and branch coverage of the RTL over the CI suite | 90% each | 99.4% lines, 99.3% branches; 461 of 765 cover bins hit, every unhit bin listed with its reason | `make coverage` |
+| Line and branch coverage of the RTL over the CI suite | 90% each | 99.4% lines, 99.4% branches; 506 of 767 cover bins hit, every unhit bin listed with its reason | `make coverage` |
 
 Synthesis and timing are reported in `doc/synthesis.rst`, layout in
 `doc/layout.rst`, the test plan and coverage in `doc/verification.rst`, and
