@@ -125,11 +125,12 @@ CI
 
 ``.ci/run`` runs lint, the tests on the coverage build, the coverage gate,
 the model tests, elaboration, the CI share of the mutants and, beside them,
-the proofs of ``make formal-ci``. On a clean clone with an empty HOME it
-passed in 38 minutes 33 seconds on the 8-core build host, within the 45
-minutes it must keep (212 tests passed with 2 known failing, 255 model tests,
-99 mutants killed, 10 proofs). A proof joins ``formal-ci`` when it finishes
-within 10 minutes on a loaded host. These stay under ``make formal`` only:
+the proofs of ``make formal-ci``. On a clean clone of ``d9f5bdb`` with an
+empty HOME it passed in 22 minutes 48 seconds on the 8-core build host,
+within the 45 minutes it must keep (241 tests, 270 model tests, 57 mutants
+killed, 40 proofs, the longest ``refresh_cover208`` at 7 minutes 13
+seconds). A proof joins ``formal-ci`` when it finishes within 10 minutes on
+a loaded host. These stay under ``make formal`` only:
 
 .. list-table::
    :header-rows: 1
