@@ -206,7 +206,8 @@ Units not laid out
    * - ``ib_dmp``, ``ib_wst``, ``ib_stg``
      - 9,403, 16,729, 54,885
      - Queued behind ``ib_scn`` on a host shared with other builds.
-       ``ib_dmp`` was in progress at the end of the session.
+       ``ib_dmp`` was stopped in routing at the end of the session, to leave
+       the host to CI.
    * - ``ib_trn``
      - 53,997
      - Not run for lack of time. At about 30,000 cells an hour it needs
