@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test regress sweep elab model-test study study-sgr study-slv study-loop mutants mutants-all formal formal-known coverage clean
+.PHONY: all ci venv lint test regress sweep elab model-test study study-sgr study-slv study-loop mutants formal formal-known coverage clean
 
 all: ci
 
@@ -41,12 +41,9 @@ sweep: $(PYTHON)
 coverage: test
 	$(PYTHON) dv/coverage.py $(BUILD)/tests
 
+# Every row of the table; the equivalent rows are settled by their proofs in formal-ci.
 mutants: $(PYTHON)
 	$(PYTHON) dv/mutants.py run --python $(PYTHON) --build $(BUILD)/mutants
-
-# Every row of the table, not only the CI share
-mutants-all: $(PYTHON)
-	$(PYTHON) dv/mutants.py run --all --python $(PYTHON) --build $(BUILD)/mutants
 
 study: $(PYTHON)
 	$(PYTHON) dv/model/study.py --cache $(BUILD)/study

@@ -10,10 +10,11 @@ import shutil
 import subprocess
 import sys
 import tempfile
+import time
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants.tsv")
-COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "status", "set"]
+COLUMNS = ["id", "file", "line", "kind", "old", "new", "test", "status"]
 SKIP = re.compile(r"ib_pkg|ib_ram_|ib_rst_sync|ib_fft_twiddle|ib_top\.sv")
 
 # Fixed operator list, tried in this order on a drawn line.
@@ -45,7 +46,6 @@ def read_table():
             if line.startswith("#") or line.startswith("id\t") or not line.strip():
                 continue
             row = dict(zip(COLUMNS, line.rstrip("\n").split("\t")))
-            row.setdefault("set", "ci")
             rows.append(row)
     return rows
 
@@ -107,7 +107,7 @@ def draw(count, tests, only=None):
             next_id = max((int(r["id"][1:]) for r in rows), default=0) + 1
             rows.append({"id": f"M{next_id:02d}", "file": path, "line": number,
                          "kind": kind, "old": old.strip(), "new": new.strip(),
-                         "test": tests.get(unit, "none"), "status": "drawn", "set": "ci"})
+                         "test": tests.get(unit, "none"), "status": "drawn"})
     write_table(rows)
 
 
@@ -115,7 +115,6 @@ def draw(count, tests, only=None):
 # Every RTL file gets one fault per 100 lines or part of it. A drawn line takes
 # the first kind in KINDS, rotated by its place, that applies to it.
 CAMPAIGN_SKIP = re.compile(r"ib_stg_table|ib_fft_twiddle")  # generated constant tables
-CI_SHARE = 10  # every tenth new row runs in CI, the rest under mutants-all
 TOP_TESTS = "top_smoke_n4_k16+top_n16_k64_m4_p4+top_commit+top_soft_reset+top_refresh_target"
 UNIT_DIRS = {"cal": "ctn", "rcp": "sgr"}
 OPERATOR_SWAPS = [("==", "!="), ("!=", "=="), ("&&", "||"), ("||", "&&"), (" & ", " | "),
@@ -256,8 +255,7 @@ def draw_campaign():
                 continue
             ident = first + count
             rows.append({"id": f"M{ident:03d}", "file": path, "line": str(number), "kind": kind,
-                         "old": old, "new": new, "test": unit_tests(path), "status": "drawn",
-                         "set": "ci" if count % CI_SHARE == 0 else "all"})
+                         "old": old, "new": new, "test": unit_tests(path), "status": "drawn"})
             count += 1
     write_table(rows)
     print(f"drew {count} rows")
@@ -271,37 +269,142 @@ def locate(lines, number, old):
     return min(places, key=lambda index: abs(index - number))
 
 
-def run_one(row, python, build):
-    copy = os.path.join(build, row["id"], "tree")
+def apply(row, copy):
+    """Copy the tree and put the row's fault in the copy; False when its line is gone."""
     shutil.rmtree(copy, ignore_errors=True)
     shutil.copytree(ROOT, copy, ignore=shutil.ignore_patterns("build", ".venv", ".git"))
+    if row is None:
+        return True
     path = os.path.join(copy, row["file"])
     with open(path) as handle:
         lines = handle.readlines()
     number = locate(lines, int(row["line"]) - 1, row["old"])
     if number is None:
-        return "line gone"
+        return False
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"] + "\n"
     with open(path, "w") as handle:
         handle.writelines(lines)
-    result = subprocess.run([python, os.path.join(copy, "dv", "run.py"), "--root", copy,
-                             "--python", python, "--build", os.path.join(build, row["id"]),
-                             "-j", "1", "--stop-on-fail"] + row["test"].split("+"),
-                            capture_output=True, text=True)
+    return True
+
+
+def cache_env(build):
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=os.path.join(build, "ccache"),
+                   CCACHE_BASEDIR=build, CCACHE_NOHASHDIR="1", CCACHE_MAXSIZE="20G")
+    return env
+
+
+RESULT = re.compile(r"^(PASS|FAIL(?: \([^)]*\))?)\s+(\S+)\s+(\d+) s", re.M)
+
+
+def run_one(row, python, build):
+    started = time.monotonic()
+    copy = os.path.join(build, row["id"], "tree")
+    if not apply(row, copy):
+        return "line gone", "", 0
+    command = [python, os.path.join(copy, "dv", "run.py"), "--root", copy, "--python", python,
+               "--build", os.path.join(build, row["id"]), "-j", "1", "--stop-on-fail",
+               "--in-order", "--relative"] + row["test"].split("+")
+    result = subprocess.run(command, capture_output=True, text=True, env=cache_env(build))
     # A row leaves only its test logs, because the copies and models of every
     # row together outgrow the disk.
     shutil.rmtree(copy, ignore_errors=True)
     for model in glob.glob(os.path.join(build, row["id"], "obj-*")):
         shutil.rmtree(model, ignore_errors=True)
-    if "FAIL (build)" in result.stdout:
-        return "no build"
+    seconds = time.monotonic() - started
+    failed = [(verdict, name) for verdict, name, _ in RESULT.findall(result.stdout)
+              if verdict != "PASS"]
+    if not failed:
+        ran = RESULT.findall(result.stdout)
+        return ("survived" if ran and result.returncode == 0 else "no run"), "", seconds
+    verdict, name = failed[0]
+    if verdict == "FAIL":
+        return "killed", name, seconds
+    if verdict == "FAIL (build)":
+        return "no build", name, seconds
+    if "wall-clock" in verdict:
+        return "time-out", name, seconds
     # The generators and the runner are not under test, so their failure is no kill.
-    if "FAIL (generator)" in result.stdout or "FAIL (runner" in result.stdout:
-        return "no run"
-    if "FAIL (wall-clock" in result.stdout:
-        return "time-out"
-    return "killed" if re.search(r"^FAIL\s", result.stdout, re.M) else "survived"
+    return "no run", name, seconds
+
+
+def warm(rows, python, build, jobs):
+    """Build the unchanged model of each row's first test, so that the cache holds it."""
+    copy = os.path.join(build, "unchanged", "tree")
+    apply(None, copy)
+    first = list(dict.fromkeys(row["test"].split("+")[0] for row in rows))
+    subprocess.run([python, os.path.join(copy, "dv", "run.py"), "--root", copy, "--python", python,
+                    "--build", os.path.join(build, "unchanged"), "-j", str(jobs), "--relative",
+                    "--build-only"] + first, capture_output=True, text=True, env=cache_env(build))
+    shutil.rmtree(os.path.join(build, "unchanged"), ignore_errors=True)
+
+
+def ci_proofs():
+    with open(os.path.join(ROOT, "Makefile")) as handle:
+        text = handle.read().replace("\\\n", " ")
+    match = re.search(r"^PROOFS_CI :=(.*)$", text, re.M)
+    return set(match.group(1).split()) if match else set()
+
+
+def run_table(args):
+    table = read_table()
+    rows = [r for r in table if not r["status"].startswith(("waived", "equivalent"))]
+    if args.ids:
+        rows = [r for r in rows if r["id"] in args.ids.split(",")]
+    # Top-level models take longest, so their rows start first.
+    rows.sort(key=lambda r: not r["test"].startswith("top_"))
+    if not rows:
+        print("no row selected")
+        return 1
+    from concurrent.futures import ThreadPoolExecutor
+    if not shutil.which("ccache"):
+        print("ccache not found: every model is built from scratch")
+    warm(rows, args.python, args.build, args.j)
+    with ThreadPoolExecutor(max_workers=args.j) as pool:
+        results = list(pool.map(lambda r: run_one(r, args.python, args.build), rows))
+    counts = {"killed": 0, "survived": 0, "listed": 0, "other": 0}
+    for row, (verdict, test, seconds) in zip(rows, results):
+        note = ""
+        if verdict == "killed":
+            counts["killed"] += 1
+            note = f" by {test}"
+        elif verdict == "survived" and row["status"].startswith("listed"):
+            counts["listed"] += 1
+            note = " (listed survivor, known issue)"
+        elif verdict == "survived":
+            counts["survived"] += 1
+        else:
+            counts["other"] += 1
+            note = f" ({test})" if test else ""
+        print(f"{row['id']:5s} {verdict:9s} {seconds:5.0f} s {row['file']}:{row['line']}{note}")
+    # Equivalent rows are settled by their proofs, which formal-ci runs.
+    proofs = ci_proofs()
+    equivalent = waived = missing = 0
+    for row in table:
+        if row["status"].startswith("waived"):
+            waived += 1
+        elif row["status"].startswith("equivalent"):
+            names = re.findall(r"formal/(\w+)\.(?:sby|eqy)", row["status"])
+            absent = [name for name in names if name not in proofs]
+            if not names or absent:
+                missing += 1
+                print(f"{row['id']:5s} equivalent, but no proof of it runs in formal-ci")
+            else:
+                equivalent += 1
+    whole = not args.ids
+    print(f"table: {len(table)} rows, {len(rows)} run")
+    print(f"killed: {counts['killed']}")
+    print(f"survived: {counts['survived']}")
+    print(f"listed survivors (known issues): {counts['listed']}")
+    print(f"no build, no run or time-out: {counts['other']}")
+    print(f"equivalent, proved in formal-ci: {equivalent}")
+    print(f"equivalent without a CI proof: {missing}")
+    print(f"waived: {waived} (at most 2)")
+    failed = counts["survived"] + counts["other"] + (missing + (waived > 2) if whole else 0)
+    print(f"{counts['killed'] + counts['listed']} passed, {failed} failed")
+    return 1 if failed else 0
 
 
 def main():
@@ -313,41 +416,21 @@ def main():
     drawing.add_argument("--only", help="draw only from rtl files whose names match this pattern")
     sub.add_parser("draw-campaign")
     running = sub.add_parser("run")
-    running.add_argument("--all", action="store_true", help="every row, not only the CI share")
     running.add_argument("--ids", help="only these comma-separated ids")
     running.add_argument("--python", default=sys.executable)
     running.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     running.add_argument("-j", type=int, default=os.cpu_count() or 2)
     args = parser.parse_args()
-    if args.command == "run" and os.sep in args.python:
-        args.python = os.path.abspath(args.python)
     if args.command == "draw":
         draw(args.per_kind, dict(item.split("=", 1) for item in args.test), args.only)
         return 0
     if args.command == "draw-campaign":
         draw_campaign()
         return 0
-    rows = [r for r in read_table() if not r["status"].startswith(("pending", "waived", "equivalent"))]
-    if args.ids:
-        rows = [r for r in rows if r["id"] in args.ids.split(",")]
-    elif not args.all:
-        rows = [r for r in rows if r["set"] == "ci"]
-    from concurrent.futures import ThreadPoolExecutor
-    with ThreadPoolExecutor(max_workers=args.j) as pool:
-        verdicts = list(pool.map(lambda r: run_one(r, args.python, args.build), rows))
-    killed = survived = listed = 0
-    for row, verdict in zip(rows, verdicts):
-        note = ""
-        if verdict != "killed" and row["status"].startswith("listed"):
-            note = " (listed survivor, not counted)"
-            listed += 1
-        else:
-            killed += verdict == "killed"
-            survived += verdict != "killed"
-        print(f"{row['id']} {verdict:9s} {row['file']}:{row['line']} {row['test']}{note}")
-    print(f"listed survivors: {listed}")
-    print(f"{killed} passed, {survived} failed")
-    return 1 if survived else 0
+    if os.sep in args.python:
+        args.python = os.path.abspath(args.python)
+    args.build = os.path.abspath(args.build)
+    return run_table(args)
 
 
 if __name__ == "__main__":

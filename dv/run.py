@@ -17,6 +17,8 @@ import tomllib
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 LOCKS = {}
 COVERAGE = False
+RELATIVE = False
+BUILD_ONLY = False
 DROP = []
 ADD = []
 EXTRA_VFLAGS = []
@@ -86,8 +88,14 @@ def attempt(entry, python, build_root):
             # gcc takes hours over for tb_top unless it is split.
             cmd += ["--coverage-line", "--coverage-user", "--output-split-cfuncs", "500",
                     os.path.join(ROOT, "dv", "coverage.vlt")]
-        cmd += ["-I" + os.path.join(ROOT, "rtl")] + entry.get("vflags", []) + EXTRA_VFLAGS
-        cmd += sources(entry, build)
+        files = sources(entry, build)
+        # Relative names keep the model's text the same in every copy of the
+        # tree, so a compiler cache can serve the modules a mutant leaves alone.
+        if RELATIVE:
+            files = [os.path.relpath(item, ROOT) if item.startswith(ROOT + os.sep) else item
+                     for item in files]
+        cmd += ["-I" + ("rtl" if RELATIVE else os.path.join(ROOT, "rtl"))]
+        cmd += entry.get("vflags", []) + EXTRA_VFLAGS + files
         # Tests with the same sources share one model.
         digest = hashlib.sha1(" ".join(cmd).replace(build, "").encode())
         # Included files are not listed, so the test's own folder counts too.
@@ -101,6 +109,8 @@ def attempt(entry, python, build_root):
             if not os.path.exists(os.path.join(obj, "sim")):
                 if run(cmd + ["-Mdir", obj], log, ROOT) != 0:
                     return entry, "FAIL (build)"
+        if BUILD_ONLY:
+            return entry, "PASS"
         sim = [os.path.join(obj, "sim"), "+verilator+rand+reset+2",
                "+verilator+coverage+file+" + os.path.join(build, "coverage.dat"),
                "+build=" + build] + [expand(arg, build) for arg in entry.get("plusargs", [])]
@@ -128,7 +138,12 @@ def main():
     parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--stop-on-fail", action="store_true",
                         help="start no further test after the first failure")
+    parser.add_argument("--in-order", action="store_true",
+                        help="start the named tests in the order given")
     parser.add_argument("--root", help="source tree to build from (a mutant copy)")
+    parser.add_argument("--relative", action="store_true",
+                        help="give Verilator source names relative to the tree")
+    parser.add_argument("--build-only", action="store_true", help="build the models, run nothing")
     parser.add_argument("--coverage", action="store_true",
                         help="build with line, branch and cover-bin coverage")
     # Gate-level runs swap a unit's RTL for its netlist and the cell models.
@@ -137,8 +152,10 @@ def main():
     parser.add_argument("--add", action="append", default=[], help="add this source file")
     parser.add_argument("--vflag", action="append", default=[], help="add this Verilator flag")
     args = parser.parse_args()
-    global COVERAGE
+    global COVERAGE, RELATIVE, BUILD_ONLY
     COVERAGE = args.coverage
+    RELATIVE = args.relative
+    BUILD_ONLY = args.build_only
     DROP.extend(args.drop)
     ADD.extend(args.add)
     EXTRA_VFLAGS.extend(args.vflag)
@@ -158,6 +175,8 @@ def main():
         seen[model] = seen.get(model, -1) + 1
         ranked.append((seen[model], index, entry))
     tests = [entry for _, _, entry in sorted(ranked, key=lambda item: item[:2])]
+    if args.in_order:
+        tests.sort(key=lambda entry: args.names.index(entry["name"]))
     if not tests:
         print("no test selected")
         print("0 passed, 1 failed")
