@@ -341,6 +341,121 @@ def warm(rows, python, build, jobs):
     shutil.rmtree(os.path.join(build, "unchanged"), ignore_errors=True)
 
 
+# EQUIVALENCE CHECK
+# Both versions of the row's module are elaborated and flattened by Yosys,
+# every register becomes an input for its output and an output for its next
+# value, and a miter of the two must hold for every input and register value
+# (combinational equivalence on the registers of the same name). Undefined
+# constants are taken as zero in both versions. A fault whose
+# effect rests on which states the rest of the block can reach fails this
+# check and needs a proof of its own.
+EQUIV = re.compile(r"proved by the equivalence check of (\w+)((?: (?:with|and with) [\w=]+(?: [\w=]+)*)*)")
+EQUIV_READ = """read_slang --top {top} {params} {files}
+prep -flatten -top {top}
+memory_map
+opt_clean
+async2sync
+dffunmap
+splitnets -driver
+write_rtlil {out}
+"""
+EQUIV_PROOF = """read_rtlil {gold}
+read_rtlil {gate}
+expose -evert-dff -shared gold gate
+miter -equiv -flatten gold gate miter
+hierarchy -top miter
+opt_clean
+select -assert-none t:$dff t:$mem_v2
+setundef -undriven -anyseq
+setundef -zero
+techmap
+opt -fast
+aigmap
+write_aiger -zinit {aig}
+"""
+# Registers that the frontend splits by bit get private names, which the
+# miter would not pair, so they are made public in both versions alike.
+PRIVATE_REGISTER = re.compile(r"(?<![\w\\$])\$driver\$")
+
+
+def public_registers(text):
+    text = PRIVATE_REGISTER.sub(lambda _: "\\driver$", text)
+    # Memory words become registers with a numbered private name each.
+    text = re.sub(r"^(  cell \$dff )\$memory\\(\S+)\$\d+$", lambda m: m.group(1) + "\\memory$" + m.group(2),
+                  text, flags=re.M)
+    # The reset mux that async2sync puts after a register leaves its output
+    # with a private name, so it is named after the register.
+    for cell, wire in re.findall(r"^  cell \$dff (\\\S+)\n(?:    .*\n)*?    connect \\Q (\$\S+)\n",
+                                 text, re.M):
+        text = re.sub(re.escape(wire) + r"(?=[\s\[])", lambda _: cell + "$q", text)
+    return text
+
+
+def rtl_files(tree):
+    with open(os.path.join(tree, "rtl", "ib_top.f")) as handle:
+        names = [line.split("//")[0].strip() for line in handle]
+    return [os.path.join(tree, name) for name in names if name.endswith(".sv")]
+
+
+def yosys(script, log):
+    with open(log + ".ys", "w") as handle:
+        handle.write(script)
+    return subprocess.run(["yosys", "-q", "-l", log, log + ".ys"], capture_output=True,
+                          text=True, env=dict(os.environ, TMPDIR="/tmp")).returncode
+
+
+def equiv_one(row, build):
+    started = time.monotonic()
+    match = EQUIV.search(row["status"])
+    top = match.group(1)
+    # Each parameter set that the block instantiates the module with is checked.
+    sets = [item.split() for item in re.split(r" (?:and )?with ", match.group(2))[1:]] or [[]]
+    verdicts = [equiv_set(row, build, top, params) for params in sets]
+    failed = [item for item in verdicts if item[0] != "proved"]
+    verdict, gates = failed[0] if failed else verdicts[-1]
+    return verdict, gates, time.monotonic() - started
+
+
+def equiv_set(row, build, top, params):
+    work = os.path.join(build, row["id"], "_".join(params) or "default")
+    copy = os.path.join(work, "tree")
+    if not apply(row, copy):
+        return "line gone", ""
+    for name, tree in (("gold", ROOT), ("gate", copy)):
+        out = os.path.join(work, name + ".il")
+        code = yosys(EQUIV_READ.format(top=top, files=" ".join(rtl_files(tree)), out=out,
+                                       params=" ".join("-G " + item for item in params)),
+                     os.path.join(work, name + ".log"))
+        if code != 0:
+            shutil.rmtree(copy, ignore_errors=True)
+            return "not proved", f"{name} did not elaborate"
+        with open(out) as handle:
+            text = handle.read()
+        text = re.sub(r"^module \\" + top + "$", lambda _: "module \\" + name, text, flags=re.M)
+        with open(out, "w") as handle:
+            handle.write(public_registers(text))
+    shutil.rmtree(copy, ignore_errors=True)
+    aig = os.path.join(work, "miter.aig")
+    code = yosys(EQUIV_PROOF.format(gold=os.path.join(work, "gold.il"),
+                                    gate=os.path.join(work, "gate.il"), aig=aig),
+                 os.path.join(work, "equiv.log"))
+    for name in ():
+        os.remove(os.path.join(work, name))
+    if code != 0:
+        return "not proved", "no miter"
+    # The miter has one output and no register left; ABC must show that the
+    # output can never be 1.
+    result = subprocess.run(["yosys-abc", "-c", f"read_aiger {aig}; print_stats; iprove"],
+                            capture_output=True, text=True)
+    with open(os.path.join(work, "abc.log"), "w") as handle:
+        handle.write(result.stdout + result.stderr)
+    shape = re.search(r"i/o =\s*(\d+)/\s*(\d+)\s+lat =\s*(\d+)\s+and =\s*(\d+)", result.stdout)
+    proved = (result.returncode == 0 and shape and shape.group(2) == "1"
+              and shape.group(3) == "0" and "UNSATISFIABLE" in result.stdout)
+    gates = f"{shape.group(4)} AND gates left after merging" if shape else "no AIG"
+    return ("proved" if proved else "not proved"), gates
+
+
 def ci_proofs():
     with open(os.path.join(ROOT, "Makefile")) as handle:
         text = handle.read().replace("\\\n", " ")
@@ -351,19 +466,24 @@ def ci_proofs():
 def run_table(args):
     table = read_table()
     rows = [r for r in table if not r["status"].startswith(("waived", "equivalent"))]
+    checks = [r for r in table if r["status"].startswith("equivalent") and EQUIV.search(r["status"])]
     if args.ids:
         rows = [r for r in rows if r["id"] in args.ids.split(",")]
+        checks = [r for r in checks if r["id"] in args.ids.split(",")]
     # Top-level models take longest, so their rows start first.
     rows.sort(key=lambda r: not r["test"].startswith("top_"))
-    if not rows:
+    if not rows and not checks:
         print("no row selected")
         return 1
     from concurrent.futures import ThreadPoolExecutor
     if not shutil.which("ccache"):
         print("ccache not found: every model is built from scratch")
-    warm(rows, args.python, args.build, args.j)
+    if rows:
+        warm(rows, args.python, args.build, args.j)
     with ThreadPoolExecutor(max_workers=args.j) as pool:
+        proofs_run = pool.map(lambda r: equiv_one(r, args.build), checks)
         results = list(pool.map(lambda r: run_one(r, args.python, args.build), rows))
+        proofs_run = list(proofs_run)
     counts = {"killed": 0, "survived": 0, "listed": 0, "other": 0}
     for row, (verdict, test, seconds) in zip(rows, results):
         note = ""
@@ -379,12 +499,20 @@ def run_table(args):
             counts["other"] += 1
             note = f" ({test})" if test else ""
         print(f"{row['id']:5s} {verdict:9s} {seconds:5.0f} s {row['file']}:{row['line']}{note}")
-    # Equivalent rows are settled by their proofs, which formal-ci runs.
+    checked = unproved = 0
+    for row, (verdict, nets, seconds) in zip(checks, proofs_run):
+        checked += verdict == "proved"
+        unproved += verdict != "proved"
+        print(f"{row['id']:5s} {verdict:9s} {seconds:5.0f} s {row['file']}:{row['line']} "
+              f"equivalence check {nets}")
+    # The other equivalent rows are settled by their proofs, which formal-ci runs.
     proofs = ci_proofs()
     equivalent = waived = missing = 0
     for row in table:
         if row["status"].startswith("waived"):
             waived += 1
+        elif row["status"].startswith("equivalent") and EQUIV.search(row["status"]):
+            continue
         elif row["status"].startswith("equivalent"):
             names = re.findall(r"formal/(\w+)\.(?:sby|eqy)", row["status"])
             absent = [name for name in names if name not in proofs]
@@ -399,11 +527,14 @@ def run_table(args):
     print(f"survived: {counts['survived']}")
     print(f"listed survivors (known issues): {counts['listed']}")
     print(f"no build, no run or time-out: {counts['other']}")
+    print(f"equivalent, proved by the equivalence check: {checked}")
+    print(f"equivalent, equivalence check failed: {unproved}")
     print(f"equivalent, proved in formal-ci: {equivalent}")
     print(f"equivalent without a CI proof: {missing}")
     print(f"waived: {waived} (at most 2)")
-    failed = counts["survived"] + counts["other"] + (missing + (waived > 2) if whole else 0)
-    print(f"{counts['killed'] + counts['listed']} passed, {failed} failed")
+    failed = counts["survived"] + counts["other"] + unproved
+    failed += missing + (waived > 2) if whole else 0
+    print(f"{counts['killed'] + counts['listed'] + checked} passed, {failed} failed")
     return 1 if failed else 0
 
 
