@@ -1,0 +1,24 @@
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top ib_mutant_eq_m261_fv ib_pkg.sv ib_sgr_pkg.sv ib_fifo.sv ib_ram_1r1w.sv ib_sgr_pfmul.sv ib_slv_outq.sv ib_slv_out.sv ib_slv_fetch.sv ib_slv_values.sv ib_slv_scan.sv ib_slv.sv ib_mutant_eq_m261_fv.sv
+prep -top ib_mutant_eq_m261_fv
+
+[files]
+../rtl/ib_pkg.sv
+../rtl/ib_sgr_pkg.sv
+../rtl/ib_fifo.sv
+../rtl/ib_ram_1r1w.sv
+../rtl/ib_sgr_pfmul.sv
+../rtl/ib_slv_outq.sv
+../rtl/ib_slv_out.sv
+../rtl/ib_slv_fetch.sv
+../rtl/ib_slv_values.sv
+../rtl/ib_slv_scan.sv
+../rtl/ib_slv.sv
+ib_mutant_eq_m261_fv.sv
