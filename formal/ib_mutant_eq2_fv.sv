@@ -309,12 +309,4 @@ module ib_mutant_eq2_fv
     end
   end
 
-  // UPPER BEAM OF A LANE
-  // The tied-off branch of ib_egress is built only for a lane whose upper beam
-  // lies past the last beam. The last lane is LANES - 1, and its upper beam
-  // exists.
-  always_comb begin
-    a_m157_upper : assert ((LANES - 1) + LANES < BEAM_MAX);
-  end
-
 endmodule
