@@ -70,7 +70,10 @@ PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
   mutant_m58_bmc1 mutant_m265_prove mutant_m212_prove mutant_m216_prove \
   mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove \
   mutant_m252_prove mutant_m253_bmc1 mutant_m256_prove mutant_m180_bmc12 \
-  mutant_m229_bmc1 mutant_m230_bmc1 mutant_m233_bmc1 mutant_m234_bmc1 mutant_m237_bmc1 mutant_m238_bmc1
+  mutant_m229_bmc1 mutant_m230_bmc1 mutant_m233_bmc1 mutant_m234_bmc1 mutant_m237_bmc1 mutant_m238_bmc1 \
+  mutant_m088_prove mutant_m196_prove mutant_m209_prove mutant_m281_prove mutant_m301_prove \
+  mutant_m111_prove mutant_m171_prove mutant_m187_prove mutant_m197_prove mutant_m198_prove \
+  mutant_m261_prove mutant_m261_ctrl_prove mutant_m273_prove
 # Known failing (undecided) proofs, listed in doc/known_issues.rst
 PROOFS_KNOWN := refresh_done_bmc324 slv_cover140 refresh_cut_bmc404 slv_walk_prove
 
@@ -86,7 +89,10 @@ PROOFS_CI := refresh_cover208 mutant_m180_bmc12 solve_cover64 conserve_order_bmc
   mutant_m58_bmc1 mutant_m265_prove mutant_m212_prove mutant_m216_prove \
   mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove \
   mutant_m252_prove mutant_m253_bmc1 mutant_m256_prove \
-  mutant_m229_bmc1 mutant_m230_bmc1 mutant_m233_bmc1 mutant_m234_bmc1 mutant_m237_bmc1 mutant_m238_bmc1
+  mutant_m229_bmc1 mutant_m230_bmc1 mutant_m233_bmc1 mutant_m234_bmc1 mutant_m237_bmc1 mutant_m238_bmc1 \
+  mutant_m088_prove mutant_m196_prove mutant_m209_prove mutant_m281_prove mutant_m301_prove \
+  mutant_m111_prove mutant_m171_prove mutant_m187_prove mutant_m197_prove mutant_m198_prove \
+  mutant_m261_prove mutant_m261_ctrl_prove mutant_m273_prove
 
 .PHONY: formal-ci
 
@@ -98,7 +104,7 @@ formal-ci:
 	$(MAKE) -j3 FORMAL_TIMEOUT=$(FORMAL_BUDGET) \
 	  $(addprefix $(BUILD)/formal/,$(addsuffix /PASS,$(PROOFS_CI)))
 
-$(BUILD)/formal/%/PASS: formal/%.sby $(wildcard formal/*_fv.sv) $(TOP_F)
+$(BUILD)/formal/%/PASS: formal/%.sby $(wildcard formal/*_fv.sv) $(TOP_F) formal/mutant_copy.py dv/mutants.tsv
 	mkdir -p $(BUILD)/formal
 	cd formal && $(if $(FORMAL_TIMEOUT),timeout -k 30 $(FORMAL_TIMEOUT) )sby -f -d $(abspath $(BUILD))/formal/$* $*.sby
 
