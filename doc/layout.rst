@@ -172,6 +172,30 @@ at the commit given. Slack and TNS are in ps, WNS first.
      - 0
      - 0
      - 2026-12-21, ``14b1382``
+   * - ``ib_dmp``
+     - 11,474
+     - 0
+     - 1,495
+     - 45.2%
+     - 338 / 0 (WC)
+     - 24 / 0 (WC)
+     - 311 / 0 (WC)
+     - 20 / 0 (WC)
+     - 0
+     - 0
+     - 2026-12-21, ``11f4c77``
+   * - ``ib_wst``
+     - 21,639
+     - 32
+     - 11,326
+     - 41.4%
+     - 297 / 0 (WC)
+     - 20 / 0 (BC)
+     - 231 / 0 (WC)
+     - 24 / 0 (BC)
+     - 0
+     - 0
+     - 2026-12-21, ``11f4c77``
 
 ``ib_axw`` took three runs. In the first (``5e61653``) the port delays were
 still counted from the clock port, every input into the register file and
@@ -183,7 +207,8 @@ met hold after clock tree synthesis, but came out of routing 1.8 ps short
 Liberty view asks for 50 ps of hold. The third added the hold margin of
 20 ps. ``ib_ctrl`` ran once and met hold without the margin. Its copy of
 the tree moved to ``f40589a`` during detailed routing, which changed only the
-margin of repair steps already behind it and the report script.
+margin of repair steps already behind it and the report script. ``ib_dmp`` closed on its second run, after the
+first was stopped in routing to free the host.
 
 Units not laid out
 ------------------
@@ -203,11 +228,11 @@ Units not laid out
        memory limit after 1 hour 43 minutes, at 70% of its second pass with
        2,419 violations left, while other builds shared the host. It needs
        a run on a host of its own.
-   * - ``ib_dmp``, ``ib_wst``, ``ib_stg``
-     - 9,403, 16,729, 54,885
-     - Queued behind ``ib_scn`` on a host shared with other builds.
-       ``ib_dmp`` was stopped in routing at the end of the session, to leave
-       the host to CI.
+   * - ``ib_stg``
+     - 54,885
+     - Started after ``ib_wst`` and stopped in synthesis, to leave the host
+       to the mutant runs. At this size it needs about two hours and most of
+       the host's memory.
    * - ``ib_trn``
      - 53,997
      - Not run for lack of time. At about 30,000 cells an hour it needs
