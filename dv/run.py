@@ -16,9 +16,11 @@ import tomllib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 LOCKS = {}
+STOP = threading.Event()
 COVERAGE = False
 RELATIVE = False
 BUILD_ONLY = False
+STOP_ON_FAIL = False
 DROP = []
 ADD = []
 EXTRA_VFLAGS = []
@@ -66,11 +68,18 @@ def run(cmd, log, cwd):
 
 def one(entry, python, build_root):
     started = time.monotonic()
+    # A worker can take the next test before the failure is seen, so a
+    # stopped run skips it here.
+    if STOP.is_set():
+        entry["seconds"] = 0
+        return entry, "SKIPPED"
     try:
         entry, verdict = attempt(entry, python, build_root)
     except OSError as error:
         verdict = f"FAIL (runner: {error})"
     entry["seconds"] = time.monotonic() - started
+    if STOP_ON_FAIL and verdict != "PASS" and not entry.get("known_issue"):
+        STOP.set()
     return entry, verdict
 
 
@@ -152,7 +161,8 @@ def main():
     parser.add_argument("--add", action="append", default=[], help="add this source file")
     parser.add_argument("--vflag", action="append", default=[], help="add this Verilator flag")
     args = parser.parse_args()
-    global COVERAGE, RELATIVE, BUILD_ONLY
+    global COVERAGE, RELATIVE, BUILD_ONLY, STOP_ON_FAIL
+    STOP_ON_FAIL = args.stop_on_fail
     COVERAGE = args.coverage
     RELATIVE = args.relative
     BUILD_ONLY = args.build_only
@@ -186,6 +196,8 @@ def main():
         jobs = [pool.submit(one, t, args.python, args.build) for t in tests]
         for job in concurrent.futures.as_completed(jobs):
             entry, verdict = job.result()
+            if verdict == "SKIPPED":
+                continue
             note = ""
             if entry.get("known_issue") and verdict != "PASS":
                 known += 1
