@@ -63,17 +63,19 @@ model-test: $(PYTHON)
 # FORMAL
 # Bounded proofs state their depth in their names; an undecided run fails.
 PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
-  sgr_hazard_bmc64 sgr_retire_bmc72 sgr_cover50 mutant_eq_bmc1 mutant_eq2_bmc1 mutant_seq_prove \
+  sgr_hazard_bmc64 sgr_retire_bmc72 sgr_cover50 \
   commit_bank_bmc32 commit_write_bmc24 commit_lock_bmc32 commit_flip_bmc32 commit_cover24 \
-  solve_retire_bmc72 solve_order_bmc72 solve_cover64 slv_gap_bmc48 refresh_cover208 mutant_m295_bmc1 \
-  mutant_m095_prove mutant_m165_bmc1 mutant_m084_bmc1 mutant_m205_prove mutant_m235_bmc1 \
+  solve_retire_bmc72 solve_order_bmc72 solve_cover64 slv_gap_bmc48 refresh_cover208 \
+  mutant_m095_prove mutant_m165_bmc1 mutant_m084_bmc1 mutant_m205_prove \
   mutant_m58_bmc1 mutant_m265_prove mutant_m212_prove mutant_m216_prove \
   mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove \
-  mutant_m252_prove mutant_m253_bmc1 mutant_m256_prove mutant_m180_bmc12 \
-  mutant_m229_bmc1 mutant_m230_bmc1 mutant_m233_bmc1 mutant_m234_bmc1 mutant_m237_bmc1 mutant_m238_bmc1 \
+  mutant_m252_prove mutant_m256_prove mutant_m180_bmc12 \
+  mutant_m230_bmc1 mutant_m233_bmc1 \
   mutant_m088_prove mutant_m196_prove mutant_m209_prove mutant_m281_prove mutant_m301_prove \
   mutant_m111_prove mutant_m171_prove mutant_m187_prove mutant_m197_prove mutant_m198_prove \
-  mutant_m261_prove mutant_m261_ctrl_prove mutant_m273_prove
+  mutant_m261_prove mutant_m261_ctrl_prove mutant_m273_prove \
+  mutant_m089_prove mutant_m090_prove mutant_m091_prove mutant_m162_prove mutant_m164_prove \
+  mutant_m283_prove mutant_m44_prove mutant_m093_prove mutant_m292_prove mutant_m213_prove
 # Known failing (undecided) proofs, listed in doc/known_issues.rst
 PROOFS_KNOWN := refresh_done_bmc324 slv_cover140 refresh_cut_bmc404 slv_walk_prove
 
@@ -84,15 +86,17 @@ FORMAL_BUDGET := 600
 PROOFS_CI := refresh_cover208 mutant_m180_bmc12 solve_cover64 conserve_order_bmc48 commit_write_bmc24 \
   commit_lock_bmc32 \
   commit_bank_bmc32 sgr_cover50 slv_gap_bmc48 commit_flip_bmc32 conserve_cover48 commit_cover24 \
-  solve_retire_bmc72 mutant_eq_bmc1 mutant_eq2_bmc1 mutant_seq_prove mutant_m295_bmc1 \
-  mutant_m095_prove mutant_m165_bmc1 mutant_m084_bmc1 mutant_m205_prove mutant_m235_bmc1 \
+  solve_retire_bmc72 \
+  mutant_m095_prove mutant_m165_bmc1 mutant_m084_bmc1 mutant_m205_prove \
   mutant_m58_bmc1 mutant_m265_prove mutant_m212_prove mutant_m216_prove \
   mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove \
-  mutant_m252_prove mutant_m253_bmc1 mutant_m256_prove \
-  mutant_m229_bmc1 mutant_m230_bmc1 mutant_m233_bmc1 mutant_m234_bmc1 mutant_m237_bmc1 mutant_m238_bmc1 \
+  mutant_m252_prove mutant_m256_prove \
+  mutant_m230_bmc1 mutant_m233_bmc1 \
   mutant_m088_prove mutant_m196_prove mutant_m209_prove mutant_m281_prove mutant_m301_prove \
   mutant_m111_prove mutant_m171_prove mutant_m187_prove mutant_m197_prove mutant_m198_prove \
-  mutant_m261_prove mutant_m261_ctrl_prove mutant_m273_prove
+  mutant_m261_prove mutant_m261_ctrl_prove mutant_m273_prove \
+  mutant_m089_prove mutant_m090_prove mutant_m091_prove mutant_m162_prove mutant_m164_prove \
+  mutant_m283_prove mutant_m44_prove mutant_m093_prove mutant_m292_prove mutant_m213_prove
 
 .PHONY: formal-ci
 
@@ -104,7 +108,7 @@ formal-ci:
 	$(MAKE) -j3 FORMAL_TIMEOUT=$(FORMAL_BUDGET) \
 	  $(addprefix $(BUILD)/formal/,$(addsuffix /PASS,$(PROOFS_CI)))
 
-$(BUILD)/formal/%/PASS: formal/%.sby $(wildcard formal/*_fv.sv) $(TOP_F) formal/mutant_copy.py dv/mutants.tsv
+$(BUILD)/formal/%/PASS: formal/%.sby $(wildcard formal/*_fv.sv) $(TOP_F) $(wildcard formal/*.py formal/*.ys formal/*.v) dv/mutants.tsv
 	mkdir -p $(BUILD)/formal
 	cd formal && $(if $(FORMAL_TIMEOUT),timeout -k 30 $(FORMAL_TIMEOUT) )sby -f -d $(abspath $(BUILD))/formal/$* $*.sby
 

@@ -346,13 +346,15 @@ def warm(rows, python, build, jobs):
 # every register becomes an input for its output and an output for its next
 # value, and a miter of the two must hold for every input and register value
 # (combinational equivalence on the registers of the same name). Undefined
-# constants are taken as zero in both versions. A fault whose
+# constants and the unused words of a mapped memory are taken as zero in both
+# versions, so they cannot differ on their own. A fault whose
 # effect rests on which states the rest of the block can reach fails this
 # check and needs a proof of its own.
 EQUIV = re.compile(r"proved by the equivalence check of (\w+)((?: (?:with|and with) [\w=]+(?: [\w=]+)*)*)")
 EQUIV_READ = """read_slang --top {top} {params} {files}
 prep -flatten -top {top}
 memory_map
+setundef -undriven -zero
 opt_clean
 async2sync
 dffunmap
