@@ -296,6 +296,9 @@ def cache_env(build):
     return env
 
 
+# Small output files, so that a mutant's change reaches few of them and the
+# cache serves the rest.
+SPLIT = ["--vflag=--output-split", "--vflag=3000", "--vflag=--output-split-cfuncs", "--vflag=3000"]
 RESULT = re.compile(r"^(PASS|FAIL(?: \([^)]*\))?)\s+(\S+)\s+(\d+) s", re.M)
 
 
@@ -306,7 +309,7 @@ def run_one(row, python, build):
         return "line gone", "", 0
     command = [python, os.path.join(copy, "dv", "run.py"), "--root", copy, "--python", python,
                "--build", os.path.join(build, row["id"]), "-j", "1", "--stop-on-fail",
-               "--in-order", "--relative"] + row["test"].split("+")
+               "--in-order", "--relative"] + SPLIT + row["test"].split("+")
     result = subprocess.run(command, capture_output=True, text=True, env=cache_env(build))
     # A row leaves only its test logs, because the copies and models of every
     # row together outgrow the disk.
@@ -337,7 +340,7 @@ def warm(rows, python, build, jobs):
     first = list(dict.fromkeys(row["test"].split("+")[0] for row in rows))
     subprocess.run([python, os.path.join(copy, "dv", "run.py"), "--root", copy, "--python", python,
                     "--build", os.path.join(build, "unchanged"), "-j", str(jobs), "--relative",
-                    "--build-only"] + first, capture_output=True, text=True, env=cache_env(build))
+                    "--build-only"] + SPLIT + first, capture_output=True, text=True, env=cache_env(build))
     shutil.rmtree(os.path.join(build, "unchanged"), ignore_errors=True)
 
 
