@@ -99,26 +99,18 @@ Targets not measured or not met
      - ``top_sweep_ci`` (28 modes, 27 changes, in CI) and six of the eight
        parts of ``make sweep`` passed. Parts 7 and 8, about 92 of the 396
        legal modes, have not been run.
-   * - Mutants (``make mutants-all``)
-     - Until this round the runner started each test's generator with the
-       venv's Python as a relative path, from the mutant's copy of the tree,
-       which holds no venv. Every row whose tests generate vectors failed
-       before its simulation and was counted as killed, in CI too. The
-       runner now passes the Python by its absolute path and counts a
-       generator or runner failure as no kill, and every row was run again.
-       Of the 300 rows, 247 are killed, 48 are proved equivalent (the
-       ``mutant_*`` proofs of ``make formal``, all in ``formal-ci``), 2 are
-       waived (M07, M191) and 3 are listed survivors whose reasons were
-       found by reading the RTL and are not proved (M261, M262, M273, under
-       Weaknesses). The rerun found 50 survivors, the four listed before
-       among them. New tests kill 13 (``bwe_reset``, ``stg_sweep``,
-       ``ctrl_scan_period``, ``sgr_stream_bottom``,
-       ``slv_scan_late_refresh``, ``slv_n16_k16``, ``ram_macro`` and
-       ``top_refresh_freeze_m8``), stronger checks in existing tests kill 3
-       (the generation check of ``tb_trn``, the abort check of
-       ``ctrl_first_clock``), existing tests added to their rows kill 6,
-       24 are proved equivalent and 3 are listed. M240 and M285 left the
-       table because their lines are gone.
+   * - Mutants (``make mutants``)
+     - Of the 306 rows, 252 are killed, 52 are proved equivalent on the
+       real RTL and 2 are waived (M191 and M262, under Weaknesses). No
+       survivor is left. Until this round 37 equivalent rows rested only on
+       checks of hand-copied lines, not of the design. Those checks are
+       gone, and every equivalent row now names the equivalence check of its
+       module against the mutated copy (13 rows) or a SymbiYosys proof on
+       the real modules (39 rows). One of the 37 (M157) turned out to be
+       killed by a test of the reduced build. Six rows that had left the table when the beam-weighting
+       engine and the array's stream were rewritten are back (M06, M13, M19,
+       M21, M25 and M44). ``doc/verification.rst`` gives the history of the
+       table.
 
 CI
 --
@@ -196,17 +188,21 @@ Weaknesses
 - Review row R11 (a boundary skipped during a dump's hold) is fixed in the
   RTL, but no top-level test runs that sequence. The decimator's unit tests
   drive control's take with the rule they were written for.
-- Three mutants survive with reasons found by reading the RTL, not proved.
-  M261 (``ib_slv_scan.sv``, the last scan direction latched in every clock
-  but the start): control loads the direction a clock before the start and
-  holds it to the end of the scan, so the two forms differ only in the clock
-  after the start, when no walk step compares it. M262 (``ib_slv_values.sv``,
-  the retire index port one chain short): Verilator then gives chain 1 the
-  index of chain 0, and both chains retire rows of the same beam or
-  direction in step, so no test run sees a difference. M273 (``ib_top.sv``,
-  lane 3's FFT valid cut): only lane 0's valid is read. The array's unit
-  tests tie the solver's data to zero, so the array rows also list solver
-  tests.
+- Two mutants are waived, the most the table allows. M191 (``ib_scn_add.sv``,
+  an extra write after reset): the pulse writes one unreset tag and sum into
+  the sum RAM, and every sum word a scan reads is first written at that
+  scan's first bin; this was found by reading ``ib_scn`` and is not proved.
+  M262 (``ib_slv_values.sv``, the retire index port one chain short):
+  Verilator keeps chain 0's entry and reads it for chain 1 as well, while
+  Yosys refuses the select past the narrowed port. The mutant is equivalent
+  in simulation only if chain 0 presents the same retire index whenever
+  chain 1 retires a forward row in the hold, which rests on the two chains
+  keeping step. That premise needs ``ib_sgr`` with ``ib_slv`` in one proof
+  and is not proved. The array's unit tests tie the solver's data to zero,
+  so the array rows also list solver tests.
+- Built with Verilator's ``-O0`` (the tests use ``-O2``), ``top_smoke_n4_k16``
+  stops at 1 us on ``a_quiet_in_reset`` of ``ib_top_chk``. This was seen
+  once while timing the mutant builds and has not been analysed.
 - The array package's ``KX_W`` leaves a spare bit: its comment gives the kx
   parts a range of 2^PF_M_W, while the proof of M233 bounds them to
   2^18 - 1.
@@ -245,10 +241,6 @@ Weaknesses
   clear ``CTRL.TRAIN_EN`` and wait for ``STATUS.TRAIN_BUSY`` to fall.
 - Scan-direction rows of the delay table are refused while a refresh or scan
   runs. Beam-set rows go to a shadow that each refresh copies at its start.
-- Mutant M42 of the array is equivalent, proved for every input value of its
-  changed line by ``formal/mutant_eq_bmc1.sby``. The line of M44, the other
-  proved one, is gone after the PE re-timing, so M44 left the table, and
-  ``mutant_eq_bmc1`` still restates its old line.
 - In the reduced build the table address layout differs from the full-size
   register map.
 - The analysis history is 1 Mbit (16 x 512 samples per lane), about twice the

@@ -453,3 +453,90 @@ The bins of ``cg_mode_change`` and ``cg_mode_cmd`` that count a change under
 traffic or a PREPARE followed by COMMIT are unhit although tests do both,
 so the sampling of those two covergroups is wrong and must be fixed before
 their figures mean anything.
+
+Mutants
+-------
+
+``dv/mutants.tsv`` holds the deliberate test bugs: one-line faults, each
+with its file, line, kind, old and new text, the tests that must catch it
+and its status. The first 30 rows were drawn with ``shuf`` across the units,
+half in control logic, and a second campaign drew one row for every 100
+lines of every RTL file. Rows are never redrawn. A row leaves the table only
+if it does not build or its line is gone, and a fault whose line was
+rewritten moves to the line that now does the same job.
+
+``make mutants`` runs the whole table, and CI runs it too. Each row is
+applied to a copy of the tree and its tests run in the listed order, the
+killing test first, until one fails. A kill is a failed check, a failed
+assertion or the testbench's cycle watchdog. A build error, a generator or
+runner failure and a wall-clock time-out are no kill and fail the run. The
+models are built with source names relative to the copy and with
+``ccache``, and the unchanged model of every first test is built before the
+rows start, so a mutant's build compiles again only the code that its
+change reaches.
+
+An equivalent row names its proof, and every proof works on the real RTL:
+
+- ``proved by the equivalence check of <module>`` is run by ``make mutants``
+  itself. Yosys elaborates and flattens the module from the tree and from
+  the mutant's copy (with the parameter sets named in the row), turns every
+  register into an input for its output and an output for its next value,
+  pairs the two versions by register name and builds a miter, which ABC
+  (``iprove``) must show can never fire. This is combinational equivalence
+  on paired registers, so a fault whose effect depends on which states the
+  rest of the block can reach fails it.
+- ``proved by formal/<name>.sby`` is a SymbiYosys proof in ``formal-ci``.
+  Some compare the real module with the mutated copy, which
+  ``formal/mutant_copy.py`` makes from the table row at run time. The others
+  prove on the real module the premises of the row's argument, for example
+  that no logic reads a register while its reset value can differ. An
+  assumption about another unit is proved as an assertion on that unit.
+
+``make mutants`` fails when an equivalent row names no proof or a proof
+that ``formal-ci`` does not run, and when more than two rows are waived.
+It prints the count of every status.
+
+History of the table
+~~~~~~~~~~~~~~~~~~~~
+
+No row was redrawn and no fault was rewritten. These rows left the table
+and came back, or changed status for a reason other than a new run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - What happened
+   * - M06, M13, M19, M21, M25
+     - Left when the beam-weighting engine was rewritten, when its share was
+       drawn again as M45 to M48. They are back with their own faults on the
+       lines that now do their jobs: the segment flag of the scan (M06), the
+       lane condition of the input ring (M13), the sign extension of the
+       finished sums to ACC_W bits (M19, whose function is gone), the
+       compaction index (M21) and the output ring offset (M25). M19 is
+       proved equivalent, the others are killed by ``bwe_clear``.
+   * - M44
+     - Left when the PE stream was rewritten. It is back on the element
+       operand of the forward sum (``element_im``) and proved equivalent.
+   * - M07, M262
+     - M07 was waived on an argument and is now proved by the equivalence
+       check. M262 was listed as a survivor and takes the freed waiver.
+   * - M261, M273
+     - Listed survivors, now proved. The argument for M261 was wrong in one
+       point: control loads the last direction at the edge that raises the
+       scan start, not a clock before it.
+   * - M157
+     - Marked equivalent because the tied-off branch is never built at
+       eight beams, but the reduced build has four beams and builds it.
+       ``top_reduced_n8_k32_m4_p2`` kills it.
+   * - M187, M283
+     - The runner applies these faults to a line near the drawn one with the
+       same text, not to the line their old argument described. Their proofs
+       now cover the line that is changed.
+   * - M173, M222
+     - Left because they do not build.
+   * - M204, M240, M285
+     - Left with their lines: the array's change flag became one continuous
+       assignment, which holds no constant for M204's fault, M240's line
+       was a field of a struct type that no module used and that was
+       deleted, and M285's flag went with the old training mark rule.
