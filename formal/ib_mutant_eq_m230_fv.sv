@@ -1,29 +1,99 @@
-// Low imaginary partial product of ib_sgr_pe_stream against the narrowed register of mutant M230.
+// Stream of a training array PE against the one bit narrower ii_low_s2_q of mutant M230.
 module ib_mutant_eq_m230_fv
   import ib_pkg::*;
   import ib_sgr_pkg::*;
 #(
-    // Widths as ib_sgr_pe_stream declares them
-    localparam int unsigned HALF = SGR_X_W / 2,
-    localparam int unsigned PART_W = SGR_X_W + HALF + 1,
-    localparam int unsigned PROD_SUM_W = 2 * SGR_X_W + 2
+    localparam int unsigned PART_W = SGR_X_W + SGR_X_W / 2 + 1
 ) (
     input logic clk,
 
-    input ib_sgr_x_t x_source,
-    input ib_u_t     u_word
+    input logic         free_rst_n,
+    input logic         clear,
+    input logic         back_phase,
+    input logic         pop_active,
+    input logic         pop_first,
+    input logic         pop_last,
+    input logic         pop_phantom,
+    input ib_sgr_x_t    pop_head,
+    input ib_sgr_dest_e pop_dest,
+    input logic         pop_result,
+    input ib_u_t        u_word,
+    input ib_pf_t       q,
+    input ib_sgr_pf_t   linv,
+    input ib_sgr_x_t    zv,
+    input ib_sgr_pf_t   y_mul_product,
+    input logic signed [SGR_X_W+PF_M_W:0] y_part_re,
+    input logic signed [SGR_X_W+PF_M_W:0] y_part_im
 );
 
-  logic signed [PART_W-1:0] ii_low_gold;
-  logic signed [PART_W-2:0] ii_low_mutant;
+  // RESET
+  // verilator lint_off PROCASSINIT
+  logic start_q = 1'b1;
+  // verilator lint_on PROCASSINIT
+  logic rst_n;
 
-  assign ii_low_gold   = x_source.im * $signed({1'b0, u_word.im[HALF-1:0]});
-  assign ii_low_mutant = x_source.im * $signed({1'b0, u_word.im[HALF-1:0]});
+  always_ff @(posedge clk) start_q <= 1'b0;
+  assign rst_n = free_rst_n && !start_q;
 
-  // The low u part is below 2^12, so the product stays within
-  // [-(2^35 - 2^23), 2^35 - 2^23) and fits 36 signed bits.
+  // DESIGN
+  /* verilator lint_off UNUSEDSIGNAL */
+  ib_sgr_dest_e out_push_dest;
+  ib_sgr_x_t out_push_data;
+  logic result_valid;
+  ib_sgr_x_t result_data;
+  logic element_valid;
+  ib_sgr_x_t element_x;
+  ib_u_t element_u;
+  logic y_mul_valid;
+  ib_sgr_pf_t y_mul_a;
+  ib_sgr_pf_t y_mul_b;
+  logic y_part_valid;
+  ib_sgr_x_t y_part_x;
+  logic [PF_M_W-1:0] y_part_m;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  ib_sgr_pe_stream u_stream (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .back_phase(back_phase),
+      .pop_active(pop_active),
+      .pop_first(pop_first),
+      .pop_last(pop_last),
+      .pop_phantom(pop_phantom),
+      .pop_head(pop_head),
+      .pop_dest(pop_dest),
+      .pop_result(pop_result),
+      .u_word(u_word),
+      .q(q),
+      .linv(linv),
+      .zv(zv),
+      .out_push_dest(out_push_dest),
+      .out_push_data(out_push_data),
+      .result_valid(result_valid),
+      .result_data(result_data),
+      .element_valid(element_valid),
+      .element_x(element_x),
+      .element_u(element_u),
+      .y_mul_valid(y_mul_valid),
+      .y_mul_a(y_mul_a),
+      .y_mul_b(y_mul_b),
+      .y_mul_product(y_mul_product),
+      .y_part_valid(y_part_valid),
+      .y_part_x(y_part_x),
+      .y_part_m(y_part_m),
+      .y_part_re(y_part_re),
+      .y_part_im(y_part_im)
+  );
+
+  // READ OF ii_low_s2_q
+  // The register is read only by the real sum, which is taken while
+  // product_s2_q is set. The mutant keeps the low 36 bits, and both sign
+  // extend to the same sum while the top two bits agree.
   always_comb begin
-    a_m230_equal : assert (PROD_SUM_W'(ii_low_gold) == PROD_SUM_W'(ii_low_mutant));
+    if (u_stream.product_s2_q) begin
+      a_m230_sign : assert (u_stream.ii_low_s2_q[PART_W-1] == u_stream.ii_low_s2_q[PART_W-2]);
+    end
   end
 
 endmodule

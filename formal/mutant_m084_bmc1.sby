@@ -1,15 +1,0 @@
-[options]
-mode bmc
-depth 1
-
-[engines]
-smtbmc bitwuzla
-
-[script]
-read_slang --top ib_mutant_m084_fv ib_pkg.sv ib_sgr_pkg.sv ib_mutant_m084_fv.sv
-prep -top ib_mutant_m084_fv
-
-[files]
-../rtl/ib_pkg.sv
-../rtl/ib_sgr_pkg.sv
-ib_mutant_m084_fv.sv

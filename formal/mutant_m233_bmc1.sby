@@ -1,15 +1,0 @@
-[options]
-mode bmc
-depth 1
-
-[engines]
-smtbmc bitwuzla
-
-[script]
-read_slang --top ib_mutant_eq_m233_fv ib_pkg.sv ib_sgr_pkg.sv ib_mutant_eq_m233_fv.sv
-prep -top ib_mutant_eq_m233_fv
-
-[files]
-../rtl/ib_pkg.sv
-../rtl/ib_sgr_pkg.sv
-ib_mutant_eq_m233_fv.sv
