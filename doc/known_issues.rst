@@ -200,6 +200,12 @@ Weaknesses
   keeping step. That premise needs ``ib_sgr`` with ``ib_slv`` in one proof
   and is not proved. The array's unit tests tie the solver's data to zero,
   so the array rows also list solver tests.
+- Two mutant proofs rest on an assumption or a build. The proof of M233
+  assumes that a PE's phase changes only while the PE holds no visit, pop
+  or update read, which is the array's rule but is not proved on
+  ``ib_sgr``. The proofs of M58 cover the full-size build only, not the
+  reduced one. The equivalence check of ``make mutants`` pairs registers by
+  name and takes undefined values as zero in both versions.
 - Built with Verilator's ``-O0`` (the tests use ``-O2``), ``top_smoke_n4_k16``
   stops at 1 us on ``a_quiet_in_reset`` of ``ib_top_chk``. This was seen
   once while timing the mutant builds and has not been analysed.
