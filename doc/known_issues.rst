@@ -110,7 +110,10 @@ Targets not measured or not met
        killed by a test of the reduced build. Six rows that had left the table when the beam-weighting
        engine and the array's stream were rewritten are back (M06, M13, M19,
        M21, M25 and M44). ``doc/verification.rst`` gives the history of the
-       table.
+       table. CI runs 298 of the rows. The other eight each rebuild the
+       whole top-level model and run under ``make mutants-all`` only, where
+       the whole table took 26 minutes on the 8-core host, so CI does not
+       yet run the whole table.
 
 CI
 --
