@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test regress sweep elab model-test study study-sgr study-slv study-loop mutants mutants-all formal formal-known coverage clean
+.PHONY: all ci venv lint test regress sweep elab model-test study study-sgr study-slv study-loop mutants formal formal-known coverage clean
 
 all: ci
 
@@ -41,16 +41,9 @@ sweep: $(PYTHON)
 coverage: test
 	$(PYTHON) dv/coverage.py $(BUILD)/tests
 
-# Every row of the table but MUTANTS_OUTSIDE_CI; the equivalent rows are
-# settled by the equivalence check or by their proofs in formal-ci. The rows
-# left out change ib_top or a file that every unit reads, so each one rebuilds
-# the whole top-level model (about 5 minutes of 8 cores), and together they
-# would take CI past its 45 minutes.
-MUTANTS_OUTSIDE_CI := M176 M177 M271 M274 M275 M276 M278 M279
+# Every row of the table; the equivalent rows are settled by the equivalence
+# check or by their proofs in formal-ci.
 mutants: $(PYTHON)
-	$(PYTHON) dv/mutants.py run --python $(PYTHON) --build $(BUILD)/mutants --skip "$(MUTANTS_OUTSIDE_CI)"
-
-mutants-all: $(PYTHON)
 	$(PYTHON) dv/mutants.py run --python $(PYTHON) --build $(BUILD)/mutants
 
 study: $(PYTHON)

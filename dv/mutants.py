@@ -475,8 +475,6 @@ def run_table(args):
     if args.ids:
         rows = [r for r in rows if r["id"] in args.ids.split(",")]
         checks = [r for r in checks if r["id"] in args.ids.split(",")]
-    outside = [r for r in rows if r["id"] in args.skip.split()]
-    rows = [r for r in rows if r not in outside]
     # Top-level models take longest, so their rows start first.
     rows.sort(key=lambda r: not r["test"].startswith("top_"))
     if not rows and not checks:
@@ -530,9 +528,6 @@ def run_table(args):
                 equivalent += 1
     whole = not args.ids
     print(f"table: {len(table)} rows, {len(rows)} run")
-    if outside:
-        print(f"not run here, left to make mutants-all: {len(outside)} "
-              f"({' '.join(r['id'] for r in outside)})")
     print(f"killed: {counts['killed']}")
     print(f"survived: {counts['survived']}")
     print(f"listed survivors (known issues): {counts['listed']}")
@@ -558,7 +553,6 @@ def main():
     sub.add_parser("draw-campaign")
     running = sub.add_parser("run")
     running.add_argument("--ids", help="only these comma-separated ids")
-    running.add_argument("--skip", default="", help="leave out these space-separated ids")
     running.add_argument("--python", default=sys.executable)
     running.add_argument("--build", default=os.path.join(ROOT, "build", "mutants"))
     running.add_argument("-j", type=int, default=os.cpu_count() or 2)
