@@ -110,21 +110,19 @@ Targets not measured or not met
        killed by a test of the reduced build. Six rows that had left the table when the beam-weighting
        engine and the array's stream were rewritten are back (M06, M13, M19,
        M21, M25 and M44). ``doc/verification.rst`` gives the history of the
-       table. CI runs 298 of the rows. The other eight each rebuild the
-       whole top-level model and run under ``make mutants-all`` only, where
-       the whole table took 26 minutes on the 8-core host, so CI does not
-       yet run the whole table.
+       table. CI runs the whole table.
 
 CI
 --
 
 ``.ci/run`` runs lint, the tests on the coverage build, the coverage gate,
-the model tests, elaboration, the CI share of the mutants and, beside them,
-the proofs of ``make formal-ci``. On a clean clone of ``d9f5bdb`` with an
-empty HOME it passed in 22 minutes 48 seconds on the 8-core build host,
-within the 45 minutes it must keep (241 tests, 270 model tests, 57 mutants
-killed, 40 proofs, the longest ``refresh_cover208`` at 7 minutes 13
-seconds). A proof joins ``formal-ci`` when it finishes within 10 minutes on
+the model tests, elaboration, the whole mutant table and, beside them, the
+proofs of ``make formal-ci``. On a clean clone of ``bd79052`` with an empty
+HOME it passed in 27 minutes 3 seconds on the 8-core build host, within the
+45 minutes it must keep (241 tests, 270 model tests, 252 mutants killed and
+13 proved by the equivalence check, 54 proofs, the longest
+``refresh_cover208`` at 3 minutes 45 seconds). The mutants took about 18 of
+those minutes. A proof joins ``formal-ci`` when it finishes within 10 minutes on
 a loaded host. These stay under ``make formal`` only:
 
 .. list-table::

@@ -465,12 +465,7 @@ lines of every RTL file. Rows are never redrawn. A row leaves the table only
 if it does not build or its line is gone, and a fault whose line was
 rewritten moves to the line that now does the same job.
 
-``make mutants-all`` runs the whole table. ``make mutants``, which CI runs,
-leaves out the eight rows of ``MUTANTS_OUTSIDE_CI`` in the Makefile (M176,
-M177, M271, M274 to M276, M278 and M279). Each of them changes ``ib_top`` or
-a file that every unit reads, so its build compiles the whole top-level
-model again, about 5 minutes of the 8-core host, and with them the mutants
-alone took 26 minutes, too long beside the rest of CI. Each row is
+``make mutants`` runs the whole table, and CI runs it too. Each row is
 applied to a copy of the tree and its tests run in the listed order, the
 killing test first, until one fails. A kill is a failed check, a failed
 assertion or the testbench's cycle watchdog. A build error, a generator or
