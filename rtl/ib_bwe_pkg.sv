@@ -3,8 +3,8 @@ package ib_bwe_pkg;
   import ib_pkg::*;
 
   // BUFFER SIZES
-  // A mode change can leave about 170 corner-turn beats waiting for the ring.
-  localparam int unsigned IN_DEPTH = 256;
+  // A chain of mode changes can leave up to 496 corner-turn beats waiting.
+  localparam int unsigned IN_DEPTH = 512;
   localparam int unsigned IN_AW = $clog2(IN_DEPTH);
   localparam int unsigned RING = 2 * MACS;  // samples in flat (bin, element) order
   localparam int unsigned RING_AW = $clog2(RING);

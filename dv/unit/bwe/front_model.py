@@ -1,6 +1,7 @@
 """Cycle model of the beam-weighting engine's input queue, sample ring and issue."""
 
 import argparse
+import random
 import sys
 from functools import lru_cache
 from multiprocessing import Pool
@@ -8,7 +9,12 @@ from multiprocessing import Pool
 MACS = 32
 RING = 64
 PACE_AHEAD = 1
-LATE = 192  # corner-turn delay of a new mode's first frame
+
+# Front-end latencies of the unit notes, in clocks
+AFB_START = 13  # last column of a frame to its analysis block
+FFT_FIRST = 103  # plus K/2, first FFT input beat to first output beat
+CTN_FIRST = 5  # plus (S - 1) K/2, first corner-turn write to first read
+SCALE = 32  # engine work K N M / 32 is kept in 1/32 clocks
 
 
 def legal_modes():
@@ -118,18 +124,6 @@ class Engine:
         self.peak = max(self.peak, len(self.queue) - self.taken + (self.head is not None))
 
 
-def burst_starts(mode, frames, late, after):
-    """Frame j is ready at after - late + j T and leaves once the one before has gone."""
-    n, k_log2, _, period = mode
-    length = len(frame_beats(mode))
-    starts = []
-    free = after
-    for frame in range(frames):
-        starts.append(max(after - late + (frame * period << (k_log2 - 1)), free))
-        free = starts[-1] + length
-    return starts
-
-
 def run(early, schedule):
     engine = Engine(early)
     stream = []
@@ -142,31 +136,139 @@ def run(early, schedule):
     return engine.peak
 
 
+# FRAME TIMES
+def sizes(mode):
+    """K, S, corner-turn beats, input clocks and engine work of one frame, in 1/SCALE clocks."""
+    n, k_log2, m, p = mode
+    k = 1 << k_log2
+    slots = (n + 3) // 4
+    beats = slots * k // 2
+    return k, slots, beats * SCALE, p * k // 2 * SCALE, max(beats * SCALE, k * n * m)
+
+
+def nominal(mode):
+    """Last corner-turn read of a frame that waited nowhere, after its last input column."""
+    k, slots, beats, _, _ = sizes(mode)
+    return (AFB_START + FFT_FIRST + k // 2 + CTN_FIRST + (slots - 1) * k // 2) * SCALE + beats
+
+
+FLOORS = tuple(SCALE * value for value in (AFB_START + 8, AFB_START + FFT_FIRST + 16, AFB_START + FFT_FIRST + 21,
+                                           AFB_START + FFT_FIRST + 21))
+
+
+def frame_step(free, mode):
+    """Free times of the analysis bank, FFT, corner-turn read and engine after one frame at full
+    rate, relative to its last input column. Each unit serves frames in order and takes S K/2
+    clocks a frame; the engine takes max(S K/2, K N M / 32). A free time below its floor can never
+    delay a later frame, so it is raised to the floor and equal states compare equal."""
+    k, slots, beats, period, work = sizes(mode)
+    afb_free, fft_free, ctn_free, eng_free = (value - period for value in free)
+    afb = max(AFB_START * SCALE, afb_free)
+    fft = max(afb + (FFT_FIRST + k // 2) * SCALE, fft_free)
+    ctn = max(fft + (CTN_FIRST + (slots - 1) * k // 2) * SCALE, ctn_free)
+    eng = max(ctn, eng_free)
+    times = (afb + beats, fft + beats, ctn + beats, eng + work)
+    return tuple(max(value, floor) for value, floor in zip(times, FLOORS)), ctn
+
+
+def schedule_of(segments):
+    """Corner-turn read start and mode of every frame, in clocks, for (mode, frames) segments."""
+    free = FLOORS
+    clock = 0
+    schedule = []
+    for mode, count in segments:
+        for _ in range(count):
+            clock += sizes(mode)[3] // SCALE
+            free, ctn = frame_step(free, mode)
+            schedule.append((clock + ctn // SCALE, mode))
+    first = schedule[0][0]
+    return [(start - first, mode) for start, mode in schedule]
+
+
+def fluid_peak(segments):
+    """Most beats waiting when the engine takes each frame's beats at an even rate."""
+    backlog = []
+    peak = 0.0
+    engine_free = 0
+    for start, mode in schedule_of(segments):
+        _, _, beats, _, work = sizes(mode)
+        beats //= SCALE
+        work /= SCALE
+        begin = max(start, engine_free)
+        engine_free = begin + work
+        backlog.append((begin, beats, work))
+        end = start + beats
+        backlog = [item for item in backlog if item[0] + item[2] > end]
+        waiting = sum(beats_of - min(beats_of, max(0.0, (end - begin_of) * beats_of / work_of))
+                      for begin_of, beats_of, work_of in backlog)
+        peak = max(peak, waiting)
+    return peak
+
+
+def lateness_bound():
+    """Largest engine lateness over every sequence of legal modes, any mode after any frame.
+
+    The beats waiting at the end of a frame's read are at most the clocks of engine work left,
+    because the engine takes at most one beat a clock, and those clocks are at most the engine's
+    lateness behind the frame's nominal read end. Lateness only grows with the free times, so a
+    state that another state of the same mode matches or exceeds everywhere is dropped."""
+    modes = legal_modes()
+    fronts = {}
+    work = []
+    worst = (0, None)
+
+    def add(mode, state):
+        kept = fronts.setdefault(mode, [])
+        if any(all(a >= b for a, b in zip(other, state)) for other in kept):
+            return
+        kept[:] = [other for other in kept if not all(a >= b for a, b in zip(state, other))]
+        kept.append(state)
+        work.append((mode, state))
+
+    for mode in modes:
+        state = FLOORS
+        for _ in range(4):
+            state, _ = frame_step(state, mode)
+        add(mode, state)
+    while work:
+        mode, state = work.pop()
+        if state not in fronts[mode]:
+            continue
+        for new in modes:
+            following, _ = frame_step(state, new)
+            late = following[3] - nominal(new)
+            if late > worst[0]:
+                worst = (late, (mode, new))
+            add(new, following)
+    return worst[0] / SCALE, worst[1], sum(len(kept) for kept in fronts.values())
+
+
+def random_chain(seed):
+    rng = random.Random(seed)
+    modes = legal_modes()
+    large = [mode for mode in modes if mode[1] >= 6]
+    full = [mode for mode in modes if 2 * mode[0] * mode[2] == 32 * mode[3]]
+    segments = [(rng.choice(rng.choice((modes, large, full))), rng.randint(16, 60))
+                for _ in range(rng.randint(2, 8))]
+    return fluid_peak(segments), seed
+
+
+def chain_of(seed):
+    rng = random.Random(seed)
+    modes = legal_modes()
+    large = [mode for mode in modes if mode[1] >= 6]
+    full = [mode for mode in modes if 2 * mode[0] * mode[2] == 32 * mode[3]]
+    return [(rng.choice(rng.choice((modes, large, full))), rng.randint(16, 60))
+            for _ in range(rng.randint(2, 8))]
+
+
 def steady(mode, early, frames=6):
-    return run(early, [(s, mode) for s in burst_starts(mode, frames, 0, 0)])
-
-
-def chain(modes, early, old_frames=3):
-    schedule = [(s, modes[0]) for s in burst_starts(modes[0], old_frames, 0, 0)]
-    for new in modes[1:]:
-        after = schedule[-1][0] + len(frame_beats(schedule[-1][1]))
-        period = new[3] << (new[1] - 1)
-
-        # Back-to-back frames win back period - length clocks each, so run
-        # until the new mode is on time again and then three frames more.
-        gain = period - len(frame_beats(new))
-        new_frames = 3 + -(-LATE // (gain if gain else period))
-        schedule += [(s, new) for s in burst_starts(new, new_frames, LATE, after)]
-    return run(early, schedule)
-
-
-def change(old, new, early):
-    return chain((old, new), early)
+    return run(early, schedule_of([(mode, frames)]))
 
 
 def change_row(args):
     old, new, early = args
-    return change(old, new, early), old, new
+    return run(early, schedule_of([(old, 4), (new, 60)])), old, new
 
 
 def main():
@@ -174,18 +276,34 @@ def main():
     parser.add_argument("--old-rule", action="store_true",
                         help="count ring room from the word that waits")
     parser.add_argument("--changes", action="store_true", help="every pair of legal modes")
-    parser.add_argument("--chain", nargs="+", type=int, metavar="NKMP",
-                        help="modes in turn, each as N K_LOG2 M P")
+    parser.add_argument("--chain", nargs="+", type=int, metavar="NKMPF",
+                        help="modes in turn, each as N K_LOG2 M P FRAMES")
+    parser.add_argument("--bound", action="store_true", help="lateness bound over every mode sequence")
+    parser.add_argument("--search", type=int, default=0, metavar="COUNT",
+                        help="random chains of 2 to 8 modes, 16 to 60 frames each")
     parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
+    early = not args.old_rule
     if args.chain:
-        if len(args.chain) % 4:
-            parser.error("--chain takes four numbers per mode")
-        modes = [tuple(args.chain[i:i + 4]) for i in range(0, len(args.chain), 4)]
-        print(f"modes {modes}: fill {chain(modes, not args.old_rule)} beats")
+        if len(args.chain) % 5:
+            parser.error("--chain takes five numbers per mode")
+        segments = [(tuple(args.chain[i:i + 4]), args.chain[i + 4]) for i in range(0, len(args.chain), 5)]
+        print(f"chain {segments}: fill {run(early, schedule_of(segments))} beats, "
+              f"even-rate fill {fluid_peak(segments):.1f}")
+        return 0
+    if args.bound:
+        late, pair, states = lateness_bound()
+        print(f"lateness bound {late:.1f} clocks, reached changing from {pair[0]} to {pair[1]} "
+              f"({states} states)")
+        return 0
+    if args.search:
+        with Pool(args.jobs) as pool:
+            found = sorted(pool.imap_unordered(random_chain, range(args.search), chunksize=64), reverse=True)
+        for fluid, seed in found[:5]:
+            segments = chain_of(seed)
+            print(f"even-rate fill {fluid:.1f}, fill {run(early, schedule_of(segments))} beats: {segments}")
         return 0
     modes = legal_modes()
-    early = not args.old_rule
     worst = max((steady(mode, early), mode) for mode in modes)
     print(f"steady state: {len(modes)} modes, worst fill {worst[0]} beats at {worst[1]}")
     if args.changes:

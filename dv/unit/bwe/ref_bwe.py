@@ -5,6 +5,8 @@ import os
 
 import numpy as np
 
+import front_model
+
 DP_W = 20
 WGT_W = 16
 SHIFT = 14
@@ -60,6 +62,9 @@ CASES = {
     "change_burst_worst": [
         (2, 4, 1, None, 1), (16, 5, 8, None, 3, 0), (16, 5, 5, None, 15, 192),
     ],
+    # the worst chain that the front model's search finds, with every frame sent
+    # when the frame-level front-end times put it on the corner turn's output
+    "change_chain_worst": [(16, 7, 2, None, 24), (4, 5, 8, None, 40), (4, 5, 4, None, 60)],
     # wide arrays
     "wide": [
         (8, 6, 1, None, 2), (16, 4, 5, None, 2), (8, 5, 4, None, 2), (16, 5, 8, None, 2),
@@ -67,6 +72,9 @@ CASES = {
         (8, 7, 4, None, 2), (16, 5, 5, None, 2),
     ],
 }
+
+
+CHAINS = ("change_chain_worst",)
 
 
 def smallest_period(n_elem, m_beams):
@@ -119,6 +127,10 @@ def main():
     first_mask = pending_mask if args.store else 0
     gen = 1
     index = -1
+    chain_starts = []
+    if args.case in CHAINS:
+        segments = [((n, k, m, smallest_period(n, m)), frames) for n, k, m, _, frames in CASES[args.case]]
+        chain_starts = [start for start, _ in front_model.schedule_of(segments)]
     for entry in CASES[args.case]:
         if entry[0] in ("clear", "reset"):
             # a partial frame of the mode in use, cut by a soft or hard reset
@@ -195,6 +207,11 @@ def main():
                     starts.append(starts[-1] + length)
                 style = 1
                 idle_total = starts[frame + 1] - starts[frame] - length
+            if chain_starts:
+                length = half * slots
+                start = chain_starts.pop(0)
+                style = 1
+                idle_total = (chain_starts[0] if chain_starts else start + length) - start - length
             if style == 0:
                 idles = [period - slots if (p > 0 and c == 0) else 0
                          for p in range(half) for c in range(slots)]
