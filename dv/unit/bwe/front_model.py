@@ -243,23 +243,19 @@ def lateness_bound():
     return worst[0] / SCALE, worst[1], sum(len(kept) for kept in fronts.values())
 
 
-def random_chain(seed):
-    rng = random.Random(seed)
-    modes = legal_modes()
-    large = [mode for mode in modes if mode[1] >= 6]
-    full = [mode for mode in modes if 2 * mode[0] * mode[2] == 32 * mode[3]]
-    segments = [(rng.choice(rng.choice((modes, large, full))), rng.randint(16, 60))
-                for _ in range(rng.randint(2, 8))]
-    return fluid_peak(segments), seed
-
-
 def chain_of(seed):
+    """Random chain of 2 to 8 modes, 16 to 60 frames each, drawn from every mode, the modes
+    with K >= 64 and the modes whose words fill every clock."""
     rng = random.Random(seed)
     modes = legal_modes()
     large = [mode for mode in modes if mode[1] >= 6]
     full = [mode for mode in modes if 2 * mode[0] * mode[2] == 32 * mode[3]]
     return [(rng.choice(rng.choice((modes, large, full))), rng.randint(16, 60))
             for _ in range(rng.randint(2, 8))]
+
+
+def random_chain(seed):
+    return fluid_peak(chain_of(seed)), seed
 
 
 def steady(mode, early, frames=6):
@@ -280,7 +276,7 @@ def main():
                         help="modes in turn, each as N K_LOG2 M P FRAMES")
     parser.add_argument("--bound", action="store_true", help="lateness bound over every mode sequence")
     parser.add_argument("--search", type=int, default=0, metavar="COUNT",
-                        help="random chains of 2 to 8 modes, 16 to 60 frames each")
+                        help="fill of COUNT random chains, the worst five also in the cycle model")
     parser.add_argument("--jobs", type=int, default=1)
     args = parser.parse_args()
     early = not args.old_rule
