@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test regress sweep elab model-test study study-sgr study-slv study-loop mutants formal formal-known coverage clean
+.PHONY: all ci venv lint test regress sweep queue-bound elab model-test study study-sgr study-slv study-loop mutants formal formal-known coverage clean
 
 all: ci
 
@@ -37,6 +37,13 @@ regress: $(PYTHON)
 # Every legal mode at full rate apart from the slice in top_sweep_ci
 sweep: $(PYTHON)
 	$(PYTHON) dv/top/sweep.py run --python $(PYTHON) --build $(BUILD)/sweep -j 2
+
+# Engine input queue: steady fill, every pair, the bound over every mode
+# sequence and a search of random chains, about 8 minutes
+queue-bound:
+	/usr/bin/python3 dv/unit/bwe/front_model.py --changes --jobs 4
+	/usr/bin/python3 dv/unit/bwe/front_model.py --bound
+	/usr/bin/python3 dv/unit/bwe/front_model.py --search 60000 --jobs 4
 
 coverage: test
 	$(PYTHON) dv/coverage.py $(BUILD)/tests

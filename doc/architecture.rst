@@ -211,13 +211,14 @@ These figures come from each unit's own test runs (``make test``).
        m + 15 to the first sample of block m, plus up to 840 after a mode change
        at P = 1.
    * - Beam weighting
-     - Queue of 256 corner-turn beats in 12 macros; sample ring of 64 in 32
+     - Queue of 512 corner-turn beats in 24 macros; sample ring of 64 in 32
        banks and output ring of 64 in 16 banks, in flops
      - An output beat leaves about 19 clocks after the last beat of the last
        pair its words need (18 to 25 measured). Issue waits while the issued
        words are more than one pair ahead of the output, which sends one pair
-       a clock, so the output ring holds at most 47 entries. The queue bound
-       and the ring rule are given below the table.
+       a clock, so the output ring holds at most 47 entries. After mode
+       changes the engine can fall up to 496 clocks behind the corner turn.
+       The queue bound and the ring rule are given below the table.
    * - Weight store
      - 2 banks of 4,096 weights read a 32-weight word a clock
      - Table access acks 4 clocks after it is first seen; a beam stays locked
@@ -294,50 +295,84 @@ clears the same modes, but costs 64 more samples of flops, a four-way read
 select per bank and a deeper frame queue in each of the four instances. The
 rule chosen costs a 337-bit register that holds each taken beat for a clock.
 
-The queue holds 256 beats. A frame leaves the corner turn as a burst of S K/2
+The queue holds 512 beats. A frame leaves the corner turn as a burst of S K/2
 beats at one beat a clock, and the engine needs max(S, 2NM/32) clocks a pair,
 so a frame of a mode with P > S leaves a backlog that drains before the next
-frame. After a mode change the corner turn can hold back the first frames of
-the new mode by up to 192 clocks and then send them back to back until they
-are on time again. Each such frame wins back T - S K/2 clocks (T = P K/2), so
-at N = 16, K = 32, P = 5 it takes twelve frames. In a mode whose words fill
-every clock (2NM = 32P) the engine never makes up that delay, so the backlog
-stays until the mode ends. The sizes are:
+frame. A mode change leaves a longer one. The analysis bank, the FFT and the
+corner turn each spend S K/2 clocks on a frame after its last column has
+arrived, so after a large frame the small frames of a new mode reach the engine
+late, and then back to back while the units ahead of it catch up. In a mode
+whose words fill every clock (2NM = 32P) the engine never wins that delay
+back. It stays in the queue until the mode ends, and a later mode with more
+beats per clock holds the same delay as more beats.
+
+The delay does not add up from change to change. In a legal mode every unit
+spends at most a frame's own input time on it: S K/2 <= P K/2 for the analysis
+bank, the FFT and the corner turn, and max(S K/2, K N M / 32) <= P K/2 for the
+engine. The finish time of a unit that serves frames in order is a maximum over
+earlier frames of their arrival plus the work queued since, so the lateness of
+a frame behind its own input is at most the largest work of one earlier frame
+minus the input time since then, and every later frame can only reduce it.
+
+We bound the queue with the frame-level part of the front model
+(``dv/unit/bwe/front_model.py``). It runs every frame through the four units
+with the latencies of the unit notes above (an analysis block 13 clocks after
+the last column, the first FFT output 103 + K/2 clocks after the first input,
+the first corner-turn read 5 + (S - 1) K/2 clocks after the first write) and
+their in-order service times. Because the engine takes at most one beat a
+clock, the beats waiting at the end of a frame's read are at most the clocks of
+engine work left, and those are at most the engine's lateness behind the end
+of the read of a frame that waited nowhere. ``--bound`` finds the largest such
+lateness over every sequence of legal modes at their smallest P, with a change
+allowed after any frame. It searches the free times of the four units per mode
+and drops a state that another state of the same mode matches or exceeds,
+which is safe because the lateness can only grow with them. ``make
+queue-bound`` gives these figures:
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Most beats waiting
-     - Worst mode
-   * - Steady state, every legal mode at its smallest P
+     - Modes (N, K, M, P)
+   * - Steady state, every legal mode at its smallest P (cycle model)
      - 29
-     - N = 16, K = 32, M = 8, P = 8
-   * - Every ordered pair of legal modes at their smallest P, the new mode's
-       first frame 192 clocks late and right behind the old mode's last frame,
-       run until the new mode is on time and three frames more
-     - 217
-     - N = 16, K = 32, M = 8, P = 8 changing to N = 16, K = 32, M = 5, P = 5
+     - (16, 32, 8, 8)
+   * - Bound over every sequence of legal modes (``--bound``)
+     - 496
+     - reached changing from (16, 128, 2, 4) to (2, 16, 1, 1)
+   * - Worst pair, every ordered pair for 60 frames (cycle model,
+       ``--changes``)
+     - 358
+     - (16, 128, 2, 4) to (16, 16, 5, 5)
+   * - Worst of 60,000 random chains of 2 to 8 modes, 16 to 60 frames each
+       (``--search 60000``, the five with the most even-rate fill also run in
+       the cycle model)
+     - 476
+     - (16, 128, 2, 4) for 24 frames, (4, 32, 8, 2) for 40, (4, 32, 4, 1)
 
-The counts include the beat at the head and come from the cycle model
-``dv/unit/bwe/front_model.py`` (run by hand with ``--changes --jobs 2`` for the
-pairs, about 15 minutes, not part of a make target). The queue keeps 39 beats
-to spare, so it stays at 256. ``bwe_change_burst_worst`` (``make test``)
-replays the worst pair on the RTL and measures 216 beats in the queue RAM
-against the bound of 217. ``bwe_change_burst`` replays the change to M = 7,
-P = 7 (172 in the model, 171 in the queue RAM).
+The bound is not reached by the pair that gives it, because there the corner
+turn is as late as the engine. The worst chain moves the delay into the queue
+in a mode of half a beat a clock and then fills every clock with beats. The
+cycle model includes the head beat and the ring rule, and its fill stayed at or
+below the even-rate fill of the frame model in every chain compared. The queue
+keeps 16 beats to spare over the bound. Note that the bound rests on the unit
+latencies above: an analysis block, FFT or corner-turn read that started later
+than stated for any other reason would add to it.
 
-The bound covers one change from a mode in steady state. A second change
-during a mode that fills every clock lands on the backlog that mode kept. The
-same model (``--chain``) gives 377 beats for N = 16, K = 32, M = 8, P = 8
-changing to N = 16, K = 32, M = 5, P = 5 and then to N = 16, K = 16, M = 5,
-P = 5. The queue cannot hold that, and no rule in control spaces such changes
-apart. Whether the corner turn can hold back a second
-change by the full 192 clocks behind such a backlog has not been worked out.
+``bwe_change_chain_worst`` (``make test``) replays the worst chain on the RTL,
+each frame sent when the frame model puts it on the corner turn's output, and
+measures 475 beats in the queue RAM against the model's 476. The 256-beat
+queue of the earlier RTL fails it. ``bwe_change_burst`` and
+``bwe_change_burst_worst`` keep the earlier pair schedules, in which the new
+mode's first frame comes 192 clocks late right behind the old one (172 and
+217 in the model, 171 and 216 measured). That construction missed the delay
+of the analysis bank and the FFT.
 
-At the top level the same chains stay far below both figures. The top
-testbench prints the queue's peak fill (``ENGINE QUEUE PEAK``) at the end of
-every run:
+At the top level the testbench prints the queue's peak fill (``ENGINE QUEUE
+PEAK``) at the end of every run. The host pauses the source while it prepares
+and commits each change, which drains part of the delay, so the chains stay
+below the model:
 
 .. list-table::
    :header-rows: 1
@@ -345,6 +380,14 @@ every run:
    * - Test
      - Modes (N, K, M, P)
      - Peak
+   * - ``top_change_big_small``
+     - (16, 128, 2, 4), (16, 16, 5, 5), the worst pair; overflowed the
+       256-beat queue
+     - 339
+   * - ``top_change_chain_worst``
+     - the worst chain; the pauses at the last PREPARE and COMMIT drain
+       the delay that the second mode kept
+     - 221
    * - ``top_change_chain``
      - (16, 32, 8, 8), (16, 32, 5, 5), (16, 16, 5, 5), 30 frames each
      - 51
@@ -361,9 +404,6 @@ every run:
    * - ``top_sweep_ci``
      - 28 modes, every M = 1 mode with N = 11 (K >= 64) or N = 13 to 15
      - 95
-
-These runs show no overflow, but they bound nothing. The chained case stays
-open until the corner turn's delay behind a backlog is bounded.
 
 The training buffers store a calibration beat as one word in the sample RAM
 of the pair's parity, because bins p and p + K/2 have the same parity. A frame

@@ -15,6 +15,8 @@ a latched refresh, and the rule for when the state store sweeps after a mode
 change. We worked cases through the specification and recomputed the queue
 bound with a small cycle model of the stated ring rule, which gives the
 specification's 172 beats for its listed pair. That round added R7 to R14.
+R15 was found later by a top-level run of a mode pair that the queue bound's
+construction did not cover.
 
 .. list-table::
    :header-rows: 1
@@ -329,3 +331,19 @@ specification's 172 beats for its listed pair. That round added R7 to R14.
        retire. Until that frame arrives a job waits, so a scan started after a
        soft reset with no input waits for input.
      - ``trn_change_gen`` (soft reset case), ``top_rand_101``
+   * - R15
+     - N = 16, K = 128, M = 2, P = 4 changing to N = 16, K = 16, M = 5,
+       P = 5 under full-rate traffic. The analysis bank, the FFT and the corner
+       turn each spend 256 clocks on the last K = 128 frame, so the first
+       K = 16 frames reach the engine about 440 clocks late. The new mode's
+       words fill every clock, so the delay stays in the queue as about 350
+       beats, and the 256-beat queue overflows (``a_in_room``). The bound of
+       R7 took the new frame as 192 clocks late behind the old one. A chain
+       that ends in a mode of one beat a clock holds the delay as more beats.
+     - high
+     - The queue holds 512 beats. The front model now times every frame
+       through the four units from the unit latencies, and its bound over
+       every sequence of legal modes is 496 beats (architecture, Unit notes).
+     - ``top_change_big_small`` (the pair at the top level, 339 beats),
+       ``bwe_change_chain_worst`` (the worst chain found on the engine, 475
+       beats against the model's 476)

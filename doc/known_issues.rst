@@ -95,10 +95,6 @@ Targets not measured or not met
    * - Whole-block synthesis
      - Not run. The block is about 5 million cells and 590 macros, too large
        for one run here, so ``make synth`` works unit by unit.
-   * - Mode sweep (``make sweep``)
-     - ``top_sweep_ci`` (28 modes, 27 changes, in CI) and six of the eight
-       parts of ``make sweep`` passed. Parts 7 and 8, about 92 of the 396
-       legal modes, have not been run.
    * - Mutants (``make mutants``)
      - Of the 306 rows, 252 are killed, 52 are proved equivalent on the
        real RTL and 2 are waived (M191 and M262, under Weaknesses). No
@@ -147,18 +143,15 @@ solver latency fails it.
 Weaknesses
 ----------
 
-- Two mode changes in a row can overflow the engine's input queue. At modes
-  where 2 N M = 32 P the backlog after a change never drains, so a second
-  change adds to it: the front model (``dv/unit/bwe/front_model.py --chain
-  16 5 8 8 16 5 5 5 16 4 5 5``) reaches 377 beats against the queue's 256,
-  and the queue cannot stall its source. Nothing in control spaces changes
-  apart. The model takes the new mode's first frame as 192 clocks late and
-  right behind the old mode's last one at every change. At the top level,
-  with the real corner turn, the same chain and one of eight changes among
-  such modes peak at 51 to 95 beats (``top_change_chain*``, in CI), so the
-  model's assumption is far from what the corner turn does, but no bound
-  for a chain has been derived. Until one is, a legal sequence of modes may
-  drop samples, so this blocks a release.
+- The engine's input queue of 512 beats is sized from a bound of 496 beats
+  over every sequence of legal modes. The bound comes from a frame-level
+  model of the front end that takes the latencies of the unit notes in
+  ``doc/architecture.rst`` as exact, and the worst chain it finds (476 beats
+  in the cycle model, 475 measured by ``bwe_change_chain_worst`` on the
+  engine alone) is not reached at the top level, because the testbench host
+  pauses the source while it prepares each change (``top_change_chain_worst``
+  peaks at 221). A unit that started a frame later than its stated latency
+  would add to the bound.
 - A scan holds the array for a whole group of 16 bins (about 47,000 clocks
   at N = 16, K = 64, 256 directions), so training at its legal maximum rate
   gets two frames between groups and skips the rest (27 skipped frames in
@@ -167,10 +160,6 @@ Weaknesses
 - Backward solve rows queue up in a chain at N = 4: in the solver proof's
   covers they are admitted one per 6 clocks but retire about one per 11, so
   all eight row tags fill. The refresh target still holds.
-- The engine's input queue is sized from a bound of 217 of its 256 beats for
-  one mode change from a steady mode (``bwe_change_burst_worst`` measures
-  216, N = 16, K = 32, M = 8, P = 8 to M = 5, P = 5), which assumes that the
-  corner turn delays a new mode's first frame by at most 192 clocks.
 - The weight-store races at a soft reset and at a PREPARE before the engine's
   first frame are fixed and their unit tests (``wst_clear_change``,
   ``wst_first_frame``, ``ctrl_first_new``) fail without the fix. The

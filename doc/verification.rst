@@ -211,7 +211,8 @@ Mode change
        engine input queue's peak printed
      - ``top_change_chain``, ``top_change_chain_long``,
        ``top_change_chain_short_pause``, ``top_change_chain_long_short_pause``,
-       ``bwe_change_burst_worst``
+       ``top_change_big_small``, ``top_change_chain_worst``,
+       ``bwe_change_burst_worst``, ``bwe_change_chain_worst``
      - ``cg_mode_change.cp_m``, ``cp_k``; no bin for the queue's fill
      - ``cg_mode_change.cp_n``, ``cp_m``, ``cp_p``
    * - R and TRAIN changes, table swap

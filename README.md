@@ -79,7 +79,7 @@ Yosys read the whole design and check it for latches, loops and bad drivers,
 `mutants` runs every deliberate fault of `dv/mutants.tsv` against its
 tests or its equivalence check and prints the count of each status, and
 `formal-ci` runs the SymbiYosys proofs that finish within 10 minutes. Outside CI, `make formal` runs every proof, `make
-formal-known` the undecided ones of `doc/known_issues.rst`, `make sweep` the mode sweep, `make regress COUNT=n` n new random
+formal-known` the undecided ones of `doc/known_issues.rst`, `make sweep` the mode sweep, `make queue-bound` the engine input queue's bound, `make regress COUNT=n` n new random
 seeds, `make study`, `make study-sgr`, `make study-slv` and `make study-loop`
 the wordlength studies, `make synth` unit synthesis and `make pnr UNIT=<unit>`
 the layout of one unit. A reduced-size build for layout is selected with
@@ -107,8 +107,8 @@ NumPy, SciPy and pytest.
 |---|---|---|---|
 | Reconstruction with unity weights, N = 4, K = 64 | error 60 dB below the signal | 77.7 dB SNR, peak error 8 LSB | `make test` (`top_recon`) |
 | Dropped samples at full input rate | 0 | 0 in every top-level scenario that stays within the sink allowance, including N = 16 K = 64 M = 4 P = 4, N = 4 K = 128 M = 4 P = 1, N = 2 K = 16 M = 8 P = 1, N = 5 K = 32 M = 6 P = 2, N = 8 K = 64 M = 8 P = 4 and K changes under traffic | `make test` (`top_*`) |
-| Mode sweep at full input rate, every legal N, K and M with P at its smallest legal value, changed under traffic | 0 dropped, bit-exact | 0 dropped and bit-exact over 28 modes and 27 changes (the M = 1 modes with N = 11 and 13 to 15, each followed by K = 16) in CI, and over 276 more modes in 6 of the 8 parts of the rest; 92 of the 396 modes not run | `make test` (`top_sweep_ci`), `make sweep` |
-| Engine input queue after the worst legal mode change from a steady mode | within its 256 beats | 216 beats (bound 217, N = 16 K = 32 M = 8 P = 8 to M = 5 P = 5); at the top level up to eight changes in a row among modes that fill every clock peak at 95 beats, but no bound for a chain of changes is derived (known issue) | `make test` (`bwe_change_burst_worst`, `top_change_chain*`) |
+| Mode sweep at full input rate, every legal N, K and M with P at its smallest legal value, changed under traffic | 0 dropped, bit-exact | 0 dropped and bit-exact over all 396 legal modes: 28 modes and 27 changes (the M = 1 modes with N = 11 and 13 to 15, each followed by K = 16) in CI, and 368 modes and 360 changes in the eight parts of the rest | `make test` (`top_sweep_ci`), `make sweep` |
+| Engine input queue over every sequence of legal modes at full rate | within its 512 beats | bound 496 beats from the frame-level front model; 475 beats on the RTL for the worst chain found (476 in the cycle model); 339 at the top level for the worst pair, N = 16 K = 128 M = 2 P = 4 to N = 16 K = 16 M = 5 P = 5 | `make queue-bound`, `make test` (`bwe_change_chain_worst`, `top_change_big_small`) |
 | Output SINR loss of the fixed-point chain against float64, two interferers at 50 dB INR | within 0.5 dB | 0.16 dB | `make study` |
 | Reconstruction of the bit-exact model at the specified widths, K = 16 to 128 | 60 dB | 77.8 dB to 72.4 dB | `make study` |
 | Training row interval, N = 16 | one row per 12 clocks | 10.9 clocks per row at K = 16 and 11.0 at K = 64 in the array testbench; 8.7 and 10.6 clocks per row while draining at the top level, with no skipped frame at R P = 2 T_row (K = 128 is refused at N = 16 by rule 9) | `make test` (`sgr_rate`, `top_train_rate_k16`, `top_train_rate_k64`) |
