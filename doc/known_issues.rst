@@ -77,13 +77,12 @@ Targets not measured or not met
        ``make synth`` over every unit in one run was not done; each unit was
        run on its own.
    * - Layout (``make pnr``)
-     - ``ib_axw``, ``ib_ctrl``, ``ib_ingress``, ``ib_egress`` and ``ib_scn``
-       close setup and hold after routing with no DRC or antenna violation
+     - ``ib_axw``, ``ib_ctrl``, ``ib_ingress``, ``ib_egress``, ``ib_scn``,
+       ``ib_dmp``, ``ib_wst`` and ``ib_stg`` close setup and hold after routing with no DRC or antenna violation
        (``doc/layout.rst``). ``ib_ctn`` missed after two attempts: the
        second met timing after clock tree synthesis (605 ps setup, 20 ps
        hold) but its detailed routing was killed by the host's memory limit
-       with 2,419 violations left. ``ib_dmp``, ``ib_wst``, ``ib_stg``,
-       ``ib_trn`` and ``ib_slv`` have not been laid out, and the
+       with 2,419 violations left. ``ib_trn`` and ``ib_slv`` have not been laid out, and the
        units over about 60,000 cells (the PE, the FFT, calibration, the state
        store, both filter banks and the engine) need a reduced size that has
        not been set up. The flow reports the worst slack over WC and BC
@@ -95,18 +94,6 @@ Targets not measured or not met
    * - Whole-block synthesis
      - Not run. The block is about 5 million cells and 590 macros, too large
        for one run here, so ``make synth`` works unit by unit.
-   * - Mutants (``make mutants``)
-     - Of the 306 rows, 252 are killed, 52 are proved equivalent on the
-       real RTL and 2 are waived (M191 and M262, under Weaknesses). No
-       survivor is left. Until this round 37 equivalent rows rested only on
-       checks of hand-copied lines, not of the design. Those checks are
-       gone, and every equivalent row now names the equivalence check of its
-       module against the mutated copy (13 rows) or a SymbiYosys proof on
-       the real modules (39 rows). One of the 37 (M157) turned out to be
-       killed by a test of the reduced build. Six rows that had left the table when the beam-weighting
-       engine and the array's stream were rewritten are back (M06, M13, M19,
-       M21, M25 and M44). ``doc/verification.rst`` gives the history of the
-       table. CI runs the whole table.
 
 CI
 --

@@ -196,6 +196,18 @@ at the commit given. Slack and TNS are in ps, WNS first.
      - 0
      - 0
      - 2026-12-21, ``11f4c77``
+   * - ``ib_stg``
+     - 57,068
+     - 12
+     - 10,590
+     - 41.0%
+     - 316 / 0 (WC)
+     - 20 / 0 (BC)
+     - 326 / 0 (WC)
+     - 31 / 0 (BC)
+     - 0
+     - 0
+     - 2026-12-21, ``16b7a54``
 
 ``ib_axw`` took three runs. In the first (``5e61653``) the port delays were
 still counted from the clock port, every input into the register file and
@@ -208,7 +220,9 @@ Liberty view asks for 50 ps of hold. The third added the hold margin of
 20 ps. ``ib_ctrl`` ran once and met hold without the margin. Its copy of
 the tree moved to ``f40589a`` during detailed routing, which changed only the
 margin of repair steps already behind it and the report script. ``ib_dmp`` closed on its second run, after the
-first was stopped in routing to free the host.
+first was stopped in routing to free the host. ``ib_stg`` closed on its
+second run, after the first was stopped in synthesis. It took 1 hour 14
+minutes, and the detailed router peaked at about 17.8 GB.
 
 Units not laid out
 ------------------
@@ -228,11 +242,6 @@ Units not laid out
        memory limit after 1 hour 43 minutes, at 70% of its second pass with
        2,419 violations left, while other builds shared the host. It needs
        a run on a host of its own.
-   * - ``ib_stg``
-     - 54,885
-     - Started after ``ib_wst`` and stopped in synthesis, to leave the host
-       to the mutant runs. At this size it needs about two hours and most of
-       the host's memory.
    * - ``ib_trn``
      - 53,997
      - Not run for lack of time. At about 30,000 cells an hour it needs

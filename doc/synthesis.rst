@@ -333,9 +333,9 @@ entries in four macros and its loading values, reciprocals and steering
 buffers in flops. These rows are not in the totals below.
 
 With four FFTs and eight engines the units outside the training array add
-up to about 2.9 million cells and 546 macros. The array adds 1.8 million cells
+up to about 2.9 million cells and 558 macros. The array adds 1.8 million cells
 and 32 macros, nearly all of it in its 16 PEs, so the block comes to about 4.7
-million cells and 578 macros. The partial sums of the engines take 144 macros,
+million cells and 590 macros. The partial sums of the engines take 144 macros,
 two sets of nine per engine, and the state store takes 96. The RAM macros of
 the units outside the array are:
 
@@ -346,9 +346,9 @@ the units outside the array are:
      - Count
      - Used by
    * - ``fakeregfile_128x64``
-     - 376
+     - 388
      - ``ib_afb`` (128), ``ib_tst`` (96), ``ib_wst`` (32), engines (32),
-       ``ib_sfb`` (28), ``ib_ctn`` (20), ``ib_trn`` (20), ``ib_bwe`` (12),
+       ``ib_sfb`` (28), ``ib_bwe`` (24), ``ib_ctn`` (20), ``ib_trn`` (20),
        FFTs (8)
    * - ``fakeregfile_64x64``
      - 154
@@ -543,8 +543,8 @@ The changes are:
 - The mode tables take j mod N, j div N and the beam and bin of each slot from
   the one-hot decode of N and M.
 
-The minimum below is what the function needs at full rate across every legal
-mode change from a steady mode (see the input queue bound in the architecture).
+The minimum below is what the function needs at full rate over every sequence
+of legal modes (see the input queue bound in the architecture).
 
 .. list-table::
    :header-rows: 1
@@ -554,9 +554,9 @@ mode change from a steady mode (see the input queue bound in the architecture).
      - Bits
      - Minimum bits
    * - Input queue
-     - 12 ``fakeregfile_128x64``
-     - 256 x 337 = 86,272
-     - 217 x 337 = 73,129
+     - 24 ``fakeregfile_128x64``
+     - 512 x 337 = 172,544
+     - 496 x 337 = 167,152
    * - Ring write register
      - Flops
      - 337
@@ -570,15 +570,17 @@ mode change from a steady mode (see the input queue bound in the architecture).
      - 64 x 40 = 2,560
      - 47 x 40 = 1,880
 
-The input queue minimum is the backlog that the worst mode change leaves
-(``architecture.rst``, Unit notes). A word needs up to 60 samples before the pair it waits
+The input queue minimum is the bound on the backlog that mode changes can
+leave (``architecture.rst``, Unit notes). It was 217 beats when only single
+changes from a steady mode were bounded, and the queue had 256 beats in 12
+macros. A word needs up to 60 samples before the pair it waits
 for is complete (N = 15, M = 1). The output ring holds at most one pair waiting
 to leave, the 16 outputs of one word and a partial pair of 15, because issue
 waits while the issued words are more than one pair ahead of the output
 (``bwe_burst`` overran the ring of the old engine without this rule).
 
-The queue depth is rounded up to a power of two. Any depth from 129 to 256
-beats is tiled from the same two rows of six macros, so the rounding costs no
+The queue depth is rounded up to a power of two. Any depth from 385 to 512
+beats is tiled from the same four rows of six macros, so the rounding costs no
 macro. The ring write register holds a taken beat for the clock in which the
 word issued with it reads the ring, so that the ring room can count from the
 word after the issue.

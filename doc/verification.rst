@@ -534,6 +534,10 @@ and came back, or changed status for a reason other than a new run:
      - The runner applies these faults to a line near the drawn one with the
        same text, not to the line their old argument described. Their proofs
        now cover the line that is changed.
+   * - M071, M312
+     - The input queue grew from 256 to 512 beats, so M071's old text now
+       reads 512 and its fault (128 beats) is unchanged. M312 puts the old
+       depth back and is killed by ``bwe_change_chain_worst``.
    * - M173, M222
      - Left because they do not build.
    * - M204, M240, M285

@@ -114,7 +114,7 @@ NumPy, SciPy and pytest.
 | Training row interval, N = 16 | one row per 12 clocks | 10.9 clocks per row at K = 16 and 11.0 at K = 64 in the array testbench; 8.7 and 10.6 clocks per row while draining at the top level, with no skipped frame at R P = 2 T_row (K = 128 is refused at N = 16 by rule 9) | `make test` (`sgr_rate`, `top_train_rate_k16`, `top_train_rate_k64`) |
 | Trained state against the bit-exact model, N = 16 K = 64, N = 2 K = 128, N = 5 K = 16 and corner cases | bit-exact | bit-exact | `make test` (`top_train_*`, `sgr_*`) |
 | SINR loss of weights solved in float64 from the trained fixed-point factor, two interferers at 50 dB INR | within 0.5 dB | 0.04 dB | `make study-sgr` |
-| Mutants killed | 30, at most 2 waived; every mutant of the second campaign killed or proved equivalent | 306 rows over every RTL file, all run in CI: 252 killed, 52 proved equivalent on the real RTL (13 by the equivalence check, 39 by SymbiYosys proofs), 2 waived (M191, M262) | `make mutants`, `make formal-ci` (`mutant_*`) |
+| Mutants killed | 30, at most 2 waived; every mutant of the second campaign killed or proved equivalent | 307 rows over every RTL file, all run in CI: 253 killed, 52 proved equivalent on the real RTL (13 by the equivalence check, 39 by SymbiYosys proofs), 2 waived (M191, M262) | `make mutants`, `make formal-ci` (`mutant_*`) |
 | Stream conservation, calibration through corner turn | proved | bounded proofs pass at depth 48 (order) and 36 (data, 6.5 minutes with Bitwuzla, over the CI budget on a loaded host) | `make formal-ci` (`conserve_order_bmc48`), `make formal` (`conserve_data_bmc36`) |
 | No row hazard in the bin interleave; every admitted row retires within 48 clocks (N <= 4, two PEs a chain) | proved | bounded proofs pass at depth 64 (hazard, 21 minutes) and 72 (retire bound, 19 minutes) with `abc bmc3` | `make formal` (`sgr_hazard_bmc64`, `sgr_retire_bmc72`) |
 | Weight refresh, N = 16 K = 64 M = 4, a training frame in progress at the boundary | last weight within 20,000 clocks of the update boundary | 19,067 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,785), also under traffic | `make test` (`top_refresh_target`, `top_refresh_target_traffic`) |
@@ -132,7 +132,7 @@ NumPy, SciPy and pytest.
 | AXI4 writer throughput | one beat a clock | 1.000 beats a clock at up to 40 clocks of response latency | `make test` (`axw_rate`) |
 | Timing at 480 MHz, slow corner, unit port budgets, before placement | no negative slack | every unit synthesized meets (this round `ib_sgr_pe` 140 ps, `ib_sgr` 382 ps, `ib_slv` 55 ps, `ib_scn` 596 ps, `ib_tst` 138 ps, `ib_bwe` 81 ps, `ib_stg` 590 ps, `ib_ctrl` 351 ps) | `make synth-<unit>` |
 | Training array area, 16 PEs and glue | 1.3 million cells | about 1.8 million (107,837 cells a PE at the 18-bit mantissa); not met | `make synth-ib_sgr_pe`, `make synth-ib_sgr` |
-| Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met | `ib_axw` 505 / 12 ps, `ib_ctrl` 298 / 21 ps, `ib_ingress` 275 / 27 ps, `ib_egress` 563 / 9 ps, `ib_scn` 437 / 7 ps, `ib_dmp` 311 / 20 ps, `ib_wst` 231 / 24 ps, 0 DRC and 0 antenna each; `ib_ctn` missed after two attempts (routing stopped by the host's memory); other units not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
+| Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met | `ib_axw` 505 / 12 ps, `ib_ctrl` 298 / 21 ps, `ib_ingress` 275 / 27 ps, `ib_egress` 563 / 9 ps, `ib_scn` 437 / 7 ps, `ib_dmp` 311 / 20 ps, `ib_wst` 231 / 24 ps, `ib_stg` 326 / 31 ps, 0 DRC and 0 antenna each; `ib_ctn` missed after two attempts (routing stopped by the host's memory); other units not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
 | Synthesized netlist in a top-level test, and from X through reset | passes, every control output known | `ib_ctrl` netlist passes `top_axi_err`, `top_refresh_regs` and `top_train_regs`; `ib_ctrl` and `ib_ingress` leave reset with every control output known in Icarus | `make gate` |
 | Line and branch coverage of the RTL over the CI suite | 90% each | 99.4% lines, 99.4% branches; 506 of 767 cover bins hit, every unhit bin listed with its reason | `make coverage` |
 | CI on a clean clone with an empty HOME, 8-core host | under 45 minutes | 27 minutes 3 seconds (241 tests, 270 model tests, all 306 mutant rows, 54 proofs) | `.ci/run` |
