@@ -1144,6 +1144,8 @@ class Scenario:
             host.w(im.TBL_ADDR, 0)
             host.r_error(im.TBL_DATA)
             host.w(im.IRQ_STATUS, im.IRQ_CFG_REJECT)
+        if item.get("idle"):
+            host.idle(item["idle"])
         if item.get("wait", True):
             self.state_dump_wait(item)
         else:
@@ -1499,6 +1501,20 @@ def reset_mode_frames(count, rng):
     return lines
 
 
+def reset_mode_commit(lines):
+    """Zero weights of beam 0 in the reset mode and their WCOMMIT, ahead of the first mode
+    command, so that the commit rides the first frame after rst_n. The reset mode's tables are
+    never loaded, and zero weights keep its output at zero whatever they hold."""
+    reset = Mode()
+    writes = [f"W {im.TBL_SEL:04X} {im.TBL_WEIGHT:08X}"]
+    for bin_index in range(reset.k):
+        writes.append(f"W {im.TBL_ADDR:04X} {im.entry_addr(0, bin_index, 0):08X}")
+        writes += [f"W {im.TBL_DATA:04X} 00000000"] * reset.n
+    writes.append(f"W {im.WCOMMIT:04X} 00000001")
+    first = next(index for index, line in enumerate(lines) if line.startswith(f"W {im.MODE_CMD:04X}"))
+    return lines[:first] + writes + lines[first:]
+
+
 def shift_frames(lines):
     shifted = []
     for line in lines:
@@ -1541,6 +1557,8 @@ def add_streams_ahead(spec, scenario):
         ahead = reset_mode_frames(spec["preroll"], np.random.default_rng(spec.get("seed", 1) + 1))
         scenario.rx = [lines + rx for lines, rx in zip(ahead, scenario.rx)]
         meta.append(f"preroll {spec['preroll']}")
+        if spec.get("preroll_commit"):
+            scenario.host.lines = reset_mode_commit(scenario.host.lines)
     if "srst_race" in spec:
         race = spec["srst_race"]
         before = Scenario({"seed": spec.get("seed", 1) + 1, "sink": spec.get("sink", "full"),

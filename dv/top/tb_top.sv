@@ -128,6 +128,8 @@ module tb_top;
   bit recon;
   bit train_busy;
   bit refresh_busy;
+  bit prepare_clear;  // soft reset test: PREPARE the mode in use again after the clear
+  logic [31:0] status_ignore;  // STATUS bits left out of the closing read
   longint watchdog_cycles;
 
   apb_host host;
@@ -154,6 +156,8 @@ module tb_top;
   longint quiet_until = NEVER;
   longint quiet_breach;
   bit stop_at_command;  // run_ops stops ahead of the first MODE_CMD write
+  bit hold_commit;  // a COMMIT waits until the frames ahead of the scenario have entered
+  bit preroll_late;  // the frames ahead of the scenario start at the COMMIT
 
   // REFRESH CHECKS
   typedef struct {
@@ -477,6 +481,11 @@ module tb_top;
       if (stop_at_command && op.kind == OP_W && op.addr == REG_MODE_CMD) break;
       case (op.kind)
         OP_W: begin
+          if (hold_commit && op.addr == REG_MODE_CMD && op.data[1]) begin
+            if (preroll_late) set_pause(PREROLL_FRAME + int'(meta["preroll"]));
+            preroll_late = 1'b0;
+            while (!sources_paused()) @(posedge clk);
+          end
           host.write(op.addr, op.data);
           mirror_write(op.addr, op.data);
         end
@@ -484,7 +493,10 @@ module tb_top;
           host.write(op.addr, op.data, 1'b1);
           mirror_write(op.addr, op.data);
         end
-        OP_R: if (!skipped_count(op.addr)) check_read(op.addr, op.data, op.mask, where);
+        OP_R:
+        if (!skipped_count(op.addr))
+          check_read(op.addr, op.data, op.addr == REG_STATUS ? op.mask & ~status_ignore : op.mask,
+                     where);
         OP_RE: check_error_read(op.addr, where);
         OP_RR: if (!skipped_count(op.addr)) check_range(op.addr, op.data, op.high, where);
         OP_RV: if (!skipped_count(op.addr)) check_variant(op, where);
@@ -1627,6 +1639,7 @@ module tb_top;
     write_time = $time;
     quiet_from = write_time + 2 * PERIOD;
     restart_stream();
+    if (prepare_clear) for (int lane = 0; lane < LANES; lane++) source[lane].hold_sync = 1'b1;
 
     // Ingress stops one clock after the access phase at the latest.
     @(posedge clk);
@@ -1687,10 +1700,33 @@ module tb_top;
 
     host.check(REG_IRQ_STATUS, 32'h1 << IRQ_SRST_DONE, 32'h1 << IRQ_SRST_DONE, "SRST_DONE");
     host.write(REG_IRQ_STATUS, 32'h1 << IRQ_SRST_DONE);
+    if (prepare_clear) prepare_after_clear();
 
     // Refresh aborted by the reset
     if (refresh_busy)
       host.check(REG_JOB_STATUS, 32'h0, 32'h1 << JOB_REFRESH_BUSY, "REFRESH_BUSY after the clear");
+  endtask
+
+  // The mode in use is prepared again after the clear, before the engine has
+  // seen a frame of the replay (with a negative delay, before any beat enters).
+  // That frame must not end the prepared state, so every beam stays valid and
+  // the replay matches the first run. Nothing commits, and the closing STATUS
+  // read leaves out MODE_BUSY and PREPARED.
+  task automatic prepare_after_clear();
+    int delay;
+    int taken = source[0].accepted;
+    if (!$value$plusargs("prepare_delay=%d", delay)) delay = -1;
+    if (delay >= 0) begin
+      for (int lane = 0; lane < LANES; lane++) source[lane].hold_sync = 1'b0;
+      while (source[0].accepted == taken) @(posedge clk);
+      repeat (delay) @(posedge clk);
+    end
+    host.write(REG_MODE_CMD, 32'h1);
+    host.check(REG_MODE_STATUS, 32'h0, 32'hF, "PREPARE after the clear");
+    for (int lane = 0; lane < LANES; lane++) source[lane].hold_sync = 1'b0;
+    tb_log::note(delay < 0 ? "PREPARE after the clear, ahead of the replay" :
+                 $sformatf("PREPARE %0d clocks after the first beat of the replay", delay));
+    status_ignore = 32'h3;
   endtask
 
   // Holds every output lane long enough to overflow its FIFO.
@@ -1768,10 +1804,19 @@ module tb_top;
     stop_at_command = 1'b1;
     run_ops();
     stop_at_command = 1'b0;
+    hold_commit = 1'b1;
     for (int beat = frames * 8 - 1; beat >= 0; beat--)
     board[0].expected.push_front('{user: beat % 8 == 0, keep: 8'h0F, data: '0});
     skip_frame_counts = 1'b1;
     host.write(REG_CTRL, 32'h1);
+
+    // A negative delay holds the reset mode's frames back until the COMMIT, so
+    // the PREPARE, the weights and WCOMMIT all come before the first frame.
+    if (delay < 0) begin
+      preroll_late = 1'b1;
+      tb_log::note("PREPARE ahead of the first beat of the reset mode");
+      return;
+    end
     set_pause(PREROLL_FRAME + frames);
     while (source[0].accepted == 0) @(posedge clk);
     repeat (delay) @(posedge clk);
@@ -1988,6 +2033,8 @@ module tb_top;
     if (test_name != "overflow") resolve_switches();
     if (next_op < ops.size() && ops[next_op].kind == OP_END) next_op++;
     if (test_name == "soft_reset" || test_name == "disable") skip_frame_counts = 1'b1;
+    if (prepare_clear)
+      host.check(REG_STATUS, 32'h12, 32'h12, "PREPARED and LAYOUT_READY after the replay");
     if (test_name != "overflow") run_ops();
     repeat (4 * FIFO_BEATS + 200) @(posedge clk);
 
@@ -2495,6 +2542,7 @@ module tb_top;
     recon = $test$plusargs("recon");
     train_busy = $test$plusargs("train_busy");
     refresh_busy = $test$plusargs("refresh_busy");
+    prepare_clear = $test$plusargs("prepare_clear");
     if (!$value$plusargs("free_from_frame=%d", free_from_frame)) free_from_frame = -1;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 0;
     if (!$value$plusargs("stall_window=%d", stall_window)) stall_window = 4000;
