@@ -1144,8 +1144,6 @@ class Scenario:
             host.w(im.TBL_ADDR, 0)
             host.r_error(im.TBL_DATA)
             host.w(im.IRQ_STATUS, im.IRQ_CFG_REJECT)
-        if item.get("idle"):
-            host.idle(item["idle"])
         if item.get("wait", True):
             self.state_dump_wait(item)
         else:
