@@ -71,8 +71,8 @@ Targets not measured or not met
      - Every unit synthesized meets. This round: ``ib_sgr_pe`` 140 ps
        (107,837 cells, worst path the forward queue pop index into the stream
        products), ``ib_sgr`` 382 ps, ``ib_slv`` 55 ps, ``ib_scn`` 596 ps,
-       ``ib_tst`` 138 ps with 96 macros, ``ib_bwe`` 81 ps after its front-end
-       change (458,635 cells, 12 macros), ``ib_stg`` 590 ps with its beam-set
+       ``ib_tst`` 138 ps with 96 macros, ``ib_bwe`` 17 ps with its 512-beat
+       input queue (459,116 cells, 24 macros), ``ib_stg`` 590 ps with its beam-set
        shadow (54,885 cells), ``ib_ctrl`` 351 ps (7,514 cells). A full
        ``make synth`` over every unit in one run was not done; each unit was
        run on its own.

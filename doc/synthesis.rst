@@ -216,11 +216,11 @@ counts include the macros.
      - 1,468
      - 64
    * - ``ib_bwe``
-     - 458,635
-     - 12 ``fakeregfile_128x64``
-     - 81
-     - 81
-     - 81
+     - 459,116
+     - 24 ``fakeregfile_128x64``
+     - 17
+     - 17
+     - 17
      - -20
    * - ``ib_wst``
      - 16,729
@@ -965,6 +965,13 @@ unless the row says so.
        register path is now a scan add at +132 ps, which ABC maps as a
        ripple chain because it meets the 2,083 ps target. Every scan level of
        the old engine had the same add.
+   * - ``ib_bwe``
+     - ``iss_last_gen_q`` through the queue pop to ``in_rd_ptr_q[9]``
+     - +17 ps
+     - The path runs from the issue state through the ring room and the pop
+       into the increment of the queue's read pointer. The 512-beat queue
+       added a bit to the pointers, and the slack fell from 81 ps with the
+       256-beat queue. It meets, and the RTL is unchanged.
    * - ``ib_wst``
      - Weight banks
      - size, fixed
