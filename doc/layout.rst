@@ -273,7 +273,7 @@ Units not laid out
      - 448,043
      - Over about 60,000 cells.
    * - ``ib_bwe``
-     - 457,600
+     - 459,116
      - Over about 60,000 cells.
    * - ``ib_slv``
      - 59,209
