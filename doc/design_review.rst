@@ -271,6 +271,8 @@ construction did not cover.
        with it.
      - ``wst_clear_change`` (a frame with a commit in the clock of the clear
        flips nothing and gives no ``wst_ctrl_commit_seen``),
+       ``top_srst_race_subset`` (a soft reset at every offset of a window around
+       the first frame of a new mode, the beam subsets checked at the ports),
        ``ctrl_prepare_commit`` (a commit cut by a clear sets no COMMIT_DONE and
        does not hold back the next PREPARE)
    * - R11

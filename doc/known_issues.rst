@@ -147,13 +147,31 @@ Weaknesses
 - Backward solve rows queue up in a chain at N = 4: in the solver proof's
   covers they are admitted one per 6 clocks but retire about one per 11, so
   all eight row tags fill. The refresh target still holds.
-- The weight-store races at a soft reset and at a PREPARE before the engine's
-  first frame are fixed and their unit tests (``wst_clear_change``,
-  ``wst_first_frame``, ``ctrl_first_new``) fail without the fix. The
-  top-level tests of the same sequences (``top_srst_race``,
-  ``top_prepare_first*``) and of a dump that ends with a boundary latched
-  (``top_dump_boundary``) pass with and without the fixes, so they do not
-  show those faults at the ports.
+- Two of the race fixes have no top-level test that fails without them. The
+  store's clear race is caught at the ports by ``top_srst_race_subset``, which
+  commits a beam subset on each side of the soft reset, and the first-frame
+  rule of control by ``top_prepare_clear``, which prepares the mode in use
+  again after a soft reset. The store's first-frame rule (M077) survives
+  ``top_prepare_first*`` with the PREPARE swept over 0 to 600 clocks after the
+  first beat, ``top_prepare_first_early``, ``top_prepare_first_flip`` and
+  ``top_prepare_clear`` with its delays swept. The training hold from a dump's
+  release to a latched refresh (M079) survives about 1,000 variants of the
+  ``dump_boundary`` scenario with the dump's end swept across the boundary,
+  and ``top_dump_boundary_hold``. As far as the specification shows, control
+  never gives the store the combination that M077 needs, and a hold that falls
+  for one clock does not reach the array, because the decimator masks its
+  offer with the hold registered a clock and the array takes a bin only
+  after two clocks on offer. Only the unit tests (``wst_first_frame``,
+  ``slv_hold_refresh``) fail without those two fixes.
+- The soft-reset sweep of ``+test=srst_race`` waits while a frame-sync beat is
+  on offer before it writes the reset, so some offsets of the window are
+  never tried (one run wrote its passes 5 and 6 in the same clock).
+- The model does not place training skips correctly when a state dump is
+  requested ahead of a selected frame and a refresh runs under traffic with
+  ``train_skips``: it puts the skip at the third frame from the boundary and
+  the block skips the third frame from the request, so no candidate state
+  matches. Which of the two the specification asks for has not been worked
+  out. ``top_dump_boundary_hold`` uses R = 8, where nothing is skipped.
 - After a soft reset, a refresh, scan or state dump waits until the first
   frame after the reset reaches the training decimator, because the store
   takes the active mode's generation from that frame. A scan started after a
