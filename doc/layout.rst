@@ -208,6 +208,18 @@ at the commit given. Slack and TNS are in ps, WNS first.
      - 0
      - 0
      - 2026-12-21, ``16b7a54``
+   * - ``ib_trn``
+     - 64,287
+     - 26
+     - 14,467
+     - 41.9%
+     - 14 / 0 (WC)
+     - -90 / -178 (BC)
+     - 29 / 0 (WC)
+     - 10 / 0 (BC)
+     - 0
+     - 0
+     - 2026-12-21, ``16b7a54``
 
 ``ib_axw`` took three runs. In the first (``5e61653``) the port delays were
 still counted from the clock port, every input into the register file and
@@ -222,7 +234,10 @@ the tree moved to ``f40589a`` during detailed routing, which changed only the
 margin of repair steps already behind it and the report script. ``ib_dmp`` closed on its second run, after the
 first was stopped in routing to free the host. ``ib_stg`` closed on its
 second run, after the first was stopped in synthesis. It took 1 hour 14
-minutes, and the detailed router peaked at about 17.8 GB.
+minutes, and the detailed router peaked at about 17.8 GB. ``ib_trn`` closed on
+its first run in 1 hour 9 minutes, with the detailed router at about 19.5 GB.
+It left clock tree synthesis 90 ps short of hold at BC (TNS -178 ps), and the
+hold repair after global routing closed it.
 
 Units not laid out
 ------------------
@@ -242,10 +257,6 @@ Units not laid out
        memory limit after 1 hour 43 minutes, at 70% of its second pass with
        2,419 violations left, while other builds shared the host. It needs
        a run on a host of its own.
-   * - ``ib_trn``
-     - 53,997
-     - Not run for lack of time. At about 30,000 cells an hour it needs
-       about two hours of routing and most of the host's memory.
    * - ``ib_sgr`` (without PEs)
      - 37,863
      - A layout needs the 16 PEs, which are not black boxes to the router.
@@ -277,8 +288,8 @@ Units not laid out
      - Over about 60,000 cells.
    * - ``ib_slv``
      - 59,209
-     - Not started. It sits at the size limit and the array it drives is not
-       laid out.
+     - Not started. A run of this size takes most of the host's memory for
+       about an hour of routing, and the host was needed for the CI run.
    * - ``ib_top``
      - about 5 million
      - The whole block, far over one run.
