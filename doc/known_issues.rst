@@ -166,12 +166,14 @@ Weaknesses
 - The soft-reset sweep of ``+test=srst_race`` waits while a frame-sync beat is
   on offer before it writes the reset, so some offsets of the window are
   never tried (one run wrote its passes 5 and 6 in the same clock).
-- The model does not place training skips correctly when a state dump is
-  requested ahead of a selected frame and a refresh runs under traffic with
-  ``train_skips``: it puts the skip at the third frame from the boundary and
-  the block skips the third frame from the request, so no candidate state
-  matches. Which of the two the specification asks for has not been worked
-  out. ``top_dump_boundary_hold`` uses R = 8, where nothing is skipped.
+- With a state dump requested ahead of a selected frame and a refresh under
+  traffic with ``train_skips``, the vector writer put the skip at the third
+  frame from the boundary and the block skipped the third frame from the
+  request, so no candidate state matched. The ``hold`` key of the ``sdump``
+  job, which starts the skips from the request, was not tried with a
+  refresh, and whether the writer or the block follows the specification
+  there has not been worked out. ``top_dump_boundary_hold`` uses R = 8, where
+  nothing is skipped.
 - After a soft reset, a refresh, scan or state dump waits until the first
   frame after the reset reaches the training decimator, because the store
   takes the active mode's generation from that frame. A scan started after a

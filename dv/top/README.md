@@ -254,7 +254,8 @@ two at a time.
 
 | Test | Sequence |
 | --- | --- |
-| `+test=prepare_first` | After rst_n the block is enabled in its reset mode, and `preroll` frames of that mode (N = 4, K = 16, P = 1) enter ahead of the scenario. The scenario's first PREPARE is written `+prepare_delay` clocks after the first of them is taken, and its COMMIT after they have all entered. No beam is valid in the reset mode, so each of those frames leaves as K/2 zero samples on lane 0 ahead of the scenario's output |
+| `+test=prepare_first` | After rst_n the block is enabled in its reset mode, and `preroll` frames of that mode (N = 4, K = 16, P = 1) enter ahead of the scenario. The scenario's first PREPARE is written `+prepare_delay` clocks after the first of them is taken, and its COMMIT after they have all entered. No beam is valid in the reset mode, so each of those frames leaves as K/2 zero samples on lane 0 ahead of the scenario's output. A negative `+prepare_delay` holds those frames back until the COMMIT, so the PREPARE, the weights and WCOMMIT all come before the first frame. The scenario key `preroll_commit` adds a WCOMMIT of zero weights for beam 0 of the reset mode, which rides the first frame |
+| `+test=soft_reset +prepare_clear` | After the soft reset the replayed stream is held and the mode in use is prepared again, before any beat enters or `+prepare_delay` clocks after the first replayed beat. The replay is checked in full, STATUS must show PREPARED and LAYOUT_READY after it, and the closing STATUS read leaves out MODE_BUSY and PREPARED |
 | `+test=srst_race` | The `srst_race` segments run first (frames numbered from -1000), changing mode at their last segment. A soft reset is written at a clock swept over `+srst_window` clocks either side of the one in which COMMIT_DONE shows that the new mode's first frame reached the engine, with a hard reset and a rerun between passes. After each clear the scenario's weights for the new layout are written and committed, and its stream and output are checked in full |
 
 Frame and row counters are not compared in either test, because the frames
