@@ -100,11 +100,11 @@ CI
 
 ``.ci/run`` runs lint, the tests on the coverage build, the coverage gate,
 the model tests, elaboration, the whole mutant table and, beside them, the
-proofs of ``make formal-ci``. On a clean clone of ``bd79052`` with an empty
-HOME it passed in 27 minutes 3 seconds on the 8-core build host, within the
-45 minutes it must keep (241 tests, 270 model tests, 252 mutants killed and
+proofs of ``make formal-ci``. On a clean clone of ``9941d47`` with an empty
+HOME it passed in 28 minutes 12 seconds on the 8-core build host, within the
+45 minutes it must keep (249 tests, 275 model tests, 253 mutants killed and
 13 proved by the equivalence check, 54 proofs, the longest
-``refresh_cover208`` at 3 minutes 45 seconds). The mutants took about 18 of
+``refresh_cover208`` at 3 minutes 56 seconds). The mutants took about 19 of
 those minutes. A proof joins ``formal-ci`` when it finishes within 10 minutes on
 a loaded host. These stay under ``make formal`` only:
 

@@ -134,8 +134,8 @@ NumPy, SciPy and pytest.
 | Training array area, 16 PEs and glue | 1.3 million cells | about 1.8 million (107,837 cells a PE at the 18-bit mantissa); not met | `make synth-ib_sgr_pe`, `make synth-ib_sgr` |
 | Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met | `ib_axw` 505 / 12 ps, `ib_ctrl` 298 / 21 ps, `ib_ingress` 275 / 27 ps, `ib_egress` 563 / 9 ps, `ib_scn` 437 / 7 ps, `ib_dmp` 311 / 20 ps, `ib_wst` 231 / 24 ps, `ib_stg` 326 / 31 ps, `ib_trn` 29 / 10 ps, 0 DRC and 0 antenna each; `ib_ctn` missed after two attempts (routing stopped by the host's memory); other units not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
 | Synthesized netlist in a top-level test, and from X through reset | passes, every control output known | `ib_ctrl` netlist passes `top_axi_err`, `top_refresh_regs` and `top_train_regs`; `ib_ctrl` and `ib_ingress` leave reset with every control output known in Icarus | `make gate` |
-| Line and branch coverage of the RTL over the CI suite | 90% each | 99.4% lines, 99.4% branches; 506 of 767 cover bins hit, every unhit bin listed with its reason | `make coverage` |
-| CI on a clean clone with an empty HOME, 8-core host | under 45 minutes | 27 minutes 3 seconds (241 tests, 270 model tests, all 306 mutant rows, 54 proofs) | `.ci/run` |
+| Line and branch coverage of the RTL over the CI suite | 90% each | 99.4% lines, 99.4% branches; 511 of 767 cover bins hit, every unhit bin listed with its reason | `make coverage` |
+| CI on a clean clone with an empty HOME, 8-core host | under 45 minutes | 28 minutes 12 seconds (249 tests, 275 model tests, all 307 mutant rows, 54 proofs) | `.ci/run` |
 
 Synthesis and timing are reported in `doc/synthesis.rst`, layout in
 `doc/layout.rst`, the test plan and coverage in `doc/verification.rst`, and
