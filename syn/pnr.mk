@@ -12,15 +12,16 @@ PNR_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 
 # FLOORPLANS
 # Every signal pin of a register-file macro sits on its left edge, 210 pins
-# in 34 um of M4. The ring of ib_ctn is 20 such macros read through a 4:1
-# row mux, so each macro gets an 8 um channel on its pin side and the core
-# is sized for half the usual utilization. With the default floorplan the
-# detailed router was still 2,419 violations short after its second pass.
-PNR_UTIL_ib_ctn ?= 20
-PNR_DENSITY_ib_ctn ?= 0.45
-PNR_HALO_ib_ctn ?= 8 3
+# in 34 um of M4, and the ring of ib_ctn is 20 such macros read through a
+# 4:1 row mux. Each macro gets a 5 um channel on either side and the core is
+# sized for 35% utilization. The detailed router's memory grows with the die
+# area (about 0.6 MB per um2 on the runs so far), so the core is kept no
+# larger than the channels need.
+PNR_UTIL_ib_ctn ?= 35
+PNR_DENSITY_ib_ctn ?= 0.50
+PNR_HALO_ib_ctn ?= 5 2
 
-.PHONY: pnr pnr-report
+.PHONY: pnr pnr-resume pnr-report
 
 pnr:
 	test -n "$(UNIT)"
@@ -28,6 +29,15 @@ pnr:
 	mkdir -p $(PNR_BUILD)/$(UNIT)
 	$(PNR_FLOW) finish
 	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) pnr-report UNIT=$(UNIT)
+
+# A run stopped after a flow step (PNR_STEP=grt, say) goes on from there, so
+# the detailed router can wait for a host with the memory it needs.
+PNR_STEP ?= finish
+pnr-resume:
+	test -n "$(UNIT)"
+	mkdir -p $(PNR_BUILD)/$(UNIT)
+	$(PNR_FLOW) $(PNR_STEP)
+	$(if $(filter finish,$(PNR_STEP)),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) pnr-report UNIT=$(UNIT))
 
 pnr-report:
 	/usr/bin/python3 syn/pnr_report.py $(PNR_BUILD) $(UNIT)
