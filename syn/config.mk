@@ -5,9 +5,12 @@ export DESIGN_NICKNAME = $(IB_UNIT)
 
 # SOURCES
 # Packages are read first and the remaining modules are found in rtl/ by name.
+# A part that needs parameters of its own instance is a wrapper in syn/parts.
+IB_UNIT_FILE = $(firstword $(wildcard $(IB_ROOT)/syn/parts/$(IB_UNIT).sv) \
+  $(IB_ROOT)/rtl/$(IB_UNIT).sv)
 export VERILOG_FILES = $(IB_ROOT)/rtl/ib_pkg.sv \
   $(filter-out $(IB_ROOT)/rtl/ib_pkg.sv,$(wildcard $(IB_ROOT)/rtl/*_pkg.sv)) \
-  $(IB_ROOT)/rtl/$(IB_UNIT).sv
+  $(IB_UNIT_FILE)
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_SLANG_ARGS = -y $(IB_ROOT)/rtl
 export VERILOG_DEFINES = -D IB_ASAP7_MACROS

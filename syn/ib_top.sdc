@@ -57,6 +57,36 @@ if {[llength $chip_outputs] > 0} {
   set_output_delay -min -10 -clock clk {*}$port_reference $chip_outputs
 }
 
+# PART BOUNDARIES
+# A unit too large for one layout is laid out part by part, and a part run
+# sees the nets to its sibling parts as ports. These get the unit budgets
+# above unless a path crosses the boundary without a register, or reaches its
+# first flop only through deep logic. Such ports get their own delays here,
+# and the two sides of every such net still add up to one period.
+proc part_budget {ports input_max output_max} {
+  upvar port_reference port_reference
+  set inputs [get_ports -quiet -filter "direction == input" $ports]
+  set outputs [get_ports -quiet -filter "direction == output" $ports]
+  if {[llength $inputs] > 0} {
+    set_input_delay -max $input_max -clock clk {*}$port_reference $inputs
+  }
+  if {[llength $outputs] > 0} {
+    set_output_delay -max $output_max -clock clk {*}$port_reference $outputs
+  }
+}
+
+switch -glob $::env(IB_UNIT) {
+  ib_part_fft_stage* {
+    # Stages of the FFT pipeline. Every output is a flop, an AND of two
+    # flops (out_first) or the read mux of the small size FIFO (out_k_log2),
+    # so 500 ps covers the clock to output, that logic and the route to the
+    # next stage. An input then has 1,583 ps, because in_first and in_k_log2
+    # set the commutator swap, which selects the operand of the 21-bit
+    # butterfly add, and in stage 0 they also address the twiddle table.
+    part_budget {in_* out_*} 500 1583
+  }
+}
+
 # RESET
 # A unit's rst_n comes from the synchronizer flop in ib_top, so it carries
 # the unit budgets above like any data input, and recovery and removal are
