@@ -63,15 +63,19 @@ if {[llength $chip_outputs] > 0} {
 # above unless a path crosses the boundary without a register, or reaches its
 # first flop only through deep logic. Such ports get their own delays here,
 # and the two sides of every such net still add up to one period.
-proc part_budget {ports input_max output_max} {
+proc part_inputs {ports delay} {
   upvar port_reference port_reference
   set inputs [get_ports -quiet -filter "direction == input" $ports]
-  set outputs [get_ports -quiet -filter "direction == output" $ports]
   if {[llength $inputs] > 0} {
-    set_input_delay -max $input_max -clock clk {*}$port_reference $inputs
+    set_input_delay -max $delay -clock clk {*}$port_reference $inputs
   }
+}
+
+proc part_outputs {ports delay} {
+  upvar port_reference port_reference
+  set outputs [get_ports -quiet -filter "direction == output" $ports]
   if {[llength $outputs] > 0} {
-    set_output_delay -max $output_max -clock clk {*}$port_reference $outputs
+    set_output_delay -max $delay -clock clk {*}$port_reference $outputs
   }
 }
 
@@ -79,11 +83,27 @@ switch -glob $::env(IB_UNIT) {
   ib_part_fft_stage* {
     # Stages of the FFT pipeline. Every output is a flop, an AND of two
     # flops (out_first) or the read mux of the small size FIFO (out_k_log2),
-    # so 500 ps covers the clock to output, that logic and the route to the
-    # next stage. An input then has 1,583 ps, because in_first and in_k_log2
-    # set the commutator swap, which selects the operand of the 21-bit
-    # butterfly add, and in stage 0 they also address the twiddle table.
-    part_budget {in_* out_*} 500 1583
+    # so it is given 500 ps for the clock to output, that logic and the
+    # route to the next stage. An input then has 1,583 ps, because in_first
+    # and in_k_log2 set the commutator swap, which selects the operand of the
+    # 21-bit butterfly add, and in stage 0 they also address the twiddle
+    # table.
+    part_inputs {in_*} 500
+    part_outputs {out_*} 1583
+  }
+  ib_sgr_pe_update {
+    # kx_re, kx_im and kx_scale are flops of the scalar path that feed only
+    # the 20 x 13 partial products, so they arrive at 400 ps and the
+    # products get the remaining 1,683 ps.
+    part_inputs {kx_*} 400
+    # The PE forms start_addr from the row table, a mux over the rows and an
+    # add, and start_len and start_target from the row kind. These arrive at
+    # 1,250 ps, leaving 833 ps for the length test and the address mux.
+    part_inputs {start*} 1250
+  }
+  ib_sgr_pe_scalar {
+    # The other side of the kx nets above.
+    part_outputs {kx_*} 1683
   }
 }
 

@@ -50,3 +50,25 @@ synth-ram-check:
 	  -Mdir $(SYN_BUILD)/ram_check
 	$(SYN_BUILD)/ram_check/Vtb_ram_macro | tee $(SYN_BUILD)/ram_check.log
 	grep -q "TEST PASSED" $(SYN_BUILD)/ram_check.log
+
+# PARTS
+# A unit too large for one layout is counted part by part. Yosys keeps every
+# submodule above 1,000 gate equivalents and the tree of counts is printed.
+# Where a child is a black box every submodule is kept, because the size
+# threshold fails on a black box, which has no cost.
+SYN_PART_BLACKBOXES_ib_sgr = ib_sgr_pe
+SYN_PART_BLACKBOXES_ib_sfb = ib_sfb_engine
+SYN_PART_BLACKBOXES_ib_sfb_engine = ib_fft
+SYN_PART_BLACKBOXES_ib_afb = ib_afb_lane
+SYN_PART_BLACKBOXES_ib_bwe = ib_bwe_sum
+
+synth-parts-%:
+	rm -rf $(SYN_BUILD)/parts/$*
+	mkdir -p $(SYN_BUILD)/parts/$*
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  IB_ROOT=$(CURDIR) IB_UNIT=$* IB_BLACKBOXES="$(SYN_PART_BLACKBOXES_$*)" \
+	  SYNTH_HIERARCHICAL=1 $(if $(SYN_PART_BLACKBOXES_$*),SYNTH_MINIMUM_KEEP_SIZE=) \
+	  WORK_HOME=$(SYN_BUILD)/parts/$* $(SYN_BUILD)/parts/$*/results/asap7/$*/base/1_2_yosys.v
+	awk '/=== design hierarchy ===/ {on = 1; next} on && seen && /^$$/ {exit} \
+	  on && /^ +[0-9]/ {seen = 1; print}' \
+	  $(SYN_BUILD)/parts/$*/reports/asap7/$*/base/synth_stat.txt
