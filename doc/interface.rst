@@ -362,6 +362,66 @@ or the clear drops them, as before. A done reported after the abort is not
 counted, and ``REFRESH_CYCLES`` keeps the count it had at the abort.
 Adaptation restarts in the new mode from the swept state.
 
+Training
+--------
+
+In a mode with TRAIN set, analysis frame f (numbered from the first frame of
+the mode) is selected when f mod R = 0 and ``CTRL.TRAIN_EN`` is 1 at the
+frame's first calibrated beat. A selected frame is copied whole into one of two
+training buffers. The array trains complete buffers in the order they were
+filled, and a buffer is free again once the array has read all its rows.
+
+A selected frame that finds both buffers holding rows, in the clock after its
+first calibrated beat, is skipped. ``TRAIN_SKIP_CNT`` counts it and
+``IRQ_STATUS.TRAIN_SKIP`` is set. With rule 10 and nothing holding the array,
+no frame is skipped outside the drain after a mode change or a soft reset.
+
+Training holds
+~~~~~~~~~~~~~~
+
+A refresh, a scan group and a state dump hold training from a start point
+until the job gives the array back. While training is held, a buffer whose
+frame has its first calibrated beat at or after the start point waits. The
+other buffers are trained before the job takes the array, and nothing is
+trained while the job has it. The start points are:
+
+- for a refresh, the first calibrated beat of its boundary frame, so the
+  boundary frame waits. Only a boundary that starts or latches a refresh is a
+  start point, and a skipped boundary or one with an empty solve set changes
+  nothing.
+- for a state dump, the access phase of the ``DUMP_CTRL`` write when no
+  refresh, scan group or earlier dump has the array or is finishing with it.
+  Otherwise it is the clock in which that job gives the array back.
+- for the first group of a scan, the third clock after the scan starts (the
+  setup clock of the START write or the boundary clock is clock 0), or later
+  when the start waits for a delay table access or a stopped scan. For every
+  later group it is the clock in which the group before it ends.
+
+A refresh gives the array back at its last weight write, a scan group at its
+end and a state dump when it ends. Boundaries that come while another job
+holds training are handled as follows:
+
+- A boundary that starts or latches a refresh while a scan group or a dump
+  waits for the array lets the refresh go first. The buffers filled before the
+  boundary are trained, the refresh takes the array, and the group or dump
+  asks again, with a new start point, when the refresh gives the array back.
+- A boundary that starts or latches a refresh while a scan group or a dump has
+  the array keeps training held from the end of that job until the refresh
+  takes the array. Buffers filled before the boundary stop waiting but are
+  trained only once that job has given the array back, and before the refresh
+  takes it, so the refresh solves on exactly the frames selected before its
+  boundary.
+
+By rule 10 the buffers filled before a start point have been read when the
+second frame after it is selected. So while a job has the array, the first two
+frames selected from its start point fill the buffers and the third is the
+first that is skipped. A boundary that comes while a dump has the array does
+not move this start point, because the frames selected before the boundary
+cannot train until the dump ends. When the dump ends they are trained, frames
+selected after their buffers are free fill them again and wait for the
+refresh, and a second run of skips can follow while the refresh keeps the
+array.
+
 Soft reset and enable
 ---------------------
 
@@ -797,9 +857,17 @@ swept state in every bin that no row of the new mode has reached.
      - 0
 
 Any other entry reads 0, and so does every entry with i or j >= N or k >= K. A
-swept bin reads as swept (D = 0, q = 0, U = I, e = 0, T = 0). A read while the
-array holds a row, and every write, returns PSLVERR. To read a settled state
-the host clears ``CTRL.TRAIN_EN`` and waits for ``STATUS.TRAIN_BUSY`` to read 0.
+swept bin reads as swept (D = 0, q = 0, U = I, e = 0, T = 0).
+
+A mode with TRAIN = 0 keeps no state. The store still sweeps and takes its N
+and K, also when K N (N + 1) / 2 exceeds the 8,704 entries of rule 9. From
+that sweep until the store sweeps into the next mode every entry reads 0, so
+every bin k < K reads as swept. Such a read never addresses the state RAM,
+so no address can return the state of another bin.
+
+A read while the array holds a row, and every write, returns PSLVERR, in any
+mode. To read a settled state the host clears ``CTRL.TRAIN_EN`` and waits for
+``STATUS.TRAIN_BUSY`` to read 0.
 
 Interrupts and counters
 -----------------------
@@ -901,15 +969,32 @@ Starting a scan
 ~~~~~~~~~~~~~~~
 
 A scan starts when the host writes ``SCAN_CTRL`` with START set, or at an
-update boundary when ``SCAN_CTRL.PERIOD`` is not zero. Control counts the
-boundaries it decides on (see Refreshes, so not those during a mode change
-or soft reset) and starts a scan at every PERIOD-th one. A start that finds a
+update boundary when ``SCAN_CTRL.PERIOD`` is not zero. A start that finds a
 scan running is dropped. A host START is refused with PSLVERR, code 13 in
 ``MODE_STATUS.REASON`` and ``IRQ_STATUS.CFG_REJECT`` while a scan runs, while
 a mode command is pending (from an accepted PREPARE or COMMIT until the change
 ends) or a soft reset drains, or when the mode in use has TRAIN = 0. The other
 fields of that write are still taken, and an accepted START leaves
 ``MODE_STATUS`` as it was.
+
+Scheduled scans follow a count of the update boundaries that control decides
+on (see Refreshes, so not those during a mode command or a soft reset drain).
+
+- The count is zero after rst_n. It is cleared by a soft reset (also one
+  started by clearing ENABLE) and by every ``SCAN_CTRL`` write that changes
+  PERIOD, including one whose START is refused. A write that leaves PERIOD as
+  it was, such as a START with the same PERIOD or a write with pstrb[2] low,
+  keeps the count.
+- While PERIOD is not zero, every decided boundary adds one. The boundary that
+  brings the count to PERIOD starts a scan, or is dropped if a scan is
+  running, and clears the count. While PERIOD is zero the count stays at zero.
+- The clear of a write takes effect at the edge that ends its setup phase,
+  together with the new PERIOD. A boundary decided in that setup clock is not
+  counted and starts no scheduled scan.
+
+The first scheduled scan after a write that changes PERIOD is therefore
+started by the PERIOD-th decided boundary after that write, and a mode change
+neither clears nor advances the count.
 
 At its start the scan samples SUM_BINS, LAST_DIR and ``SCAN_BASE``. From the
 start until the scan ends, ``EPS``, ``S_FLOOR`` and ``FC_FS`` are held for it
@@ -931,11 +1016,10 @@ copies and runs the directions in increasing order, 16 bins each.
 
 - A group takes the array once the training frames waiting when it asks have
   been issued, and in a new mode only after the sweep of section State table.
-  It therefore waits for at most two training frames. Frames
-  selected while the scan holds the array wait in the training buffers, and
-  one selected while both are full is skipped and counted in
-  ``TRAIN_SKIP_CNT``. Between two groups the array is released, so training
-  gets up to two frames between groups.
+  It therefore waits for at most two training frames. Frames selected while
+  the scan holds training wait and may be skipped (section Training holds).
+  Between two groups the array is released, so training gets up to two frames
+  between groups.
 - A refresh always goes first. A refresh that starts while a group runs gets
   the array at the next (direction, bin) item, after the rows in flight have
   retired. When the refresh has written its last weight, the scan reloads its
@@ -1027,9 +1111,8 @@ K (1 + N (N + 1) / 2) beats, one job at ``SDUMP_BASE``, and the entry
 - 1) / 2 + (i - j)``.
 
 A refresh whose boundary comes while the dump holds the array takes the array
-when the dump ends. Training stays held from the end of the dump until the
-refresh has the array, so the refresh solves on exactly the training frames
-selected before its boundary, as it would without the dump.
+when the dump ends, after the frames selected before its boundary (section
+Training holds).
 
 While the dump runs, a host access to the state table returns PSLVERR.
 ``JOB_STATUS.SDUMP_BUSY`` is high from the request until the dump ends, and
