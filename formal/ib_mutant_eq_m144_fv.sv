@@ -82,6 +82,7 @@ module ib_mutant_eq_m144_fv
   logic regs_scan_sum;
   logic [DIR_W-1:0] regs_scan_last_dir;
   logic [SCN_PERIOD_W-1:0] regs_scan_period;
+  logic regs_scan_period_change;
   logic [JOB_AW-1:0] regs_scan_base;
   logic regs_wdump_enable;
   logic regs_sdump_request;

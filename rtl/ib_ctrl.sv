@@ -181,6 +181,7 @@ module ib_ctrl
   logic regs_scan_sum;
   logic [DIR_W-1:0] regs_scan_last_dir;
   logic [SCN_PERIOD_W-1:0] regs_scan_period;
+  logic regs_scan_period_change;
   logic [JOB_AW-1:0] regs_scan_base;
   logic regs_wdump_enable;
   logic regs_sdump_request;
@@ -257,6 +258,7 @@ module ib_ctrl
       .regs_scan_sum(regs_scan_sum),
       .regs_scan_last_dir(regs_scan_last_dir),
       .regs_scan_period(regs_scan_period),
+      .regs_scan_period_change(regs_scan_period_change),
       .regs_scan_base(regs_scan_base),
       .regs_wdump_enable(regs_wdump_enable),
       .regs_sdump_request(regs_sdump_request),
@@ -681,6 +683,7 @@ module ib_ctrl
       .regs_scan_sum(regs_scan_sum),
       .regs_scan_last_dir(regs_scan_last_dir),
       .regs_scan_period(regs_scan_period),
+      .regs_scan_period_change(regs_scan_period_change),
       .regs_scan_base(regs_scan_base),
       .regs_wdump_enable(regs_wdump_enable),
       .regs_wdump_base(regs_wdump_base),
@@ -690,6 +693,7 @@ module ib_ctrl
       .core_train_en(active_mode.train_en),
       .core_mode_idle(mode_idle),
       .core_abort(abort),
+      .core_srst_start(regs_srst_start),
       .core_delay_busy(delay_busy),
       .job_boundary(job_boundary),
       .job_commit_effect(job_commit_effect),

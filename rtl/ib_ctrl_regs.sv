@@ -62,6 +62,7 @@ module ib_ctrl_regs
     output logic                    regs_scan_sum,
     output logic [       DIR_W-1:0] regs_scan_last_dir,
     output logic [SCN_PERIOD_W-1:0] regs_scan_period,
+    output logic                    regs_scan_period_change,  // a SCAN_CTRL write with a new PERIOD
     output logic [      JOB_AW-1:0] regs_scan_base,
     output logic                    regs_wdump_enable,
     output logic                    regs_sdump_request,
@@ -685,6 +686,8 @@ module ib_ctrl_regs
   assign regs_scan_sum = scan_sum_q;
   assign regs_scan_last_dir = scan_last_dir_q;
   assign regs_scan_period = scan_period_q;
+  assign regs_scan_period_change = write_scan_ctrl && apb_pstrb[2] &&
+      (SCN_PERIOD_W'(apb_pwdata[23:16]) != scan_period_q);
   assign regs_scan_base = scan_base_q;
   assign regs_wdump_enable = wdump_enable_q;
   assign regs_wdump_base = wdump_base_q;

@@ -8,14 +8,15 @@ module ib_ctrl_scan
     input logic rst_n,
 
     // REGISTERS
-    input logic                    regs_scan_start,     // accepted host START
+    input logic                    regs_scan_start,          // accepted host START
     input logic                    regs_scan_sum,
     input logic [       DIR_W-1:0] regs_scan_last_dir,
     input logic [SCN_PERIOD_W-1:0] regs_scan_period,
+    input logic                    regs_scan_period_change,  // this write gives PERIOD a new value
     input logic [      JOB_AW-1:0] regs_scan_base,
     input logic                    regs_wdump_enable,
     input logic [      JOB_AW-1:0] regs_wdump_base,
-    input logic                    regs_sdump_request,  // accepted STATE request
+    input logic                    regs_sdump_request,       // accepted STATE request
     input logic [      JOB_AW-1:0] regs_sdump_base,
 
     // CONTROL STATE
@@ -23,6 +24,7 @@ module ib_ctrl_scan
     input logic              core_train_en,
     input logic              core_mode_idle,
     input logic              core_abort,
+    input logic              core_srst_start,
     input logic              core_delay_busy,
     input logic              job_boundary,       // decided update boundary
     input logic              job_commit_effect,  // a refresh's commit has taken effect
@@ -82,21 +84,27 @@ module ib_ctrl_scan
   } sdump_e;
 
   // SCHEDULED SCANS
-  // Every decided boundary counts, and the PERIOD-th one starts a scan. A
-  // PERIOD lowered below the count starts one at the next boundary.
+  // A write that changes PERIOD restarts the count at the edge that loads
+  // the new value. A boundary in the clock of that write is dropped rather
+  // than judged against the old PERIOD.
   logic [SCN_PERIOD_W-1:0] period_cnt_q;
   logic [SCN_PERIOD_W:0] period_next;
+  logic period_clear;
+  logic period_count;
   logic period_hit;
 
-  assign period_next = {1'b0, period_cnt_q} + (SCN_PERIOD_W + 1)'(1);
-  assign period_hit = job_boundary && (regs_scan_period != '0) &&
-      (period_next >= {1'b0, regs_scan_period});
+  assign period_next  = {1'b0, period_cnt_q} + (SCN_PERIOD_W + 1)'(1);
+  assign period_clear = regs_scan_period_change || core_srst_start;
+  assign period_count = job_boundary && !period_clear && (regs_scan_period != '0);
+  assign period_hit   = period_count && (period_next >= {1'b0, regs_scan_period});
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       period_cnt_q <= '0;
-    end else if (job_boundary) begin
-      period_cnt_q <= ((regs_scan_period == '0) || period_hit) ? '0 : period_next[SCN_PERIOD_W-1:0];
+    end else if (period_clear || period_hit) begin
+      period_cnt_q <= '0;
+    end else if (period_count) begin
+      period_cnt_q <= period_next[SCN_PERIOD_W-1:0];
     end
   end
 

@@ -66,11 +66,18 @@ module ib_ctrl_chk
     input logic        scn_ctrl_done,
     input logic        scn_ctrl_error,
     input logic        scan_param_hold,
-    input logic        ctrl_dmp_wdump_start,
-    input logic        ctrl_dmp_sdump_start,
-    input logic        sdump_busy,
-    input logic        ctrl_job_clear,
-    input logic        axw_ctrl_idle
+
+    input logic [SCN_PERIOD_W-1:0] regs_scan_period,
+    input logic                    regs_scan_period_change,
+    input logic                    regs_srst_start,
+    input logic [SCN_PERIOD_W-1:0] period_cnt_q,
+    input logic                    job_boundary,
+
+    input logic ctrl_dmp_wdump_start,
+    input logic ctrl_dmp_sdump_start,
+    input logic sdump_busy,
+    input logic ctrl_job_clear,
+    input logic axw_ctrl_idle
 );
 
   default clocking cb @(posedge clk);
@@ -250,6 +257,18 @@ module ib_ctrl_chk
       ctrl_stg_fc_fs
   ));
 
+  // SCHEDULED SCAN COUNT
+  a_period_count_range :
+  assert property ((regs_scan_period == '0) ? (period_cnt_q == '0) : (period_cnt_q < regs_scan_period));
+  a_period_count_restart :
+  assert property ($past(regs_scan_period_change || regs_srst_start) |-> period_cnt_q == '0);
+  a_period_count_step :
+  assert property (period_cnt_q != $past(
+      period_cnt_q
+  ) |-> period_cnt_q == '0 || $past(
+      job_boundary
+  ));
+
   // DUMPS
   logic tbl_state;
 
@@ -325,6 +344,11 @@ bind ib_ctrl ib_ctrl_chk u_ib_ctrl_chk (
     .scn_ctrl_done(scn_ctrl_done),
     .scn_ctrl_error(scn_ctrl_error),
     .scan_param_hold(scan_param_hold),
+    .regs_scan_period(regs_scan_period),
+    .regs_scan_period_change(regs_scan_period_change),
+    .regs_srst_start(regs_srst_start),
+    .period_cnt_q(u_scan.period_cnt_q),
+    .job_boundary(job_boundary),
     .ctrl_dmp_wdump_start(ctrl_dmp_wdump_start),
     .ctrl_dmp_sdump_start(ctrl_dmp_sdump_start),
     .sdump_busy(sdump_busy),

@@ -872,6 +872,7 @@ module tb_ctrl;
   // keeps the inlined task bodies small.
   bit sync_at_setup = 1'b0;  // pulse a sync error in the setup clock of the next transfer
   bit skip_at_setup = 1'b0;
+  bit boundary_at_setup = 1'b0;
   logic [CHAINS-1:0] rows_at_setup = '0;
   bit host_busy = 1'b0;
   bit host_write;
@@ -895,6 +896,7 @@ module tb_ctrl;
     apb_pprot = 3'($urandom);
     if (sync_at_setup) ing_ctrl_sync_err = 1'b1;
     if (skip_at_setup) trn_ctrl_skip = 1'b1;
+    if (boundary_at_setup) trn_ctrl_boundary = 1'b1;
     if (rows_at_setup != '0) sgr_ctrl_row = rows_at_setup;
     @(negedge clk);
     apb_penable = 1'b1;
@@ -905,6 +907,10 @@ module tb_ctrl;
     if (skip_at_setup) begin
       trn_ctrl_skip = 1'b0;
       skip_at_setup = 1'b0;
+    end
+    if (boundary_at_setup) begin
+      trn_ctrl_boundary = 1'b0;
+      boundary_at_setup = 1'b0;
     end
     if (rows_at_setup != '0) begin
       sgr_ctrl_row  = '0;
@@ -3070,6 +3076,9 @@ module tb_ctrl;
 
   // PERIOD counts past 128
   task automatic test_scan_period();
+    logic [31:0] data;
+    bit err;
+    int waits;
     int count;
     train_mode();
     scan_len = 30;
@@ -3093,6 +3102,67 @@ module tb_ctrl;
     check("scan at boundary 255", scan_starts, count + 2);
     wait_irq(IRQ_SCAN_DONE);
     rd_check(A_SCAN_CNT, 2);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // Same PERIOD keeps the count
+    count = scan_starts;
+    wr(A_SCAN_CTRL, 32'h0003_0000);
+    repeat (2) boundary();
+    wr(A_SCAN_CTRL, 32'h0003_0500);
+    boundary();
+    idle(4);
+    check("same PERIOD keeps the count", scan_starts, count + 1);
+    wait_irq(IRQ_SCAN_DONE);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // New PERIOD restarts it
+    repeat (2) boundary();
+    wr(A_SCAN_CTRL, 32'h0002_0000);
+    boundary();
+    idle(4);
+    check("lower PERIOD restarts the count", scan_starts, count + 1);
+    boundary();
+    idle(4);
+    check("scan at the new PERIOD", scan_starts, count + 2);
+    wait_irq(IRQ_SCAN_DONE);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // Byte 2 not written
+    boundary();
+    apb(1'b1, A_SCAN_CTRL, 32'h0009_0000, 4'b0011, data, err, waits);
+    check("write without byte 2", 32'(err), 0);
+    boundary();
+    idle(4);
+    check("write without byte 2 keeps the count", scan_starts, count + 3);
+    wait_irq(IRQ_SCAN_DONE);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // Soft reset
+    boundary();
+    soft_reset();
+    boundary();
+    idle(4);
+    check("soft reset restarts the count", scan_starts, count + 3);
+    boundary();
+    idle(4);
+    check("scan after the soft reset", scan_starts, count + 4);
+    wait_irq(IRQ_SCAN_DONE);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+
+    // Boundary in the setup clock of the write
+    wr(A_SCAN_CTRL, 32'h0001_0000);
+    boundary_at_setup = 1'b1;
+    wr(A_SCAN_CTRL, 32'h0002_0000);
+    idle(4);
+    check("no scan from the setup clock", scan_starts, count + 4);
+    boundary();
+    idle(4);
+    check("setup clock boundary not counted", scan_starts, count + 4);
+    boundary();
+    idle(4);
+    check("scan at the second boundary after the write", scan_starts, count + 5);
+    wait_irq(IRQ_SCAN_DONE);
+    wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
     wr(A_SCAN_CTRL, 0);
   endtask
 
