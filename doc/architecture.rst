@@ -413,9 +413,11 @@ lanes of each beat and then over the slots in the accumulator.
 
 The state store keeps one entry per RAM word, because the register-file
 macros are written without a mask. A table read that meets an array read of
-the same bank answers with err, like a read while the array is busy. After a
-soft reset the store drops state writes and retires until it sees
-``sgr_tst_idle``, so a row cut by the reset cannot clear a sweep flag.
+the same bank answers with err, like a read while the array is busy. A table
+read in a mode with TRAIN = 0 decodes to no entry and reads no bank, because
+such a mode may need more entries than the banks hold. After a soft reset the
+store drops state writes and retires until it sees ``sgr_tst_idle``, so a row
+cut by the reset cannot clear a sweep flag.
 
 The FFT keeps the delay of every size the same by passing a skipped stage
 through its own butterfly with a twiddle of one. The forward direction doubles

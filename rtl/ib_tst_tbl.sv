@@ -59,6 +59,7 @@ module ib_tst_tbl
   logic [ BIN_W-1:0] bin_s1_q;
   logic [NCNT_W-1:0] n_s1_q;
   logic [KLOG_W-1:0] k_log2_s1_q;
+  logic              train_s1_q;
 
   assign tbl_hit  = (ctrl_tbl_req.wr || ctrl_tbl_req.rd) && ctrl_tbl_req.id == TBL_STATE;
   assign tbl_take = tbl_hit && !busy_q;
@@ -91,6 +92,7 @@ module ib_tst_tbl
       bin_s1_q  <= ctrl_tbl_req.addr[BIN_LSB+:BIN_W];
       n_s1_q    <= ctrl_mode[sgr_tst_gen].n_elem;
       k_log2_s1_q <= ctrl_mode[sgr_tst_gen].k_log2;
+      train_s1_q <= ctrl_mode[sgr_tst_gen].train_en;
     end
   end
 
@@ -98,6 +100,8 @@ module ib_tst_tbl
   // PE min(j, N-1-j) of the bin's chain serves row j. Its d word sits at
   // 2b + h and its u words at b (N - 1) + o, where the high row's offsets
   // continue after the low row's, so o = i - 1 there.
+  // A mode without training may need more entries than the banks hold, so
+  // every entry of it reads zero without a bank read, as a swept bin would.
   logic   [ NCNT_W-1:0] mode_n;
   logic   [ KLOG_W-1:0] mode_k_log2;
   logic   [ NCNT_W-1:0] row_mirror;
@@ -113,7 +117,7 @@ module ib_tst_tbl
   assign row_mirror = mode_n - NCNT_W'(1) - NCNT_W'(row_s1_q);
   assign row_high = NCNT_W'(row_s1_q) > row_mirror;
   assign row_pe = row_high ? PE_W'(row_mirror) : PE_W'(row_s1_q);
-  assign in_range = NCNT_W'(col_s1_q) < mode_n && NCNT_W'(row_s1_q) < mode_n
+  assign in_range = train_s1_q && NCNT_W'(col_s1_q) < mode_n && NCNT_W'(row_s1_q) < mode_n
       && (bin_s1_q >> mode_k_log2) == '0;
   assign u_offset = row_high ? TST_UAW'(col_s1_q) - TST_UAW'(1)
       : TST_UAW'(col_s1_q) - TST_UAW'(row_s1_q) - TST_UAW'(1);

@@ -27,8 +27,9 @@ module ib_tst_chk
     input logic [CHAINS-1:0][CBIN_MAX-1:0] swept_q,
     input logic                            fence_q,
 
-    input ib_tbl_req_t tbl_req,
-    input ib_tbl_rsp_t tbl_rsp
+    input ib_mode_t    [1:0] mode,
+    input ib_tbl_req_t       tbl_req,
+    input ib_tbl_rsp_t       tbl_rsp
 );
 
   localparam int unsigned TBL_LAT = 4;
@@ -125,6 +126,16 @@ module ib_tst_chk
   a_tbl_write_err :
   assert property (tbl_hit && !$past(tbl_hit) && tbl_req.wr |-> ##(TBL_LAT) tbl_rsp.err);
 
+  // MODES WITHOUT TRAINING
+  logic store_train;
+
+  assign store_train = mode[gen].train_en;
+
+  a_tbl_untrained_zero :
+  assert property (tbl_hit && !$past(tbl_hit) && !store_train |-> ##(TBL_LAT) tbl_rsp.data == '0);
+  a_tbl_untrained_no_read :
+  assert property ((tbl_d_rd_en != '0) || (tbl_u_rd_en != '0) |-> $past(store_train, 2));
+
 endmodule
 
 bind ib_tst ib_tst_chk u_ib_tst_chk (
@@ -149,6 +160,7 @@ bind ib_tst ib_tst_chk u_ib_tst_chk (
     .idle(sgr_tst_idle),
     .swept_q(swept_q),
     .fence_q(fence_q),
+    .mode(ctrl_mode),
     .tbl_req(ctrl_tbl_req),
     .tbl_rsp(tst_ctrl_tbl_rsp)
 );

@@ -70,7 +70,7 @@ class Store:
         self.d = [[None] * DEPTH_D for _ in range(PES)]
         self.u = [[None] * DEPTH_U for _ in range(PES)]
         self.table = sgr.TrainState(2, K_MAX)  # e and T of every bin as last written
-        self.modes = [(4, 4), (4, 4)]
+        self.modes = [(4, 4, True), (4, 4, True)]
         self.gen = 0
         self.idle = True
 
@@ -93,7 +93,9 @@ class Store:
 
     def table_words(self, addr):
         """The four words of state table entry addr >> 2, for the mode of the current generation."""
-        n, k_log2 = self.modes[self.gen]
+        n, k_log2, train = self.modes[self.gen]
+        if not train:
+            return [0, 0, 0, 0]
         col, row, k = (addr >> 2) & 15, (addr >> 6) & 15, addr >> 10
         state = sgr.TrainState(n, 1 << k_log2)
         if k < (1 << k_log2) and row < n and col < n:
@@ -200,9 +202,9 @@ class Schedule:
         self.store.table.t[k] = trace
         self.lines.append(f"P {chain} {cbin} {exp} {trace:x}")
 
-    def mode(self, gen, n, k_log2):
-        self.store.modes[gen] = (n, k_log2)
-        self.lines.append(f"M {gen} {n} {k_log2}")
+    def mode(self, gen, n, k_log2, train=True):
+        self.store.modes[gen] = (n, k_log2, train)
+        self.lines.append(f"M {gen} {n} {k_log2} {int(train)}")
 
     def set_gen(self, gen):
         self.store.gen = gen
@@ -476,10 +478,35 @@ def case_table(sch, rng):
         sch.clock(idle=True)
         sch.table(addr, err=True, hold_reads=0)
 
+    # A mode without training reads zero, even over bins whose flags are clear.
+    sch.mode(gen, n, k_log2, train=False)
+    sch.clock()
+    for k in (0, 1, (1 << k_log2) - 1):
+        for row in range(n):
+            for col in range(n):
+                for word in range(4):
+                    sch.table((k << 10) | (row << 6) | (col << 2) | word)
+    for _ in range(60):
+        sch.table(rng.randrange(1 << 17))
+    sch.clock(idle=False)
+    sch.table(0)
+    sch.clock(idle=True)
+
     # A sweep makes every entry read as swept.
+    sch.mode(gen, n, k_log2)
     sch.clock(sweep=True)
     for _ in range(40):
         sch.table(rng.randrange(1 << 17))
+
+    # Modes without training over the store's size, after their sweep.
+    for n, k_log2 in ((16, 7), (11, 7), (4, 4)):
+        gen ^= 1
+        sch.mode(gen, n, k_log2, train=False)
+        sch.clock(sweep=True)
+        sch.set_gen(gen)
+        sch.clock()
+        for _ in range(60):
+            sch.table(rng.randrange(1 << 17))
 
 
 CASES = {"adm": case_adm, "banks": case_banks, "table": case_table}

@@ -322,7 +322,7 @@ module tb_tst;
     int fd;
     string line;
     string tokens[$];
-    int a, b, c;
+    int a, b, c, d;
     logic [127:0] value;
     fd = $fopen({build, "/cmd.txt"}, "r");
     if (fd == 0) begin
@@ -337,9 +337,10 @@ module tb_tst;
         continue;
       end
       if (tokens[0] == "M") begin
-        void'($sscanf(line, "M %d %d %d", a, b, c));
+        void'($sscanf(line, "M %d %d %d %d", a, b, c, d));
         ctrl_mode[a].n_elem <= NCNT_W'(b);
         ctrl_mode[a].k_log2 <= KLOG_W'(c);
+        ctrl_mode[a].train_en <= 1'(d);
       end else if (tokens[0] == "G") begin
         void'($sscanf(line, "G %d", a));
         sgr_tst_gen <= 1'(a);
@@ -369,6 +370,7 @@ module tb_tst;
       ctrl_mode[gen] = '0;
       ctrl_mode[gen].n_elem = NCNT_W'(4);
       ctrl_mode[gen].k_log2 = KLOG_W'(4);
+      ctrl_mode[gen].train_en = 1'b1;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
