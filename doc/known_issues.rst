@@ -166,22 +166,10 @@ Weaknesses
 - The soft-reset sweep of ``+test=srst_race`` waits while a frame-sync beat is
   on offer before it writes the reset, so some offsets of the window are
   never tried (one run wrote its passes 5 and 6 in the same clock).
-- With a state dump requested ahead of a selected frame and a refresh under
-  traffic with ``train_skips``, the vector writer put the skip at the third
-  frame from the boundary and the block skipped the third frame from the
-  request, so no candidate state matched. The ``hold`` key of the ``sdump``
-  job, which starts the skips from the request, was not tried with a
-  refresh, and whether the writer or the block follows the specification
-  there has not been worked out. ``top_dump_boundary_hold`` uses R = 8, where
-  nothing is skipped.
 - After a soft reset, a refresh, scan or state dump waits until the first
   frame after the reset reaches the training decimator, because the store
   takes the active mode's generation from that frame. A scan started after a
   soft reset with no input waits for input.
-- A mode with TRAIN = 0 may have K N (N + 1) / 2 above the store's 8,704
-  entries (rule 9 applies to training modes only), and the store then takes
-  that N and K. Every bin reads as swept, but no test reads the state table
-  in such a mode.
 - Review row R11 (a boundary skipped during a dump's hold) is fixed in the
   RTL, but no top-level test runs that sequence. The decimator's unit tests
   drive control's take with the rule they were written for.
@@ -219,9 +207,9 @@ Weaknesses
   without a PREPARE, or writes PREPARE and COMMIT in one write.
 - The random regression (generator version 2, ``make regress``) does not yet
   draw a soft or hard reset in runs with pauses or several modes, or the
-  reduced build. It draws ``SCAN_CTRL.PERIOD`` = 1 only, because the
-  specification does not say where the PERIOD count starts, and grouped scans
-  under training only in runs of one mode.
+  reduced build. It draws ``SCAN_CTRL.PERIOD`` = 1 only, because the model
+  starts scheduled scans for that value only, and grouped scans under
+  training only in runs of one mode.
 - The conservation proof is bounded (depth 48 for order, 36 for data), at
   K = 16 and N <= 8, with one generation change, no soft reset and no table
   traffic. The data proof checks lanes 0 and 3; lanes 1 and 2 are taken to

@@ -336,8 +336,10 @@ Training
    * - Stream part saturated at -2^23 as a visit head
      - ``sgr_stream_bottom``
      - None
-   * - State table reads, busy read refused, TRAIN_BUSY
-     - ``top_train_busy_read``, ``tst_table``
+   * - State table reads, busy read refused, TRAIN_BUSY, reads in modes with
+       TRAIN = 0 (also over 8,704 entries)
+     - ``top_train_busy_read``, ``tst_table``, ``a_tbl_untrained_*`` of
+       ``ib_tst_chk``
      - ``cg_apb_error.x_cause_dir`` (tbl_state)
 
 Scan, dumps and AXI4 writer
@@ -363,8 +365,9 @@ Scan, dumps and AXI4 writer
      - ``stg_accuracy``, ``stg_sweep``, ``stg_table``
      - None
    * - Scheduled scans (PERIOD)
-     - ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255); no
-       top-level test
+     - ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255, restart of
+       the count at a PERIOD write and a soft reset, a boundary in the setup
+       clock), ``a_period_count_*`` of ``ib_ctrl_chk``; no top-level test
      - ``cg_jobs.cp_scan_start`` (scheduled)
    * - START refused (code 13), misaligned base (code 12)
      - ``top_scan_bins_n16``, ``top_sdump``, ``ctrl_scan``, ``ctrl_dump``
