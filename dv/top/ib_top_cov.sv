@@ -174,7 +174,14 @@ module ib_top_cov
   endgroup
 
   // TABLE ACCESSES REFUSED BY CONTROL
-  covergroup cg_table @(posedge clk iff tbl_start);
+  // Sampled in the setup phase of every TBL_DATA access with full strobes,
+  // because control raises tbl_start only for the accesses it forwards.
+  logic tbl_access;
+
+  assign tbl_access = apb_psel && !apb_penable && apb_paddr[15:8] == '0 && word_addr == 8'h48 &&
+      !(apb_pwrite && apb_pstrb != 4'hF);
+
+  covergroup cg_table @(posedge clk iff tbl_access);
     cp_table: coverpoint tbl_id {
       bins afb = {0};
       bins sfb = {1};
@@ -185,7 +192,7 @@ module ib_top_cov
       bins none = {[6 : 7]};
     }
     cp_refused: coverpoint tbl_refuse {bins taken = {0}; bins refused = {1};}
-    cp_dir: coverpoint tbl_write {bins read = {0}; bins write = {1};}
+    cp_dir: coverpoint apb_pwrite {bins read = {0}; bins write = {1};}
     x_table_refused: cross cp_table, cp_refused;
     x_table_dir: cross cp_table, cp_dir;
   endgroup
