@@ -166,6 +166,7 @@ DELAY_W = 24
 COUNT_MAX = (1 << 32) - 1
 CHANGE_END_MARGIN = 16  # clocks of egress and handshakes on top of the unit latencies
 SKIP_FIRST = 2  # skips start at the third selected frame of a mode start or soft reset
+LAYOUT_COPY_FRAMES = 2  # the copied frame and the edge after it, with a frame of margin
 
 
 @dataclass(frozen=True)
@@ -369,6 +370,8 @@ class IbModel:
         self.change = None
         self.in_flight = False
         self.locked = False
+        self.layout_ready = True
+        self.layout_frames = 0  # frames since a PREPARE that found valid beams in both banks
 
         # tables, None where never written
         self.proto = [[[None] * PROTO_MAX for _ in range(2)] for _ in range(2)]
@@ -469,6 +472,8 @@ class IbModel:
             self.mode_command(data)
             return False
         if addr == WCOMMIT:
+            if not self.layout_ready:
+                return True
             self.weight_commit(data & 0xFF)
             return False
         if addr == FREEZE:
@@ -521,7 +526,7 @@ class IbModel:
             return self.ctrl, False
         if addr == STATUS:
             value = (int(self.in_flight) | (int(self.prepared is not None) << 1)
-                     | (int(self.locked) << 3) | (1 << 4) | (self.gen << 8))
+                     | (int(self.locked) << 3) | (int(self.layout_ready) << 4) | (self.gen << 8))
             if self.array_busy:
                 value |= STATUS_TRAIN_BUSY
             return value, False
@@ -640,6 +645,24 @@ class IbModel:
             self.in_flight = True
 
     def prepare(self, mode):
+        # Every beam moves to the bank of the valid beams, and with valid beams
+        # in both banks the store first copies a frame's words into bank 0.
+        banks = {self.beam_gen[beam] for beam in range(BEAM_MAX) if self.beam_valid[beam]}
+        if len(banks) > 1:
+            self.layout_ready = False
+            self.layout_frames = 0
+            for beam in range(BEAM_MAX):
+                if self.beam_gen[beam]:
+                    self.wbank[0][beam] = self.wbank[1][beam] if self.beam_valid[beam] else {}
+                    self.wbank[1][beam] = {}
+                    self.beam_gen[beam] = 0
+        elif banks:
+            bank = banks.pop()
+            for beam in range(BEAM_MAX):
+                if self.beam_gen[beam] != bank:
+                    self.wbank[0][beam] = {}
+                    self.wbank[1][beam] = {}
+                    self.beam_gen[beam] = bank
         self.prepared = mode
         self.commit_pending = False
         self.last_refresh = None
@@ -663,6 +686,7 @@ class IbModel:
         self.in_flight = False
         self.commit_pending = False
         self.locked = False
+        self.layout_ready = True
         self.beam_ready = [0] * BEAM_MAX
         self.irq_status |= IRQ_SRST_DONE
 
@@ -699,6 +723,8 @@ class IbModel:
         if self.tbl_sel == TBL_WEIGHT:
             element, bin_index, beam = entry_fields(addr)
             mode = self.layout_mode()
+            if not self.layout_ready:
+                return True
             if not (self.eff_override >> beam & 1) or self.beam_ready[beam]:
                 return True
             if element >= mode.n or bin_index >= mode.k or beam >= mode.m:
@@ -882,6 +908,9 @@ class IbModel:
     def frame(self, samples, tuser=None):
         """One input frame: samples (K/2, N, 2) Q1.15 in the grid's mode; tuser (K/2, S, 4) as sent."""
         self.finish_refresh()
+        if not self.layout_ready:
+            self.layout_frames += 1
+            self.layout_ready = self.layout_frames > LAYOUT_COPY_FRAMES
         if self.change is not None:
             mode, _ = self.change
             self.change = None

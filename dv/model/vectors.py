@@ -337,6 +337,9 @@ class Scenario:
         self.pending_sdump = None
         self.peaks = None
 
+        # direct mode commands and table probes
+        self.deferred = set()  # segments whose weights wait for LAYOUT_READY at their COMMIT
+
     def poll_bound(self, mode):
         return 16 * mode.k * max(mode.p, mode.columns) + 4000
 
@@ -354,6 +357,9 @@ class Scenario:
         return {beam: make_weights(kind, beam, mode, self.rng) for beam in beams}
 
     def mode_change(self, mode, seg, initial):
+        if seg.get("command") in ("commit", "prepare_commit"):
+            self.direct_change(mode, seg, initial)
+            return
         self.prepare_mode(mode, seg, initial)
         if not seg.get("commit_first"):
             self.commit_mode(seg)
@@ -367,8 +373,15 @@ class Scenario:
             load_tables(host, mode, *self.segment_tables(mode, seg))
         host.w(im.MODE0, mode.mode0())
         host.w(im.MODE1, mode.mode1())
+        if "sdump_abort" in seg:
+            self.sdump_start(seg["sdump_abort"])
         host.w(im.MODE_CMD, 1)
         host.r(im.MODE_STATUS, 0xF)
+        if "sdump_abort" in seg:
+            self.sdump_dropped(seg["sdump_abort"])
+        if not self.model.layout_ready:
+            self.layout_wait(seg, initial)
+            return
         if seg.get("shadow_locked"):
             host.w(im.MODE0, mode.mode0() ^ 0x1)
             host.w(im.MODE1, mode.mode1() ^ 0x1)
@@ -385,8 +398,124 @@ class Scenario:
             self.bad_writes()
 
     def commit_mode(self, seg):
+        if id(seg) in self.deferred or seg.get("command") == "prepare_commit":
+            self.late_commit(seg)
+            return
         self.host.w(im.MODE_CMD, 2 | (4 if seg.get("swap", True) else 0))
         self.host.r(im.MODE_STATUS, 0xF)
+
+    # DIRECT COMMANDS AND LAYOUT WAITS
+    def direct_change(self, mode, seg, initial):
+        """COMMIT without a PREPARE before it, or PREPARE and COMMIT in one write. Either prepares,
+        so the weights of the new mode follow the command."""
+        host = self.host
+        swap = seg.get("swap", True)
+        if not initial:
+            host.poll(im.STATUS, 0, 1, self.poll_bound(mode))
+        if swap:
+            load_tables(host, mode, *self.segment_tables(mode, seg))
+        host.w(im.MODE0, mode.mode0())
+        host.w(im.MODE1, mode.mode1())
+        prepare = 1 if seg["command"] == "prepare_commit" else 0
+        host.w(im.MODE_CMD, prepare | 2 | (4 if swap else 0))
+        host.r(im.MODE_STATUS, 0xF)
+        host.r(im.STATUS, 0x3)
+        host.r(im.ACTIVE0)
+        host.r(im.ACTIVE1)
+        self.commit_weights(mode, seg)
+        if initial:
+            self.bad_writes()
+
+    def commit_weights(self, mode, seg):
+        host = self.host
+        host.poll(im.STATUS, 0x10, 0x10, self.poll_bound(mode))
+        host.r(im.WSTATUS, 0xFF)
+        weights = self.segment_weights(mode, seg)
+        if weights:
+            load_weights(host, mode, weights)
+            host.w(im.WCOMMIT, beam_mask(weights))
+
+    def late_commit(self, seg):
+        """COMMIT of a prepared mode whose weights could not be written at its PREPARE, or PREPARE
+        and COMMIT together, which prepares again and drops the commit waiting since."""
+        host = self.host
+        mode = self.model.prepared
+        if mode is None:
+            raise ValueError("a late COMMIT with nothing prepared")
+        swap = 4 if seg.get("swap", True) else 0
+        if seg.get("command") == "prepare_commit":
+            host.w(im.MODE_CMD, 3 | swap)
+            host.r(im.MODE_STATUS, 0xF)
+            self.commit_weights(mode, seg)
+            return
+        self.commit_weights(mode, seg)
+        host.w(im.MODE_CMD, 2 | swap)
+        host.r(im.MODE_STATUS, 0xF)
+
+    def layout_wait(self, seg, initial):
+        """The PREPARE found valid beams in both banks, so LAYOUT_READY stays low while the source
+        is paused. Weight writes and WCOMMIT are tried (and a weight read with layout_read), and
+        the weights wait for the COMMIT at the start of the mode."""
+        host, model = self.host, self.model
+        if initial or "prepare_at" not in seg:
+            raise ValueError("a PREPARE with valid beams in both banks needs prepare_at")
+        host.r(im.STATUS, 0x13)
+        mode = model.prepared
+        host.w(im.TBL_SEL, im.TBL_WEIGHT)
+        host.w(im.TBL_ADDR, im.entry_addr(0, 0, 0))
+        host.w(im.TBL_DATA, 0x00001000)
+        host.w(im.TBL_ADDR, im.entry_addr(mode.m - 1, mode.k - 1, mode.n - 1))
+        host.w(im.TBL_DATA, 0x00002000)
+        if seg.get("layout_read"):
+            host.w(im.TBL_ADDR, im.entry_addr(0, 1, 0))
+            host.r(im.TBL_DATA)
+            host.r(im.TBL_ADDR)
+        host.w(im.WCOMMIT, 1)
+        host.r(im.WSTATUS, 0xFF)
+        host.r(im.STATUS, 0x13)
+        self.deferred.add(id(seg))
+
+    def sdump_start(self, item):
+        """A state dump started just before a PREPARE, which aborts it."""
+        host, model = self.host, self.model
+        self.settle(model.active)
+        host.w(im.SDUMP_BASE, item["base"])
+        host.w(im.DUMP_CTRL, model.dump_weights | im.DUMP_STATE)
+        if model.sdump is None:
+            raise ValueError("the state dump ahead of the PREPARE is refused by the model")
+        host.r(im.JOB_STATUS, 0x1F)
+
+    def sdump_dropped(self, item):
+        host = self.host
+        if self.model.sdump is not None:
+            raise ValueError("the PREPARE left the state dump running")
+        host.poll(im.JOB_STATUS, 0, im.JOB_SDUMP_BUSY, JOB_CLOCKS)
+        host.op(f"AXIIDLE {JOB_CLOCKS}", JOB_CLOCKS)
+        host.r(im.IRQ_STATUS, im.IRQ_DUMP_DONE | im.IRQ_AXI_ERROR)
+        host.r(im.JOB_STATUS, 0x1F)
+        host.memory_check(item["name"])
+
+    def table_probes(self, frame):
+        """Accesses to tables 6 and 7, which do not exist, and reads and writes of the shadow tables,
+        which a change in flight refuses. The model decides which answer PSLVERR."""
+        host, model = self.host, self.model
+        if frame not in self.spec.get("table_probes", []):
+            return
+        for table in (6, 7):
+            host.w(im.TBL_SEL, table)
+            host.r(im.TBL_SEL)
+            host.w(im.TBL_ADDR, im.entry_addr(1, 2, 3))
+            host.w(im.TBL_DATA, 0x12345678)
+            host.r_error(im.TBL_DATA)
+            host.r(im.TBL_ADDR)
+        for table in (im.TBL_AFB, im.TBL_SFB, im.TBL_CAL):
+            if not model.in_flight:
+                raise ValueError(f"frame {frame}: the shadow table probes need a change in flight")
+            host.w(im.TBL_SEL, table)
+            host.w(im.TBL_ADDR, 5)
+            host.r_error(im.TBL_DATA)
+            host.w(im.TBL_DATA, 0x00000456)
+            host.r(im.TBL_ADDR)
 
     def illegal_checks(self):
         host = self.host
@@ -980,6 +1109,8 @@ class Scenario:
             host.w(im.TBL_ADDR, im.delay_addr(im.BEAM_MAX, 0))
             host.w(im.TBL_DATA, 0)
             host.w(im.IRQ_STATUS, im.IRQ_CFG_REJECT)
+        if item.get("delay_probe"):
+            self.delay_probe()
         abort = item.get("abort")
         if abort:
             self.scan_abort(item, abort)
@@ -987,6 +1118,20 @@ class Scenario:
             self.scan_wait(item)
         else:
             self.pending_scan = item
+
+    def delay_probe(self):
+        """While the scan runs, a scan-direction row answers PSLVERR both ways and a beam-set row
+        does not."""
+        host = self.host
+        host.w(im.TBL_SEL, im.TBL_DELAY)
+        host.w(im.TBL_ADDR, im.delay_addr(im.BEAM_MAX + 1, 2))
+        host.r_error(im.TBL_DATA)
+        host.w(im.TBL_DATA, 0x00000321)
+        host.r(im.TBL_ADDR)
+        host.w(im.TBL_ADDR, im.delay_addr(3, 0))
+        host.w(im.TBL_DATA, 0x00FFF000)
+        host.w(im.TBL_ADDR, im.delay_addr(3, 0))
+        host.r(im.TBL_DATA)
 
     def scan_abort(self, item, abort):
         host, model = self.host, self.model
@@ -1230,6 +1375,7 @@ class Scenario:
         if self.refreshing:
             paused |= self.refresh_pauses()
         paused |= {item["at"] for item in self.jobs if item.get("at", "end") != "end"}
+        paused |= set(self.spec.get("table_probes", []))
         frame = 0
         for index, (first, mode, seg) in enumerate(self.segments):
             if seg.get("signal", {}).get("kind") == "thesis":
@@ -1277,6 +1423,7 @@ class Scenario:
                     self.frame_commit(frame, mode, commits[frame])
                 self.frame_rejects(frame)
                 self.shadow_busy(frame)
+                self.table_probes(frame)
 
                 block = samples[local * mode.hop:(local + 1) * mode.hop]
                 tuser = self.tuser_of(frame, mode)

@@ -29,7 +29,7 @@ A scenario is a JSON file in `dv/tests/cases`. Every mode starts with its tables
 | --- | --- |
 | `seed` | Seed of every random draw |
 | `sink` | `full` keeps tready high; `random` allows backpressure (only where P >= 4) |
-| `segments` | Modes in order: `n`, `k`, `m`, `p`, optional `r` and `train`, `frames` (at least 16 unless last), `weights`, `cal`, `cal_set`, `commit` (beams committed at the mode start, all by default), `swap` (default true), `signal`, `skips`, `prepare_at`, `shadow_locked` |
+| `segments` | Modes in order: `n`, `k`, `m`, `p`, optional `r` and `train`, `frames` (at least 16 unless last), `weights`, `cal`, `cal_set`, `commit` (beams committed at the mode start, all by default), `swap` (default true), `signal`, `skips`, `prepare_at`, `shadow_locked`, `command`, `sdump_abort`, `layout_read` |
 | `weights` | `unity` (beam b takes element b mod N), `random`, `steer`, `loud` (near full scale), or a list with one kind per beam |
 | `cal` | `unity` or `random` (gain within 10 %, phase within 30 degrees) |
 | `cal_set` | Coefficients forced after `cal`: `value` as `[re, im]` for the listed `bins` and `elements` (all by default), for example `[0, 0]` to mute an element or zero a bin |
@@ -37,6 +37,9 @@ A scenario is a JSON file in `dv/tests/cases`. Every mode starts with its tables
 | `skips` | Training frames of the segment that the block skips, from its third selected frame on (default 0) |
 | `prepare_at` | Paused frame of the previous segment at which this mode is loaded and prepared, so that its first frame only waits for COMMIT |
 | `shadow_locked` | After PREPARE, write MODE0 and MODE1, expect PSLVERR and read the prepared values back |
+| `command` | `commit` enters the mode with a COMMIT that has no PREPARE before it, and `prepare_commit` with PREPARE and COMMIT in one write, also after the PREPARE of `prepare_at`, whose weight commit it drops. The weights are written after the command |
+| `sdump_abort` | A state dump (`name`, `base`) started at the `prepare_at` frame once training has settled, which the PREPARE aborts. The beats it wrote are checked against the model's image |
+| `layout_read` | Also read the weight table while LAYOUT_READY is low (see below) |
 | `commits` | Host weight commits: `frame`, `beams`, `weights` |
 | `lead` | Junk beats per lane ahead of the first frame sync |
 | `sync_faults` | Flipped tuser bits: `frame`, `snapshot`, `column`, `lanes` |
@@ -55,10 +58,13 @@ A scenario is a JSON file in `dv/tests/cases`. Every mode starts with its tables
 | `row_rate` | At a paused `frame` whose previous frame is selected: time the rows of that frame from TRAIN_ROW_CNT |
 | `train_skips` | `min` and `max`: the skip count of the last segment is read from TRAIN_SKIP_CNT at the end |
 | `float_check` | `bins` (also in `state_readback`) whose factor is compared with the float64 weighted factor |
+| `table_probes` | Paused frames at which tables 6 and 7 are written and read, and the shadow tables read and written while a change is in flight. Every access answers PSLVERR |
 
 Every lane file has an `F <frame>` line for every frame, also where the lane carries no element in that frame's mode. `meta.txt` also gives `rx<l>_count`, `sink`, `segments` and one `segment<i> <first frame> <N> <K> <M> <P>` line per mode.
 
 The illegal scenario soft-resets the block after every PREPARE that is taken, so each check starts from a state with nothing prepared.
+
+At a PREPARE the model moves every beam to the bank of the valid beams. With valid beams in both banks it moves them all to bank 0 and keeps LAYOUT_READY low for three frames, and in that time weight writes and WCOMMIT answer PSLVERR. Such a PREPARE must come at a `prepare_at` frame. The vector writer tries the refused writes there and writes the new mode's weights at its COMMIT, once LAYOUT_READY reads 1.
 
 ## Training
 
