@@ -39,9 +39,25 @@ Features not built
 Failing tests
 -------------
 
-None. ``top_rand_101`` and ``top_rand_1669517862`` failed because the store
+``top_rand_101`` and ``top_rand_1669517862`` failed because the store
 kept the old N and K when the new mode trained no row. The store now sweeps
 into the active mode at every mode change, and both pass.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failure
+   * - ``top_weight_read_layout``
+     - A weight read between PREPARE and LAYOUT_READY answers PSLVERR. The
+       mode is N = 4, K = 16, M = 2 with beam 1 committed again at frame 3,
+       so the valid beams sit in both banks. At the paused frame 18 the host
+       prepares N = 4, M = 2, P = 2, which keeps LAYOUT_READY low while the
+       source is paused, and reads TBL_DATA with TBL_SEL = 3. The
+       specification makes the weight table unreadable with every read
+       returning 0, and names only weight writes and WCOMMIT as refused in
+       that window, so the block is wrong. The read returns 0 and TBL_ADDR
+       advances as specified.
 
 Targets not measured or not met
 -------------------------------
@@ -214,9 +230,18 @@ Weaknesses
   replaced by ``dv/gate/asap7_dff_nba.v``, because the primitive races at
   zero delay.
 - The mode command and mode change bins are sampled at the APB port, STATUS
-  and MODE_DONE. No CI test writes a mode command during a state dump,
-  changes from a training mode to one without, writes an accepted COMMIT
-  without a PREPARE, or writes PREPARE and COMMIT in one write.
+  and MODE_DONE. ``top_mode_commands`` writes each command once, at a pause,
+  so no command with PREPARE and COMMIT together meets traffic or a running
+  job other than the state dump.
+- The table port section says that control forwards every state table
+  access to the state store, but a state read during a state dump is refused
+  by control itself (``top_sdump`` hits ``cg_table.x_table_refused``
+  for the state table). It answers PSLVERR as specified. No test checks the
+  wait states of that access, and the sentence should say which refusals
+  control makes.
+- ``top_mode_commands`` aborts its state dump before the first burst, so the
+  drop of a dump with bursts in flight is checked only for scans
+  (``top_scan_*`` with ``abort``).
 - The random regression (generator version 2, ``make regress``) does not yet
   draw a soft or hard reset in runs with pauses or several modes, or the
   reduced build. It draws ``SCAN_CTRL.PERIOD`` = 1 only, because the

@@ -61,6 +61,11 @@ the source paused, so a COMMIT after a short pause (the tables loaded at an
 earlier PREPARE) counts as under traffic and one after the tables are loaded
 does not.
 
+A TBL_DATA access with full strobes is sampled in its setup phase, with the
+refusal that control computes then for the selected table and address.
+Control raises its table start only for the accesses it forwards, so a
+refused access is never seen at that start.
+
 .. list-table:: Covergroups
    :header-rows: 1
 
@@ -178,7 +183,8 @@ Modes and data path
      - ``top_recon``, ``afb_*``, ``sfb_*``, ``fft_*``
      - ``cg_mode.x_n_k``
    * - Egress stall allowance at P = 1 and P = 2, drops and DROP_CNT
-     - ``top_egress_within``, ``top_egress_overflow``, ``egress_p1``,
+     - ``top_egress_within``, ``top_egress_overflow``,
+       ``top_egress_overflow_m4`` (every lane drops), ``egress_p1``,
        ``egress_p2``, ``ib_egress_chk``
      - ``cg_streams.cp_tx_stall*``, ``cg_streams.cp_drop*``,
        ``cg_irq.cp_egress_drop``
@@ -216,10 +222,14 @@ Mode change
      - ``cg_mode_change.cp_m``, ``cp_k``; no bin for the queue's fill
      - ``cg_mode_change.cp_n``, ``cp_m``, ``cp_p``
    * - R and TRAIN changes, table swap
-     - ``top_train_mode_change``, ``top_kchange``
+     - ``top_train_mode_change``, ``top_kchange``, ``top_mode_commands``
+       (training mode to one without)
      - ``cg_mode_change.cp_r``, ``cp_train``, ``cp_swap``
    * - PREPARE, COMMIT, both together, TABLE_SWAP
-     - ``top_kchange``, ``top_kchange_fast``, ``ctrl_mode``, ``top_legality``
+     - ``top_kchange``, ``top_kchange_fast``, ``ctrl_mode``, ``top_legality``,
+       ``top_mode_commands`` (COMMIT with no PREPARE before it, PREPARE and
+       COMMIT in one write with and without a PREPARE before it, each with
+       and without TABLE_SWAP)
      - ``cg_mode_cmd.x_cmd_prepared``
    * - Change during a refresh (abort, pending solver weights dropped)
      - ``top_refresh_kchange``, ``ctrl_jobs_abort``, ``wst_abort``,
@@ -230,7 +240,8 @@ Mode change
      - ``cg_mode_change.cp_scan``, ``cg_mode_cmd.cp_scan``
    * - Change during a weight dump or a state dump
      - ``ctrl_jobs_abort`` (state dump), ``dmp_clear`` (both dumps
-       cleared); no top-level test
+       cleared), ``top_mode_commands`` (a PREPARE aborts a state dump, its
+       beats checked against the model)
      - ``cg_mode_cmd.cp_wdump``, ``cg_mode_cmd.cp_sdump``
    * - Change during training, state swept, old buffers held to release
      - ``top_train_mode_change``, ``trn_change_gen``, ``top_train_skip``
@@ -240,9 +251,11 @@ Mode change
      - ``cg_apb_error.cp_cause`` (mode_prepared), ``cg_reject_cmd.cp_code``
        (in_flight)
    * - LAYOUT_READY and weight writes between PREPARE and LAYOUT_READY
-     - ``ctrl_mode``, ``wst_modes``
-     - ``cg_table.x_table_refused`` (weight, refused),
-       ``cg_weight_write.cp_gather``
+     - ``ctrl_mode``, ``wst_modes``, ``top_mode_commands`` (a PREPARE with
+       valid beams in both banks at a pause, weight writes and WCOMMIT
+       refused); the weight read of ``top_weight_read_layout`` is a known
+       issue
+     - ``cg_table.x_table_refused`` (weight, refused)
 
 Weights and commit
 ~~~~~~~~~~~~~~~~~~
@@ -294,7 +307,8 @@ Refresh
      - ``top_refresh_period1``, ``top_wdump``, ``ctrl_refresh``
      - ``cg_jobs.cp_skip_*``, ``cg_irq.cp_refresh_skip``
    * - Delay table access during a refresh or scan (PSLVERR)
-     - ``top_refresh_host_write``, ``top_scan_bins_n16``
+     - ``top_refresh_host_write``, ``top_scan_bins_n16``, ``top_jobs_k128``
+       (read and write during a scan)
      - ``cg_table.x_table_refused`` (delay, refused)
    * - Solver progress
      - ``solve_retire_bmc72``, ``solve_cover64``, ``slv_gap_bmc48``,
@@ -329,7 +343,8 @@ Training
    * - Renormalization down and up, exponent limits
      - ``top_train_jammer``, ``top_refresh_jammer``, ``top_train_zero_bin``,
        ``tst_admission``
-     - ``cg_renorm.*``
+     - ``cg_renorm.*``; the exponent at EXP_MAX and the saturated trace
+       cannot be reached from the ports
    * - d = 0 with x_j != 0 absorbs, d = 0 with x_j = 0 passes
      - ``top_train_muted``, ``sgr_corner``, ``top_train_zero_bin``
      - ``cg_pe_d_zero.cp_case``
@@ -351,7 +366,7 @@ Scan, dumps and AXI4 writer
      - Cover points
    * - Scan per bin and summed, 1 to 256 directions, peaks
      - ``top_scan_bins_n16``, ``top_scan_sum_n16``, ``top_scan_thesis``,
-       ``scn_*``, ``slv_scan_*``
+       ``top_jobs_k128`` (summed at K = 128), ``scn_*``, ``slv_scan_*``
      - ``cg_scan.*``, ``cg_irq.cp_scan_done``
    * - Scan under training, refresh preempting a scan
      - ``top_scan_train_max``, ``top_scan_refresh``, ``slv_scan_refresh``,
@@ -379,11 +394,13 @@ Scan, dumps and AXI4 writer
      - ``cg_jobs.cp_scan_sdump``, ``cg_jobs.cp_refresh_sdump``,
        ``cg_jobs.cp_wdump_sdump``, ``cg_jobs.cp_sdump_start_scan``
    * - SLVERR and DECERR, sticky AXI_ERROR, failed job, SCAN_ERROR
-     - ``top_axi_err``, ``axw_errors``, ``scn_error``
+     - ``top_axi_err``, ``top_jobs_k128`` (SLVERR with bursts outstanding),
+       ``axw_errors``, ``scn_error``
      - ``cg_axi_resp.cp_resp``, ``cg_irq.cp_axi_error``,
        ``cg_irq.cp_scan_error``
    * - AW and W backpressure, four bursts outstanding, 4 KB rule
-     - ``top_scan_*``, ``axw_rate``, ``ib_axi_port_chk``, ``ib_axw_chk``
+     - ``top_scan_*``, ``top_jobs_k128`` (state dumps with responses up to
+       2,000 clocks late), ``axw_rate``, ``ib_axi_port_chk``, ``ib_axw_chk``
      - ``cg_axi.*``, ``cg_axi_burst.cp_len``
    * - B channel held by the master
      - None: bready is high from the clock after reset, so the slave never
@@ -409,10 +426,12 @@ Registers, resets and interrupts
      - ``top_legality``, ``ctrl_legal``, ``ctrl_mode``
      - ``cg_reject_cmd.cp_code``
    * - PSLVERR: high address, unlisted address, pstrb, every table
-     - ``top_legality``, ``ctrl_regs``, ``ctrl_table``
+     - ``top_legality``, ``top_mode_commands`` (tables 6 and 7), ``ctrl_regs``,
+       ``ctrl_table``
      - ``cg_apb_error.*``, ``cg_table.*``
    * - Shadow table access while a change is in flight
-     - ``ctrl_table``, ``top_kchange``
+     - ``ctrl_table``, ``top_kchange``, ``top_mode_commands`` (reads and
+       writes)
      - ``cg_table.x_table_refused`` (afb, sfb, cal)
    * - Every interrupt and the irq pin
      - ``ctrl_irq_counters``, the top tests named in this plan
@@ -443,17 +462,28 @@ hit, and ``dv/coverage_waivers.tsv`` carries their reasons.
 - ``cg_axi.cp_b_stall``: the master holds bready high from the clock after
   reset.
 - ``cg_apb_error.x_cause_dir``: reads refused for a pstrb, prepared-mode,
-  START, STATE or base cause, which only writes can have.
+  START, STATE or base cause, which only writes can have, and a refused
+  weight read, because a weight read returns 0 without PSLVERR. The block
+  does refuse a weight read between PREPARE and LAYOUT_READY, so
+  ``top_weight_read_layout`` (a known issue) hits that bin today.
+- ``cg_table.x_table_refused.none_x_taken``: TBL_SEL 6 and 7 name no table,
+  and control refuses every access to them.
+- ``cg_weight_write.cp_gather``: the layout copy runs between PREPARE and
+  LAYOUT_READY, where control refuses every weight access, so the weight
+  store never checks a host write during the copy.
+- ``cg_renorm.cp_exp_max``: the most energetic row (16 elements of 20-bit X'
+  at full scale, 2^43 in LSBs of 2^-36) with the slowest forgetting (L =
+  0xFFFF) holds the trace below 2^59, so the block exponent settles at 23
+  and never reaches EXP_MAX = 31. The model's admission rule gives 23 after
+  a million such rows.
+- ``cg_renorm.cp_trace_sat``: after a shift up the trace and the row's share
+  each stay below 2^36, so the 38-bit trace cannot saturate. Only a shift
+  held at EXP_MAX saturates it.
 
 The other unhit bins are listed in the same file with the reason they
 were missed. Most are crosses of N, K, M and P that only ``make sweep``
 reaches outside CI, beams 2 to 7 frozen or overridden during a refresh, the
-job overlaps with a weight dump, soft resets during a dump, saturation of
-the block exponent and the trace, and three or four AXI bursts outstanding.
-The bins of ``cg_mode_change`` and ``cg_mode_cmd`` that count a change under
-traffic or a PREPARE followed by COMMIT are unhit although tests do both,
-so the sampling of those two covergroups is wrong and must be fixed before
-their figures mean anything.
+job overlaps with a weight dump and soft resets during a dump.
 
 Mutants
 -------
