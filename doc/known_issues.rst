@@ -58,6 +58,20 @@ into the active mode at every mode change, and both pass.
        returning 0, and names only weight writes and WCOMMIT as refused in
        that window, so the block is wrong. The read returns 0 and TBL_ADDR
        advances as specified.
+   * - ``top_sdump_abort_burst``
+     - The checker assertion ``a_state_dump_held`` of ``ib_top_chk`` fails
+       when a PREPARE aborts a state dump whose first burst is in flight.
+       The mode is N = 4, K = 16, M = 2, P = 1, R = 12 with TRAIN set. At the
+       paused frame 20, once training has settled, the host requests the
+       dump, waits for its first burst and prepares N = 4, M = 2, P = 2. The
+       specification lets a mode command abort a state dump, and with the
+       assertion ignored (``+verilator+error+limit+1000``) every register
+       read, output beat and the memory image match the model (the burst in
+       flight completes and nothing more is written). The failure depends on
+       timing: the same scenario passes with the PREPARE at frame 18 and
+       fails at frames 20, 22 and 25. Whether the checker or the hold it
+       watches is wrong has not been worked out, because the checker source
+       is RTL and was not read.
 
 Targets not measured or not met
 -------------------------------
@@ -239,9 +253,9 @@ Weaknesses
   for the state table). It answers PSLVERR as specified. No test checks the
   wait states of that access, and the sentence should say which refusals
   control makes.
-- ``top_mode_commands`` aborts its state dump before the first burst, so the
-  drop of a dump with bursts in flight is checked only for scans
-  (``top_scan_*`` with ``abort``).
+- ``top_mode_commands`` aborts its state dump before the first burst. The
+  drop of a dump with a burst in flight is checked only by the known issue
+  ``top_sdump_abort_burst``.
 - The random regression (generator version 2, ``make regress``) does not yet
   draw a soft or hard reset in runs with pauses or several modes, or the
   reduced build. It draws ``SCAN_CTRL.PERIOD`` = 1 only, because the

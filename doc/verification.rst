@@ -241,7 +241,8 @@ Mode change
    * - Change during a weight dump or a state dump
      - ``ctrl_jobs_abort`` (state dump), ``dmp_clear`` (both dumps
        cleared), ``top_mode_commands`` (a PREPARE aborts a state dump, its
-       beats checked against the model)
+       beats checked against the model); ``top_sdump_abort_burst``, which
+       aborts it with a burst in flight, is a known issue
      - ``cg_mode_cmd.cp_wdump``, ``cg_mode_cmd.cp_sdump``
    * - Change during training, state swept, old buffers held to release
      - ``top_train_mode_change``, ``trn_change_gen``, ``top_train_skip``

@@ -476,7 +476,7 @@ class Scenario:
         self.deferred.add(id(seg))
 
     def sdump_start(self, item):
-        """A state dump started just before a PREPARE, which aborts it."""
+        """A state dump that the PREPARE after it aborts, with in_burst once a burst is in flight."""
         host, model = self.host, self.model
         self.settle(model.active)
         host.w(im.SDUMP_BASE, item["base"])
@@ -484,6 +484,8 @@ class Scenario:
         if model.sdump is None:
             raise ValueError("the state dump ahead of the PREPARE is refused by the model")
         host.r(im.JOB_STATUS, 0x1F)
+        if item.get("in_burst"):
+            host.op(f"WAITAXI {AXI_WAIT}", AXI_WAIT)
 
     def sdump_dropped(self, item):
         host = self.host

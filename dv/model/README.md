@@ -38,7 +38,7 @@ A scenario is a JSON file in `dv/tests/cases`. Every mode starts with its tables
 | `prepare_at` | Paused frame of the previous segment at which this mode is loaded and prepared, so that its first frame only waits for COMMIT |
 | `shadow_locked` | After PREPARE, write MODE0 and MODE1, expect PSLVERR and read the prepared values back |
 | `command` | `commit` enters the mode with a COMMIT that has no PREPARE before it, and `prepare_commit` with PREPARE and COMMIT in one write, also after the PREPARE of `prepare_at`, whose weight commit it drops. The weights are written after the command |
-| `sdump_abort` | A state dump (`name`, `base`) started at the `prepare_at` frame once training has settled, which the PREPARE aborts. The beats it wrote are checked against the model's image |
+| `sdump_abort` | A state dump (`name`, `base`) started at the `prepare_at` frame once training has settled, which the PREPARE aborts, with `in_burst` once a burst is in flight. The beats it wrote are checked against the model's image |
 | `layout_read` | Also read the weight table while LAYOUT_READY is low (see below) |
 | `commits` | Host weight commits: `frame`, `beams`, `weights` |
 | `lead` | Junk beats per lane ahead of the first frame sync |
