@@ -68,7 +68,7 @@ into the active mode at every mode change, and both pass.
        assertion ignored (``+verilator+error+limit+1000``) every register
        read, output beat and the memory image match the model (the burst in
        flight completes and nothing more is written). The failure depends on
-       timing: the same scenario passes with the PREPARE at frame 18 and
+       timing, and the same scenario passes with the PREPARE at frame 18 and
        fails at frames 20, 22 and 25. Whether the checker or the hold it
        watches is wrong has not been worked out, because the checker source
        is RTL and was not read.
