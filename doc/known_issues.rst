@@ -245,8 +245,7 @@ Weaknesses
   zero delay.
 - The mode command and mode change bins are sampled at the APB port, STATUS
   and MODE_DONE. ``top_mode_commands`` writes each command once, at a pause,
-  so no command with PREPARE and COMMIT together meets traffic or a running
-  job other than the state dump.
+  so no PREPARE and COMMIT written together meets traffic or a running job.
 - The table port section says that control forwards every state table
   access to the state store, but a state read during a state dump is refused
   by control itself (``top_sdump`` hits ``cg_table.x_table_refused``

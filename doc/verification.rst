@@ -475,11 +475,15 @@ hit, and ``dv/coverage_waivers.tsv`` carries their reasons.
 - ``cg_renorm.cp_exp_max``: the most energetic row (16 elements of 20-bit X'
   at full scale, 2^43 in LSBs of 2^-36) with the slowest forgetting (L =
   0xFFFF) holds the trace below 2^59, so the block exponent settles at 23
-  and never reaches EXP_MAX = 31. The model's admission rule gives 23 after
-  a million such rows.
+  and never reaches EXP_MAX = 31.
 - ``cg_renorm.cp_trace_sat``: after a shift up the trace and the row's share
   each stay below 2^36, so the 38-bit trace cannot saturate. Only a shift
   held at EXP_MAX saturates it.
+
+The model's admission rule shows both (``test_exponent_ceiling``, ``make
+model-test``). It settles at exponent 23 under 200,000 such rows, and no
+shift up among 50,000 random rows and forgetting factors leaves a trace of
+37 bits or more.
 
 The other unhit bins are listed in the same file with the reason they
 were missed. Most are crosses of N, K, M and P that only ``make sweep``

@@ -351,3 +351,29 @@ def assert_within_bounds(result):
 @pytest.mark.parametrize("lam", [0xFF00, 0xFFFF])
 def test_factor_and_energy_within_format_bound(n, lam):
     assert_within_bounds(check_rows(n, lam, random_rows(n, 1000 if n < 11 else 400, n * 7 + lam)))
+
+
+def test_exponent_ceiling():
+    """The most energetic legal row with the slowest forgetting settles the block exponent well
+    below EXP_MAX, and no shift up leaves a saturated trace, so neither limit is reached from
+    the ports."""
+    full = 1 << (sgr.DP_FRAC + 1)  # -2 in both parts of a 20-bit X'
+    energy = sgr.ELEM_MAX * 2 * full * full
+    state = sgr.TrainState(2, 1)
+    exponents = set()
+    for _ in range(200000):
+        _, exp = state.admit(0, energy, 0xFFFF)
+        exponents.add(exp)
+    assert max(exponents) == 23
+    assert state.t[0] < 1 << sgr.SGR_HEAD
+
+    rng = np.random.default_rng(5)
+    ups = 0
+    for _ in range(50000):
+        row = 0 if rng.random() < 0.3 else int(rng.integers(1, 1 << int(rng.integers(1, 44))))
+        lam = int(rng.choice([0, 1, 0x8000, 0xFF00, 0xFFFF]))
+        shift, _ = state.admit(0, row, lam)
+        if shift < 0:
+            ups += 1
+            assert state.t[0] < 1 << (sgr.SGR_HEAD + 1)
+    assert ups > 1000
