@@ -483,7 +483,7 @@ hit, and ``dv/coverage_waivers.tsv`` carries their reasons.
 The model's admission rule shows both (``test_exponent_ceiling``, ``make
 model-test``). It settles at exponent 23 under 200,000 such rows, and no
 shift up among 50,000 random rows and forgetting factors leaves a trace of
-37 bits or more.
+2^37 or more.
 
 The other unhit bins are listed in the same file with the reason they
 were missed. Most are crosses of N, K, M and P that only ``make sweep``
