@@ -262,7 +262,8 @@ Weights and commit
      - ``top_legality``, ``top_refresh_host_write``, ``wst_errors``
      - ``cg_weight_write.*``, ``cg_apb_error.cp_cause`` (tbl_weight)
    * - Freeze and override per beam during a refresh, masks held
-     - ``top_refresh_masks``, ``top_refresh_freeze_m8``, ``top_refresh_host_write``,
+     - ``top_refresh_owners_m8`` (every beam of M = 8 in all four states),
+       ``top_refresh_masks``, ``top_refresh_freeze_m8``, ``top_refresh_host_write``,
        ``ctrl_shadow``
      - ``cg_refresh_beam.x_beam_owner``, ``cg_refresh_beam.cp_shadow``
 

@@ -619,6 +619,9 @@ class Scenario:
         for item in self.at_frame("mask_at", frame, when):
             host.w(im.FREEZE, item["freeze"])
             host.w(im.OVERRIDE, item["override"])
+            if item.get("read"):
+                for addr in (im.FREEZE, im.OVERRIDE, im.EFFECTIVE, im.WSTATUS):
+                    host.r(addr)
         for item in self.at_frame("host_writes", frame, when):
             host.w(im.TBL_SEL, im.TBL_WEIGHT)
             host.w(im.TBL_ADDR, im.entry_addr(item["beam"], item["bin"], item["element"]))
