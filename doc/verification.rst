@@ -292,7 +292,8 @@ Refresh
      - None
    * - Boundary skipped: refresh running, commit pending, weight dump
        running
-     - ``top_refresh_period1``, ``top_wdump``, ``ctrl_refresh``
+     - ``top_refresh_period1``, ``top_wdump``, ``top_jobs_wdump_srst``,
+       ``ctrl_refresh``
      - ``cg_jobs.cp_skip_*``, ``cg_irq.cp_refresh_skip``
    * - Delay table access during a refresh or scan (PSLVERR)
      - ``top_refresh_host_write``, ``top_scan_bins_n16``
@@ -375,10 +376,13 @@ Scan, dumps and AXI4 writer
      - ``cg_jobs.cp_wdump_start``, ``cg_irq.cp_dump_done``
    * - State dump during a scan or a refresh, dumps together
      - ``top_sdump_scan`` (a state dump started while a scan runs, both
-       images bit-exact), ``dmp_mixed``, ``ctrl_dump``; a state dump during
-       a refresh and the two dumps together have no top-level test of their own
+       images bit-exact), ``top_jobs_wdump_srst`` (a state dump and a host
+       scan while the weight dump waits for its commit), ``dmp_mixed``,
+       ``ctrl_dump``; a state dump during a refresh has no top-level test of
+       its own
      - ``cg_jobs.cp_scan_sdump``, ``cg_jobs.cp_refresh_sdump``,
-       ``cg_jobs.cp_wdump_sdump``, ``cg_jobs.cp_sdump_start_scan``
+       ``cg_jobs.cp_wdump_sdump``, ``cg_jobs.cp_scan_wdump``,
+       ``cg_jobs.cp_sdump_start_scan``
    * - SLVERR and DECERR, sticky AXI_ERROR, failed job, SCAN_ERROR
      - ``top_axi_err``, ``axw_errors``, ``scn_error``
      - ``cg_axi_resp.cp_resp``, ``cg_irq.cp_axi_error``,
@@ -421,7 +425,8 @@ Registers, resets and interrupts
    * - Soft reset in every job state, with traffic and a burst open
      - ``top_soft_reset``, ``top_train_soft_reset``,
        ``top_refresh_soft_reset``, ``top_scan_srst``, ``top_axi_reset``,
-       ``ctrl_soft_reset``, ``ctrl_jobs_abort``
+       ``top_jobs_wdump_srst`` (weight dump, state dump, committed mode
+       change), ``ctrl_soft_reset``, ``ctrl_jobs_abort``
      - ``cg_soft_reset.*``
    * - Clearing ENABLE
      - ``top_disable``
@@ -445,12 +450,14 @@ hit, and ``dv/coverage_waivers.tsv`` carries their reasons.
   reset.
 - ``cg_apb_error.x_cause_dir``: reads refused for a pstrb, prepared-mode,
   START, STATE or base cause, which only writes can have.
+- ``cg_jobs.cp_refresh_wdump``: WDUMP_BUSY rises at the commit request,
+  after the last weight write has ended REFRESH_BUSY, and every boundary is
+  skipped until the weight dump has ended.
 
 The other unhit bins are listed in the same file with the reason they
 were missed. Most are crosses of N, K, M and P that only ``make sweep``
-reaches outside CI, beams 2 to 7 frozen or overridden during a refresh, the
-job overlaps with a weight dump, soft resets during a dump, saturation of
-the block exponent and the trace, and three or four AXI bursts outstanding.
+reaches outside CI, saturation of the block exponent and the trace, and
+three or four AXI bursts outstanding.
 The bins of ``cg_mode_change`` and ``cg_mode_cmd`` that count a change under
 traffic or a PREPARE followed by COMMIT are unhit although tests do both,
 so the sampling of those two covergroups is wrong and must be fixed before

@@ -406,7 +406,8 @@ class IbModel:
             if data & 2:
                 self.soft_reset()
             self.ctrl = data & (CTRL_ENABLE | CTRL_TRAIN_EN)
-            if self.ctrl & CTRL_ENABLE:
+            # After a soft reset ingress searches for sync again, and no frame follows here.
+            if self.ctrl & CTRL_ENABLE and not data & 2:
                 self.locked = True
             return False
         if addr in (MODE0, MODE1) and self.prepared is not None:
@@ -584,7 +585,7 @@ class IbModel:
         if addr == JOB_STATUS:
             value = int(self.running is not None) | (JOB_SCAN_BUSY if self.scan else 0)
             value |= JOB_AXI_ERROR if self.axi_error else 0
-            value |= JOB_WDUMP_BUSY if self.wdump else 0
+            value |= JOB_WDUMP_BUSY if self.wdump or self.wdump_pending() else 0
             value |= JOB_SDUMP_BUSY if self.sdump else 0
             return value, False
         if addr == SCAN_CTRL:
@@ -642,6 +643,7 @@ class IbModel:
     def prepare(self, mode):
         self.prepared = mode
         self.commit_pending = False
+        self.refresh_commit = False
         self.last_refresh = None
         self.abort_refresh()
         self.abort_jobs()
@@ -662,6 +664,7 @@ class IbModel:
         self.change = None
         self.in_flight = False
         self.commit_pending = False
+        self.refresh_commit = False
         self.locked = False
         self.beam_ready = [0] * BEAM_MAX
         self.irq_status |= IRQ_SRST_DONE
@@ -882,6 +885,7 @@ class IbModel:
     def frame(self, samples, tuser=None):
         """One input frame: samples (K/2, N, 2) Q1.15 in the grid's mode; tuser (K/2, S, 4) as sent."""
         self.finish_refresh()
+        self.locked = True
         if self.change is not None:
             mode, _ = self.change
             self.change = None
@@ -954,7 +958,11 @@ class IbModel:
         if frame - segment.last_boundary < self.update_period:
             return
         segment.last_boundary = frame
-        if self.wdump is not None:
+        distance = None if self.last_refresh is None else self.frames_in - self.last_refresh
+        # The frame that carries the commit cannot have reached the store at its own boundary, so
+        # that boundary is skipped whether or not the dump has started.
+        commit_frame = distance is not None and distance <= 1 and not self.prepared and not self.in_flight
+        if self.wdump is not None and not commit_frame:
             raise TimingError(f"update boundary at frame {frame} may meet the weight dump, which the host "
                               "has not yet waited for")
 
@@ -972,7 +980,6 @@ class IbModel:
 
         # The previous commit rides one of the window's frames after its boundary and passes the
         # engine during that frame, so only boundaries clear of the window have a fixed outcome.
-        distance = None if self.last_refresh is None else self.frames_in - self.last_refresh
         if self.running is not None or (distance is not None and distance <= 1):
             self.refresh_skip_cnt += 1
             self.irq_status |= IRQ_REFRESH_SKIP
@@ -1079,6 +1086,10 @@ class IbModel:
         image = dump.state_image(state, self.sdump_base)
         self.sdump = Job("state dump", [dump.state_job(self.sdump_base, state.n, state.k)], image)
         return False
+
+    def wdump_pending(self):
+        """WDUMP_BUSY rises when the refresh's commit is requested, ahead of the frame it rides."""
+        return bool(self.refresh_commit and self.dump_weights)
 
     def start_wdump(self):
         mode = self.active

@@ -663,18 +663,22 @@ class Scenario:
                 host.w(im.TBL_ADDR, im.delay_addr(0, 1))
                 host.r(im.TBL_DATA)
         if frame in self.refresh.get("wait", []):
-            if model.running is None:
-                raise ValueError(f"frame {frame}: no refresh runs to wait for")
-            segment, refresh = model.running
-            boundary = self.first_frame(segment) + refresh.frame
-            if boundary != frame - 1:
-                raise ValueError(f"the wait at frame {frame} is not the frame after its boundary {boundary}")
-            limit = self.refresh.get("limit", REFRESH_CLOCKS)
-            host.lines.append(f"REFRESH {boundary} {limit} {2 * limit + self.train_bound(mode)}")
-            model.finish_refresh()
-            refresh.window = 1
-            host.w(im.IRQ_STATUS, im.IRQ_REFRESH_DONE)
+            self.wait_refresh(frame, mode)
         self.host_items(frame, "done", mode)
+
+    def wait_refresh(self, frame, mode):
+        host, model = self.host, self.model
+        if model.running is None:
+            raise ValueError(f"frame {frame}: no refresh runs to wait for")
+        segment, refresh = model.running
+        boundary = self.first_frame(segment) + refresh.frame
+        if boundary != frame - 1:
+            raise ValueError(f"the wait at frame {frame} is not the frame after its boundary {boundary}")
+        limit = self.refresh.get("limit", REFRESH_CLOCKS)
+        host.lines.append(f"REFRESH {boundary} {limit} {2 * limit + self.train_bound(mode)}")
+        model.finish_refresh()
+        refresh.window = 1
+        host.w(im.IRQ_STATUS, im.IRQ_REFRESH_DONE)
 
     def delay_write(self, item):
         """A beam-set row written while a refresh runs, then read back."""
@@ -933,8 +937,39 @@ class Scenario:
                 self.state_dump_wait(self.pending_sdump)
             elif kind == "wdump_wait":
                 self.weight_dump_wait(item)
+            elif kind == "soft_reset":
+                self.job_soft_reset(item)
             else:
                 raise ValueError(f"job step {kind}")
+
+    def job_soft_reset(self, item):
+        """A soft reset after the traffic, with the jobs and requests of the moment. With commit, a
+        mode change is committed first and waits for a frame that never comes."""
+        host, model = self.host, self.model
+        limit = item.get("limit", JOB_CLOCKS)
+        host.w(im.IRQ_STATUS, im.IRQ_BITS)
+        if "commit" in item:
+            mode = Mode(**item["commit"])
+            if im.legality(mode):
+                raise ValueError(f"{item['name']}: the committed mode is illegal")
+            host.w(im.MODE0, mode.mode0())
+            host.w(im.MODE1, mode.mode1())
+            host.w(im.MODE_CMD, 2)
+            host.r(im.MODE_STATUS, 0xF)
+            # LAYOUT_READY waits for frames when valid beams sit in both banks.
+            host.r(im.STATUS, 0x107)
+            host.r(im.ACTIVE0)
+            host.r(im.ACTIVE1)
+        host.r(im.JOB_STATUS, 0x1F)
+        host.w(im.CTRL, model.ctrl | 2)
+        host.op(f"SRSTWAIT {limit}", limit)
+        for addr in (im.CTRL, im.JOB_STATUS, im.STATUS, im.MODE_STATUS, im.ACTIVE0, im.ACTIVE1, im.MODE0,
+                     im.MODE1, im.WSTATUS, im.EFFECTIVE, im.REFRESH_CNT, im.REFRESH_SKIP_CNT, im.SCAN_CNT,
+                     im.IRQ_STATUS, im.DUMP_CTRL):
+            host.r(addr)
+        host.w(im.IRQ_STATUS, im.IRQ_BITS)
+        host.r(im.IRQ_STATUS)
+        host.memory_check(item["name"])
 
     def error_range(self, item, base):
         if "errors" not in item:
@@ -1163,7 +1198,7 @@ class Scenario:
         status = host.r(im.IRQ_STATUS, im.IRQ_DUMP_DONE | im.IRQ_AXI_ERROR)
         if bool(status & im.IRQ_DUMP_DONE) != (item.get("expect", "done") == "done"):
             raise ValueError(f"state dump {item['name']}: the model gives IRQ_STATUS {status:08X}")
-        host.r(im.JOB_STATUS, 0x1F)
+        host.r(im.JOB_STATUS, item.get("status_mask", 0x1F))
         if not status & im.IRQ_DUMP_DONE:
             if item.get("irq"):
                 host.op("IRQPIN 1")
@@ -1308,6 +1343,9 @@ class Scenario:
 
         # final checks
         host.end()
+        if self.refreshing and self.refresh.get("end_wait"):
+            # A boundary at the last frame: its commit waits for a frame that never comes.
+            self.wait_refresh(self.frames, self.segments[-1][1])
         if self.refreshing:
             self.refresh_reads(self.segments[-1][1])
             self.measure_ops()

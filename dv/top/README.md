@@ -159,6 +159,29 @@ how many frames trained before it, and the model writes each group's image for
 a window of counts. `top_scan_refresh` clears TRAIN_EN before its scan, so the
 refresh at the boundary of frame 25 and the scan both see one state.
 
+## Job overlaps and soft resets after the traffic
+
+| Key | Meaning |
+| --- | --- |
+| `mask_at` item `read` | FREEZE, OVERRIDE, EFFECTIVE and WSTATUS are read back after the masks are written |
+| `refresh.end_wait` | The last frame is an update boundary, and the host waits for its refresh after `END`. Its commit then waits for a frame that never comes, so WDUMP_BUSY stays high when DUMP_CTRL.WEIGHTS is set |
+| job `soft_reset` | IRQ_STATUS is cleared and JOB_STATUS read, then a soft reset is written and `SRSTWAIT` puts an access in the first clock after the clear. Every register that the clear may touch is read, and the memory must hold only beats of the jobs it aborted. With `commit` (`n`, `klog`, `m`, `p`, `r`, `train`) a legal mode is committed first and waits for a frame, so the reset meets MODE_BUSY and PREPARED both high |
+| job `sdump` `status_mask` | Mask of the JOB_STATUS read when the dump has ended, for a scan that may or may not still run then |
+
+`top_refresh_owners_m8` runs four refreshes at M = 8 with the masks of a
+Latin square, so that each beam is solved, frozen, overridden and both in
+one of them. The masks for the next refresh are written while the current one
+runs, read back (EFFECTIVE must not follow them yet) and written again after
+its commit. Host weight writes during each refresh answer as the model's
+effective masks decide.
+
+`top_jobs_wdump_srst` pauses after its first refresh, while the commit waits
+for its frame and WDUMP_BUSY is high. There a state dump and then a host scan
+are started, both images are checked, and UPDATE_PERIOD = 1 makes the frame
+that carries the commit a boundary, which is skipped. After the traffic the
+soft resets meet the weight dump waiting for its commit, a state dump, and a
+committed mode change. A state dump of the swept state closes the test.
+
 ## Random scenarios
 
 `dv/model/random_scenario.py --seed S --out DIR` draws a whole scenario from one
