@@ -52,6 +52,10 @@ Sampling points:
   weight write, the egress drops, the d = 0 cases of every PE and the
   exponent updates at row admission.
 
+A host START reaches the solver two clocks after its register pulse, so
+``cg_jobs.cp_scan_start`` holds the pulse until the scan starts and counts a
+scan as scheduled only when no host START is waiting.
+
 A mode command counts as accepted when ``STATUS.PREPARED`` reads 1 in the
 clock after the write completes and no refusal rule applies (a PREPARE alone
 while prepared, any command while MODE_BUSY or SRST_BUSY is high). A command
@@ -365,8 +369,8 @@ Scan, dumps and AXI4 writer
      - ``stg_accuracy``, ``stg_sweep``, ``stg_table``
      - None
    * - Scheduled scans (PERIOD)
-     - ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255); no
-       top-level test
+     - ``top_rand_236`` (PERIOD 1 at three boundaries with their refreshes),
+       ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255)
      - ``cg_jobs.cp_scan_start`` (scheduled)
    * - START refused (code 13), misaligned base (code 12)
      - ``top_scan_bins_n16``, ``top_sdump``, ``ctrl_scan``, ``ctrl_dump``

@@ -512,6 +512,23 @@ module ib_top_cov
 
   assign train_busy = status[5];
 
+  // A host START reaches the solver two clocks after its register pulse, so
+  // the pulse is held until the scan starts to tell it from a scheduled one.
+  logic scan_host_pending_q;
+  logic scan_from_host;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_host_pending_q <= 1'b0;
+    end else if (scan_start || srst_start) begin
+      scan_host_pending_q <= 1'b0;
+    end else if (scan_host_start) begin
+      scan_host_pending_q <= 1'b1;
+    end
+  end
+
+  assign scan_from_host = scan_host_start || scan_host_pending_q;
+
   covergroup cg_jobs @(posedge clk);
     cp_refresh_scan: coverpoint job_status[0] && job_status[1] {bins hit = {1};}
     cp_refresh_wdump: coverpoint job_status[0] && job_status[3] {bins hit = {1};}
@@ -530,7 +547,7 @@ module ib_top_cov
     cp_skip_wdump: coverpoint refresh_skip && job_status[3] {bins hit = {1};}
     cp_skip_commit: coverpoint refresh_skip && !job_status[0] && !job_status[3] {bins hit = {1};}
     cp_scan_start: coverpoint {
-      scan_start, scan_host_start
+      scan_start, scan_from_host
     } {
       bins scheduled = {2'b10}; bins host = {2'b11};
     }
