@@ -178,6 +178,13 @@ Weaknesses
   frame after the reset reaches the training decimator, because the store
   takes the active mode's generation from that frame. A scan started after a
   soft reset with no input waits for input.
+- The weight dump keeps to one frame for every 32 weights only while the
+  AXI4 writer sustains a beat a clock. At K = 16 and P = 1 a frame lasts 8
+  clocks, and with random AWREADY and WREADY the dump of
+  ``top_jobs_wdump_srst`` (K N M = 256) had not ended 11 frames after its
+  commit (``+seed=11``), so that test holds both signals high. The vector
+  writer waits K N M / 32 + 2 frames after a commit before it waits for the
+  dump, which relies on the same rate.
 - A mode with TRAIN = 0 may have K N (N + 1) / 2 above the store's 8,704
   entries (rule 9 applies to training modes only), and the store then takes
   that N and K. Every bin reads as swept, but no test reads the state table

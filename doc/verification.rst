@@ -438,7 +438,8 @@ Registers, resets and interrupts
    * - rst_n in mid-traffic, mid-refresh and mid-burst, access in the first
        clock after reset
      - ``top_reset``, ``top_reset_n5``, ``top_refresh_reset``,
-       ``top_axi_reset``, ``bwe_reset``, ``ctrl_first_clock``,
+       ``top_axi_reset``, ``top_jobs_wdump_srst`` (during a state dump),
+       ``bwe_reset``, ``ctrl_first_clock``,
        ``ib_axi_port_chk``
      - None
 

@@ -939,6 +939,8 @@ class Scenario:
                 self.weight_dump_wait(item)
             elif kind == "soft_reset":
                 self.job_soft_reset(item)
+            elif kind == "hard_reset":
+                self.job_hard_reset(item)
             else:
                 raise ValueError(f"job step {kind}")
 
@@ -969,6 +971,27 @@ class Scenario:
             host.r(addr)
         host.w(im.IRQ_STATUS, im.IRQ_BITS)
         host.r(im.IRQ_STATUS)
+        host.memory_check(item["name"])
+
+    def job_hard_reset(self, item):
+        """rst_n in mid-burst of the jobs started before, as the last step. Every register then reads
+        its reset value, which a fresh model gives, and the aborted jobs may have written any beat."""
+        host, model = self.host, self.model
+        limit = item.get("limit", AXI_WAIT)
+        host.r(im.JOB_STATUS, 0x1F)
+        host.op(f"HARDRESET {limit}", limit)
+        model.abort_jobs()
+        fresh = im.IbModel()
+        for addr in (im.ID, im.VERSION, im.CTRL, im.STATUS, im.MODE0, im.MODE1, im.MODE_STATUS, im.ACTIVE0,
+                     im.ACTIVE1, im.WSTATUS, im.FREEZE, im.OVERRIDE, im.EFFECTIVE, im.TBL_SEL, im.TBL_ADDR,
+                     im.IRQ_STATUS, im.IRQ_ENABLE, im.IN_FRAME_CNT, im.UPDATE_PERIOD, im.LAMBDA, im.EPS,
+                     im.S_FLOOR, im.FC_FS, im.SCAN_CTRL, im.SCAN_BASE, im.DUMP_CTRL, im.WDUMP_BASE,
+                     im.JOB_STATUS, im.REFRESH_SKIP_CNT, im.TRAIN_SKIP_CNT, im.TRAIN_ROW_CNT, im.REFRESH_CNT,
+                     im.SDUMP_BASE, im.SCAN_CNT):
+            data, _ = fresh.read(addr)
+            host.lines.append(f"R {addr:04X} {data:08X} FFFFFFFF")
+        host.op("IDLE 200", 200)
+        host.op("AXIIDLE 100", 100)
         host.memory_check(item["name"])
 
     def error_range(self, item, base):

@@ -166,6 +166,7 @@ refresh at the boundary of frame 25 and the scan both see one state.
 | `mask_at` item `read` | FREEZE, OVERRIDE, EFFECTIVE and WSTATUS are read back after the masks are written |
 | `refresh.end_wait` | The last frame is an update boundary, and the host waits for its refresh after `END`. Its commit then waits for a frame that never comes, so WDUMP_BUSY stays high when DUMP_CTRL.WEIGHTS is set |
 | job `soft_reset` | IRQ_STATUS is cleared and JOB_STATUS read, then a soft reset is written and `SRSTWAIT` puts an access in the first clock after the clear. Every register that the clear may touch is read, and the memory must hold only beats of the jobs it aborted. With `commit` (`n`, `klog`, `m`, `p`, `r`, `train`) a legal mode is committed first and waits for a frame, so the reset meets MODE_BUSY and PREPARED both high |
+| job `hard_reset` | The last step: JOB_STATUS is read, then `HARDRESET` asserts rst_n in mid-burst. Every register must then read the reset value of a fresh model, and the memory may hold only beats of the aborted jobs |
 | job `sdump` `status_mask` | Mask of the JOB_STATUS read when the dump has ended, for a scan that may or may not still run then |
 
 `top_refresh_owners_m8` runs four refreshes at M = 8 with the masks of a
@@ -180,7 +181,10 @@ for its frame and WDUMP_BUSY is high. There a state dump and then a host scan
 are started, both images are checked, and UPDATE_PERIOD = 1 makes the frame
 that carries the commit a boundary, which is skipped. After the traffic the
 soft resets meet the weight dump waiting for its commit, a state dump, and a
-committed mode change. A state dump of the swept state closes the test.
+committed mode change. A state dump of the swept state follows, and rst_n
+in mid-burst of another state dump closes the test. AWREADY and WREADY are
+held high, because a frame lasts 8 clocks and the dump keeps to one frame for
+every 32 weights only while it writes a beat a clock.
 
 ## Random scenarios
 
