@@ -430,7 +430,8 @@ Registers, resets and interrupts
      - ``top_soft_reset``, ``top_train_soft_reset``,
        ``top_refresh_soft_reset``, ``top_scan_srst``, ``top_axi_reset``,
        ``top_jobs_wdump_srst`` (weight dump, state dump, committed mode
-       change), ``ctrl_soft_reset``, ``ctrl_jobs_abort``
+       change), ``top_rand_242`` (a refresh under traffic),
+       ``ctrl_soft_reset``, ``ctrl_jobs_abort``
      - ``cg_soft_reset.*``
    * - Clearing ENABLE
      - ``top_disable``
