@@ -406,7 +406,8 @@ class IbModel:
             if data & 2:
                 self.soft_reset()
             self.ctrl = data & (CTRL_ENABLE | CTRL_TRAIN_EN)
-            # After a soft reset ingress searches for sync again, and no frame follows here.
+            # Ingress searches for sync after a soft reset, and the model has one only after the
+            # traffic, so no frame locks it again.
             if self.ctrl & CTRL_ENABLE and not data & 2:
                 self.locked = True
             return False
@@ -961,7 +962,7 @@ class IbModel:
         distance = None if self.last_refresh is None else self.frames_in - self.last_refresh
         # The frame that carries the commit cannot have reached the store at its own boundary, so
         # that boundary is skipped whether or not the dump has started.
-        commit_frame = distance is not None and distance <= 1 and not self.prepared and not self.in_flight
+        commit_frame = distance is not None and distance <= 1 and self.prepared is None and not self.in_flight
         if self.wdump is not None and not commit_frame:
             raise TimingError(f"update boundary at frame {frame} may meet the weight dump, which the host "
                               "has not yet waited for")
