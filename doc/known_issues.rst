@@ -200,6 +200,13 @@ Weaknesses
   frame after the reset reaches the training decimator, because the store
   takes the active mode's generation from that frame. A scan started after a
   soft reset with no input waits for input.
+- The weight dump keeps to one frame for every 32 weights only while the
+  AXI4 writer sustains a beat a clock. At K = 16 and P = 1 a frame lasts 8
+  clocks, and with random AWREADY and WREADY the dump of
+  ``top_jobs_wdump_srst`` (K N M = 256) had not ended 11 frames after its
+  commit (``+seed=11``), so that test holds both signals high. The vector
+  writer waits K N M / 32 + 2 frames after a commit before it waits for the
+  dump, which relies on the same rate.
 - Review row R11 (a boundary skipped during a dump's hold) is fixed in the
   RTL, but no top-level test runs that sequence. The decimator's unit tests
   drive control's take with the rule they were written for.

@@ -52,6 +52,10 @@ Sampling points:
   weight write, the egress drops, the d = 0 cases of every PE and the
   exponent updates at row admission.
 
+A host START reaches the solver two clocks after its register pulse, so
+``cg_jobs.cp_scan_start`` holds the pulse until the scan starts and counts a
+scan as scheduled only when no host START is waiting.
+
 A mode command counts as accepted when ``STATUS.PREPARED`` reads 1 in the
 clock after the write completes and no refusal rule applies (a PREPARE alone
 while prepared, any command while MODE_BUSY or SRST_BUSY is high). A command
@@ -276,7 +280,8 @@ Weights and commit
      - ``top_legality``, ``top_refresh_host_write``, ``wst_errors``
      - ``cg_weight_write.*``, ``cg_apb_error.cp_cause`` (tbl_weight)
    * - Freeze and override per beam during a refresh, masks held
-     - ``top_refresh_masks``, ``top_refresh_freeze_m8``, ``top_refresh_host_write``,
+     - ``top_refresh_owners_m8`` (every beam of M = 8 in all four states),
+       ``top_refresh_masks``, ``top_refresh_freeze_m8``, ``top_refresh_host_write``,
        ``ctrl_shadow``
      - ``cg_refresh_beam.x_beam_owner``, ``cg_refresh_beam.cp_shadow``
 
@@ -305,7 +310,8 @@ Refresh
      - None
    * - Boundary skipped: refresh running, commit pending, weight dump
        running
-     - ``top_refresh_period1``, ``top_wdump``, ``ctrl_refresh``
+     - ``top_refresh_period1``, ``top_wdump``, ``top_jobs_wdump_srst``,
+       ``ctrl_refresh``
      - ``cg_jobs.cp_skip_*``, ``cg_irq.cp_refresh_skip``
    * - Delay table access during a refresh or scan (PSLVERR)
      - ``top_refresh_host_write``, ``top_scan_bins_n16``, ``top_jobs_k128``
@@ -381,9 +387,10 @@ Scan, dumps and AXI4 writer
      - ``stg_accuracy``, ``stg_sweep``, ``stg_table``
      - None
    * - Scheduled scans (PERIOD)
-     - ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255, restart of
+     - ``top_rand_236`` (PERIOD 1 at three boundaries with their refreshes),
+       ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255, restart of
        the count at a PERIOD write and a soft reset, a boundary in the setup
-       clock), ``a_period_count_*`` of ``ib_ctrl_chk``; no top-level test
+       clock), ``a_period_count_*`` of ``ib_ctrl_chk``
      - ``cg_jobs.cp_scan_start`` (scheduled)
    * - START refused (code 13), misaligned base (code 12)
      - ``top_scan_bins_n16``, ``top_sdump``, ``ctrl_scan``, ``ctrl_dump``
@@ -393,10 +400,13 @@ Scan, dumps and AXI4 writer
      - ``cg_jobs.cp_wdump_start``, ``cg_irq.cp_dump_done``
    * - State dump during a scan or a refresh, dumps together
      - ``top_sdump_scan`` (a state dump started while a scan runs, both
-       images bit-exact), ``dmp_mixed``, ``ctrl_dump``; a state dump during
-       a refresh and the two dumps together have no top-level test of their own
+       images bit-exact), ``top_jobs_wdump_srst`` (a state dump and a host
+       scan while the weight dump waits for its commit), ``dmp_mixed``,
+       ``ctrl_dump``; a state dump during a refresh has no top-level test of
+       its own
      - ``cg_jobs.cp_scan_sdump``, ``cg_jobs.cp_refresh_sdump``,
-       ``cg_jobs.cp_wdump_sdump``, ``cg_jobs.cp_sdump_start_scan``
+       ``cg_jobs.cp_wdump_sdump``, ``cg_jobs.cp_scan_wdump``,
+       ``cg_jobs.cp_sdump_start_scan``
    * - SLVERR and DECERR, sticky AXI_ERROR, failed job, SCAN_ERROR
      - ``top_axi_err``, ``top_jobs_k128`` (SLVERR with bursts outstanding),
        ``axw_errors``, ``scn_error``
@@ -443,6 +453,8 @@ Registers, resets and interrupts
    * - Soft reset in every job state, with traffic and a burst open
      - ``top_soft_reset``, ``top_train_soft_reset``,
        ``top_refresh_soft_reset``, ``top_scan_srst``, ``top_axi_reset``,
+       ``top_jobs_wdump_srst`` (weight dump, state dump, committed mode
+       change), ``top_rand_242`` (a refresh under traffic),
        ``ctrl_soft_reset``, ``ctrl_jobs_abort``
      - ``cg_soft_reset.*``
    * - Clearing ENABLE
@@ -451,7 +463,8 @@ Registers, resets and interrupts
    * - rst_n in mid-traffic, mid-refresh and mid-burst, access in the first
        clock after reset
      - ``top_reset``, ``top_reset_n5``, ``top_refresh_reset``,
-       ``top_axi_reset``, ``bwe_reset``, ``ctrl_first_clock``,
+       ``top_axi_reset``, ``top_jobs_wdump_srst`` (during a state dump),
+       ``bwe_reset``, ``ctrl_first_clock``,
        ``ib_axi_port_chk``
      - None
 
@@ -470,6 +483,9 @@ hit, and ``dv/coverage_waivers.tsv`` carries their reasons.
   weight read, because a weight read returns 0 without PSLVERR. The block
   does refuse a weight read between PREPARE and LAYOUT_READY, so
   ``top_weight_read_layout`` (a known issue) hits that bin today.
+- ``cg_jobs.cp_refresh_wdump``: WDUMP_BUSY rises at the commit request,
+  after the last weight write has ended REFRESH_BUSY, and every boundary is
+  skipped until the weight dump has ended.
 - ``cg_table.x_table_refused.none_x_taken``: TBL_SEL 6 and 7 name no table,
   and control refuses every access to them.
 - ``cg_weight_write.cp_gather``: the layout copy runs between PREPARE and
@@ -489,9 +505,8 @@ shift up among 50,000 random rows and forgetting factors leaves a trace of
 2^37 or more.
 
 The other unhit bins are listed in the same file with the reason they
-were missed. Most are crosses of N, K, M and P that only ``make sweep``
-reaches outside CI, beams 2 to 7 frozen or overridden during a refresh, the
-job overlaps with a weight dump and soft resets during a dump.
+were missed. They are crosses of N, K, M and P that only ``make sweep``
+reaches outside CI.
 
 Mutants
 -------

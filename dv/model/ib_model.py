@@ -409,7 +409,9 @@ class IbModel:
             if data & 2:
                 self.soft_reset()
             self.ctrl = data & (CTRL_ENABLE | CTRL_TRAIN_EN)
-            if self.ctrl & CTRL_ENABLE:
+            # Ingress searches for sync after a soft reset, and the model has one only after the
+            # traffic, so no frame locks it again.
+            if self.ctrl & CTRL_ENABLE and not data & 2:
                 self.locked = True
             return False
         if addr in (MODE0, MODE1) and self.prepared is not None:
@@ -589,7 +591,7 @@ class IbModel:
         if addr == JOB_STATUS:
             value = int(self.running is not None) | (JOB_SCAN_BUSY if self.scan else 0)
             value |= JOB_AXI_ERROR if self.axi_error else 0
-            value |= JOB_WDUMP_BUSY if self.wdump else 0
+            value |= JOB_WDUMP_BUSY if self.wdump or self.wdump_pending() else 0
             value |= JOB_SDUMP_BUSY if self.sdump else 0
             return value, False
         if addr == SCAN_CTRL:
@@ -665,6 +667,7 @@ class IbModel:
                     self.beam_gen[beam] = bank
         self.prepared = mode
         self.commit_pending = False
+        self.refresh_commit = False
         self.last_refresh = None
         self.abort_refresh()
         self.abort_jobs()
@@ -685,6 +688,7 @@ class IbModel:
         self.change = None
         self.in_flight = False
         self.commit_pending = False
+        self.refresh_commit = False
         self.locked = False
         self.layout_ready = True
         self.beam_ready = [0] * BEAM_MAX
@@ -911,6 +915,7 @@ class IbModel:
         if not self.layout_ready:
             self.layout_frames += 1
             self.layout_ready = self.layout_frames > LAYOUT_COPY_FRAMES
+        self.locked = True
         if self.change is not None:
             mode, _ = self.change
             self.change = None
@@ -983,7 +988,11 @@ class IbModel:
         if frame - segment.last_boundary < self.update_period:
             return
         segment.last_boundary = frame
-        if self.wdump is not None:
+        distance = None if self.last_refresh is None else self.frames_in - self.last_refresh
+        # The frame that carries the commit cannot have reached the store at its own boundary, so
+        # that boundary is skipped whether or not the dump has started.
+        commit_frame = distance is not None and distance <= 1 and self.prepared is None and not self.in_flight
+        if self.wdump is not None and not commit_frame:
             raise TimingError(f"update boundary at frame {frame} may meet the weight dump, which the host "
                               "has not yet waited for")
 
@@ -1001,7 +1010,6 @@ class IbModel:
 
         # The previous commit rides one of the window's frames after its boundary and passes the
         # engine during that frame, so only boundaries clear of the window have a fixed outcome.
-        distance = None if self.last_refresh is None else self.frames_in - self.last_refresh
         if self.running is not None or (distance is not None and distance <= 1):
             self.refresh_skip_cnt += 1
             self.irq_status |= IRQ_REFRESH_SKIP
@@ -1108,6 +1116,10 @@ class IbModel:
         image = dump.state_image(state, self.sdump_base)
         self.sdump = Job("state dump", [dump.state_job(self.sdump_base, state.n, state.k)], image)
         return False
+
+    def wdump_pending(self):
+        """WDUMP_BUSY rises when the refresh's commit is requested, ahead of the frame it rides."""
+        return bool(self.refresh_commit and self.dump_weights)
 
     def start_wdump(self):
         mode = self.active

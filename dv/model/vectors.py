@@ -750,6 +750,9 @@ class Scenario:
         for item in self.at_frame("mask_at", frame, when):
             host.w(im.FREEZE, item["freeze"])
             host.w(im.OVERRIDE, item["override"])
+            if item.get("read"):
+                for addr in (im.FREEZE, im.OVERRIDE, im.EFFECTIVE, im.WSTATUS):
+                    host.r(addr)
         for item in self.at_frame("host_writes", frame, when):
             host.w(im.TBL_SEL, im.TBL_WEIGHT)
             host.w(im.TBL_ADDR, im.entry_addr(item["beam"], item["bin"], item["element"]))
@@ -791,18 +794,22 @@ class Scenario:
                 host.w(im.TBL_ADDR, im.delay_addr(0, 1))
                 host.r(im.TBL_DATA)
         if frame in self.refresh.get("wait", []):
-            if model.running is None:
-                raise ValueError(f"frame {frame}: no refresh runs to wait for")
-            segment, refresh = model.running
-            boundary = self.first_frame(segment) + refresh.frame
-            if boundary != frame - 1:
-                raise ValueError(f"the wait at frame {frame} is not the frame after its boundary {boundary}")
-            limit = self.refresh.get("limit", REFRESH_CLOCKS)
-            host.lines.append(f"REFRESH {boundary} {limit} {2 * limit + self.train_bound(mode)}")
-            model.finish_refresh()
-            refresh.window = 1
-            host.w(im.IRQ_STATUS, im.IRQ_REFRESH_DONE)
+            self.wait_refresh(frame, mode)
         self.host_items(frame, "done", mode)
+
+    def wait_refresh(self, frame, mode):
+        host, model = self.host, self.model
+        if model.running is None:
+            raise ValueError(f"frame {frame}: no refresh runs to wait for")
+        segment, refresh = model.running
+        boundary = self.first_frame(segment) + refresh.frame
+        if boundary != frame - 1:
+            raise ValueError(f"the wait at frame {frame} is not the frame after its boundary {boundary}")
+        limit = self.refresh.get("limit", REFRESH_CLOCKS)
+        host.lines.append(f"REFRESH {boundary} {limit} {2 * limit + self.train_bound(mode)}")
+        model.finish_refresh()
+        refresh.window = 1
+        host.w(im.IRQ_STATUS, im.IRQ_REFRESH_DONE)
 
     def delay_write(self, item):
         """A beam-set row written while a refresh runs, then read back."""
@@ -1061,8 +1068,62 @@ class Scenario:
                 self.state_dump_wait(self.pending_sdump)
             elif kind == "wdump_wait":
                 self.weight_dump_wait(item)
+            elif kind == "soft_reset":
+                self.job_soft_reset(item)
+            elif kind == "hard_reset":
+                self.job_hard_reset(item)
             else:
                 raise ValueError(f"job step {kind}")
+
+    def job_soft_reset(self, item):
+        """A soft reset after the traffic, with the jobs and requests of the moment. With commit, a
+        mode change is committed first and waits for a frame that never comes."""
+        host, model = self.host, self.model
+        limit = item.get("limit", JOB_CLOCKS)
+        host.w(im.IRQ_STATUS, im.IRQ_BITS)
+        if "commit" in item:
+            mode = Mode(**item["commit"])
+            if im.legality(mode):
+                raise ValueError(f"{item['name']}: the committed mode is illegal")
+            host.w(im.MODE0, mode.mode0())
+            host.w(im.MODE1, mode.mode1())
+            host.w(im.MODE_CMD, 2)
+            host.r(im.MODE_STATUS, 0xF)
+            # LAYOUT_READY waits for frames when valid beams sit in both banks.
+            host.r(im.STATUS, 0x107)
+            host.r(im.ACTIVE0)
+            host.r(im.ACTIVE1)
+        host.r(im.JOB_STATUS, 0x1F)
+        host.w(im.CTRL, model.ctrl | 2)
+        host.op(f"SRSTWAIT {limit}", limit)
+        for addr in (im.CTRL, im.JOB_STATUS, im.STATUS, im.MODE_STATUS, im.ACTIVE0, im.ACTIVE1, im.MODE0,
+                     im.MODE1, im.WSTATUS, im.EFFECTIVE, im.REFRESH_CNT, im.REFRESH_SKIP_CNT, im.SCAN_CNT,
+                     im.IRQ_STATUS, im.DUMP_CTRL):
+            host.r(addr)
+        host.w(im.IRQ_STATUS, im.IRQ_BITS)
+        host.r(im.IRQ_STATUS)
+        host.memory_check(item["name"])
+
+    def job_hard_reset(self, item):
+        """rst_n in mid-burst of the jobs started before, as the last step. Every register then reads
+        its reset value, which a fresh model gives, and the aborted jobs may have written any beat."""
+        host, model = self.host, self.model
+        limit = item.get("limit", AXI_WAIT)
+        host.r(im.JOB_STATUS, 0x1F)
+        host.op(f"HARDRESET {limit}", limit)
+        model.abort_jobs()
+        fresh = im.IbModel()
+        for addr in (im.ID, im.VERSION, im.CTRL, im.STATUS, im.MODE0, im.MODE1, im.MODE_STATUS, im.ACTIVE0,
+                     im.ACTIVE1, im.WSTATUS, im.FREEZE, im.OVERRIDE, im.EFFECTIVE, im.TBL_SEL, im.TBL_ADDR,
+                     im.IRQ_STATUS, im.IRQ_ENABLE, im.IN_FRAME_CNT, im.UPDATE_PERIOD, im.LAMBDA, im.EPS,
+                     im.S_FLOOR, im.FC_FS, im.SCAN_CTRL, im.SCAN_BASE, im.DUMP_CTRL, im.WDUMP_BASE,
+                     im.JOB_STATUS, im.REFRESH_SKIP_CNT, im.TRAIN_SKIP_CNT, im.TRAIN_ROW_CNT, im.REFRESH_CNT,
+                     im.SDUMP_BASE, im.SCAN_CNT):
+            data, _ = fresh.read(addr)
+            host.lines.append(f"R {addr:04X} {data:08X} FFFFFFFF")
+        host.op("IDLE 200", 200)
+        host.op("AXIIDLE 100", 100)
+        host.memory_check(item["name"])
 
     def error_range(self, item, base):
         if "errors" not in item:
@@ -1307,7 +1368,7 @@ class Scenario:
         status = host.r(im.IRQ_STATUS, im.IRQ_DUMP_DONE | im.IRQ_AXI_ERROR)
         if bool(status & im.IRQ_DUMP_DONE) != (item.get("expect", "done") == "done"):
             raise ValueError(f"state dump {item['name']}: the model gives IRQ_STATUS {status:08X}")
-        host.r(im.JOB_STATUS, 0x1F)
+        host.r(im.JOB_STATUS, item.get("status_mask", 0x1F))
         if not status & im.IRQ_DUMP_DONE:
             if item.get("irq"):
                 host.op("IRQPIN 1")
@@ -1454,6 +1515,9 @@ class Scenario:
 
         # final checks
         host.end()
+        if self.refreshing and self.refresh.get("end_wait"):
+            # A boundary at the last frame: its commit waits for a frame that never comes.
+            self.wait_refresh(self.frames, self.segments[-1][1])
         if self.refreshing:
             self.refresh_reads(self.segments[-1][1])
             self.measure_ops()
