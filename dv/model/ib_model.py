@@ -130,6 +130,7 @@ IRQ_BITS = 0x7F3F  # bits that exist in IRQ_STATUS and IRQ_ENABLE
 
 # CONTROL AND STATUS BITS
 CTRL_ENABLE = 1 << 0
+CTRL_SOFT_RESET = 1 << 1
 CTRL_TRAIN_EN = 1 << 2
 STATUS_TRAIN_BUSY = 1 << 5
 JOB_REFRESH_BUSY = 1 << 0
@@ -229,7 +230,7 @@ def lane_columns(n):
     return [(element // LANES, element % LANES) for element in range(n)]
 
 
-@dataclass
+@dataclass(eq=False)
 class Segment:
     """Frames of one mode, from its first frame."""
 
@@ -346,6 +347,7 @@ class IbModel:
         self.scan_sum = 0
         self.scan_last_dir = 0
         self.scan_period = 0
+        self.scan_count = 0  # decided boundaries since the last scheduled start or clear
         self.scan_base = 0
         self.dump_weights = 0
         self.wdump_base = 0
@@ -361,6 +363,8 @@ class IbModel:
         self.expect_switch = {}  # beat address: data from the switch word on
         self.traffic_ended = False
         self.store_swept = False
+        self.restart_allowed = False  # the host program resets at a pause and then sends the mode again
+        self.restart = False  # the next frame starts a new segment of the same mode
 
         # mode control
         self.gen = 0
@@ -436,9 +440,12 @@ class IbModel:
             self.refresh_skip_cnt = 0
             return False
         if addr == SCAN_CTRL:
+            period = (data >> 16) & 0xFF
+            if period != self.scan_period:
+                self.scan_count = 0
             self.scan_sum = (data >> 1) & 1
             self.scan_last_dir = (data >> 8) & 0xFF
-            self.scan_period = (data >> 16) & 0xFF
+            self.scan_period = period
             return self.start_scan() if data & SCAN_START else False
         if addr in (SCAN_BASE, WDUMP_BASE, SDUMP_BASE):
             if data & 0xF:
@@ -652,12 +659,16 @@ class IbModel:
         self.update_effective()
 
     def soft_reset(self):
-        if self.segments and not self.traffic_ended:
+        under_traffic = self.segments and not self.traffic_ended
+        if under_traffic and not self.restart_allowed:
             raise NotImplementedError("soft reset under traffic is not modelled")
         self.abort_refresh()
         self.abort_jobs()
         if self.segments:
             self.store_swept = True
+        self.restart = bool(under_traffic)
+        self.last_refresh = None
+        self.scan_count = 0
         self.prepared = None
         self.change = None
         self.in_flight = False
@@ -899,6 +910,12 @@ class IbModel:
             self.irq_status |= IRQ_MODE_DONE
         elif self.commit_pending and self.prepared is None:
             self.flip_ready()
+        if self.restart:
+            # Filter history, training and the boundary count start again with the same mode and tables.
+            self.restart = False
+            self.store_swept = False
+            old = self.segments[-1]
+            self.segments.append(Segment(old.mode, old.h, old.g, old.cal))
         if not self.segments:
             h, g, cal = self.mode_tables(self.active)
             self.segments.append(Segment(self.active, h, g, cal))
@@ -925,7 +942,10 @@ class IbModel:
         segment.inputs.append(np.asarray(samples, dtype=np.int64))
         segment.weights.append(weights)
         index = segment.frames - 1
+        decided = len(segment.boundaries)
         self.update_boundary(segment, index, weights)
+        if len(segment.boundaries) > decided and segment.boundaries[-1][1] != "prepared":
+            self.scheduled_boundary()
         if mode.train and self.ctrl & CTRL_TRAIN_EN and index % mode.r == 0:
             segment.selected.append((index, self.lam))
         self.in_frame_cnt = min(COUNT_MAX, self.in_frame_cnt + 1)
@@ -1068,6 +1088,18 @@ class IbModel:
         _, image = scan.model_scan(self, self.scan_last_dir, self.scan_base, bool(self.scan_sum), state)
         self.scan = Job("scan", scan.jobs(self.scan_base, mode.k, dirs, bool(self.scan_sum)), image)
         return False
+
+    def scheduled_boundary(self):
+        """A decided boundary advances the PERIOD count, and the PERIOD-th starts a scan unless
+        one runs. A boundary during a mode command or a soft reset drain is not decided."""
+        if not self.scan_period:
+            return
+        self.scan_count += 1
+        if self.scan_count < self.scan_period:
+            return
+        self.scan_count = 0
+        if self.scan is None:
+            self.start_scan()
 
     def start_sdump(self):
         mode = self.active

@@ -1,3 +1,4 @@
+import json
 import os
 import re
 import sys
@@ -8,8 +9,10 @@ import pytest
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import dump  # noqa: E402
+import fixed  # noqa: E402
 import ib_model as im  # noqa: E402
 import sgr  # noqa: E402
+import vectors  # noqa: E402
 from test_slv import trained  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
@@ -114,3 +117,49 @@ def test_state_image_of_swept_store():
         assert image[bin_index * 7] == 0
         for row in range(3):
             assert image[dump.state_beat_index(3, bin_index, row, row)] == 0
+
+
+# BOUNDARIES DURING A STATE DUMP
+def scenario_run(name):
+    with open(os.path.join(vectors.CASES, name)) as handle:
+        scenario = vectors.Scenario(json.load(handle))
+    scenario.run()
+    return scenario.model.segments[0]
+
+
+def state_of(segment, last):
+    """The state trained from the frames of the segment selected before frame last, not skipped."""
+    x = fixed.front(np.concatenate(segment.inputs, axis=0), last, segment.h, segment.cal, fixed.SPEC).tolist()
+    state = sgr.TrainState(segment.mode.n, segment.mode.k)
+    for frame, lam in segment.trained():
+        if frame < last:
+            for bin_index in range(segment.mode.k):
+                state.train_row(bin_index, [tuple(x[frame][element][bin_index])
+                                            for element in range(segment.mode.n)], lam)
+    return state
+
+
+def same_state(one, other):
+    return all(one.words(k, j, i) == other.words(k, j, i)
+               for k in range(one.k) for j in range(one.n) for i in range(one.n))
+
+
+def test_refresh_boundary_keeps_the_dump_start_point():
+    """The dump is requested ahead of selected frame 40 and the boundary of frame 41 latches a
+    refresh while the dump has the array. Skips start at the third frame selected from the
+    request, and the refresh solves on every frame up to 40."""
+    segment = scenario_run("dump_ahead_skip_n2_k16.json")
+    assert segment.selected[segment.skip_first][0] == 48
+    assert [refresh.frame for refresh in segment.refreshes] == [41]
+    assert same_state(segment.refreshes[0].state, state_of(segment, 41))
+    assert not same_state(segment.refreshes[0].state, state_of(segment, 40))
+
+
+def test_skipped_boundary_in_dump_hold_leaves_the_refresh_alone():
+    """A boundary skipped while the dump has the array changes nothing, so the refresh latched by
+    the later boundary of frame 28 solves on frame 26, which was selected after the skip."""
+    segment = scenario_run("dump_skip_hold_n4_k32.json")
+    assert segment.boundaries == [(24, "refresh"), (25, "skip"), (28, "refresh")]
+    assert [frame for frame, _ in segment.selected if 24 < frame < 28] == [26]
+    assert same_state(segment.refreshes[1].state, state_of(segment, 28))
+    assert not same_state(segment.refreshes[1].state, state_of(segment, 26))

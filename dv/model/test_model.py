@@ -187,7 +187,9 @@ def test_scenarios_write(path, tmp_path):
     expected = [0] * im.LANES
     segments = spec["segments"]
     for index, seg in enumerate(segments):
-        frames = seg["frames"] if index + 1 < len(segments) else max(0, seg["frames"] - 15)
+        # A soft reset loses the output frames that were still waiting for later input.
+        whole = index + 1 < len(segments) and not segments[index + 1].get("soft_reset")
+        frames = seg["frames"] if whole else max(0, seg["frames"] - 15)
         for lane in range(min(im.LANES, seg["m"])):
             expected[lane] += frames * seg["k"] // 2
     assert [len(lane) for lane in lanes] == expected

@@ -368,3 +368,137 @@ def test_thesis_through_the_top_level_model():
     words, image = scan.model_scan(model, len(scenario.delays) - 1, 0x100)
     assert np.array_equal(words, scan.spectrum(state, scenario.delays, scenario.fc_fs, EPS, FLOOR))
     assert len(image) == 181 * 16 // 4
+
+
+# SCHEDULED SCANS
+SCHEDULED = im.Mode(n=2, klog=4, m=1, p=16, r=1, train=1)
+
+
+def enter_mode(host, mode):
+    h, g = proto.load(vectors.CASES, mode.k)
+    cal = np.zeros((mode.k, mode.n, 2), dtype=np.int64)
+    cal[..., 0] = 1 << 14
+    vectors.load_tables(host, mode, h, g, cal)
+    host.w(im.MODE0, mode.mode0())
+    host.w(im.MODE1, mode.mode1())
+    host.w(im.MODE_CMD, 6)
+
+
+def run_frames(model, rng, count):
+    """Frames in the mode in use. Returns the frames at which a scan started, each finished at once."""
+    started = []
+    for frame in range(count):
+        mode = model.change[0] if model.change is not None else model.active
+        model.frame(rng.integers(-4000, 4000, (mode.hop, mode.n, 2)))
+        if model.segments[-1].settled is not None:
+            model.change_ended()
+        if model.scan is not None:
+            started.append(frame)
+            model.finish_scan()
+            model.expect.clear()
+    return started
+
+
+def scheduling_model(seed=4):
+    """A training mode past its change with every beam overridden, so that every frame is an update
+    boundary decided with an empty solve set."""
+    model = im.IbModel()
+    host = vectors.Host(model)
+    host.w(im.TBL_SEL, im.TBL_DELAY)
+    for direction, row in enumerate(random_delays(random.Random(seed), 2, im.ELEM_MAX)):
+        for element, tau in enumerate(row):
+            host.w(im.TBL_ADDR, im.delay_addr(scan.SCAN_ROW0 + direction, element))
+            host.w(im.TBL_DATA, tau & 0xFFFFFF)
+    enter_mode(host, SCHEDULED)
+    host.w(im.CTRL, im.CTRL_ENABLE)
+    rng = np.random.default_rng(seed)
+    run_frames(model, rng, im.SYN_FRAMES)
+    assert model.segments[-1].settled is None
+    host.w(im.UPDATE_PERIOD, 1)
+    return model, host, rng
+
+
+def scan_ctrl(period, last_dir=1, start=0):
+    return start | last_dir << 8 | period << 16
+
+
+def test_period_counts_from_its_write():
+    model, host, rng = scheduling_model()
+    assert run_frames(model, rng, 5) == []
+    host.w(im.SCAN_CTRL, scan_ctrl(3))
+    assert run_frames(model, rng, 9) == [2, 5, 8]
+    assert model.scan_cnt == 3
+
+
+def test_period_write_clears_a_count_in_progress():
+    model, host, rng = scheduling_model()
+    host.w(im.SCAN_CTRL, scan_ctrl(3))
+    assert run_frames(model, rng, 2) == []
+    host.w(im.SCAN_CTRL, scan_ctrl(2))
+    assert run_frames(model, rng, 1) == []
+    host.w(im.SCAN_CTRL, scan_ctrl(2, last_dir=0))
+    assert run_frames(model, rng, 3) == [0, 2]
+
+
+def test_refused_start_with_a_new_period_clears_the_count():
+    model, host, rng = scheduling_model()
+    host.w(im.SCAN_CTRL, scan_ctrl(2))
+    model.frame(rng.integers(-4000, 4000, (SCHEDULED.hop, SCHEDULED.n, 2)))
+    model.frame(rng.integers(-4000, 4000, (SCHEDULED.hop, SCHEDULED.n, 2)))
+    assert model.scan is not None
+    model.frame(rng.integers(-4000, 4000, (SCHEDULED.hop, SCHEDULED.n, 2)))
+    assert model.scan_count == 1
+    assert model.write(im.SCAN_CTRL, scan_ctrl(3, start=im.SCAN_START))
+    assert model.reason == im.REASON_JOB
+    assert model.scan_count == 0
+    model.finish_scan()
+    model.expect.clear()
+    assert run_frames(model, rng, 6) == [2, 5]
+
+
+def test_boundary_at_period_with_a_scan_running_is_dropped():
+    model, host, rng = scheduling_model()
+    host.w(im.SCAN_CTRL, scan_ctrl(1))
+    model.frame(rng.integers(-4000, 4000, (SCHEDULED.hop, SCHEDULED.n, 2)))
+    job = model.scan
+    assert job is not None
+    model.frame(rng.integers(-4000, 4000, (SCHEDULED.hop, SCHEDULED.n, 2)))
+    assert model.scan is job
+    assert model.scan_count == 0
+    assert model.reason == 0
+
+
+def test_period_zero_keeps_the_count_at_zero():
+    model, host, rng = scheduling_model()
+    host.w(im.SCAN_CTRL, scan_ctrl(0))
+    assert run_frames(model, rng, 4) == []
+    assert model.scan_count == 0
+    host.w(im.SCAN_CTRL, scan_ctrl(2))
+    assert run_frames(model, rng, 2) == [1]
+
+
+def test_soft_reset_clears_the_count():
+    model, host, rng = scheduling_model()
+    host.w(im.SCAN_CTRL, scan_ctrl(3))
+    assert run_frames(model, rng, 2) == []
+    model.restart_allowed = True
+    host.w(im.CTRL, im.CTRL_ENABLE | im.CTRL_SOFT_RESET)
+    assert model.scan_count == 0
+
+    # The boundary count starts again too, so the first boundary is the second frame.
+    assert run_frames(model, rng, 5) == [3]
+    assert len(model.segments) == 2
+
+
+def test_mode_change_neither_clears_nor_advances_the_count():
+    model, host, rng = scheduling_model()
+    host.w(im.SCAN_CTRL, scan_ctrl(3))
+    assert run_frames(model, rng, 2) == []
+    other = im.Mode(n=3, klog=5, m=1, p=16, r=1, train=1)
+    enter_mode(host, other)
+    assert run_frames(model, rng, im.SYN_FRAMES) == []
+    segment = model.segments[-1]
+    assert segment.mode == other
+    assert all(outcome == "prepared" for _, outcome in segment.boundaries)
+    assert model.scan_count == 2
+    assert run_frames(model, rng, 1) == [0]

@@ -147,3 +147,72 @@ def test_rows_of_the_old_mode_may_drop_without_new_rows():
     trained = len(model.segments[0].trained())
     assert trained == 6
     assert model.rows_range() == ((trained - 2) * OLD.k, trained * OLD.k)
+
+
+# MODES WITHOUT TRAINING
+WIDE = im.Mode(n=16, klog=7, m=2, p=4, r=1, train=0)
+
+
+def test_wide_mode_without_training_is_legal():
+    assert WIDE.k * WIDE.n * (WIDE.n + 1) // 2 > im.STATE_ENTRIES_MAX
+    assert im.legality(WIDE) == 0
+    assert im.legality(im.Mode(n=16, klog=7, m=2, p=4, r=1, train=1)) == 9
+
+
+def test_wide_mode_without_training_reads_zero():
+    """The store takes N = 16 and K = 128 although they exceed its entries, and every entry of
+    every bin reads 0, also above the bins a training mode can have."""
+    model, host, trained = run_modes(im.SYN_FRAMES, WIDE, 2, True)
+    assert np.any(trained.d != 0)
+    assert model.store_segment().mode == WIDE
+    state = model.train_state()
+    assert (state.n, state.k) == (WIDE.n, WIDE.k)
+    host.w(im.TBL_SEL, im.TBL_STATE)
+    for bin_index in (0, 63, 64, 127):
+        host.w(im.TBL_ADDR, im.state_addr(bin_index, 0, 0))
+        assert not any(host.r(im.TBL_DATA) for _ in range(4 * im.ELEM_MAX * im.ELEM_MAX))
+    assert host.model.write(im.TBL_DATA, 0)
+    assert model.write(im.DUMP_CTRL, 2)
+    assert model.reason == im.REASON_JOB
+
+
+# SOFT RESET UNDER TRAFFIC
+def test_soft_reset_restarts_the_mode():
+    """A soft reset at a pause keeps the mode and its tables, sweeps the store and starts the frame
+    count, the selection and the boundary count again. The output frames of the old run that were
+    still waiting for later input are lost."""
+    model = im.IbModel()
+    host = vectors.Host(model)
+    change_mode(host, OLD)
+    host.w(im.CTRL, im.CTRL_ENABLE | im.CTRL_TRAIN_EN)
+    rng = np.random.default_rng(8)
+    for _ in range(im.SYN_FRAMES):
+        model.frame(noise_frame(rng, OLD))
+    model.change_ended()
+    host.w(im.UPDATE_PERIOD, 4)
+    for _ in range(7):
+        model.frame(noise_frame(rng, OLD))
+    before = model.segments[-1]
+    boundaries = list(before.boundaries)
+    with pytest.raises(NotImplementedError):
+        host.w(im.CTRL, im.CTRL_ENABLE | im.CTRL_SOFT_RESET)
+    model.restart_allowed = True
+    host.w(im.CTRL, im.CTRL_ENABLE | im.CTRL_TRAIN_EN | im.CTRL_SOFT_RESET)
+    assert model.train_state() is None
+    for _ in range(5):
+        model.frame(noise_frame(rng, OLD))
+    after = model.segments[-1]
+    assert after is not before and after.mode == before.mode and after.h is before.h
+    assert not before.ended
+    assert before.complete_samples() == (before.frames - im.SYN_FRAMES + 1) * OLD.hop
+    assert before.boundaries == boundaries
+    assert [frame for frame, _ in after.selected] == [0, 3]
+    assert [frame for frame, _ in after.boundaries] == [4]
+    assert state_table(host, OLD) == trained_words(model.train_state())
+    fresh = sgr.TrainState(OLD.n, OLD.k)
+    spectrum = model.spectrum()
+    for frame, lam in after.trained():
+        for bin_index in range(OLD.k):
+            fresh.train_row(bin_index, [tuple(int(part) for part in spectrum[frame, element, bin_index])
+                                        for element in range(OLD.n)], lam)
+    assert trained_words(model.train_state()) == trained_words(fresh)

@@ -335,6 +335,7 @@ class Scenario:
             item.setdefault("name", f"{item['do']}{index}")
         self.pending_scan = None  # scan step whose wait comes at a later step
         self.pending_sdump = None
+        self.dump_hold = None  # segment whose skips start at a state dump's request
         self.peaks = None
 
     def poll_bound(self, mode):
@@ -693,6 +694,11 @@ class Scenario:
         if model.running is None or model.running[1].frame != local or frame + 1 in self.refresh.get("wait", []):
             return
         segment = model.running[0]
+        if self.dump_hold is segment and model.sdump is not None:
+            # The dump keeps its own start point, because frames selected before this boundary
+            # train only once the dump ends.
+            self.holds.add(index)
+            return
         if index in self.holds:
             if segment.skips or self.spec.get("train_skips") and index == len(self.segments) - 1:
                 raise ValueError(f"frame {frame}: only the first refresh under traffic in a mode may skip")
@@ -930,6 +936,12 @@ class Scenario:
                 self.state_dump_wait(self.pending_sdump)
             elif kind == "wdump_wait":
                 self.weight_dump_wait(item)
+            elif kind == "scan_period":
+                self.scan_period(item)
+            elif kind == "scheduled_wait":
+                self.scheduled_wait(item)
+            elif kind == "scan_idle":
+                self.scan_idle()
             else:
                 raise ValueError(f"job step {kind}")
 
@@ -1058,6 +1070,37 @@ class Scenario:
         else:
             host.memory_check(item["name"])
 
+    def scan_period(self, item):
+        """SCAN_CTRL with PERIOD, once the boundary of the frame before the pause has been decided."""
+        host = self.host
+        host.idle(DRAIN_CLOCKS)
+        host.w(im.SCAN_BASE, item.get("base", 0x10000))
+        host.w(im.SCAN_CTRL, (item.get("sum", 0) << 1) | ((item["dirs"] - 1) << 8) | (item["period"] << 16))
+        host.r(im.SCAN_CTRL)
+
+    def scheduled_wait(self, item):
+        """The scan that the boundary of the frame before the pause has started."""
+        host, model = self.host, self.model
+        if model.scan is None:
+            raise ValueError(f"{item['name']}: no scheduled scan runs")
+        limit = item.get("limit", JOB_CLOCKS)
+        host.op(f"POLLANY {im.IRQ_STATUS:04X} {SCAN_BUSY_BITS:08X} {limit}", limit)
+        model.finish_scan()
+        host.r(im.IRQ_STATUS, SCAN_BUSY_BITS)
+        host.r(im.JOB_STATUS, im.JOB_SCAN_BUSY)
+        host.r(im.SCAN_CNT)
+        host.w(im.IRQ_STATUS, im.IRQ_SCAN_DONE)
+        host.memory_check(item["name"])
+
+    def scan_idle(self):
+        """No scan may start at the boundary of the frame before the pause."""
+        host, model = self.host, self.model
+        if model.scan is not None:
+            raise ValueError("a scheduled scan runs where the scenario expects none")
+        host.idle(DRAIN_CLOCKS)
+        host.r(im.JOB_STATUS, im.JOB_SCAN_BUSY)
+        host.r(im.SCAN_CNT)
+
     def scan_dropped(self, item):
         """A scan that a mode command aborted: wait for its bursts, then check what it wrote."""
         host, model = self.host, self.model
@@ -1128,6 +1171,7 @@ class Scenario:
         if item.get("hold"):
             # Frames selected from here on wait behind the dump's hold.
             model.hold_skips(model.segments[-1], local)
+            self.dump_hold = model.segments[-1]
         host.w(im.SDUMP_BASE, base)
         self.error_range(item, base)
         if item.get("irq"):
@@ -1154,6 +1198,7 @@ class Scenario:
         if item is None or model.sdump is None:
             raise ValueError("no state dump runs to wait for")
         self.pending_sdump = None
+        self.dump_hold = None
         limit = item.get("limit", JOB_CLOCKS)
         model.finish_dump("state")
         host.poll(im.JOB_STATUS, 0, im.JOB_SDUMP_BUSY, limit)
@@ -1193,6 +1238,22 @@ class Scenario:
         host.r(im.IRQ_STATUS, im.IRQ_DUMP_DONE | im.IRQ_AXI_ERROR)
         host.w(im.IRQ_STATUS, im.IRQ_DUMP_DONE)
         host.memory_check(item["name"])
+
+    def restart(self, mode, index):
+        """A soft reset at the pause, after which the source sends the same mode again from a
+        frame sync. Output frames still waiting for later input are lost with the datapath."""
+        host, model = self.host, self.model
+        if mode != self.segments[index - 1][1]:
+            raise ValueError(f"segment {index} follows a soft reset and must keep the mode before it")
+        if model.running is not None or model.scan is not None or model.sdump is not None or model.wdump is not None:
+            raise ValueError(f"segment {index}: a job still runs at the soft reset")
+        host.idle(DRAIN_CLOCKS)
+        model.restart_allowed = True
+        host.w(im.CTRL, model.ctrl | im.CTRL_SOFT_RESET)
+        model.restart_allowed = False
+        host.op(f"SRSTWAIT {JOB_CLOCKS}", JOB_CLOCKS)
+        host.r(im.IRQ_STATUS, im.IRQ_SRST_DONE)
+        host.w(im.IRQ_STATUS, im.IRQ_SRST_DONE)
 
     def tuser_of(self, frame, mode):
         tuser = np.zeros((mode.hop, mode.columns, im.LANES), dtype=np.int64)
@@ -1261,7 +1322,9 @@ class Scenario:
                     self.model.set_skips(self.segments[index - 1][2].get("skips", 0))
                     if self.refreshing and not seg.get("during_refresh"):
                         host.idle(DRAIN_CLOCKS)
-                    if "prepare_at" in seg:
+                    if seg.get("soft_reset"):
+                        self.restart(mode, index)
+                    elif "prepare_at" in seg:
                         self.commit_mode(seg)
                     else:
                         self.mode_change(mode, seg, False)
