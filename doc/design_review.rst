@@ -287,8 +287,9 @@ construction did not cover.
      - medium
      - Fixed as proposed. Control gives the decimator ``ctrl_trn_take`` in the
        clock of the pulse, and only a boundary it takes records the buffers.
-     - planned (a top-level dump across a skipped boundary); ``trn_hold``
-       and ``trn_mark`` drive the take as the old rule did
+     - ``top_dump_skip_hold`` (a boundary skipped and a later one latched
+       inside a dump's hold); ``trn_hold`` and ``trn_mark`` drive the take as
+       the old rule did
    * - R12
      - A COMMIT of a mode with TRAIN = 0 aborts a refresh of N = 16, K = 64,
        P = 4, R = 6 while both training buffers hold rows. When the new mode's

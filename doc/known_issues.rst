@@ -178,13 +178,6 @@ Weaknesses
   frame after the reset reaches the training decimator, because the store
   takes the active mode's generation from that frame. A scan started after a
   soft reset with no input waits for input.
-- A mode with TRAIN = 0 may have K N (N + 1) / 2 above the store's 8,704
-  entries (rule 9 applies to training modes only), and the store then takes
-  that N and K. Every bin reads as swept, but no test reads the state table
-  in such a mode.
-- Review row R11 (a boundary skipped during a dump's hold) is fixed in the
-  RTL, but no top-level test runs that sequence. The decimator's unit tests
-  drive control's take with the rule they were written for.
 - Two mutants are waived, the most the table allows. M191 (``ib_scn_add.sv``,
   an extra write after reset): the pulse writes one unreset tag and sum into
   the sum RAM, and every sum word a scan reads is first written at that
@@ -232,9 +225,11 @@ Weaknesses
   do not try a PREPARE before the engine's first frame. Since two slots share
   a RAM, the check that a slot's RAM reads one bank only is gone, because a
   shared RAM may read both banks for neighbouring slots.
-- The reference model does not model a soft reset under traffic, the timing
-  of the effective freeze and override masks, or egress drops. The top-level
-  reset and overflow tests check those by the testbench's own rules.
+- The reference model takes a soft reset under traffic only at a pause with
+  no refresh, scan or dump running (segment key ``soft_reset``). It does not
+  model a soft reset at any other time, the timing of the effective freeze
+  and override masks, or egress drops. The top-level reset and overflow
+  tests check those by the testbench's own rules.
 - Training skips are timing, so the top-level tests that can skip read
   ``TRAIN_SKIP_CNT`` from the block and let the model choose the skipped
   frames from that count. The end of a mode change at egress is timing too,

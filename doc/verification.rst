@@ -324,7 +324,9 @@ Training
      - None
    * - Training frame skipped when both buffers are full
      - ``top_refresh_target_traffic``, ``top_scan_train_max``,
-       ``trn_release``, ``trn_hold``; ``top_train_skip`` is a known issue
+       ``top_train_skip``, ``top_dump_ahead_skip`` (first skip at the third
+       frame selected from a dump's request, with a refresh latched in the
+       dump's hold), ``trn_release``, ``trn_hold``
      - ``cg_jobs.cp_train_skip``, ``cg_irq.cp_train_skip``
    * - Renormalization down and up, exponent limits
      - ``top_train_jammer``, ``top_refresh_jammer``, ``top_train_zero_bin``,
@@ -337,7 +339,8 @@ Training
      - ``sgr_stream_bottom``
      - None
    * - State table reads, busy read refused, TRAIN_BUSY
-     - ``top_train_busy_read``, ``tst_table``
+     - ``top_train_busy_read``, ``tst_table``, ``top_train_off_wide``
+       (TRAIN = 0 with N = 16 and K = 128, every entry reads 0)
      - ``cg_apb_error.x_cause_dir`` (tbl_state)
 
 Scan, dumps and AXI4 writer
@@ -363,8 +366,10 @@ Scan, dumps and AXI4 writer
      - ``stg_accuracy``, ``stg_sweep``, ``stg_table``
      - None
    * - Scheduled scans (PERIOD)
-     - ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255); no
-       top-level test
+     - ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255),
+       ``top_scan_period_srst`` (PERIOD 2 and 3, a PERIOD write with a count
+       in progress, a write that keeps PERIOD, a soft reset with a count in
+       progress)
      - ``cg_jobs.cp_scan_start`` (scheduled)
    * - START refused (code 13), misaligned base (code 12)
      - ``top_scan_bins_n16``, ``top_sdump``, ``ctrl_scan``, ``ctrl_dump``
@@ -374,8 +379,10 @@ Scan, dumps and AXI4 writer
      - ``cg_jobs.cp_wdump_start``, ``cg_irq.cp_dump_done``
    * - State dump during a scan or a refresh, dumps together
      - ``top_sdump_scan`` (a state dump started while a scan runs, both
-       images bit-exact), ``dmp_mixed``, ``ctrl_dump``; a state dump during
-       a refresh and the two dumps together have no top-level test of their own
+       images bit-exact), ``top_dump_boundary_hold``, ``top_dump_skip_hold``
+       (a boundary skipped and a later one latched inside the dump's hold),
+       ``top_dump_ahead_skip``, ``dmp_mixed``, ``ctrl_dump``; the two dumps
+       together have no top-level test of their own
      - ``cg_jobs.cp_scan_sdump``, ``cg_jobs.cp_refresh_sdump``,
        ``cg_jobs.cp_wdump_sdump``, ``cg_jobs.cp_sdump_start_scan``
    * - SLVERR and DECERR, sticky AXI_ERROR, failed job, SCAN_ERROR
@@ -420,6 +427,8 @@ Registers, resets and interrupts
    * - Soft reset in every job state, with traffic and a burst open
      - ``top_soft_reset``, ``top_train_soft_reset``,
        ``top_refresh_soft_reset``, ``top_scan_srst``, ``top_axi_reset``,
+       ``top_scan_period_srst`` (at a pause, outputs and state after it
+       checked against the model),
        ``ctrl_soft_reset``, ``ctrl_jobs_abort``
      - ``cg_soft_reset.*``
    * - Clearing ENABLE

@@ -29,7 +29,7 @@ A scenario is a JSON file in `dv/tests/cases`. Every mode starts with its tables
 | --- | --- |
 | `seed` | Seed of every random draw |
 | `sink` | `full` keeps tready high; `random` allows backpressure (only where P >= 4) |
-| `segments` | Modes in order: `n`, `k`, `m`, `p`, optional `r` and `train`, `frames` (at least 16 unless last), `weights`, `cal`, `cal_set`, `commit` (beams committed at the mode start, all by default), `swap` (default true), `signal`, `skips`, `prepare_at`, `shadow_locked` |
+| `segments` | Modes in order: `n`, `k`, `m`, `p`, optional `r` and `train`, `frames` (at least 16 unless last), `weights`, `cal`, `cal_set`, `commit` (beams committed at the mode start, all by default), `swap` (default true), `signal`, `skips`, `prepare_at`, `shadow_locked`, `soft_reset` |
 | `weights` | `unity` (beam b takes element b mod N), `random`, `steer`, `loud` (near full scale), or a list with one kind per beam |
 | `cal` | `unity` or `random` (gain within 10 %, phase within 30 degrees) |
 | `cal_set` | Coefficients forced after `cal`: `value` as `[re, im]` for the listed `bins` and `elements` (all by default), for example `[0, 0]` to mute an element or zero a bin |
@@ -57,6 +57,8 @@ A scenario is a JSON file in `dv/tests/cases`. Every mode starts with its tables
 | `float_check` | `bins` (also in `state_readback`) whose factor is compared with the float64 weighted factor |
 
 Every lane file has an `F <frame>` line for every frame, also where the lane carries no element in that frame's mode. `meta.txt` also gives `rx<l>_count`, `sink`, `segments` and one `segment<i> <first frame> <N> <K> <M> <P>` line per mode.
+
+A segment with `soft_reset` keeps the mode of the segment before it. At the pause before its first frame the host waits 2,000 clocks, writes CTRL.SOFT_RESET and waits for SRST_BUSY to fall, and the source then sends the segment from a frame sync. The model starts a new segment of the same mode and tables with zero filter history, a swept store, and frame, selection and boundary counts from 0. The last 15 output frames of the segment before it are lost with the datapath. No refresh, scan or dump may run at the reset.
 
 The illegal scenario soft-resets the block after every PREPARE that is taken, so each check starts from a state with nothing prepared.
 
