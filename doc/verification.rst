@@ -326,7 +326,8 @@ Training
      - ``top_refresh_target_traffic``, ``top_scan_train_max``,
        ``top_train_skip``, ``top_dump_ahead_skip`` (first skip at the third
        frame selected from a dump's request, with a refresh latched in the
-       dump's hold), ``trn_release``, ``trn_hold``
+       dump's hold), ``top_dump_ahead_boundary`` (the boundary frame is that
+       skip), ``trn_release``, ``trn_hold``
      - ``cg_jobs.cp_train_skip``, ``cg_irq.cp_train_skip``
    * - Renormalization down and up, exponent limits
      - ``top_train_jammer``, ``top_refresh_jammer``, ``top_train_zero_bin``,

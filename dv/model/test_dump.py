@@ -163,3 +163,12 @@ def test_skipped_boundary_in_dump_hold_leaves_the_refresh_alone():
     assert [frame for frame, _ in segment.selected if 24 < frame < 28] == [26]
     assert same_state(segment.refreshes[1].state, state_of(segment, 28))
     assert not same_state(segment.refreshes[1].state, state_of(segment, 26))
+
+
+def test_boundary_frame_can_be_the_first_skip():
+    """Requested ahead of frame 39, the dump's third selected frame is the boundary frame 48, which
+    is skipped, while frames 40 and 44 train before the refresh."""
+    segment = scenario_run("dump_ahead_boundary_n2_k16.json")
+    assert segment.selected[segment.skip_first][0] == 48
+    assert [refresh.frame for refresh in segment.refreshes] == [48]
+    assert same_state(segment.refreshes[0].state, state_of(segment, 48))

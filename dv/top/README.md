@@ -275,7 +275,7 @@ ahead of the scenario count too.
 | job `scheduled_wait` | Waits for the scan that the boundary of the frame before the pause started and checks its image and SCAN_CNT |
 | job `scan_idle` | After 2,000 clocks JOB_STATUS.SCAN_BUSY must read 0 and SCAN_CNT must hold the model's count |
 
-A refresh whose boundary comes while a `hold` dump has the array does not move the start of the skips, because the frames selected before the boundary train only after the dump. `top_dump_ahead_skip` requests the dump ahead of selected frame 40, the boundary of frame 41 latches a refresh, and the first skip falls on frame 48.
+A refresh whose boundary comes while a `hold` dump has the array does not move the start of the skips, because the frames selected before the boundary train only after the dump. `top_dump_ahead_skip` requests the dump ahead of selected frame 40, the boundary of frame 41 latches a refresh, and the first skip falls on frame 48. `top_dump_ahead_boundary` requests it ahead of frame 39 with the boundary at frame 48, so the boundary frame itself is the first skip and frames 40 and 44 train before the refresh.
 
 `top_dump_skip_hold` places update boundaries inside a dump's hold with pauses (N = 4, K = 32, P = 16, R = 2). The refresh of frame 24 is waited for at frame 25, where the dump is requested and UPDATE_PERIOD is set to 1, so the boundary of frame 25 is skipped while the commit is on its way. UPDATE_PERIOD = 3 then puts the next boundary at frame 28, which latches a refresh inside the hold. That refresh must solve on frame 26, selected after the skipped boundary, and its weights reach the outputs.
 
