@@ -339,9 +339,11 @@ Training
    * - Stream part saturated at -2^23 as a visit head
      - ``sgr_stream_bottom``
      - None
-   * - State table reads, busy read refused, TRAIN_BUSY
-     - ``top_train_busy_read``, ``tst_table``, ``top_train_off_wide``
-       (TRAIN = 0 with N = 16 and K = 128, every entry reads 0)
+   * - State table reads, busy read refused, TRAIN_BUSY, reads in modes with
+       TRAIN = 0 (also over 8,704 entries)
+     - ``top_train_busy_read``, ``tst_table``, ``a_tbl_untrained_*`` of
+       ``ib_tst_chk``, ``top_train_off_wide`` (TRAIN = 0 with N = 16 and
+       K = 128, every entry reads 0)
      - ``cg_apb_error.x_cause_dir`` (tbl_state)
 
 Scan, dumps and AXI4 writer
@@ -367,7 +369,9 @@ Scan, dumps and AXI4 writer
      - ``stg_accuracy``, ``stg_sweep``, ``stg_table``
      - None
    * - Scheduled scans (PERIOD)
-     - ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255),
+     - ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255, restart of
+       the count at a PERIOD write and a soft reset, a boundary in the setup
+       clock), ``a_period_count_*`` of ``ib_ctrl_chk``,
        ``top_scan_period_srst`` (PERIOD 2 and 3, a PERIOD write with a count
        in progress, a write that keeps PERIOD, a soft reset with a count in
        progress)
