@@ -222,6 +222,13 @@ Weaknesses
   model a soft reset at any other time, the timing of the effective freeze
   and override masks, or egress drops. The top-level reset and overflow
   tests check those by the testbench's own rules.
+- The model places the skips of a segment as one run of consecutive selected
+  frames. After a state dump with a refresh latched in its hold, the
+  specification allows a second run while the refresh keeps the array, which
+  the model cannot express. ``top_dump_ahead_skip`` and
+  ``top_dump_ahead_boundary`` use N = 2 and K = 16, where the refresh ends
+  before the next frame is selected, so a block that skipped a second run
+  there would fail them.
 - Training skips are timing, so the top-level tests that can skip read
   ``TRAIN_SKIP_CNT`` from the block and let the model choose the skipped
   frames from that count. The end of a mode change at egress is timing too,
