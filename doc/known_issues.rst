@@ -226,9 +226,9 @@ Weaknesses
   frames. After a state dump with a refresh latched in its hold, the
   specification allows a second run while the refresh keeps the array, which
   the model cannot express. ``top_dump_ahead_skip`` and
-  ``top_dump_ahead_boundary`` use N = 2 and K = 16, where the refresh ends
-  before the next frame is selected, so a block that skipped a second run
-  there would fail them.
+  ``top_dump_ahead_boundary`` (N = 2, K = 16, a frame selected every 512
+  clocks) each see one skip, and a block that skipped a second run there
+  would fail them.
 - Training skips are timing, so the top-level tests that can skip read
   ``TRAIN_SKIP_CNT`` from the block and let the model choose the skipped
   frames from that count. The end of a mode change at egress is timing too,
