@@ -374,6 +374,7 @@ Scan, dumps and AXI4 writer
        clock), ``a_period_count_*`` of ``ib_ctrl_chk``,
        ``top_scan_period_srst`` (PERIOD 2 and 3, a PERIOD write with a count
        in progress, a write that keeps PERIOD, a soft reset with a count in
+       progress), ``top_scan_period_change`` (a mode change with a count in
        progress)
      - ``cg_jobs.cp_scan_start`` (scheduled)
    * - START refused (code 13), misaligned base (code 12)

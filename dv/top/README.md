@@ -279,7 +279,7 @@ A refresh whose boundary comes while a `hold` dump has the array does not move t
 
 `top_dump_skip_hold` places update boundaries inside a dump's hold with pauses (N = 4, K = 32, P = 16, R = 2). The refresh of frame 24 is waited for at frame 25, where the dump is requested and UPDATE_PERIOD is set to 1, so the boundary of frame 25 is skipped while the commit is on its way. UPDATE_PERIOD = 3 then puts the next boundary at frame 28, which latches a refresh inside the hold. That refresh must solve on frame 26, selected after the skipped boundary, and its weights reach the outputs.
 
-`top_scan_period_srst` runs scheduled scans with UPDATE_PERIOD = 3 and TRAIN_EN clear, each refresh waited for at the frame after its boundary. PERIOD 2 is written at frame 24, PERIOD 3 at frame 31 with one boundary counted, SCAN_CTRL with the same PERIOD at frame 34, and a soft reset at frame 44 with one boundary counted. Scans must start at the boundaries of frames 27, 39 and 53 only.
+`top_scan_period_srst` runs scheduled scans with UPDATE_PERIOD = 3 and TRAIN_EN clear, each refresh waited for at the frame after its boundary. PERIOD 2 is written at frame 24, PERIOD 3 at frame 31 with one boundary counted, SCAN_CTRL with the same PERIOD at frame 34, and a soft reset at frame 44 with one boundary counted. Scans must start at the boundaries of frames 27, 39 and 53 only. `top_scan_period_change` writes PERIOD 3 at frame 24 and changes from N = 4 to N = 2 at frame 36 with one boundary counted. The boundaries of the change are not counted, so after the change has ended at egress the second decided boundary (frame 57) starts the scan.
 
 `top_train_skip` holds the array with a state dump started at frame 59, in a
 mode (N = 2, K = 16, P = 1, R = 40) whose dump of 64 entries at 24 clocks an
