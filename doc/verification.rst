@@ -375,7 +375,7 @@ Scan, dumps and AXI4 writer
        ``top_scan_period_srst`` (PERIOD 2 and 3, a PERIOD write with a count
        in progress, a write that keeps PERIOD, a soft reset with a count in
        progress), ``top_scan_period_change`` (a mode change with a count in
-       progress)
+       progress, a refused START that changes PERIOD)
      - ``cg_jobs.cp_scan_start`` (scheduled)
    * - START refused (code 13), misaligned base (code 12)
      - ``top_scan_bins_n16``, ``top_sdump``, ``ctrl_scan``, ``ctrl_dump``

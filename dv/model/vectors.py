@@ -942,6 +942,8 @@ class Scenario:
                 self.scheduled_wait(item)
             elif kind == "scan_idle":
                 self.scan_idle()
+            elif kind == "scan_refused":
+                self.scan_refused(item)
             else:
                 raise ValueError(f"job step {kind}")
 
@@ -1079,7 +1081,7 @@ class Scenario:
         host.r(im.SCAN_CTRL)
 
     def scheduled_wait(self, item):
-        """The scan that the boundary of the frame before the pause has started."""
+        """The running scan, started by the boundary of the frame before the pause or by the host."""
         host, model = self.host, self.model
         if model.scan is None:
             raise ValueError(f"{item['name']}: no scheduled scan runs")
@@ -1091,6 +1093,22 @@ class Scenario:
         host.r(im.SCAN_CNT)
         host.w(im.IRQ_STATUS, im.IRQ_SCAN_DONE)
         host.memory_check(item["name"])
+
+    def scan_refused(self, item):
+        """A host START that keeps PERIOD, then a START refused while that scan runs, which
+        changes PERIOD and so clears the count."""
+        host, model = self.host, self.model
+        host.idle(DRAIN_CLOCKS)
+        kept = (model.scan_sum << 1) | ((item["dirs"] - 1) << 8) | (model.scan_period << 16)
+        host.w(im.SCAN_BASE, item.get("base", 0x10000))
+        host.w(im.SCAN_CTRL, kept | im.SCAN_START)
+        if model.scan is None:
+            raise ValueError(f"{item['name']}: the host START is refused by the model")
+        host.w(im.SCAN_CTRL, (kept & 0xFFFF) | (item["period"] << 16) | im.SCAN_START)
+        host.r(im.MODE_STATUS, 0xF)
+        host.r(im.SCAN_CTRL)
+        host.w(im.IRQ_STATUS, im.IRQ_CFG_REJECT)
+        self.scheduled_wait(item)
 
     def scan_idle(self):
         """No scan may start at the boundary of the frame before the pause."""
