@@ -272,13 +272,13 @@ ahead of the scenario count too.
 | segment `commit_first` | The mode's COMMIT is written right after its PREPARE, ahead of its weights and WCOMMIT |
 | `delay_writes` | Beam-set rows (`beam`, `angle` or `delays`) written and read back at a paused frame while the refresh runs (`when: busy`). The running refresh does not see them and the next one does |
 | job `scan_period` | `period`, `dirs`, `sum`, `base`: SCAN_BASE and SCAN_CTRL with PERIOD, written 2,000 clocks into the pause so that the boundary of the frame before it has been decided |
-| job `scheduled_wait` | Waits for the scan that the boundary of the frame before the pause started and checks its image and SCAN_CNT |
+| job `scheduled_wait` | Waits for the running scan, which the boundary of the frame before the pause started, and checks its image and SCAN_CNT |
 | job `scan_refused` | `period`, `dirs`, `base`, `name`: a host START that keeps PERIOD, then a START with PERIOD `period` that is refused while that scan runs, then the wait of `scheduled_wait` |
 | job `scan_idle` | After 2,000 clocks JOB_STATUS.SCAN_BUSY must read 0 and SCAN_CNT must hold the model's count |
 
 A refresh whose boundary comes while a `hold` dump has the array does not move the start of the skips, because the frames selected before the boundary train only after the dump. `top_dump_ahead_skip` requests the dump ahead of selected frame 40, the boundary of frame 41 latches a refresh, and the first skip falls on frame 48. `top_dump_ahead_boundary` requests it ahead of frame 39 with the boundary at frame 48, so the boundary frame itself is the first skip and frames 40 and 44 train before the refresh.
 
-`top_dump_skip_hold` places update boundaries inside a dump's hold with pauses (N = 4, K = 32, P = 16, R = 2). The refresh of frame 24 is waited for at frame 25, where the dump is requested and UPDATE_PERIOD is set to 1, so the boundary of frame 25 is skipped while the commit is on its way. UPDATE_PERIOD = 3 then puts the next boundary at frame 28, which latches a refresh inside the hold. That refresh must solve on frame 26, selected after the skipped boundary, and its weights reach the outputs.
+`top_dump_skip_hold` places update boundaries inside a dump's hold with pauses (N = 4, K = 32, P = 16, R = 2). The refresh of frame 24 is waited for at frame 25, where the dump is requested and UPDATE_PERIOD is set to 1, so the boundary of frame 25 is skipped while the commit is on its way. UPDATE_PERIOD = 3, written at frame 26, puts the next boundary at frame 28, which latches a refresh inside the hold. That refresh must solve on frame 26, selected after the skipped boundary, and its weights reach the outputs.
 
 `top_scan_period_srst` runs scheduled scans with UPDATE_PERIOD = 3 and TRAIN_EN clear, each refresh waited for at the frame after its boundary. PERIOD 2 is written at frame 24, PERIOD 3 at frame 31 with one boundary counted, SCAN_CTRL with the same PERIOD at frame 34, and a soft reset at frame 44 with one boundary counted. Scans must start at the boundaries of frames 27, 39 and 53 only. `top_scan_period_change` writes PERIOD 3 at frame 24 and changes from N = 4 to N = 2 at frame 36 with one boundary counted. The boundaries of the change are not counted, so after the change has ended at egress the second decided boundary (frame 57) starts the scan. At frame 64, with two boundaries counted, it starts a host scan that keeps PERIOD and then writes a START with PERIOD 2, which is refused and clears the count, so the next scan starts at frame 69.
 
