@@ -207,9 +207,6 @@ Weaknesses
   commit (``+seed=11``), so that test holds both signals high. The vector
   writer waits K N M / 32 + 2 frames after a commit before it waits for the
   dump, which relies on the same rate.
-- Review row R11 (a boundary skipped during a dump's hold) is fixed in the
-  RTL, but no top-level test runs that sequence. The decimator's unit tests
-  drive control's take with the rule they were written for.
 - Two mutants are waived, the most the table allows. M191 (``ib_scn_add.sv``,
   an extra write after reset): the pulse writes one unreset tag and sum into
   the sum RAM, and every sum word a scan reads is first written at that
@@ -252,9 +249,9 @@ Weaknesses
   ``top_sdump_abort_burst``.
 - The random regression (generator version 2, ``make regress``) does not yet
   draw a soft or hard reset in runs with pauses or several modes, or the
-  reduced build. It draws ``SCAN_CTRL.PERIOD`` = 1 only, because the model
-  starts scheduled scans for that value only, and grouped scans under
-  training only in runs of one mode.
+  reduced build. It draws ``SCAN_CTRL.PERIOD`` = 1 only, the one value its
+  scheduled-scan step handles, although the model counts any PERIOD, and
+  grouped scans under training only in runs of one mode.
 - The conservation proof is bounded (depth 48 for order, 36 for data), at
   K = 16 and N <= 8, with one generation change, no soft reset and no table
   traffic. The data proof checks lanes 0 and 3; lanes 1 and 2 are taken to
@@ -265,9 +262,18 @@ Weaknesses
   do not try a PREPARE before the engine's first frame. Since two slots share
   a RAM, the check that a slot's RAM reads one bank only is gone, because a
   shared RAM may read both banks for neighbouring slots.
-- The reference model does not model a soft reset under traffic, the timing
-  of the effective freeze and override masks, or egress drops. The top-level
-  reset and overflow tests check those by the testbench's own rules.
+- The reference model takes a soft reset under traffic only at a pause with
+  no refresh, scan or dump running (segment key ``soft_reset``). It does not
+  model a soft reset at any other time, the timing of the effective freeze
+  and override masks, or egress drops. The top-level reset and overflow
+  tests check those by the testbench's own rules.
+- The model places the skips of a segment as one run of consecutive selected
+  frames. After a state dump with a refresh latched in its hold, the
+  specification allows a second run while the refresh keeps the array, which
+  the model cannot express. ``top_dump_ahead_skip`` and
+  ``top_dump_ahead_boundary`` (N = 2, K = 16, a frame selected every 512
+  clocks) each see one skip, and a block that skipped a second run there
+  would fail them.
 - Training skips are timing, so the top-level tests that can skip read
   ``TRAIN_SKIP_CNT`` from the block and let the model choose the skipped
   frames from that count. The end of a mode change at egress is timing too,

@@ -345,7 +345,10 @@ Training
      - None
    * - Training frame skipped when both buffers are full
      - ``top_refresh_target_traffic``, ``top_scan_train_max``,
-       ``trn_release``, ``trn_hold``; ``top_train_skip`` is a known issue
+       ``top_train_skip``, ``top_dump_ahead_skip`` (first skip at the third
+       frame selected from a dump's request, with a refresh latched in the
+       dump's hold), ``top_dump_ahead_boundary`` (the boundary frame is that
+       skip), ``trn_release``, ``trn_hold``
      - ``cg_jobs.cp_train_skip``, ``cg_irq.cp_train_skip``
    * - Renormalization down and up, exponent limits
      - ``top_train_jammer``, ``top_refresh_jammer``, ``top_train_zero_bin``,
@@ -361,7 +364,8 @@ Training
    * - State table reads, busy read refused, TRAIN_BUSY, reads in modes with
        TRAIN = 0 (also over 8,704 entries)
      - ``top_train_busy_read``, ``tst_table``, ``a_tbl_untrained_*`` of
-       ``ib_tst_chk``
+       ``ib_tst_chk``, ``top_train_off_wide`` (TRAIN = 0 with N = 16 and
+       K = 128, every entry reads 0)
      - ``cg_apb_error.x_cause_dir`` (tbl_state)
 
 Scan, dumps and AXI4 writer
@@ -390,7 +394,11 @@ Scan, dumps and AXI4 writer
      - ``top_rand_236`` (PERIOD 1 at three boundaries with their refreshes),
        ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255, restart of
        the count at a PERIOD write and a soft reset, a boundary in the setup
-       clock), ``a_period_count_*`` of ``ib_ctrl_chk``
+       clock), ``a_period_count_*`` of ``ib_ctrl_chk``,
+       ``top_scan_period_srst`` (PERIOD 2 and 3, a PERIOD write with a count
+       in progress, a write that keeps PERIOD, a soft reset with a count in
+       progress), ``top_scan_period_change`` (a mode change with a count in
+       progress, a refused START that changes PERIOD)
      - ``cg_jobs.cp_scan_start`` (scheduled)
    * - START refused (code 13), misaligned base (code 12)
      - ``top_scan_bins_n16``, ``top_sdump``, ``ctrl_scan``, ``ctrl_dump``
@@ -401,9 +409,11 @@ Scan, dumps and AXI4 writer
    * - State dump during a scan or a refresh, dumps together
      - ``top_sdump_scan`` (a state dump started while a scan runs, both
        images bit-exact), ``top_jobs_wdump_srst`` (a state dump and a host
-       scan while the weight dump waits for its commit), ``dmp_mixed``,
-       ``ctrl_dump``; a state dump during a refresh has no top-level test of
-       its own
+       scan while the weight dump waits for its commit),
+       ``top_dump_boundary_hold``, ``top_dump_skip_hold`` (a boundary skipped
+       and a later one latched inside the dump's hold),
+       ``top_dump_ahead_skip``, ``dmp_mixed``, ``ctrl_dump``; a state dump
+       during a refresh has no top-level test of its own
      - ``cg_jobs.cp_scan_sdump``, ``cg_jobs.cp_refresh_sdump``,
        ``cg_jobs.cp_wdump_sdump``, ``cg_jobs.cp_scan_wdump``,
        ``cg_jobs.cp_sdump_start_scan``
@@ -455,6 +465,8 @@ Registers, resets and interrupts
        ``top_refresh_soft_reset``, ``top_scan_srst``, ``top_axi_reset``,
        ``top_jobs_wdump_srst`` (weight dump, state dump, committed mode
        change), ``top_rand_242`` (a refresh under traffic),
+       ``top_scan_period_srst`` (at a pause, outputs and state after it
+       checked against the model),
        ``ctrl_soft_reset``, ``ctrl_jobs_abort``
      - ``cg_soft_reset.*``
    * - Clearing ENABLE
