@@ -1,7 +1,7 @@
 # GATE-LEVEL RUNS
-# The synthesized netlists of ib_ctrl and ib_ingress run with the platform's
-# cell models. ib_ctrl replaces its RTL in one top-level test, and both start
-# from X in Icarus to show that reset leaves every output known.
+# Synthesized netlists run with the platform's cell models. ib_ctrl replaces
+# its RTL in one top-level test, and every unit in GATE_UNITS starts from X in
+# Icarus to show that reset leaves every control output known.
 GATE_BUILD ?= $(abspath $(BUILD))/gate
 GATE_TEST ?= top_axi_err top_refresh_regs top_train_regs
 GATE_UNITS := ib_ctrl ib_ingress ib_axw ib_egress ib_scn ib_dmp ib_wst ib_stg ib_trn ib_ctn \

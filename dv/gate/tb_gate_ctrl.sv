@@ -102,6 +102,7 @@ module tb_gate_ctrl;
   logic ctrl_trn_enable;
   logic [LAMBDA_W-1:0] ctrl_sgr_lambda;
   logic [UPD_W-1:0] ctrl_trn_period;
+  logic ctrl_trn_take;
   logic ctrl_slv_start;
   logic [BEAM_MAX-1:0] ctrl_slv_beams;
   logic ctrl_slv_abort;
@@ -113,6 +114,7 @@ module tb_gate_ctrl;
   logic [DIR_W-1:0] ctrl_slv_scan_last_dir;
   logic ctrl_slv_scan_stop;
   logic ctrl_slv_hold;
+  logic ctrl_slv_gen;
   logic ctrl_scn_start;
   ib_scn_cfg_t ctrl_scn_cfg;
   logic ctrl_dmp_wdump_start;
@@ -184,6 +186,7 @@ module tb_gate_ctrl;
       .sgr_ctrl_row(sgr_ctrl_row),
       .ctrl_trn_period(ctrl_trn_period),
       .trn_ctrl_boundary(trn_ctrl_boundary),
+      .ctrl_trn_take(ctrl_trn_take),
       .ctrl_slv_start(ctrl_slv_start),
       .ctrl_slv_beams(ctrl_slv_beams),
       .ctrl_slv_abort(ctrl_slv_abort),
@@ -197,6 +200,7 @@ module tb_gate_ctrl;
       .ctrl_slv_scan_last_dir(ctrl_slv_scan_last_dir),
       .ctrl_slv_scan_stop(ctrl_slv_scan_stop),
       .ctrl_slv_hold(ctrl_slv_hold),
+      .ctrl_slv_gen(ctrl_slv_gen),
       .slv_ctrl_scan_busy(slv_ctrl_scan_busy),
       .slv_ctrl_scan_done(slv_ctrl_scan_done),
       .slv_ctrl_held(slv_ctrl_held),
@@ -307,6 +311,7 @@ module tb_gate_ctrl;
       `IB_KNOWN(ctrl_trn_enable)
       `IB_KNOWN(ctrl_sgr_lambda)
       `IB_KNOWN(ctrl_trn_period)
+      `IB_KNOWN(ctrl_trn_take)
       `IB_KNOWN(ctrl_slv_start)
       `IB_KNOWN(ctrl_slv_beams)
       `IB_KNOWN(ctrl_slv_abort)
@@ -318,6 +323,7 @@ module tb_gate_ctrl;
       `IB_KNOWN(ctrl_slv_scan_last_dir)
       `IB_KNOWN(ctrl_slv_scan_stop)
       `IB_KNOWN(ctrl_slv_hold)
+      `IB_KNOWN(ctrl_slv_gen)
       `IB_KNOWN(ctrl_scn_start)
       `IB_KNOWN(ctrl_scn_cfg)
       `IB_KNOWN(ctrl_dmp_wdump_start)
