@@ -186,8 +186,7 @@ module tb_gate_axw;
       end
       if (data_fire) beats_sent++;
       if (job_axw_data_valid !== 1'b1 || data_fire) begin
-        job_axw_data_valid = !job_axw_req_valid && beats_sent < job_beats &&
-            (clock_count % 5) != 0;
+        job_axw_data_valid = !job_axw_req_valid && beats_sent < job_beats && (clock_count % 5) != 0;
       end
       if (beats_sent >= job_beats) job_axw_data_valid = 1'b0;
       if (job_axw_data_valid) job_axw_data = {4{32'(beats_sent) ^ 32'hA5C3_0000}};
@@ -311,8 +310,9 @@ module tb_gate_axw;
     run_job(AXW_BEAT_AW'(28'h000_0400), 5);
     repeat (IDLE_CLOCKS) @(negedge clk);
 
-    $display("ib_axw netlist: %0d jobs done, %0d with error, %0d bursts, %0d beats, %0d unknown or wrong outputs",
-             jobs_done, jobs_failed, bursts_taken, beats_taken, errors);
+    $display(
+        "ib_axw netlist: %0d jobs done, %0d with error, %0d bursts, %0d beats, %0d unknown or wrong outputs",
+        jobs_done, jobs_failed, bursts_taken, beats_taken, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

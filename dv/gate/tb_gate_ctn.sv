@@ -107,8 +107,8 @@ module tb_gate_ctn;
   task automatic source_idle();
     cal_ctn_valid = 1'b0;
     cal_ctn_first = 'x;
-    cal_ctn_blk = 'x;
-    cal_ctn_data = 'x;
+    cal_ctn_blk   = 'x;
+    cal_ctn_data  = 'x;
   endtask
 
   task automatic send_frames(input int unsigned count);
@@ -183,7 +183,7 @@ module tb_gate_ctn;
     end
 
     // Two whole frames after the clear
-    beats_out = 0;
+    beats_out  = 0;
     frames_out = 0;
     send_frames(2);
     repeat (IDLE_CLOCKS) @(negedge clk);

@@ -124,8 +124,8 @@ module tb_gate_dmp;
 
   function automatic ib_tbl_rsp_t table_answer(input logic ack, input logic [TBL_DW-1:0] data);
     ib_tbl_rsp_t answer;
-    answer.ack = ack;
-    answer.err = 1'b0;
+    answer.ack  = ack;
+    answer.err  = 1'b0;
     answer.data = data;
     return answer;
   endfunction
@@ -255,12 +255,12 @@ module tb_gate_dmp;
         wst_bwe_rd_data = 'x;
       end
       if (engine_on && (clock_count % 2) == 0) begin
-        bwe_wst_rd_en = 1'b1;
+        bwe_wst_rd_en   = 1'b1;
         bwe_wst_rd_addr = WORD_AW'(engine_address % WEIGHT_WORDS);
         for (int mac = 0; mac < MACS; mac++) bwe_wst_rd_beam[mac] = BEAM_W'(mac % BEAMS);
         engine_address++;
       end else begin
-        bwe_wst_rd_en = 1'b0;
+        bwe_wst_rd_en   = 1'b0;
         bwe_wst_rd_addr = 'x;
         bwe_wst_rd_beam = 'x;
       end
@@ -278,7 +278,7 @@ module tb_gate_dmp;
       else scn_dmp_data = 'x;
 
       // writer
-      axw_job_done = 1'b0;
+      axw_job_done  = 1'b0;
       axw_job_error = 1'b0;
       if (writer_req_fire) begin
         writer_busy = 1'b1;
@@ -294,12 +294,12 @@ module tb_gate_dmp;
         if (writer_beats_left == 0) done_wait = DONE_DELAY;
       end
       if (done_wait == 0) begin
-        axw_job_done = 1'b1;
+        axw_job_done  = 1'b1;
         axw_job_error = job_failing;
-        writer_busy = 1'b0;
+        writer_busy   = 1'b0;
       end
       if (done_wait >= 0) done_wait--;
-      axw_job_req_ready = !writer_busy;
+      axw_job_req_ready  = !writer_busy;
       axw_job_data_ready = writer_beats_left != 0 && (clock_count % 4) != 1;
 
       if (dmp_scn_done === 1'b1) scan_jobs_done++;
@@ -375,15 +375,15 @@ module tb_gate_dmp;
 
     // Scan job through the arbiter
     scn_dmp_req.beats = AXW_LEN_W'(SCAN_BEATS);
-    scn_dmp_req.addr = AXW_BEAT_AW'(28'h000_2000);
+    scn_dmp_req.addr  = AXW_BEAT_AW'(28'h000_2000);
     scn_dmp_req_valid = 1'b1;
-    scan_beats_left = SCAN_BEATS;
+    scan_beats_left   = SCAN_BEATS;
     wait_for("scan job", SCAN_JOB, 1);
     repeat (10) @(negedge clk);
 
     // Both dumps at once, the state dump answered with an error
-    ctrl_dmp_wdump_base = JOB_AW'(28'h000_3000);
-    ctrl_dmp_sdump_base = JOB_AW'(28'h000_4000);
+    ctrl_dmp_wdump_base  = JOB_AW'(28'h000_3000);
+    ctrl_dmp_sdump_base  = JOB_AW'(28'h000_4000);
     ctrl_dmp_wdump_start = 1'b1;
     ctrl_dmp_sdump_start = 1'b1;
     @(negedge clk);
@@ -417,8 +417,9 @@ module tb_gate_dmp;
       $display("%0t: dump busy after the clear", $time);
     end
 
-    $display("ib_dmp netlist: %0d writer jobs, %0d beats, %0d table reads, %0d unknown or wrong outputs",
-             writer_jobs, writer_beats, table_reads, errors);
+    $display(
+        "ib_dmp netlist: %0d writer jobs, %0d beats, %0d table reads, %0d unknown or wrong outputs",
+        writer_jobs, writer_beats, table_reads, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

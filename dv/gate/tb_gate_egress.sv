@@ -140,7 +140,7 @@ module tb_gate_egress;
   // One output sample of every beam a clock, with gaps, sof on the first
   // sample of each frame.
   task automatic send_samples(input int unsigned count);
-    for (int unsigned sample = 0; sample < count; sample++) begin
+    for (int unsigned sample = 0; sample < count; sample ++) begin
       sfb_egr_valid = 1'b1;
       sfb_egr_beat.sof = (sample % FRAME_SAMPLES) == 0;
       sfb_egr_beat.gen = 1'b0;
@@ -149,8 +149,8 @@ module tb_gate_egress;
       end
       @(negedge clk);
       sfb_egr_valid = 1'b0;
-      sfb_egr_beat = 'x;
-      sfb_egr_data = 'x;
+      sfb_egr_beat  = 'x;
+      sfb_egr_data  = 'x;
       if (sample % 4 == 3) @(negedge clk);
     end
   endtask
@@ -214,8 +214,9 @@ module tb_gate_egress;
       $display("lane 0 sent %0d of %0d samples", lane_beats[0], expected);
     end
 
-    $display("ib_egress netlist: %0d samples a lane, %0d frame starts, %0d clocks with a drop, %0d unknown or wrong outputs",
-             lane_beats[0], sof_seen, drops_seen, errors);
+    $display(
+        "ib_egress netlist: %0d samples a lane, %0d frame starts, %0d clocks with a drop, %0d unknown or wrong outputs",
+        lane_beats[0], sof_seen, drops_seen, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

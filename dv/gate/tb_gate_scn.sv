@@ -152,15 +152,15 @@ module tb_gate_scn;
     if (credit_seen) credits_back++;
     if (solver_on && results_sent < results_due && credits > 0) begin
       slv_scn_valid = 1'b1;
-      slv_scn_res = result_of(results_sent);
+      slv_scn_res   = result_of(results_sent);
       results_sent++;
       credits--;
     end else begin
       slv_scn_valid = 1'b0;
-      slv_scn_res = 'x;
+      slv_scn_res   = 'x;
     end
 
-    dmp_scn_done = 1'b0;
+    dmp_scn_done  = 1'b0;
     dmp_scn_error = 1'b0;
     if (req_fire) begin
       jobs_taken++;
@@ -172,12 +172,12 @@ module tb_gate_scn;
       if (job_beats_left == 0) done_wait = DONE_DELAY;
     end
     if (done_wait == 0) begin
-      dmp_scn_done = 1'b1;
+      dmp_scn_done  = 1'b1;
       dmp_scn_error = jobs_taken == error_job;
     end
     if (done_wait >= 0) done_wait--;
     if (rst_n === 1'b1) begin
-      dmp_scn_req_ready = job_beats_left == 0 && done_wait < 0 && !dmp_scn_done;
+      dmp_scn_req_ready  = job_beats_left == 0 && done_wait < 0 && !dmp_scn_done;
       dmp_scn_data_ready = job_beats_left != 0 && (clock_count % 4) != 1;
     end
     if (scn_ctrl_done === 1'b1) scans_done++;
@@ -260,8 +260,9 @@ module tb_gate_scn;
       $display("scan unit busy after the clear");
     end
 
-    $display("ib_scn netlist: %0d scans, %0d with error, %0d jobs, %0d beats, %0d credits back, %0d unknown or wrong outputs",
-             scans_done, scans_failed, jobs_taken, beats_taken, credits_back, errors);
+    $display(
+        "ib_scn netlist: %0d scans, %0d with error, %0d jobs, %0d beats, %0d credits back, %0d unknown or wrong outputs",
+        scans_done, scans_failed, jobs_taken, beats_taken, credits_back, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

@@ -312,7 +312,7 @@ module tb_gate_slv;
   initial begin
     for (int chain = 0; chain < CHAINS; chain++) begin
       reads_left[chain] = 0;
-      rest_left[chain] = 0;
+      rest_left[chain]  = 0;
     end
     for (int stage = 0; stage < TRN_RD_LAT; stage++) read_pipe[stage] = '0;
     for (int stage = 0; stage <= RCP_LAT; stage++) rcp_pipe[stage] = 'x;
@@ -348,7 +348,7 @@ module tb_gate_slv;
       for (int stage = TST_RD_LAT; stage > 0; stage--) store_bin[stage] = store_bin[stage-1];
       store_bin[0] = slv_tst_bin;
       for (int chain = 0; chain < CHAINS; chain++) begin
-        tst_slv_exp[chain] = EXP_W'(int'(store_bin[TST_RD_LAT]) % 5 - 2);
+        tst_slv_exp[chain]   = EXP_W'(int'(store_bin[TST_RD_LAT]) % 5 - 2);
         tst_slv_trace[chain] = SGR_D_W'(38'h10_0000_0000 + 38'(store_bin[TST_RD_LAT]) * 977);
       end
 
@@ -383,7 +383,7 @@ module tb_gate_slv;
         seen = avail_now[chain] & avail_before[chain];
 
         if (reads_left[chain] != 0) begin
-          sgr_slv_rd_en[chain] = 1'b1;
+          sgr_slv_rd_en[chain]   = 1'b1;
           sgr_trn_rd_elem[chain] = ELEM_W'(ELEMENTS - reads_left[chain]);
           reads_left[chain]--;
         end else if (rest_left[chain] != 0) begin
@@ -404,8 +404,9 @@ module tb_gate_slv;
           if (row.kind == KIND_BACK) begin
             for (int element = 0; element < ELEMENTS; element++) begin
               result_due[chain][(clock_count+RESULT_AT+element)%EVENTS] = 1'b1;
-              result_data[chain][(clock_count+RESULT_AT+element)%EVENTS] =
-                  {24'(bin * 64 + element), 24'(4096 - element)};
+              result_data[chain][(clock_count+RESULT_AT+element)%EVENTS] = {
+                24'(bin * 64 + element), 24'(4096 - element)
+              };
             end
           end
           retire_due[chain][(clock_count+RETIRE_AT)%EVENTS] = 1'b1;
@@ -430,8 +431,9 @@ module tb_gate_slv;
   task automatic wait_job(input string job_name, input logic scan_job);
     int unsigned count_before;
     count_before = scan_job ? scans : refreshes;
-    for (int clock = 0; clock < JOB_LIMIT && (scan_job ? scans : refreshes) == count_before;
-         clock++) begin
+    for (
+        int clock = 0; clock < JOB_LIMIT && (scan_job ? scans : refreshes) == count_before; clock++
+    ) begin
       @(negedge clk);
     end
     if ((scan_job ? scans : refreshes) == count_before) begin
@@ -508,8 +510,9 @@ module tb_gate_slv;
       $display("%0t: solver busy or holding after the abort", $time);
     end
 
-    $display("ib_slv netlist: %0d refreshes, %0d scans, %0d rows taken, %0d elements read, %0d weight writes, %0d scan results, %0d unknown or wrong outputs",
-             refreshes, scans, rows_taken, elements_read, writes, results_out, errors);
+    $display(
+        "ib_slv netlist: %0d refreshes, %0d scans, %0d rows taken, %0d elements read, %0d weight writes, %0d scan results, %0d unknown or wrong outputs",
+        refreshes, scans, rows_taken, elements_read, writes, results_out, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

@@ -107,7 +107,8 @@ module tb_gate_stg;
     repeat (2) @(negedge clk);
   endtask
 
-  function automatic logic [TBL_DW-1:0] delay_of(input int unsigned row, input int unsigned element);
+  function automatic logic [TBL_DW-1:0] delay_of(input int unsigned row,
+                                                 input int unsigned element);
     return TBL_DW'(DELAY_W'(row * 7000 + element * 40000 - 50000));
   endfunction
 
@@ -169,7 +170,7 @@ module tb_gate_stg;
 
     // Refresh start takes the shadow, then steering for the beam-set row
     ctrl_stg_fc_fs = FC_FS;
-    ctrl_stg_take = 1'b1;
+    ctrl_stg_take  = 1'b1;
     @(negedge clk);
     ctrl_stg_take = 1'b0;
     request_row(BEAM_ROW);

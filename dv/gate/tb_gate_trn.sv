@@ -186,8 +186,8 @@ module tb_gate_trn;
         sgr_trn_rd_elem[chain] = 'x;
         seen = trn_sgr_offer[chain].avail & avail_before[chain];
         if (reads_left[chain] != 0) begin
-          sgr_trn_rd_en[chain] = 1'b1;
-          sgr_trn_rd_bin[chain] = CBIN_W'(row_bin[chain]);
+          sgr_trn_rd_en[chain]   = 1'b1;
+          sgr_trn_rd_bin[chain]  = CBIN_W'(row_bin[chain]);
           sgr_trn_rd_elem[chain] = ELEM_W'(ELEMENTS - reads_left[chain]);
           reads_left[chain]--;
         end else if (seen != '0) begin
@@ -221,8 +221,8 @@ module tb_gate_trn;
     end
     cal_ctn_valid = 1'b0;
     cal_ctn_first = 'x;
-    cal_ctn_blk = 'x;
-    cal_ctn_data = 'x;
+    cal_ctn_blk   = 'x;
+    cal_ctn_data  = 'x;
   endtask
 
   // SEQUENCE
@@ -295,8 +295,9 @@ module tb_gate_trn;
       errors++;
       $display("decimator busy after the clear");
     end
-    $display("ib_trn netlist: %0d frames, %0d rows taken, %0d elements read, %0d boundaries, %0d skips, %0d unknown or wrong outputs",
-             frame, rows_taken, elements_checked, boundaries, skips, errors);
+    $display(
+        "ib_trn netlist: %0d frames, %0d rows taken, %0d elements read, %0d boundaries, %0d skips, %0d unknown or wrong outputs",
+        frame, rows_taken, elements_checked, boundaries, skips, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;

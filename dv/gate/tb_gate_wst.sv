@@ -215,7 +215,7 @@ module tb_gate_wst;
         change_next = 1'b0;
         frames++;
       end else if (frame_clock <= WORDS) begin
-        bwe_wst_rd_en = 1'b1;
+        bwe_wst_rd_en   = 1'b1;
         bwe_wst_rd_addr = WORD_AW'(frame_clock - 1);
         for (int slot = 0; slot < MACS; slot++) begin
           bwe_wst_rd_beam[slot] = BEAM_W'((slot / ELEMENTS) % BEAMS);
@@ -234,19 +234,19 @@ module tb_gate_wst;
     sent = 0;
     for (int clock = 0; clock < WAIT_LIMIT && sent < WEIGHTS && sent < stop_after; clock++) begin
       slv_wst_wr_valid = 1'b1;
-      slv_wst_wr_beam = BEAM_W'((sent / ELEMENTS) % BEAMS);
-      slv_wst_wr_elem = ELEM_W'(sent % ELEMENTS);
-      slv_wst_wr_bin = BIN_W'(sent / (ELEMENTS * BEAMS));
-      slv_wst_wr_data = {16'(sent * 3), 16'(sent * 5 + 1)};
+      slv_wst_wr_beam  = BEAM_W'((sent / ELEMENTS) % BEAMS);
+      slv_wst_wr_elem  = ELEM_W'(sent % ELEMENTS);
+      slv_wst_wr_bin   = BIN_W'(sent / (ELEMENTS * BEAMS));
+      slv_wst_wr_data  = {16'(sent * 3), 16'(sent * 5 + 1)};
       #(PERIOD / 4);
       if (wst_slv_wr_ready === 1'b1) sent++;
       @(negedge clk);
     end
     slv_wst_wr_valid = 1'b0;
-    slv_wst_wr_beam = 'x;
-    slv_wst_wr_bin = 'x;
-    slv_wst_wr_elem = 'x;
-    slv_wst_wr_data = 'x;
+    slv_wst_wr_beam  = 'x;
+    slv_wst_wr_bin   = 'x;
+    slv_wst_wr_elem  = 'x;
+    slv_wst_wr_data  = 'x;
     if (sent < stop_after && sent < WEIGHTS) begin
       errors++;
       $display("%0t: solver wrote %0d of %0d weights", $time, sent, WEIGHTS);
@@ -265,8 +265,7 @@ module tb_gate_wst;
     end
     if ((wst_ctrl_valid & beams) !== beams) begin
       errors++;
-      $display("%0t: %s did not make beams %b valid, valid %b", $time, name, beams,
-               wst_ctrl_valid);
+      $display("%0t: %s did not make beams %b valid, valid %b", $time, name, beams, wst_ctrl_valid);
     end
   endtask
 
@@ -381,8 +380,9 @@ module tb_gate_wst;
       $display("%0t: store busy after the clear", $time);
     end
 
-    $display("ib_wst netlist: %0d frames, %0d words read, %0d live slots checked, %0d unknown or wrong outputs",
-             frames, words_read, slots_checked, errors);
+    $display(
+        "ib_wst netlist: %0d frames, %0d words read, %0d live slots checked, %0d unknown or wrong outputs",
+        frames, words_read, slots_checked, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
