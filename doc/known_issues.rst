@@ -119,8 +119,10 @@ Targets not measured or not met
        together, so the setup figures are bounds on the slow corner and the
        hold figures on the fast corner, not per-corner values. ``make gate``
        runs the ``ib_ctrl`` netlist in ``top_axi_err``, ``top_refresh_regs``
-       and ``top_train_regs`` and starts ``ib_ctrl`` and ``ib_ingress`` from
-       X in Icarus, and all pass. No routed netlist has been simulated.
+       and ``top_train_regs``. It also starts the Yosys netlists of the nine
+       laid-out units, ``ib_ctn`` and ``ib_slv`` from X in Icarus and runs
+       them through traffic, and every control output stays known. All pass.
+       No placed or routed netlist has been simulated.
    * - Whole-block synthesis
      - Not run. The block is about 5 million cells and 590 macros, too large
        for one run here, so ``make synth`` works unit by unit.
@@ -227,10 +229,23 @@ Weaknesses
 - The array package's ``KX_W`` leaves a spare bit: its comment gives the kx
   parts a range of 2^PF_M_W, while the proof of M233 bounds them to
   2^18 - 1.
-- Gate-level runs (``make gate``) cover only ``ib_ctrl`` and ``ib_ingress``,
-  before placement and with no delays. In Verilator the library's flop is
-  replaced by ``dv/gate/asap7_dff_nba.v``, because the primitive races at
-  zero delay.
+- Gate-level runs (``make gate``) use netlists before placement, with no
+  delays. Only ``ib_ctrl`` runs in a top-level test against the model. The
+  other units run from X against testbench models of their neighbours, and
+  those runs check that control outputs are known, not what the units
+  compute. The RAM macros are our own models, not the vendor's. The large
+  units (the filter banks, the FFT, calibration, the engine, the state
+  store and the training array) have no gate-level run. In Verilator the
+  library's flop is replaced by ``dv/gate/asap7_dff_nba.v``, because the
+  primitive races at zero delay.
+- ``ib_ctn`` relies on calibration dropping every beat in flight at a
+  datapath clear. Fed the rest of a frame after a clear, its netlist
+  released a frame from the base pointer of the frame before the clear, and
+  the pairs it sent with ``ctn_bwe_valid`` high were X in the RAM models.
+  Calibration clears its valid pipeline in the same clock and the units
+  before it clear too, so the block should never show this. The gate-level
+  testbench stops its source at the clear. The RTL was not run with this
+  stimulus.
 - The mode command and mode change bins are sampled at the APB port, STATUS
   and MODE_DONE. ``top_mode_commands`` writes each command once, at a pause,
   so no PREPARE and COMMIT written together meets traffic or a running job.

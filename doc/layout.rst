@@ -301,15 +301,15 @@ after its area comes down.
 Gate-level runs
 ---------------
 
-``make gate`` runs the synthesized netlists of ``ib_ctrl`` and
-``ib_ingress`` with the cell models of the platform (``*RVT*.v`` and
-``empty.v`` in ``platforms/asap7/verilog/stdcell`` of the flow). It runs
-``make synth-ib_ctrl`` and ``make synth-ib_ingress`` first and takes the
-Yosys netlist of each (``build/syn/<unit>/results/asap7/<unit>/base/1_2_yosys.v``).
+``make gate`` runs synthesized netlists with the cell models of the platform
+(``*RVT*.v`` and ``empty.v`` in ``platforms/asap7/verilog/stdcell`` of the
+flow). Every target runs ``make synth-<unit>`` first and takes the Yosys
+netlist of the unit (``build/syn/<unit>/results/asap7/<unit>/base/1_2_yosys.v``).
 These netlists are not placed and the models carry no delays, so the runs
 check the mapping and the reset, not timing. Netlists, models and logs stay
 in ``build/``. A whole netlist of ``ib_top`` is far too large to simulate
-here, so only these two units are run.
+here. The runs cover every unit of the layout table, ``ib_ctn``, whose
+layout has not closed, and ``ib_slv``, which is the next to be laid out.
 
 - ``make gate-top`` builds the top-level testbench with the netlist of
   ``ib_ctrl`` in place of its RTL and runs ``top_axi_err``,
@@ -322,14 +322,47 @@ here, so only these two units are run.
   interrupt enables, the table port and a soft reset. The
   RTL of ``ib_ctrl``, its checker and the top-level cover points, which read
   its internals, are left out of this build (``IB_GATE_CTRL``).
-- ``make gate-reset-ib_ctrl`` and ``make gate-reset-ib_ingress`` start a
-  netlist from X in Icarus (``dv/gate/tb_gate_ctrl.sv`` and
-  ``dv/gate/tb_gate_ingress.sv``). Every flop, every input and ``rst_n``
-  start at X. Reset is asserted for two clocks with the inputs still X, and
-  then the inputs take the values that the other units show while they are
-  in reset. From then on every output must be 0 or 1 at every falling edge
-  of the clock, through eight clocks of reset, the idle clocks after it and
-  the traffic given in the table.
+- ``make gate-reset-<unit>`` starts the netlist of one unit of
+  ``GATE_UNITS`` from X in Icarus, with the testbench
+  ``dv/gate/tb_gate_<name>.sv`` (the unit name without ``ib_``). Every flop,
+  every input and ``rst_n`` start at X. Reset is asserted for two clocks
+  with the inputs still X, and then the inputs take the values that the
+  other units show while they are in reset. From then on every control
+  output must be 0 or 1 at every falling edge of the clock, through eight
+  clocks of reset, the idle clocks after it and the traffic given in the
+  table. Control outputs are the valids, readies, enables, starts, dones,
+  status flags, interrupts, the ack and error of table answers, and the
+  addresses into RAM macros.
+
+The testbenches follow a few common rules:
+
+- Inputs change at the falling edge. Handshakes are noted a quarter clock
+  later, so a testbench never samples a flop output in the edge that moves
+  it.
+- Data, addresses, tags and beats that a valid or a table read qualifies
+  are X at an input while that qualifier is low. This holds whatever the
+  driving unit keeps there, so the stimulus is at least as pessimistic as
+  the real neighbour. The older testbenches of ``ib_ctrl`` and
+  ``ib_ingress`` drive such inputs with zero instead.
+- Every testbench stands in for the units its own unit handshakes with,
+  such as the writer and AXI4 memory, the state store, the training array,
+  the steering generator or the engine. These models keep the latencies of
+  the units they replace. Their values are arbitrary but known, and no
+  value is compared with the design except table reads of entries that the
+  testbench wrote itself.
+- A datapath clear empties calibration in the same clock, so the
+  calibration source of ``ib_ctn`` and ``ib_trn`` stops with it. A source
+  that went on with the rest of a cut frame made ``ib_ctn`` release a frame
+  from the base pointer of the frame before the clear, and its pairs were X
+  with ``ctn_bwe_valid`` high (``doc/known_issues.rst``).
+
+The RAM macros are black boxes in the netlists. Icarus takes our own models
+of them from ``syn/model``, the models of the macro tiling check
+(``doc/synthesis.rst``), and their words and outputs start at X. Icarus does
+not read the struct literal with member names that defines ``PF_ONE`` in
+``rtl/ib_sgr_pkg.sv``. The make rule therefore writes a copy of the package
+to ``build/gate/ib_sgr_pkg.sv`` with that literal as a concatenation in
+field order, and it fails if a literal with member names is left.
 
 Verilator updates the sequential primitives of the cell models in the active
 region, so at zero delay the new value of a flop passes through the next flop
@@ -339,8 +372,14 @@ top-level run therefore takes the one flop of the ``ib_ctrl`` netlist,
 ``DFFASRHQNx1_ASAP7_75t_R``, from ``dv/gate/asap7_dff_nba.v``, which updates
 like an RTL flop, and every other cell from the library. Icarus orders the
 primitives correctly, so the runs from X use the library models unchanged.
-The runs below passed with ``make gate`` on 2026-12-21, and
-``make gate-top`` passed again once the two register tests were added.
+
+``make gate-top`` passed on 2026-12-21, and again once the two register tests
+were added. It was not run again for the runs from X below. Each run from X
+passed with its own ``make gate-reset-<unit>`` on 2026-12-22, one unit at a
+time. Cells are standard cells without the macros. Flops with an
+asynchronous reset are ``DFFASRHQNx1`` and the others ``DFFHQx4``. Each
+result gives the simulated time and the wall time of a separate ``vvp``
+run on the shared build host, where ``ib_slv`` is the slowest at 30 s.
 
 .. list-table::
    :header-rows: 1
@@ -356,11 +395,12 @@ The runs below passed with ``make gate`` on 2026-12-21, and
      - Passes, bit-exact with the model as on the RTL (137 us simulated).
        ``top_refresh_regs`` and ``top_train_regs`` pass.
    * - ``make gate-reset-ib_ctrl``
-     - ``ib_ctrl``, as above
+     - ``ib_ctrl``, 7,670 cells, 1,329 flops with asynchronous reset
      - 200 idle clocks, an APB read of every offset from 0x000 to 0x0FC,
        reset values of ID, VERSION, LAMBDA, EPS and S_FLOOR, 200 idle clocks
-     - Passes. All 41 outputs, ``apb_prdata`` included, are known at every
-       clock from the first clock of reset with known inputs.
+     - Passes. All 43 outputs, ``apb_prdata`` included, are known at every
+       clock from the first clock of reset with known inputs (1.17 us
+       simulated, 5 s in Icarus).
    * - ``make gate-reset-ib_ingress``
      - ``ib_ingress``, 6,432 cells, 75 flops with asynchronous reset and
        1,195 without, most of them in the alignment FIFOs
@@ -369,10 +409,170 @@ The runs below passed with ``make gate`` on 2026-12-21, and
        snapshot of each
      - Passes. ``rx_tready`` and every ``ing_ctrl_*`` and ``ing_afb_valid``
        output are known at every clock, ingress locks and releases all 48
-       columns.
+       columns (0.55 us, 1 s).
+   * - ``make gate-reset-ib_axw``
+     - ``ib_axw``, 2,052 cells, 118 flops with asynchronous reset and 292
+       without, 3 ``fakeregfile_32x46``
+     - A job of 24 beats at beat address 0x00C in three bursts, a job of
+       20 beats whose first burst is answered with SLVERR followed by the
+       error clear, a job of 48 beats cleared after 20 beats, and a job of
+       5 beats. AWREADY is low one clock in three, WREADY one in four, and
+       each response follows WLAST by three clocks.
+     - Passes. Three jobs end, one with error, with 7 bursts and 65 beats
+       in all. ``axw_ctrl_error`` rises with the SLVERR and falls with its
+       clear (0.95 us, 1 s).
+   * - ``make gate-reset-ib_egress``
+     - ``ib_egress``, 8,862 cells, 114 and 1,576 flops, 4
+       ``fakeregfile_64x64``
+     - 48 samples at M = 6 with a frame start every 8 samples and a ready
+       pattern on every lane, then 80 samples with lane 3 stalled past its
+       64 entries, and a datapath clear
+     - Passes. Every lane sends the first 48 samples, lane 0 sends all 128,
+       the 16 frame starts are reported, and lane 3 reports drops in 15
+       clocks (1.05 us, 2 s).
+   * - ``make gate-reset-ib_scn``
+     - ``ib_scn``, 7,773 cells, 145 and 1,239 flops, 2
+       ``fakeregfile_128x64``
+     - A scan per bin, a summed scan and a scan whose writer job fails, each
+       at K = 16 over four directions with results one a clock against 32
+       credits, then a job clear 20 clocks into a fourth scan
+     - Passes. Three scans end, one with error, with 4 writer jobs of 37
+       beats in all, and 210 credits come back (1.35 us, 2 s).
+   * - ``make gate-reset-ib_dmp``
+     - ``ib_dmp``, 9,403 cells, 152 and 1,633 flops, no macro
+     - A host read of the state table, a scan job of 6 beats, a weight dump
+       (N = 4, K = 16, M = 2, from engine reads) and a state dump started
+       together, the state dump's job answered with an error, and a second
+       state dump cut by a job clear
+     - Passes. 4 writer jobs of 239 beats in all, 806 table reads, one dump
+       error (5.90 us, 10 s).
+   * - ``make gate-reset-ib_wst``
+     - ``ib_wst``, 16,676 cells, 83 and 1,492 flops, 32
+       ``fakeregfile_128x64``
+     - An engine frame every 24 clocks with a read of all four words, two
+       solver rounds of 128 weights at N = 4, K = 16 and M = 2 committed
+       by frames, a host read, a refused host write, a host write and
+       commit of beam 1, a PREPARE with the beams in both banks (gather and
+       mode change), a solver round cut by an abort, and a datapath clear
+     - Passes. 30 frames, 120 words read and 1,920 weights of valid beams
+       checked (1.94 us, 5 s).
+   * - ``make gate-reset-ib_stg``
+     - ``ib_stg``, 54,873 cells, 42 and 7,059 flops, 12
+       ``fakeregfile_128x64``
+     - Host writes of one beam-set row and one scan row, reads of both and
+       of a row past the end, a refresh take at f_c/Fs = 0.25, 32 requests
+       on the beam-set row, and 32 on the scan row while a host read of a
+       scan row waits and is refused
+     - Passes. 64 steering values out, the reads return the entries written,
+       and both refusals answer with an error (0.81 us, 8 s).
+   * - ``make gate-reset-ib_trn``
+     - ``ib_trn``, 54,965 cells, 338 and 2,790 flops, 20
+       ``fakeregfile_128x64`` and 6 ``fakeregfile_64x64``
+     - A frame without training, five training frames at N = 4, K = 16 and
+       R = 1 with an update period of 2, an array that takes every row and
+       reads its four elements, four frames back to back under the solver's
+       hold, a mark, a frame of the other generation, and a clear in the
+       middle of a frame
+     - Passes. 12 frames, 128 rows taken, 512 elements read, 4 boundaries
+       and 2 skipped frames (2.38 us, 5 s).
+   * - ``make gate-reset-ib_ctn``
+     - ``ib_ctn``, 8,680 cells, 29 and 1,414 flops, 20
+       ``fakeregfile_128x64``
+     - Six frames at N = 7 and K = 16 (two columns, three lanes in the
+       second), a clear in the middle of a frame, and two frames after it
+     - Passes. 138 beats out, with every frame complete before the clear
+       and after it (1.24 us, 1 s).
+   * - ``make gate-reset-ib_slv``
+     - ``ib_slv``, 52,316 cells, 385 and 8,234 flops, 4
+       ``fakeregfile_128x64``
+     - A refresh of beams 0 and 1 at N = 4 and K = 16, a scan of four
+       directions, a hold for a state dump, a refresh cut by an abort, and
+       a datapath clear. The array takes a row two clocks after its offer,
+       reads its four elements, returns four results of a backward row 20
+       clocks after the take and retires every row 30 clocks after it.
+     - Passes. One refresh and one scan end, with 328 rows taken, 1,312
+       elements read, 128 weight writes and 64 scan results (3.92 us,
+       30 s).
 
-``ing_afb_col`` and ``ing_afb_data`` of ingress are data qualified by
-``ing_afb_valid``, and they stay X after reset until the first column is
-released. They are checked only while ``ing_afb_valid`` is high, and the
-analysis filter bank registers them only under that valid. Every output of
-``ib_ctrl`` is a control output or register read data, and none may be X.
+Outputs checked under a qualifier
+---------------------------------
+
+Some outputs are data that a valid or a read qualifies, and they come from
+flops, FIFOs or RAMs without reset. They stay X after reset until the first
+transfer, so they are checked only while their qualifier holds, as listed
+below. Every other output of these units, and every output of ``ib_ctrl``, is
+checked at every clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Outputs
+     - Checked while
+   * - ``ib_ingress``
+     - ``ing_afb_col``, ``ing_afb_data``
+     - ``ing_afb_valid``
+   * - ``ib_axw``
+     - ``axi_awaddr``, ``axi_awlen``
+     - ``axi_awvalid``
+   * - ``ib_axw``
+     - ``axi_wdata``, ``axi_wstrb``, ``axi_wlast``
+     - ``axi_wvalid``
+   * - ``ib_egress``
+     - ``tx_tdata``, ``tx_tkeep`` and ``tx_tuser`` of a lane
+     - ``tx_tvalid`` of that lane
+   * - ``ib_scn``
+     - ``scn_dmp_req``, ``scn_dmp_data``
+     - ``scn_dmp_req_valid``, ``scn_dmp_data_valid``
+   * - ``ib_dmp``
+     - ``dmp_ctrl_tbl_rsp.data``
+     - ``dmp_ctrl_tbl_rsp.ack``
+   * - ``ib_dmp``
+     - ``dmp_tst_tbl_req`` apart from ``rd`` and ``wr``
+     - ``rd`` or ``wr``
+   * - ``ib_dmp``
+     - ``job_axw_req``, ``job_axw_data``
+     - ``job_axw_req_valid``, ``job_axw_data_valid``
+   * - ``ib_wst``
+     - ``wst_bwe_rd_data`` of a slot
+     - Two clocks after ``bwe_wst_rd_en``, if the slot's beam was valid at
+       the read
+   * - ``ib_stg``
+     - ``stg_ctrl_tbl_rsp.data``
+     - ``stg_ctrl_tbl_rsp.ack``
+   * - ``ib_stg``
+     - ``stg_slv_a``
+     - ``stg_slv_valid``
+   * - ``ib_trn``
+     - ``trn_sgr_offer.gen`` of a chain
+     - ``trn_sgr_offer.avail`` of that chain is not zero
+   * - ``ib_trn``
+     - ``trn_sgr_rd_data`` of a chain
+     - Two clocks after ``sgr_trn_rd_en`` of that chain
+   * - ``ib_ctn``
+     - ``ctn_bwe_beat``, ``ctn_bwe_data``
+     - ``ctn_bwe_valid``
+   * - ``ib_slv``
+     - ``slv_sgr_row``, ``slv_sgr_weight`` of a chain
+     - ``slv_sgr_avail`` of that chain is not zero
+   * - ``ib_slv``
+     - ``slv_sgr_rd_data`` of a chain
+     - Two clocks after ``sgr_slv_rd_en`` of that chain
+   * - ``ib_slv``
+     - ``slv_stg_req``
+     - ``slv_stg_req_valid``
+   * - ``ib_slv``
+     - ``slv_wst_wr_beam``, ``slv_wst_wr_bin``, ``slv_wst_wr_elem``,
+       ``slv_wst_wr_data``
+     - ``slv_wst_wr_valid``
+   * - ``ib_slv``
+     - ``slv_wst_done_mask``
+     - ``slv_wst_done``
+   * - ``ib_slv``
+     - ``slv_scn_res``
+     - ``slv_scn_valid``
+
+``trn_sgr_offer.gen`` also reaches the admission enable of the array at every
+clock, but an admission needs the avail bit of its bin as well, so an X
+generation with no avail bit admits nothing. We did not trace the other
+outputs of the table into their receivers.
