@@ -233,7 +233,7 @@ Weaknesses
   delays. Only ``ib_ctrl`` runs in a top-level test against the model. The
   other units run from X against testbench models of their neighbours, and
   those runs check that control outputs are known, not what the units
-  compute. The RAM macros are our own models, not the vendor's. The large
+  compute. The RAM macros are our own models, not the platform's. The large
   units (the filter banks, the FFT, calibration, the engine, the state
   store and the training array) have no gate-level run. In Verilator the
   library's flop is replaced by ``dv/gate/asap7_dff_nba.v``, because the
