@@ -744,10 +744,11 @@ module ib_ctrl
 
   // The state store answers every state table access itself, an error
   // included, so control forwards them all unless a state dump owns the port.
+  // A weight read is never refused, because the store answers it with 0.
   always_comb begin
     unique case (regs_tbl_id)
       3'(TBL_AFB_PROTO), 3'(TBL_SFB_PROTO), 3'(TBL_CAL): core_tbl_refuse = change_in_flight;
-      3'(TBL_WEIGHT): core_tbl_refuse = layout_wait_q;
+      3'(TBL_WEIGHT): core_tbl_refuse = layout_wait_q && regs_tbl_wr;
       3'(TBL_DELAY): core_tbl_refuse = (job_refresh_busy || scan_table_busy) && !delay_beam_row;
       3'(TBL_STATE): core_tbl_refuse = sdump_busy;
       default: core_tbl_refuse = 1'b1;
