@@ -2017,7 +2017,10 @@ We keep every path from an input of ``ib_dmp`` to an output behind a flop:
   starts is answered before the dump's first read.
 - A read cut by ``ctrl_job_clear`` still runs to its ack, which is dropped.
   ``dmp_ctrl_sdump_busy`` stays high until then and the port stays with the
-  dump, so no stale ack reaches control.
+  dump, so no stale ack reaches control. Control lowers the hold in the clock
+  in which it raises the clear, so the store can answer this read after the
+  array has been given back, at most four clocks after the clear. Control
+  keeps refusing host state table accesses until then.
 - The owner's job request is copied into a register and offered to the
   writer from there. Scan beats pass a two-beat queue, which keeps one beat a
   clock. The dump sources already hold their beats in flops.

@@ -168,7 +168,8 @@ module ib_dmp_chk
 
   // TABLE PORT
   // The store answers a dump read without err, because the solver holds the
-  // array empty for the whole dump.
+  // array empty for the whole dump. A read cut by a job clear is answered
+  // after the hold falls, but before the array can admit a training row.
   a_dump_read_ok :
   assert property (state_tbl_req.rd && tst_dmp_tbl_rsp.ack |-> !tst_dmp_tbl_rsp.err);
   a_dump_read_held :

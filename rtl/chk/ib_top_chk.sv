@@ -6,7 +6,8 @@ module ib_top_chk
   import ib_pkg::*;
 #(
     parameter int unsigned APB_WAIT_MAX = 8,
-    parameter int unsigned FRAMES_IN_FLIGHT = 64  // corner-turn queue after a mode change, with margin
+    parameter int unsigned FRAMES_IN_FLIGHT = 64,  // corner-turn queue after a mode change, with margin
+    parameter int unsigned SDUMP_CUT_MAX = 8  // wait bound of a dump read
 ) (
     input logic clk,
     input logic rst_n,
@@ -142,15 +143,29 @@ module ib_top_chk
   assert property (ctrl_job_clear && $past(ctrl_job_clear) |-> !job_axw_req_valid);
   a_clear_after_writer :
   assert property (ctrl_dp_clear |-> $past(axw_ctrl_idle));
-  a_state_dump_held :
-  assert property (ctrl_dmp_sdump_start || dmp_ctrl_sdump_busy |-> ctrl_slv_hold ||
-      ctrl_job_clear || $past(
-      ctrl_job_clear
-  ));
   a_axi_known :
   assert property (live |-> !$isunknown({axi_awvalid, axi_wvalid, axi_bready}));
   a_irq_known :
   assert property (live |-> !$isunknown(irq));
+
+  // STATE DUMP HOLD
+  // A dump read cut by a job clear still runs to the store's ack, so the dump
+  // can stay busy for a few clocks after the hold has fallen. The tail must
+  // end within the wait bound of a dump read.
+  logic [3:0] sdump_cut_q;  // clocks since a job clear cut the dump, zero when none
+
+  always_ff @(posedge clk or negedge rst_n)
+    if (!rst_n) sdump_cut_q <= '0;
+    else if (ctrl_job_clear && dmp_ctrl_sdump_busy) sdump_cut_q <= 4'd1;
+    else if (!dmp_ctrl_sdump_busy) sdump_cut_q <= '0;
+    else if (sdump_cut_q != '0 && sdump_cut_q != '1) sdump_cut_q <= sdump_cut_q + 4'd1;
+
+  a_state_dump_start_held :
+  assert property (ctrl_dmp_sdump_start |-> ctrl_slv_hold);
+  a_state_dump_held :
+  assert property (dmp_ctrl_sdump_busy |-> ctrl_slv_hold || ctrl_job_clear || sdump_cut_q != '0);
+  a_state_dump_cut_ends :
+  assert property (sdump_cut_q <= 4'(SDUMP_CUT_MAX));
 
   // BLOCK INTERFACES
   // Index 0 is the FFT output, index 1 the calibration output.
