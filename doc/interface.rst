@@ -746,7 +746,9 @@ State table
 The state table shows the stored D, U, block exponent e and trace T of every
 bin, in the units of ``architecture.rst`` (section Training), in the layout of
 the mode the store holds. Control forwards every state table access to the
-state store, also while a mode change is in flight.
+state store, also while a mode change is in flight. The one exception is a
+state dump. While ``JOB_STATUS.SDUMP_BUSY`` is high, control refuses every
+state table access itself, and it answers PSLVERR at once.
 
 After a mode change the store sweeps and takes the new mode's N and K once
 every row of the old mode that was in a training buffer or in flight has
