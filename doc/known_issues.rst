@@ -39,39 +39,9 @@ Features not built
 Failing tests
 -------------
 
-``top_rand_101`` and ``top_rand_1669517862`` failed because the store
+None. ``top_rand_101`` and ``top_rand_1669517862`` failed because the store
 kept the old N and K when the new mode trained no row. The store now sweeps
 into the active mode at every mode change, and both pass.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Failure
-   * - ``top_weight_read_layout``
-     - A weight read between PREPARE and LAYOUT_READY answers PSLVERR. The
-       mode is N = 4, K = 16, M = 2 with beam 1 committed again at frame 3,
-       so the valid beams sit in both banks. At the paused frame 18 the host
-       prepares N = 4, M = 2, P = 2, which keeps LAYOUT_READY low while the
-       source is paused, and reads TBL_DATA with TBL_SEL = 3. The
-       specification makes the weight table unreadable with every read
-       returning 0, and names only weight writes and WCOMMIT as refused in
-       that window, so the block is wrong. The read returns 0 and TBL_ADDR
-       advances as specified.
-   * - ``top_sdump_abort_burst``
-     - The checker assertion ``a_state_dump_held`` of ``ib_top_chk`` fails
-       when a PREPARE aborts a state dump whose first burst is in flight.
-       The mode is N = 4, K = 16, M = 2, P = 1, R = 12 with TRAIN set. At the
-       paused frame 20, once training has settled, the host requests the
-       dump, waits for its first burst and prepares N = 4, M = 2, P = 2. The
-       specification lets a mode command abort a state dump, and with the
-       assertion ignored (``+verilator+error+limit+1000``) every register
-       read, output beat and the memory image match the model (the burst in
-       flight completes and nothing more is written). The failure depends on
-       timing, and the same scenario passes with the PREPARE at frame 18 and
-       fails at frames 20, 22 and 25. Whether the checker or the hold it
-       watches is wrong has not been worked out, because the checker source
-       is RTL and was not read.
 
 Targets not measured or not met
 -------------------------------
@@ -246,15 +216,16 @@ Weaknesses
 - The mode command and mode change bins are sampled at the APB port, STATUS
   and MODE_DONE. ``top_mode_commands`` writes each command once, at a pause,
   so no PREPARE and COMMIT written together meets traffic or a running job.
-- The table port section says that control forwards every state table
-  access to the state store, but a state read during a state dump is refused
-  by control itself (``top_sdump`` hits ``cg_table.x_table_refused``
-  for the state table). It answers PSLVERR as specified. No test checks the
-  wait states of that access, and the sentence should say which refusals
-  control makes.
-- ``top_mode_commands`` aborts its state dump before the first burst. The
-  drop of a dump with a burst in flight is checked only by the known issue
-  ``top_sdump_abort_burst``.
+- Control refuses a state table access while a state dump is requested or
+  runs (``top_sdump`` hits ``cg_table.x_table_refused`` for the state
+  table), but no test checks that the refusal comes with no wait states.
+- ``top_mode_commands`` aborts its state dump before the first burst, and
+  ``top_sdump_abort_burst`` aborts it with a burst in flight at one PREPARE
+  time only. A dump read cut by the abort is answered after control has
+  given the array back. In that test it ended two clocks after the clear with
+  the array still idle. That no such read meets a training row rests on the
+  decimator's offer rule and is checked only by ``a_dump_read_ok`` of
+  ``ib_dmp_chk``. The read's data is dropped in any case.
 - The random regression (generator version 2, ``make regress``) does not yet
   draw a soft or hard reset in runs with pauses or several modes, or the
   reduced build. It draws ``SCAN_CTRL.PERIOD`` = 1 only, because the

@@ -241,8 +241,9 @@ Mode change
    * - Change during a weight dump or a state dump
      - ``ctrl_jobs_abort`` (state dump), ``dmp_clear`` (both dumps
        cleared), ``top_mode_commands`` (a PREPARE aborts a state dump, its
-       beats checked against the model); ``top_sdump_abort_burst``, which
-       aborts it with a burst in flight, is a known issue
+       beats checked against the model), ``top_sdump_abort_burst`` (the
+       same with a burst in flight), ``a_state_dump_held`` and
+       ``a_state_dump_cut_ends`` of ``ib_top_chk``
      - ``cg_mode_cmd.cp_wdump``, ``cg_mode_cmd.cp_sdump``
    * - Change during training, state swept, old buffers held to release
      - ``top_train_mode_change``, ``trn_change_gen``, ``top_train_skip``
@@ -252,10 +253,10 @@ Mode change
      - ``cg_apb_error.cp_cause`` (mode_prepared), ``cg_reject_cmd.cp_code``
        (in_flight)
    * - LAYOUT_READY and weight writes between PREPARE and LAYOUT_READY
-     - ``ctrl_mode``, ``wst_modes``, ``top_mode_commands`` (a PREPARE with
-       valid beams in both banks at a pause, weight writes and WCOMMIT
-       refused); the weight read of ``top_weight_read_layout`` is a known
-       issue
+     - ``ctrl_mode``, ``ctrl_table``, ``wst_modes``, ``top_mode_commands`` (a
+       PREPARE with valid beams in both banks at a pause, weight writes and
+       WCOMMIT refused), ``top_weight_read_layout`` (a weight read in the
+       same window returns 0 without PSLVERR)
      - ``cg_table.x_table_refused`` (weight, refused)
 
 Weights and commit
@@ -464,13 +465,11 @@ hit, and ``dv/coverage_waivers.tsv`` carries their reasons.
   reset.
 - ``cg_apb_error.x_cause_dir``: reads refused for a pstrb, prepared-mode,
   START, STATE or base cause, which only writes can have, and a refused
-  weight read, because a weight read returns 0 without PSLVERR. The block
-  does refuse a weight read between PREPARE and LAYOUT_READY, so
-  ``top_weight_read_layout`` (a known issue) hits that bin today.
+  weight read, because a weight read returns 0 without PSLVERR.
 - ``cg_table.x_table_refused.none_x_taken``: TBL_SEL 6 and 7 name no table,
   and control refuses every access to them.
 - ``cg_weight_write.cp_gather``: the layout copy runs between PREPARE and
-  LAYOUT_READY, where control refuses every weight access, so the weight
+  LAYOUT_READY, where control refuses every weight write, so the weight
   store never checks a host write during the copy.
 - ``cg_renorm.cp_exp_max``: the most energetic row (16 elements of 20-bit X'
   at full scale, 2^43 in LSBs of 2^-36) with the slowest forgetting (L =
