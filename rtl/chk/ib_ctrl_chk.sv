@@ -1,7 +1,10 @@
 // Handshake and invariant checks for ib_ctrl.
 module ib_ctrl_chk
   import ib_pkg::*;
-(
+#(
+    parameter int unsigned ARM_MAX = 10  // clocks a taken refresh waits for a delay table access
+) (
+
     input logic clk,
     input logic rst_n,
 
@@ -70,7 +73,8 @@ module ib_ctrl_chk
     input logic        ctrl_dmp_sdump_start,
     input logic        sdump_busy,
     input logic        ctrl_job_clear,
-    input logic        axw_ctrl_idle
+    input logic        axw_ctrl_idle,
+    input logic [2:0]  job_state
 );
 
   default clocking cb @(posedge clk);
@@ -266,6 +270,22 @@ module ib_ctrl_chk
   a_dump_start_no_clear :
   assert property (ctrl_dmp_wdump_start || ctrl_dmp_sdump_start |-> !ctrl_job_clear);
 
+  // STEP BOUNDS
+  // A taken refresh waits in JOB_ARM only for the delay table access in
+  // flight, which is bounded above, so this bound holds in every mode.
+  logic [4:0] arm_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_age_q <= '0;
+    end else begin
+      arm_age_q <= (job_state == 3'd1 && arm_age_q != '1) ? arm_age_q + 5'd1 : '0;
+    end
+  end
+
+  a_arm_bound :
+  assert property (job_state == 3'd1 |-> 32'(arm_age_q) < ARM_MAX);
+
 endmodule
 
 bind ib_ctrl ib_ctrl_chk u_ib_ctrl_chk (
@@ -329,5 +349,6 @@ bind ib_ctrl ib_ctrl_chk u_ib_ctrl_chk (
     .ctrl_dmp_sdump_start(ctrl_dmp_sdump_start),
     .sdump_busy(sdump_busy),
     .ctrl_job_clear(ctrl_job_clear),
-    .axw_ctrl_idle(axw_ctrl_idle)
+    .axw_ctrl_idle(axw_ctrl_idle),
+    .job_state(u_job.job_q)
 );

@@ -5,7 +5,9 @@ module ib_slv_chk
 #(
     parameter int unsigned OUT_DEPTH = 256,
     parameter int unsigned OUT_CW = 9,
-    parameter int unsigned ABORT_MAX = 400  // abort to release, with a backward solve in flight
+    parameter int unsigned ABORT_MAX = 400,  // abort to release, with a backward solve in flight
+    parameter int unsigned SETUP_MAX = RCP_LAT + 2,  // clocks of ST_SETUP, the 1/N reciprocal
+    parameter int unsigned VALUES_MAX = 2 * SLOTS_WC + RCP_LAT + 10  // clocks of ST_VALUES
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,7 +50,8 @@ module ib_slv_chk
     input logic scan_offer,
     input logic scan_step_new,  // first clock a scan step is offered
     input logic refresh_latched,
-    input logic [$clog2(SCN_CREDITS+1)-1:0] credits
+    input logic [$clog2(SCN_CREDITS+1)-1:0] credits,
+    input logic [3:0] state
 );
 
   localparam int unsigned ABORT_W = $clog2(ABORT_MAX + 1);
@@ -196,6 +199,31 @@ module ib_slv_chk
   a_start_idle :
   assert property (ctrl_slv_start && !job_busy && !ctrl_slv_abort |=> slv_trn_hold);
 
+  // STEP BOUNDS
+  // Setup and the loading values depend on the reciprocal pipeline and the
+  // group's 16 items only, so they are bounded in every mode.
+  localparam logic [3:0] ST_SETUP = 4'd2;
+  localparam logic [3:0] ST_VALUES = 4'd3;
+
+  logic [3:0] last_state_q;
+  logic [5:0] state_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_state_q <= '0;
+      state_age_q  <= '0;
+    end else begin
+      last_state_q <= state;
+      state_age_q  <= (state != last_state_q) ? 6'd1 : (state_age_q != '1) ? state_age_q + 6'd1
+          : state_age_q;
+    end
+  end
+
+  a_setup_bound :
+  assert property (state == ST_SETUP && state == last_state_q |-> 32'(state_age_q) < SETUP_MAX);
+  a_values_bound :
+  assert property (state == ST_VALUES && state == last_state_q |-> 32'(state_age_q) < VALUES_MAX);
+
   // STORE MODE
   // Every job takes the array in the active mode, after the store has swept.
   a_take_store_mode :
@@ -247,5 +275,6 @@ bind ib_slv ib_slv_chk #(
     .scan_offer(state_q == ST_SCAN && offer),
     .scan_step_new(state_q == ST_SCAN && offer && !scan_started_q),
     .refresh_latched(refresh_latched),
-    .credits(u_scan.credits_q)
+    .credits(u_scan.credits_q),
+    .state(state_q)
 );
