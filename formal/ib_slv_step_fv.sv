@@ -12,6 +12,7 @@ module ib_slv_step_fv
     parameter int unsigned CREDIT_GAP = 4,  // clocks the scan unit may hold a result's credit
     parameter int unsigned DIRS_FV = 2,  // directions a scan may have
     parameter bit SCAN = 1'b0,  // scans start freely beside the refreshes
+    parameter int unsigned RETIRE_SPACE = 1,  // least clocks between retires of a chain
     parameter bit ARRAY_ANSWERS = 1'b1  // cleared only to show that a silent array fails the bounds
 ) (
     input logic clk,
@@ -107,9 +108,12 @@ module ib_slv_step_fv
 
   logic refresh_start;
   logic scan_start;
+  logic [$clog2(SCN_CREDITS + 2)-1:0] owed_q;
 
   assign refresh_start = free_start;
-  assign scan_start = SCAN && free_scan_start;
+  // Control starts a scan only with the scan unit idle, so every credit of
+  // the scan before has come back.
+  assign scan_start = SCAN && free_scan_start && owed_q == '0;
 
   ib_slv u_slv (
       .clk(clk),
@@ -181,7 +185,6 @@ module ib_slv_step_fv
   localparam int unsigned OWED_W = $clog2(SCN_CREDITS + 2);
   localparam int unsigned CREDIT_WAIT_W = $clog2(CREDIT_GAP + 1);
 
-  logic [OWED_W-1:0] owed_q;
   logic [CREDIT_WAIT_W-1:0] credit_wait_q;
 
   assign scn_slv_credit = owed_q != '0
@@ -346,6 +349,7 @@ module ib_slv_step_fv
     logic [FLIGHT_W-1:0] back_q;  // backward rows in flight
     logic [RESULT_W-1:0] results_q;  // results of backward rows in flight
     logic [GAP_W-1:0] gap_q;
+    logic [3:0] space_q;
     logic idle;
     logic rd_en_q;
     logic [NCNT_W-1:0] rd_left_q;
@@ -387,7 +391,7 @@ module ib_slv_step_fv
 
     assign sgr_slv_take[chain] = take_q;
 
-    assign retire_allowed = flight_q != '0
+    assign retire_allowed = flight_q != '0 && 32'(space_q) + 1 >= RETIRE_SPACE
         && (head_kind != KIND_BACK || results_q >= RESULT_W'(N_ELEM));
     assign retire = ARRAY_ANSWERS && retire_allowed
         && (free_retire[chain] || gap_q == GAP_W'(RETIRE_GAP - 1));
@@ -412,6 +416,15 @@ module ib_slv_step_fv
             - ((retire && head_kind == KIND_BACK) ? RESULT_W'(N_ELEM) : '0);
       end
       if (take_q) kinds_q[tail_q] <= take_kind_q;
+    end
+
+    // Clocks since the last retire, up to RETIRE_SPACE
+    always_ff @(posedge clk) begin
+      if (!rst_n || retire) begin
+        space_q <= '0;
+      end else if (32'(space_q) + 1 < RETIRE_SPACE) begin
+        space_q <= space_q + 4'd1;
+      end
     end
 
     // The retire gap in exactly the form solve_retire_bmc72 proves for a chain
@@ -489,6 +502,8 @@ module ib_slv_step_fv
             || 32'(gap_q) + N_ELEM - 32'(results_q) <= RETIRE_GAP - 1);
         a_released : assert (slv_sgr_hold || (flight_q == '0 && !take_q));
         a_flight : assert (u_slv.flight_q[chain] == (ROW_W + 2)'(flight_q));
+        a_space : assert (32'(space_q) + 1 == RETIRE_SPACE || (32'(gap_q) <= 32'(space_q)
+            && 32'(space_q) + 1 < RETIRE_SPACE));
         a_pace : assert (pace_q <= PACE_W'(N_ELEM + SOLVE_GAP - 1));
         a_tag_wait : assert (!walking || u_slv.taken_q[chain] || flight_q != FLIGHT_W'(ROWS)
             || age <= AGE_W'(gap_q));
@@ -497,10 +512,11 @@ module ib_slv_step_fv
                                              : SLOTS_WC * BEAMS_FV));
         a_read_left : assert (rd_en_q ? 32'(rd_elem_q) + 32'(rd_left_q) == N_ELEM - 1
                                       : rd_left_q == '0);
-        a_read_kind : assert (!rd_en_q || (u_slv.u_fetch.rd_load_q[chain] == (rd_kind_q == KIND_LOAD)
-            && rd_kind_q != KIND_BACK));
-        a_take_load : assert (!take_q || (take_kind_q == KIND_LOAD) == (state == S_LOAD));
-        a_read_rows : assert (fetch_restarting || state == S_SETUP
+        a_read_kind : assert (!rd_en_q || ((u_slv.u_fetch.rd_load_q[chain] == (rd_kind_q == KIND_LOAD)
+            || state == S_SCAN_WAIT) && rd_kind_q != KIND_BACK));
+        a_take_load : assert (!take_q || (take_kind_q == KIND_LOAD) == (state == S_LOAD)
+            || state == S_SCAN_WAIT);
+        a_read_rows : assert (fetch_restarting || state == S_SETUP || state == S_SCAN_WAIT
             || 32'(u_slv.u_fetch.read_q[chain]) + 32'(rd_en_q && rd_kind_q != KIND_LOAD)
             == 32'(u_slv.u_fetch.offered_q)
             + 32'((state == S_FORWARD || state == S_SCAN) && u_slv.taken_q[chain]));
@@ -511,8 +527,8 @@ module ib_slv_step_fv
         a_take_forward : assert (!take_q
             || (take_kind_q == KIND_FORWARD) == u_slv.forward_offer_q);
         a_empty_rank : assert (!emptying || flight_q == '0
-            || 32'(age) <= (ROWS - 32'(flight_q)) * RETIRE_GAP + 32'(gap_q));
-        a_empty_take : assert (!emptying || !take_q);
+            || 32'(age) <= (ROWS - 32'(flight_q)) * RETIRE_GAP + 32'(gap_q) + 1);
+        a_empty_take : assert (!emptying || !take_q || (state == S_SCAN_WAIT && age == '0));
         a_outq_staged : assert (2'(u_slv.u_out.g_result[chain].u_out.staged)
             + 2'(u_slv.u_out.g_result[chain].u_out.fetch_q) <= 2'd2
             && u_slv.u_out.g_result[chain].u_out.staged <= 2'd2);
@@ -527,6 +543,11 @@ module ib_slv_step_fv
   end
 
   // STEP BOUNDS
+  // An r queue holds at most R_LIMIT entries, fewer once retires are
+  // spaced, and the solver's own pipelines empty within TAIL_MAX clocks of
+  // the array.
+  localparam int unsigned R_LIMIT = (RETIRE_SPACE >= 4) ? 2 : 4;
+  localparam int unsigned TAIL_MAX = 2 * R_LIMIT + RCP_LAT + 6;
   localparam int unsigned EMPTY_MAX = ROWS * RETIRE_GAP;  // a full chain empties
   localparam int unsigned TAKE_MAX = RETIRE_GAP + TAKE_GAP + N_ELEM + SOLVE_GAP + 2;
   localparam int unsigned B_DRAIN = DRAIN_MAX + 4;
@@ -534,12 +555,12 @@ module ib_slv_step_fv
   localparam int unsigned B_VALUES = 2 * SLOTS_WC + RCP_LAT + 12;
   localparam int unsigned B_LOAD = TAKE_MAX;
   localparam int unsigned B_FORWARD = TAKE_MAX + STG_LAT + 2 * N_ELEM + 8;
-  localparam int unsigned B_FORWARD_WAIT = EMPTY_MAX + RCP_LAT + 16;
+  localparam int unsigned B_FORWARD_WAIT = EMPTY_MAX + TAIL_MAX + 2;
   localparam int unsigned B_BACK = TAKE_MAX + 4;
   localparam int unsigned B_BACK_WAIT = EMPTY_MAX + 2;
   localparam int unsigned B_FINISH = WRITES_MAX * READY_GAP + 8;
   localparam int unsigned B_SCAN = TAKE_MAX + STG_LAT + 2 * N_ELEM + CREDIT_GAP + 8;
-  localparam int unsigned B_SCAN_WAIT = EMPTY_MAX + RCP_LAT + 16;
+  localparam int unsigned B_SCAN_WAIT = EMPTY_MAX + TAIL_MAX + 2;
 
   always_ff @(posedge clk) begin
     if (rst_n) begin
@@ -558,6 +579,10 @@ module ib_slv_step_fv
   end
 
   // HELPER INVARIANTS
+  int unsigned r_count;
+
+  assign r_count = 32'(u_slv.u_values.g_r[0].u_r.count_q) + 32'(u_slv.u_values.g_r[1].u_r.count_q);
+
   int unsigned u_fetch_offered;
   int unsigned u_fetch_arrived;
   int unsigned u_fetch_fetched;
@@ -635,6 +660,59 @@ module ib_slv_step_fv
     end
   end
 
+  int unsigned tail_left;
+
+  always_comb begin
+    int unsigned left;
+    tail_left = (u_slv.settle_q != 2'd3) ? 32'(2'd3 - u_slv.settle_q) : 0;
+    if (r_count != 0) begin
+      left = r_count + RCP_LAT + 3;
+      if (left > tail_left) tail_left = left;
+    end
+    for (int stage = 0; stage <= RCP_LAT; stage++) begin
+      left = RCP_LAT - stage + 3;
+      if (u_slv.u_values.rcp_valid_q[stage] && left > tail_left) tail_left = left;
+    end
+    for (int stage = 0; stage < STG_LAT; stage++) begin
+      left = STG_LAT - stage + 1;
+      if (steer_q[stage] && left > tail_left) tail_left = left;
+    end
+    for (int stage = 0; stage <= VALUE_LAT; stage++) begin
+      left = VALUE_LAT - stage + RCP_LAT + 4;
+      if (u_slv.u_values.value_valid_q[stage] && left > tail_left) tail_left = left;
+    end
+    if (u_slv.u_values.values_run_q && VALUE_LAT + RCP_LAT + 5 > tail_left) begin
+      tail_left = VALUE_LAT + RCP_LAT + 5;
+    end
+  end
+
+  // Scan steps of the group not yet taken
+  int unsigned scan_left;
+
+  assign scan_left = u_slv.u_scan.scan_steps_done_q ? 0
+      : (32'(u_slv.u_scan.scan_last_dir_q) - 32'(u_slv.u_scan.scan_dir_q)) * SLOTS_WC
+        + SLOTS_WC - 32'(u_slv.u_scan.scan_slot_q);
+
+  // Scan credits held, owed by the scan unit, or due with a result on its
+  // way. The count saturates, so one credit is lost when a chain's result
+  // comes back before the other chain has taken the same step while every
+  // other credit is in. That can happen once a scan.
+  int unsigned credit_sum;
+  int unsigned rcp_scan_count;
+
+  always_comb begin
+    rcp_scan_count = 0;
+    for (int stage = 0; stage <= RCP_LAT; stage++) begin
+      rcp_scan_count = rcp_scan_count + 32'(u_slv.u_values.rcp_valid_q[stage]
+          && u_slv.u_values.rcp_kind_q[stage] == 2'd3);
+    end
+    credit_sum = 32'(u_slv.u_scan.credits_q) + 32'(owed_q) + 32'(slv_scn_valid) + rcp_scan_count;
+    if (u_slv.job_q == 2'd1) begin
+      credit_sum = credit_sum + 32'(g_chain[0].forward_count) + 32'(g_chain[1].forward_count)
+          + r_count - ((state == S_SCAN) ? 32'(u_slv.taken_q[0]) + 32'(u_slv.taken_q[1]) : 0);
+    end
+  end
+
   // Steering stage of the last element of the next forward row
   int unsigned row_due_stage;
   logic row_due_found;
@@ -660,10 +738,6 @@ module ib_slv_step_fv
     for (int stage = 0; stage < STG_LAT; stage++) steer_count = steer_count + 32'(steer_q[stage]);
   end
 
-  int unsigned r_count;
-
-  assign r_count = 32'(u_slv.u_values.g_r[0].u_r.count_q) + 32'(u_slv.u_values.g_r[1].u_r.count_q);
-
   always_ff @(posedge clk) begin
     if (rst_n) begin
       a_mode_n : assert (state == S_IDLE || state == S_DRAIN || u_slv.n_elem_q == NCNT_W'(N_ELEM));
@@ -674,12 +748,13 @@ module ib_slv_step_fv
           + 32'(u_slv.u_out.out_count[1]) + 32'(slv_wst_wr_valid) <= WRITES_MAX);
       a_sgr_hold : assert (slv_sgr_hold == (state != S_IDLE && state != S_DRAIN));
       a_trn_hold : assert (slv_trn_hold == (state != S_IDLE));
-      a_taken_walk : assert (walking || u_slv.taken_q == '0);
+      a_taken_walk : assert (walking || state == S_SCAN_WAIT || fetch_restarting
+          || u_slv.taken_q == '0);
       a_empty_age : assert (!emptying || !array_idle
-          || 32'(age) <= EMPTY_MAX + 32'(empty_age));
+          || 32'(age) <= EMPTY_MAX + 1 + 32'(empty_age));
       a_r_drain : assert (!emptying || !array_idle || r_count == 0
           || 32'(empty_age) + r_count <= 8);
-      a_values_quiet : assert (state == S_SETUP || state == S_VALUES
+      a_values_quiet : assert (state == S_SETUP || state == S_VALUES || state == S_SCAN_WAIT
           || (u_slv.u_values.value_valid_q == '0 && !u_slv.u_values.values_run_q));
       a_states : assert (state <= S_FINISH || state == S_SCAN || state == S_SCAN_WAIT);
       a_job : assert (u_slv.job_q == 2'd0 || (SCAN && u_slv.job_q == 2'd1));
@@ -695,7 +770,7 @@ module ib_slv_step_fv
           && (state != S_FORWARD || u_fetch_offered == 32'(u_slv.slot_q))
           && (!(state == S_FORWARD_WAIT || state == S_BACK || state == S_BACK_WAIT
                 || state == S_FINISH) || u_fetch_offered == SLOTS_WC * BEAMS_FV)
-          && (fetch_restarting || state == S_SETUP || state == S_SCAN || state == S_SCAN_WAIT
+          && (fetch_restarting || state == S_SETUP || u_slv.job_q != 2'd0
               || u_fetch_total == SLOTS_WC * BEAMS_FV));
       a_fetch_limit : assert (u_fetch_limit == u_fetch_read_least + 2);
       a_fetch_room : assert (fetch_restarting || u_fetch_fetched <= u_fetch_limit);
@@ -706,24 +781,47 @@ module ib_slv_step_fv
       a_fetch_pending : assert (32'(u_slv.u_fetch.pending_q) == steer_count);
       a_rcp_n : assert (state == S_SETUP ? 32'(u_slv.setup_issue_q) + rcp_n_count == 1
           : !u_slv.setup_issue_q && (rcp_n_count == 0 || state == S_SCAN_WAIT));
-      a_rcp_w0 : assert (state == S_VALUES || (rcp_w0_count == 0
+      a_rcp_w0 : assert (state == S_VALUES || state == S_SCAN_WAIT || (rcp_w0_count == 0
           && u_slv.u_values.value_valid_q == '0 && !u_slv.u_values.values_run_q));
       a_values_timed : assert (state != S_VALUES || values_timed);
       a_setup_pipe : assert (state != S_SETUP || 32'(age) <= rn_age);
-      a_r_depth : assert (u_slv.u_values.g_r[0].u_r.count_q <= 3'd4
-          && u_slv.u_values.g_r[1].u_r.count_q <= 3'd4);
+      a_r_depth : assert (u_slv.u_values.g_r[0].u_r.count_q <= 3'(R_LIMIT)
+          && u_slv.u_values.g_r[1].u_r.count_q <= 3'(R_LIMIT));
       a_r_state : assert (state == S_FORWARD || state == S_FORWARD_WAIT || state == S_SCAN
           || state == S_SCAN_WAIT || (r_count == 0 && rcp_r_count == 0));
       a_values_fresh : assert (state != S_SETUP || !u_slv.u_values.values_done_q);
-      a_fetch_wait : assert (state != S_FORWARD || u_slv.forward_ready
+      a_fetch_wait : assert (!(state == S_FORWARD || state == S_SCAN) || u_slv.forward_ready
           || u_fetch_fetched != u_fetch_offered || age <= AGE_W'(u_slv.u_fetch.fetch_elem_q));
-      a_arrive_wait : assert (state != S_FORWARD || u_slv.forward_ready
+      a_arrive_wait : assert (!(state == S_FORWARD || state == S_SCAN) || u_slv.forward_ready
           || u_fetch_fetched == u_fetch_offered || (row_due_found
           && 32'(age) <= N_ELEM + row_due_stage));
       a_walk_start : assert (!(state == S_SETUP || state == S_VALUES)
           || (u_slv.slot_q == '0 && u_slv.pivot_q == NCNT_W'(N_ELEM - 1)));
-      a_group : assert (u_slv.group_q == '0 || state == S_FINISH || state == S_IDLE);
+      a_group : assert (u_slv.group_q == '0 || state == S_FINISH || fetch_restarting);
       a_out_room : assert (u_slv.u_out.room_q == '1);
+      a_scan_walk : assert (!slv_ctrl_scan_busy || 32'(u_slv.u_scan.scan_last_dir_q) < DIRS_FV
+          && u_slv.u_scan.scan_dir_q <= u_slv.u_scan.scan_last_dir_q
+          && (!u_slv.u_scan.scan_steps_done_q || (u_slv.u_scan.scan_dir_q
+              == u_slv.u_scan.scan_last_dir_q && u_slv.u_scan.scan_slot_q == SLOT_WC_W'(SLOTS_WC - 1))));
+      a_scan_left : assert (!(state == S_SCAN || state == S_LOAD || state == S_VALUES)
+          || u_slv.job_q != 2'd1 || u_fetch_total - u_fetch_offered == scan_left);
+      a_values_alone : assert ((u_slv.u_values.value_valid_q == '0 && !u_slv.u_values.values_run_q)
+          || (g_chain[0].forward_count == '0 && g_chain[1].forward_count == '0 && r_count == 0));
+      a_tail : assert (!emptying || !array_idle || 32'(empty_age) + tail_left <= TAIL_MAX);
+      a_scan_owed : assert (state != S_SCAN || u_slv.u_scan.credits_ok
+          || 32'(owed_q) + 32'(slv_scn_valid) + 32'(u_slv.u_scan.credits_q) >= CHAINS);
+      a_scan_credits : assert (state != S_SCAN || u_slv.u_scan.credits_ok
+          || 32'(age) <= 32'(u_slv.u_scan.credits_q) * CREDIT_GAP + 32'(credit_wait_q) + 1);
+      a_scan_todo : assert (!u_slv.u_scan.scan_steps_done_q
+          || (state == S_SCAN_WAIT && u_slv.job_q == 2'd1));
+      a_scan_group : assert (!u_slv.u_scan.scan_active_q || u_slv.u_scan.scan_group_q == '0);
+      a_scan_wait_why : assert (state != S_SCAN_WAIT || u_slv.u_scan.scan_steps_done_q
+          || u_slv.u_scan.refresh_latched_q);
+      a_scan_started : assert (state != S_SCAN || u_slv.taken_q == '0 || u_slv.scan_started_q);
+      a_credit_wait : assert (32'(credit_wait_q) < CREDIT_GAP);
+      a_scan_results : assert (u_slv.job_q != 2'd0 || (rcp_scan_count == 0 && !slv_scn_valid));
+      a_credit_sum : assert (credit_sum == SCN_CREDITS || credit_sum == SCN_CREDITS - 1
+          || (credit_sum == 0 && !slv_ctrl_scan_busy));
       a_back_state : assert (slv_sgr_back == (state == S_BACK || state == S_BACK_WAIT));
       a_mode_group : assert (state == S_IDLE || state == S_DRAIN || u_slv.group_last_q == '0);
     end
