@@ -1276,52 +1276,43 @@ bits to 465, and ``scorr`` leaves about 370 latches and 3,200 AND gates of
 6,663. For the cover we let every neighbour answer at once, which shows that
 the cut model still finishes a refresh at N = 2 and K = 16.
 
-The bound itself is still open. With the walk checks, ``bmc3`` slows down near
-step 100, because every gap has to be shown again at every step. Without them,
-every step before the bound is decided at once, and all of the effort goes
-into the last step, where the solver must show that no legal schedule keeps
-the refresh busy. That step was not decided at 320 clocks (9 minutes) or at
-400 clocks (11 minutes). ``abc pdr`` on the 320-clock bound itself was still
-at frame 104 when it was stopped after 9 minutes. We also tried the unbounded
-forms of the gaps with refreshes started freely and no scan
-(``slv_walk_prove``). ``abc pdr`` timed out again and again on the step and
-wait gaps in frames 27 and 49 and was stopped after 5 minutes. k-induction of
-the same gaps with ``smtbmc yices`` at depth 52 passed its base case in one
-minute, and the induction step failed after 17 minutes on a state that cannot
-be reached. In it a chain of the abstract array holds eight rows with its
-retire gap counter at ``RETIRE_GAP``, where no retire is forced any more, and
-the solver runs at N = 7 while the array model has N = 0. Invariants on the
-harness counters, on the mode the solver sampled and on its rows in flight
-against the array's are needed before the induction can close.
+Depth-first bounds of a whole refresh did not finish here (320 and 400
+clocks were undecided after 9 to 21 minutes with ``smtbmc`` and ``abc bmc3``,
+and ``abc pdr`` on the unbounded gaps timed out), so the refresh and scan
+bounds are now proved step by step. ``formal/ib_slv_step_fv.sv`` counts the
+clocks of each step and proves its bound by k-induction, with invariants on
+the harness counters, the solver's rows in flight against the array's, the
+mode the solver sampled, the queues and the fixed pipelines. It takes the
+array's retire gap in the form ``solve_retire_bmc72`` asserts (64 clocks).
+The bounds, their sums and the rules they rest on are in
+``doc/verification.rst``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Proof (``make formal``)
+   * - Proof
      - Property
      - Result
-   * - ``slv_gap_bmc48``
+   * - ``slv_gap_bmc48`` (``make formal-ci``)
      - Step, wait and event gaps with scans and refreshes started freely, at
-       most one refresh per scan
+       most one refresh per scan, ``RETIRE_GAP`` 6
      - Passes at depth 48 (8 minutes). That covers the drain, 1/N and the
-       loading values of a first group and at most its first loading rows, so
-       no scan step or preemption is reached
-   * - ``refresh_done_bmc324``
-     - A refresh started in the first clock ends with done within 320 clocks,
-       with the step and wait gaps
-     - Undecided at step 108 after 21 minutes, a failure
-   * - ``slv_cover140``
-     - A full refresh and a scan reach done
-     - Undecided at step 54 after 7 minutes, a failure
-   * - ``refresh_cover208``
+       loading values of a first group and at most its first loading rows
+   * - ``refresh_cover208`` (``make formal-ci``)
      - A refresh started in the first clock reaches done with N = 2, K = 16
        and the solve set full, on the cut model with the neighbours
        answering at once
      - Passes, reached at step 204 (5 minutes)
-   * - ``refresh_cut_bmc404``
-     - A refresh started in the first clock ends with done within 400 clocks,
-       on the cut model with ``abc bmc3`` after ``scorr``
-     - Undecided at step 403 after 11 minutes, a failure
+   * - ``slv_step_prove`` (``make formal-ci``)
+     - Every step of a refresh within its bound, refreshes started freely
+     - Passes by k-induction at depth 10
+   * - ``slv_scan_step_prove`` (``make formal-ci``)
+     - Every step of a refresh or a scan within its bound, scans and
+       refreshes started freely
+     - Passes by k-induction at depth 10
+   * - ``slv_cover140`` (``make formal-known``)
+     - A full refresh and a scan reach done
+     - Undecided at step 54 after 7 minutes, a failure
 
 Solver interfaces
 ^^^^^^^^^^^^^^^^^

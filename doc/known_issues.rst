@@ -20,21 +20,26 @@ Features not built
        (19,067 clocks against 20,000 in ``top_refresh_target``), so the
        margin is now 5%.
    * - Progress proof of a whole refresh and of a scan
-     - The solver's row proof is split. Its retire gap (a retire at least
-       every 64 clocks while rows are in flight, N <= 4) passes at depth 72
-       with ``abc bmc3`` (``solve_retire_bmc72``, in ``make formal-ci``). Its
-       order and flight checks (``solve_order_bmc72``) are undecided: each
-       alone reaches step 50 to 60 of 72 with ``abc bmc3`` and ``abc pdr``
-       proves none in 8 minutes, and k-induction needs invariants on the row
-       tags and the harness counters. The sequencer's step, wait and event
-       gaps hold over the first 48 clocks (``slv_gap_bmc48``, ``abc bmc3``).
-       The whole-refresh bound (``refresh_done_bmc324``, step 99 in 7 minutes
-       with ``abc bmc3``), the cover of a finished refresh and scan
-       (``slv_cover140``), the cut model's bound (``refresh_cut_bmc404``,
-       frame 403 undecided after 20 minutes) and the unbounded gaps
-       (``slv_walk_prove``, ``abc pdr`` 20 minutes) are undecided and run
-       under ``make formal-known``. Every refresh and scan in simulation ends
-       within its test's clock limit.
+     - Every step of the solver sequencer and of the control schedulers is
+       bounded by k-induction (``slv_step_prove``, ``slv_scan_step_prove``,
+       ``sched_step_prove``, in ``make formal-ci``), and the whole refresh
+       and scan bounds are their sums (``doc/verification.rst``). These sums
+       are not a complete proof yet, for four reasons. The retire gap they assume is
+       proved only over the first 72 clocks (``solve_retire_bmc72``), and the
+       solver's order and flight checks (``solve_order_bmc72``) are
+       undecided: each alone reaches step 50 to 60 of 72 with ``abc bmc3``
+       and ``abc pdr`` proves none in 8 minutes. The array's admission time,
+       its retire spacing in the scan proof and the answer times of the
+       store, the decimator, the steering generator, the scan unit, the
+       ingress and the dump engine are assumptions that no proof
+       discharges. The solver proofs run at one size and tie off abort,
+       scan stop, dump hold and clear. The cover of a finished scan
+       (``slv_cover140``) is still undecided and runs under
+       ``make formal-known``. The whole-refresh bounds of the earlier
+       harness (``refresh_done_bmc324``, ``refresh_cut_bmc404``) and its
+       unbounded gaps (``slv_walk_prove``) were removed, because the step
+       bounds state the same with a proof that finishes. Every refresh and
+       scan in simulation ends within its test's clock limit.
 
 Failing tests
 -------------
@@ -144,6 +149,20 @@ Weaknesses
   gets two frames between groups and skips the rest (27 skipped frames in
   ``top_scan_train_max``). A state dump holds it for up to about 212,000
   clocks.
+- The scan credit count saturates at 32, so a scan can lose one credit when
+  a chain's scan result comes back before the other chain has taken the
+  same step while every other credit is in. The scan then runs on with 31
+  credits. The step proof found this state and allows it, and no test
+  shows it.
+- A loading row that the array takes in the clock the sequencer leaves
+  ``ST_LOAD`` for a latched refresh is read with steering data, because the
+  fetch takes the row kind from the state at the take. The scan group is
+  loaded again when it resumes, so no scan result depends on that row. The
+  step proof found this state, and no test shows it.
+- A refresh with an empty solve set issues the 1/N operand and goes straight
+  to ``ST_FINISH``, so the answer arrives after the refresh has ended.
+  Control never starts such a refresh (``a_start_set``), and the solver
+  proofs always solve their one beam.
 - Backward solve rows queue up in a chain at N = 4: in the solver proof's
   covers they are admitted one per 6 clocks but retire about one per 11, so
   all eight row tags fill. The refresh target still holds.

@@ -298,10 +298,9 @@ Refresh
      - ``cg_table.x_table_refused`` (delay, refused)
    * - Solver progress
      - ``solve_retire_bmc72``, ``solve_cover64``, ``slv_gap_bmc48``,
-       ``refresh_cover208``; ``solve_order_bmc72``, ``refresh_done_bmc324``,
-       ``slv_cover140``, ``refresh_cut_bmc404`` and ``slv_walk_prove`` are
-       undecided
-       (``doc/known_issues.rst``)
+       ``refresh_cover208``, ``slv_step_prove``, ``slv_scan_step_prove``,
+       ``sched_step_prove``, ``slv_n2_k16``; ``solve_order_bmc72`` and
+       ``slv_cover140`` are undecided (``doc/known_issues.rst``)
      - None
 
 Training
@@ -454,6 +453,236 @@ The bins of ``cg_mode_change`` and ``cg_mode_cmd`` that count a change under
 traffic or a PREPARE followed by COMMIT are unhit although tests do both,
 so the sampling of those two covergroups is wrong and must be fixed before
 their figures mean anything.
+
+Progress bounds
+---------------
+
+A refresh or a scan is bounded step by step. Each harness counts the clocks
+of the step in progress and asserts that the count stays below the step's
+bound, and k-induction (``smtbmc`` with Boolector) proves every bound in
+every reachable state. A step is one take of a walk state of ``ib_slv``
+(loading, forward, backward, scan) or the whole stay in any other state,
+and one state of ``ib_ctrl_job`` or ``ib_ctrl_scan``. The induction closes
+with helper invariants that are proved in the same run: the harness
+counters against the solver's rows in flight, the row kinds in the array's
+tags, the weight queue and r queue occupancies, the steering, loading-value
+and reciprocal pipelines on their fixed schedules, the scan walk and the scan
+credits. Where a wait is long, a rank invariant ties the step's age to the
+retire gap or to the writes taken.
+
+The solver proofs use ``formal/ib_slv_step_fv.sv`` in the reduced build
+with N = 2, K = 16 (one group of eight slots a chain) and one beam. Abort,
+scan stop, dump hold and clear are tied off. The abstract array and the
+neighbours obey these rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Neighbour
+     - Rule in the harness
+     - Discharged by
+   * - Array, retire gap
+     - ``gap_q`` of each chain, counted exactly as in ``formal/ib_solve_fv.sv``
+       (clocks since the last retire while a row is taken or in flight), stays
+       below 64, and a backward row returns its N results before it retires
+     - ``a_retire_gap`` of ``solve_retire_bmc72`` (N <= 4, two PEs a chain),
+       a bounded proof over the first 72 clocks
+   * - Array, admission
+     - An offered row is taken within 2 clocks (``TAKE_GAP``) once the
+       chain's pace of N + ``SOLVE_GAP`` clocks is over and a row tag is
+       free, and its elements are read one a clock
+     - Not discharged
+   * - Array, retire spacing (scan proof only)
+     - Retires of one chain are at least 4 clocks apart
+     - Not discharged. ``a_r_room`` of ``ib_slv_chk`` checks in simulation
+       that the r queues never overflow
+   * - Weight store
+     - Ready is low for less than 2 clocks
+     - Not discharged
+   * - Training decimator
+     - The drain ends within 4 clocks of the hold
+     - Not discharged
+   * - Steering generator
+     - Every request is answered exactly ``STG_LAT`` (8) clocks later
+     - Not discharged
+   * - Scan unit
+     - Every result's credit comes back within 4 clocks, and control starts
+       a scan only once every credit is back
+     - Not discharged
+   * - Control
+     - Every refresh solves the one beam (``a_start_set`` of ``ib_ctrl_chk``
+       refuses an empty solve set in simulation)
+     - Not discharged
+
+The bounds below are the longest a step may last, in clocks. ``TAKE_MAX``
+is 64 + 2 + N + ``SOLVE_GAP`` + 2 = 72, and a chain of eight rows empties
+within 8 x 64 = 512 clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step (``ib_slv`` state)
+     - Bound
+     - Steps a refresh
+     - Steps a scan
+   * - ``ST_IDLE``, from the start pulse
+     - 1 for a refresh, 2 for a scan
+     - 1
+     - 1
+   * - ``ST_DRAIN``
+     - 8
+     - 1
+     - 1
+   * - ``ST_SETUP``
+     - 10
+     - 1
+     - 1
+   * - ``ST_VALUES``
+     - 35
+     - 1
+     - 1
+   * - ``ST_LOAD``, one take
+     - 72
+     - 16
+     - 16
+   * - ``ST_FORWARD``, one take
+     - 92
+     - 8
+     - 0
+   * - ``ST_FORWARD_WAIT``
+     - 535
+     - 1
+     - 0
+   * - ``ST_BACK``, one take
+     - 76
+     - 8
+     - 0
+   * - ``ST_BACK_WAIT``
+     - 514
+     - 1
+     - 0
+   * - ``ST_FINISH``
+     - 74
+     - 1
+     - 0
+   * - ``ST_SCAN``, one take
+     - 96
+     - 0
+     - 16
+   * - ``ST_SCAN_WAIT``
+     - 531
+     - 0
+     - 1
+
+Every bound rests on the rules above. ``slv_step_prove`` proves the refresh
+steps with refreshes started freely, and ``slv_scan_step_prove`` proves
+every step with scans of one or two directions and refreshes started freely,
+so it also covers a refresh that preempts a scan. The sums are:
+
+- A refresh gives ``slv_ctrl_done`` at most 1 + 8 + 10 + 35 + 16 x 72 +
+  8 x 92 + 535 + 8 x 76 + 514 + 74 = 3,673 clocks after ``ctrl_slv_start``
+  with the solver idle.
+- A scan of two directions gives ``slv_ctrl_scan_done`` at most 2 + 8 + 10 +
+  35 + 16 x 72 + 16 x 96 + 531 = 3,274 clocks after ``ctrl_slv_scan_start``
+  when no refresh comes.
+  A refresh latched during the scan waits for at most the scan step in
+  progress and ``ST_SCAN_WAIT`` (96 + 531 clocks), and the group is loaded
+  again after it (1 + 8 + 10 + 35 + 16 x 72 = 1,206 clocks), so every
+  preempting refresh adds at most 627 + 3,673 + 1,206 = 5,506 clocks to the
+  scan.
+
+The refresh bound is far above what the block takes, because every retire
+may use the whole gap of 64 clocks. ``slv_n2_k16`` runs the same size (N = 2,
+K = 16, one beam) with the real array and gives its last weight 457 clocks
+after the start, with the shortest take interval at 8 clocks and the largest
+retire latency at 37 clocks.
+
+The control schedulers are proved in ``formal/ib_sched_fv.sv``
+(``sched_step_prove``), with ``ib_ctrl_job`` and ``ib_ctrl_scan`` wired as in
+``ib_ctrl`` and every other input free. Aborts come at most one in three
+clocks, and a host access to the delay table starts only while no refresh or
+scan holds the table. The neighbours answer within these numbers of clocks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Waits for
+     - Assumed answer
+     - Bound
+   * - ``JOB_ARM``
+     - The delay table access in flight
+     - 9
+     - 10
+   * - ``JOB_SOLVE``
+     - ``slv_ctrl_done``
+     - 4,096 from the start pulse, met by the 3,673 above at the proof's size
+     - 4,098
+   * - ``JOB_LOAD``
+     - The store's solver busy falling
+     - 64
+     - 64
+   * - ``JOB_COMMIT``
+     - The commit acknowledge, once fewer than 3 commits are stamped
+     - 64, and one seen commit every 64 clocks
+     - 129
+   * - ``JOB_RIDE``
+     - The store seeing the stamped commits, at most 3
+     - One every 64
+     - 192
+   * - ``JOB_FLIP``
+     - The beams' locks falling
+     - 64
+     - 64
+   * - ``SCAN_ARM``
+     - The table access, the solver's scan busy and the scan unit
+     - 9, 4,608 and 4,096
+     - 4,609
+   * - ``SCAN_RUN``
+     - The scan unit's done
+     - 4,096
+     - 4,097
+   * - ``SDUMP_ASK``
+     - ``slv_ctrl_held``
+     - 4,096
+     - 4,097
+   * - ``SDUMP_RUN`` and the weight dump
+     - The dump's done
+     - 4,096
+     - 4,098
+   * - ``SDUMP_FREE``
+     - ``slv_ctrl_held`` falling a clock after the hold
+     - 1
+     - 3
+
+A refresh job thus reaches its commit effect at most 1 + 10 + 4,098 + 64 +
+129 + 192 + 64 = 4,558 clocks after its boundary. Only the solver's answer is
+discharged, by the solver proofs at their size. The table access is bounded
+by ``a_tbl_bound`` of ``ib_ctrl_chk`` in simulation, and the other answers
+are assumptions on the store, the ingress, the scan unit and the dump
+engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Depth
+     - Run time (``make formal-ci``, loaded host)
+   * - ``slv_step_prove``
+     - k-induction, 10
+     - about 1 to 2 minutes
+   * - ``slv_scan_step_prove``
+     - k-induction, 10
+     - about 2.5 minutes
+   * - ``sched_step_prove``
+     - k-induction, 4
+     - a few seconds
+
+The bounds that hold in every mode also run in simulation: ``a_setup_bound``
+(``SETUP_MAX``, 9 clocks) and ``a_values_bound`` (``VALUES_MAX``, 33 clocks)
+in ``ib_slv_chk``, and ``a_arm_bound`` (``ARM_MAX``, 10 clocks) in
+``ib_ctrl_chk``. The other steps wait on the array or on neighbours whose
+timing depends on the mode.
 
 Mutants
 -------
