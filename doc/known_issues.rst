@@ -35,7 +35,9 @@ Features not built
        discharges. The solver proofs run at one size and tie off abort,
        scan stop, dump hold and clear. The cover of a finished scan
        (``slv_cover140``) is still undecided and runs under
-       ``make formal-known``. The whole-refresh bounds of the earlier
+       ``make formal-known``. The same cover with every neighbour answering
+       at once, as in ``refresh_cover208``, reached step 71 of 216 in 11
+       minutes and was stopped. The whole-refresh bounds of the earlier
        harness (``refresh_done_bmc324``, ``refresh_cut_bmc404``) and its
        unbounded gaps (``slv_walk_prove``) were removed, because the step
        bounds state the same with a proof that finishes. Every refresh and

@@ -484,7 +484,9 @@ neighbours obey these rules:
    * - Array, retire gap
      - ``gap_q`` of each chain, counted exactly as in ``formal/ib_solve_fv.sv``
        (clocks since the last retire while a row is taken or in flight), stays
-       below 64, and a backward row returns its N results before it retires
+       below 64, and a backward row returns its N results before it retires.
+       ``ib_sgr`` hands the chain's retires to the solver, and its takes
+       while the solver holds the array, so the two counts are the same
      - ``a_retire_gap`` of ``solve_retire_bmc72`` (N <= 4, two PEs a chain),
        a bounded proof over the first 72 clocks
    * - Array, admission
@@ -665,18 +667,18 @@ engine.
 .. list-table::
    :header-rows: 1
 
-   * - Proof
+   * - Proof (``make formal-ci``)
      - Depth
-     - Run time (``make formal-ci``, loaded host)
+     - Run time at a load of about 28 on the 8-core host
    * - ``slv_step_prove``
      - k-induction, 10
-     - about 1 to 2 minutes
+     - 1 minute 30 seconds
    * - ``slv_scan_step_prove``
      - k-induction, 10
-     - about 2.5 minutes
+     - 3 minutes 49 seconds
    * - ``sched_step_prove``
      - k-induction, 4
-     - a few seconds
+     - 1 second
 
 The bounds that hold in every mode also run in simulation: ``a_setup_bound``
 (``SETUP_MAX``, 9 clocks) and ``a_values_bound`` (``VALUES_MAX``, 33 clocks)

@@ -17,40 +17,40 @@ module ib_sched_fv
     input logic clk,
 
     // FREE CHOICES
-    input logic [   EPS_W-1:0] free_eps,
-    input logic [ FLOOR_W-1:0] free_floor,
-    input logic [  FCFS_W-1:0] free_fc_fs,
-    input logic [BEAM_MAX-1:0] free_freeze,
-    input logic [BEAM_MAX-1:0] free_override,
-    input logic [  MCNT_W-1:0] free_m_beams,
-    input logic                free_mode_idle,
-    input logic                free_abort,
-    input logic                free_access,
-    input logic                free_access_end,
-    input logic                free_scan_hold,
-    input logic                free_wdump_busy,
-    input logic                free_boundary,
-    input logic                free_done,
-    input logic                free_store_busy,
-    input logic                free_ack,
-    input logic                free_other_commit,
-    input logic                free_seen,
-    input logic [BEAM_MAX-1:0] free_locked,
-    input logic                free_scan_start,
-    input logic                free_scan_sum,
-    input logic [   DIR_W-1:0] free_last_dir,
+    input logic [       EPS_W-1:0] free_eps,
+    input logic [     FLOOR_W-1:0] free_floor,
+    input logic [      FCFS_W-1:0] free_fc_fs,
+    input logic [    BEAM_MAX-1:0] free_freeze,
+    input logic [    BEAM_MAX-1:0] free_override,
+    input logic [      MCNT_W-1:0] free_m_beams,
+    input logic                    free_mode_idle,
+    input logic                    free_abort,
+    input logic                    free_access,
+    input logic                    free_access_end,
+    input logic                    free_scan_hold,
+    input logic                    free_wdump_busy,
+    input logic                    free_boundary,
+    input logic                    free_done,
+    input logic                    free_store_busy,
+    input logic                    free_ack,
+    input logic                    free_other_commit,
+    input logic                    free_seen,
+    input logic [    BEAM_MAX-1:0] free_locked,
+    input logic                    free_scan_start,
+    input logic                    free_scan_sum,
+    input logic [       DIR_W-1:0] free_last_dir,
     input logic [SCN_PERIOD_W-1:0] free_period,
-    input logic [  JOB_AW-1:0] free_base,
-    input logic                free_wdump_enable,
-    input logic                free_sdump_request,
-    input logic [  KLOG_W-1:0] free_k_log2,
-    input logic                free_train_en,
-    input logic                free_slv_scan_end,
-    input logic                free_scn_done,
-    input logic                free_scn_error,
-    input logic                free_held,
-    input logic                free_dump_done,
-    input logic                free_dump_error
+    input logic [      JOB_AW-1:0] free_base,
+    input logic                    free_wdump_enable,
+    input logic                    free_sdump_request,
+    input logic [      KLOG_W-1:0] free_k_log2,
+    input logic                    free_train_en,
+    input logic                    free_slv_scan_end,
+    input logic                    free_scn_done,
+    input logic                    free_scn_error,
+    input logic                    free_held,
+    input logic                    free_dump_done,
+    input logic                    free_dump_error
 );
 
   localparam int unsigned STAMP_W = 8;
@@ -271,19 +271,18 @@ module ib_sched_fv
   logic [AGE_W-1:0] slv_scan_age_q;
   logic [AGE_W-1:0] held_age_q;
 
-  assign slv_ctrl_done = slv_ctrl_busy
-      && (free_done || solve_age_q == AGE_W'(SOLVE_BOUND - 1));
+  assign slv_ctrl_done = slv_ctrl_busy && (free_done || solve_age_q == AGE_W'(SOLVE_BOUND - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slv_ctrl_busy <= 1'b0;
-      solve_age_q <= '0;
+      solve_age_q   <= '0;
     end else if (slv_ctrl_busy) begin
       slv_ctrl_busy <= !slv_ctrl_done;
-      solve_age_q <= solve_age_q + AGE_W'(1);
+      solve_age_q   <= solve_age_q + AGE_W'(1);
     end else begin
       slv_ctrl_busy <= ctrl_slv_start;
-      solve_age_q <= '0;
+      solve_age_q   <= '0;
     end
   end
 
@@ -387,8 +386,7 @@ module ib_sched_fv
   assign core_commit_ack = ack_wait_q && 32'(stamps_q) < STAMPS_MAX
       && (free_ack || ack_age_q >= AGE_W'(ACK_GAP - 1));
   assign core_stamp_cnt = stamps_q;
-  assign wst_ctrl_commit_seen = stamps_q != '0
-      && (free_seen || seen_age_q == AGE_W'(SEEN_GAP - 1));
+  assign wst_ctrl_commit_seen = stamps_q != '0 && (free_seen || seen_age_q == AGE_W'(SEEN_GAP - 1));
   assign wst_ctrl_locked = (lock_age_q == AGE_W'(FLIP_GAP - 1)) ? '0 : free_locked;
   assign other_commit = free_other_commit && !ack_wait_q;
 
@@ -502,46 +500,54 @@ module ib_sched_fv
     if (rst_n) begin
       a_access_gap : assert (!core_delay_busy || access_age_q < AGE_W'(DELAY_GAP));
       a_solve_gap : assert (!slv_ctrl_busy || solve_age_q < AGE_W'(SOLVE_BOUND));
-      a_scan_gap : assert (!slv_ctrl_scan_busy
-          || slv_scan_age_q < AGE_W'(SCN_BOUND + SCAN_FREE_GAP));
+      a_scan_gap :
+      assert (!slv_ctrl_scan_busy || slv_scan_age_q < AGE_W'(SCN_BOUND + SCAN_FREE_GAP));
       a_scn_gap : assert (!scn_ctrl_busy || scn_age_q < AGE_W'(SCN_BOUND));
       a_held_gap : assert (held_age_q < AGE_W'(HELD_GAP));
       a_store_gap : assert (store_age_q < AGE_W'(LOAD_GAP));
-      a_ack_gap : assert (ack_age_q < AGE_W'(ACK_GAP + SEEN_GAP) && (!ack_wait_q
+      a_ack_gap :
+      assert (ack_age_q < AGE_W'(ACK_GAP + SEEN_GAP) && (!ack_wait_q
           || 32'(stamps_q) < STAMPS_MAX || ack_age_q <= seen_age_q));
       a_seen_gap : assert (seen_age_q < AGE_W'(SEEN_GAP));
       a_lock_gap : assert (lock_age_q < AGE_W'(FLIP_GAP));
-      a_dump_gaps : assert ((!dmp_ctrl_sdump_busy || sdump_age_q < AGE_W'(DUMP_GAP))
+      a_dump_gaps :
+      assert ((!dmp_ctrl_sdump_busy || sdump_age_q < AGE_W'(DUMP_GAP))
           && (!dmp_ctrl_wdump_busy || wdump_age_q < AGE_W'(DUMP_GAP)));
       a_stamps : assert (32'(stamps_q) <= STAMPS_MAX);
 
       a_arm_access : assert (job_state != 3'd1 || !core_delay_busy || job_age <= access_age_q);
       a_arm_free : assert (job_state != 3'd1 || (!slv_ctrl_busy && !u_job.start_q));
-      a_solve_run : assert (job_state != 3'd2 || (u_job.start_q ? job_age == '0 && !slv_ctrl_busy
+      a_solve_run :
+      assert (job_state != 3'd2 || (u_job.start_q ? job_age == '0 && !slv_ctrl_busy
           : slv_ctrl_busy && job_age == solve_age_q + AGE_W'(1)));
       a_load_store : assert (job_state != 3'd3 || !wst_ctrl_slv_busy || job_age <= store_age_q);
-      a_commit_ack : assert (ack_wait_q == (job_state == 3'd4)
-          && (job_state != 3'd4 || job_age == ack_age_q));
-      a_ride_stamps : assert (job_state != 3'd5 || (u_job.stamps_q != '0
+      a_commit_ack :
+      assert (ack_wait_q == (job_state == 3'd4) && (job_state != 3'd4 || job_age == ack_age_q));
+      a_ride_stamps :
+      assert (job_state != 3'd5 || (u_job.stamps_q != '0
           && u_job.stamps_q <= stamps_q && 32'(job_age)
           <= (STAMPS_MAX - 32'(u_job.stamps_q)) * SEEN_GAP + 32'(seen_age_q)));
-      a_flip_lock : assert (job_state != 3'd6 || (wst_ctrl_locked & u_job.beams_q) == '0
+      a_flip_lock :
+      assert (job_state != 3'd6 || (wst_ctrl_locked & u_job.beams_q) == '0
           || job_age <= lock_age_q);
 
-      a_scan_arm_access : assert (scan_state != 2'd1 || !core_delay_busy
-          || scan_age <= access_age_q);
-      a_scan_arm_slv : assert (scan_state != 2'd1 || !slv_ctrl_scan_busy
-          || scan_age <= slv_scan_age_q);
+      a_scan_arm_access :
+      assert (scan_state != 2'd1 || !core_delay_busy || scan_age <= access_age_q);
+      a_scan_arm_slv :
+      assert (scan_state != 2'd1 || !slv_ctrl_scan_busy || scan_age <= slv_scan_age_q);
       a_scan_arm_scn : assert (scan_state != 2'd1 || !scn_ctrl_busy || scan_age <= scn_age_q);
-      a_scan_run_scn : assert (scan_state != 2'd2 || (u_scan.scan_start_q
+      a_scan_run_scn :
+      assert (scan_state != 2'd2 || (u_scan.scan_start_q
           ? scan_age == '0 && !scn_ctrl_busy : scn_ctrl_busy && scan_age == scn_age_q + AGE_W'(1)));
       a_ask_held : assert (sdump_state != 2'd1 || sdump_age <= held_age_q + AGE_W'(slv_ctrl_held));
-      a_sdump_run_dump : assert (sdump_state != 2'd2 || (u_scan.sdump_start_q ? sdump_age == '0
+      a_sdump_run_dump :
+      assert (sdump_state != 2'd2 || (u_scan.sdump_start_q ? sdump_age == '0
           : dmp_ctrl_sdump_busy && sdump_age <= sdump_age_q + AGE_W'(1)));
       a_free_held : assert (sdump_state != 2'd3 || sdump_age == '0 || !slv_ctrl_held);
-      a_held_hold : assert (!slv_ctrl_held || ctrl_slv_hold || sdump_state == 2'd3
-          || sdump_state == 2'd0);
-      a_wdump_dump : assert (!u_scan.wdump_q || (u_scan.wdump_start_q ? wdump_age == '0
+      a_held_hold :
+      assert (!slv_ctrl_held || ctrl_slv_hold || sdump_state == 2'd3 || sdump_state == 2'd0);
+      a_wdump_dump :
+      assert (!u_scan.wdump_q || (u_scan.wdump_start_q ? wdump_age == '0
           : dmp_ctrl_wdump_busy && wdump_age <= wdump_age_q + AGE_W'(1)));
       a_wdump_idle : assert (!u_scan.wdump_q || job_state == 3'd0);
     end

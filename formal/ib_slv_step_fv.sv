@@ -18,26 +18,26 @@ module ib_slv_step_fv
     input logic clk,
 
     // FREE CHOICES
-    input logic                                    free_start,
-    input logic                                    free_scan_start,
-    input logic        [   DIR_W-1:0]              free_last_dir,
-    input logic                                    free_credit,
-    input logic        [   EPS_W-1:0]              free_eps,
-    input logic        [ FLOOR_W-1:0]              free_floor,
-    input logic                                    free_early,
-    input logic                                    free_idle,
-    input logic        [  CHAINS-1:0]              free_admit,
-    input logic        [  CHAINS-1:0]              free_retire,
-    input logic        [  CHAINS-1:0]              free_result,
-    input logic                                    free_ready,
-    input ib_sgr_pf_t                              free_rcp,
-    input logic        [  CHAINS-1:0][ CBIN_W-1:0] free_retire_bin,
-    input ib_sgr_row_t [  CHAINS-1:0]              free_retire_row,
-    input ib_sgr_w_t   [  CHAINS-1:0]              free_retire_weight,
-    input ib_sgr_x_t   [  CHAINS-1:0]              free_result_data,
-    input logic        [  CHAINS-1:0][  EXP_W-1:0] free_exp,
-    input logic        [  CHAINS-1:0][SGR_D_W-1:0] free_trace,
-    input ib_stg_t     [  CHAINS-1:0]              free_steer
+    input logic                                   free_start,
+    input logic                                   free_scan_start,
+    input logic        [  DIR_W-1:0]              free_last_dir,
+    input logic                                   free_credit,
+    input logic        [  EPS_W-1:0]              free_eps,
+    input logic        [FLOOR_W-1:0]              free_floor,
+    input logic                                   free_early,
+    input logic                                   free_idle,
+    input logic        [ CHAINS-1:0]              free_admit,
+    input logic        [ CHAINS-1:0]              free_retire,
+    input logic        [ CHAINS-1:0]              free_result,
+    input logic                                   free_ready,
+    input ib_sgr_pf_t                             free_rcp,
+    input logic        [ CHAINS-1:0][ CBIN_W-1:0] free_retire_bin,
+    input ib_sgr_row_t [ CHAINS-1:0]              free_retire_row,
+    input ib_sgr_w_t   [ CHAINS-1:0]              free_retire_weight,
+    input ib_sgr_x_t   [ CHAINS-1:0]              free_result_data,
+    input logic        [ CHAINS-1:0][  EXP_W-1:0] free_exp,
+    input logic        [ CHAINS-1:0][SGR_D_W-1:0] free_trace,
+    input ib_stg_t     [ CHAINS-1:0]              free_steer
 );
 
   localparam int unsigned K_LOG2 = KLOG_MIN;  // one group of eight slots a chain
@@ -286,9 +286,9 @@ module ib_slv_step_fv
   logic [AGE_W-1:0] empty_age_q;
   logic [AGE_W-1:0] empty_age;
 
-  assign emptying = state == S_FORWARD_WAIT || state == S_BACK_WAIT || state == S_SCAN_WAIT;
+  assign emptying   = state == S_FORWARD_WAIT || state == S_BACK_WAIT || state == S_SCAN_WAIT;
   assign array_idle = g_chain[0].idle && g_chain[1].idle;
-  assign empty_age = (fresh || !array_idle) ? '0 : empty_age_q;
+  assign empty_age  = (fresh || !array_idle) ? '0 : empty_age_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -497,46 +497,55 @@ module ib_slv_step_fv
         a_take_pace : assert (!take_q || pace_q == PACE_W'(N_ELEM + SOLVE_GAP - 1));
         a_back_rows : assert (back_q == (slv_sgr_back ? flight_q : '0));
         a_results : assert (results_q <= RESULT_W'(back_q) * RESULT_W'(N_ELEM));
-        a_result_due : assert (!(flight_q != '0 && head_kind == KIND_BACK
+        a_result_due :
+        assert (!(flight_q != '0 && head_kind == KIND_BACK
             && results_q < RESULT_W'(N_ELEM))
             || 32'(gap_q) + N_ELEM - 32'(results_q) <= RETIRE_GAP - 1);
         a_released : assert (slv_sgr_hold || (flight_q == '0 && !take_q));
         a_flight : assert (u_slv.flight_q[chain] == (ROW_W + 2)'(flight_q));
-        a_space : assert (32'(space_q) + 1 == RETIRE_SPACE || (32'(gap_q) <= 32'(space_q)
+        a_space :
+        assert (32'(space_q) + 1 == RETIRE_SPACE || (32'(gap_q) <= 32'(space_q)
             && 32'(space_q) + 1 < RETIRE_SPACE));
         a_pace : assert (pace_q <= PACE_W'(N_ELEM + SOLVE_GAP - 1));
-        a_tag_wait : assert (!walking || u_slv.taken_q[chain] || flight_q != FLIGHT_W'(ROWS)
+        a_tag_wait :
+        assert (!walking || u_slv.taken_q[chain] || flight_q != FLIGHT_W'(ROWS)
             || age <= AGE_W'(gap_q));
-        a_out_rows : assert (32'(u_slv.u_out.out_count[chain]) + 32'(u_slv.u_out.out_reserved_q[chain])
+        a_out_rows :
+        assert (32'(u_slv.u_out.out_count[chain]) + 32'(u_slv.u_out.out_reserved_q[chain])
             <= N_ELEM * ((state == S_BACK) ? 32'(u_slv.slot_q) + 32'(u_slv.taken_q[chain])
                                              : SLOTS_WC * BEAMS_FV));
-        a_read_left : assert (rd_en_q ? 32'(rd_elem_q) + 32'(rd_left_q) == N_ELEM - 1
-                                      : rd_left_q == '0);
-        a_read_kind : assert (!rd_en_q || ((u_slv.u_fetch.rd_load_q[chain] == (rd_kind_q == KIND_LOAD)
+        a_read_left :
+        assert (rd_en_q ? 32'(rd_elem_q) + 32'(rd_left_q) == N_ELEM - 1 : rd_left_q == '0);
+        a_read_kind :
+        assert (!rd_en_q || ((u_slv.u_fetch.rd_load_q[chain] == (rd_kind_q == KIND_LOAD)
             || state == S_SCAN_WAIT) && rd_kind_q != KIND_BACK));
-        a_take_load : assert (!take_q || (take_kind_q == KIND_LOAD) == (state == S_LOAD)
-            || state == S_SCAN_WAIT);
-        a_read_rows : assert (fetch_restarting || state == S_SETUP || state == S_SCAN_WAIT
+        a_take_load :
+        assert (!take_q || (take_kind_q == KIND_LOAD) == (state == S_LOAD) || state == S_SCAN_WAIT);
+        a_read_rows :
+        assert (fetch_restarting || state == S_SETUP || state == S_SCAN_WAIT
             || 32'(u_slv.u_fetch.read_q[chain]) + 32'(rd_en_q && rd_kind_q != KIND_LOAD)
             == 32'(u_slv.u_fetch.offered_q)
             + 32'((state == S_FORWARD || state == S_SCAN) && u_slv.taken_q[chain]));
         a_forward_left : assert (u_slv.forward_left_q[chain] == (ROW_W + 2)'(forward_count));
         a_finish_empty : assert (state != S_FINISH || idle);
-        a_forward_none : assert (!(state == S_SETUP || state == S_VALUES || state == S_LOAD
+        a_forward_none :
+        assert (!(state == S_SETUP || state == S_VALUES || state == S_LOAD
             || state == S_DRAIN || state == S_IDLE) || forward_count == '0);
-        a_take_forward : assert (!take_q
-            || (take_kind_q == KIND_FORWARD) == u_slv.forward_offer_q);
-        a_empty_rank : assert (!emptying || flight_q == '0
+        a_take_forward : assert (!take_q || (take_kind_q == KIND_FORWARD) == u_slv.forward_offer_q);
+        a_empty_rank :
+        assert (!emptying || flight_q == '0
             || 32'(age) <= (ROWS - 32'(flight_q)) * RETIRE_GAP + 32'(gap_q) + 1);
         a_empty_take : assert (!emptying || !take_q || (state == S_SCAN_WAIT && age == '0));
-        a_outq_staged : assert (2'(u_slv.u_out.g_result[chain].u_out.staged)
+        a_outq_staged :
+        assert (2'(u_slv.u_out.g_result[chain].u_out.staged)
             + 2'(u_slv.u_out.g_result[chain].u_out.fetch_q) <= 2'd2
             && u_slv.u_out.g_result[chain].u_out.staged <= 2'd2);
-        a_outq_unread : assert (32'(u_slv.u_out.g_result[chain].u_out.unread_q)
-            <= SLOTS_WC * BEAMS_FV * N_ELEM);
-        a_reserved : assert (32'(u_slv.u_out.out_reserved_q[chain])
-            == 32'(back_q) * N_ELEM - 32'(results_q));
-        a_out_empty : assert (state == S_BACK || state == S_BACK_WAIT || state == S_FINISH
+        a_outq_unread :
+        assert (32'(u_slv.u_out.g_result[chain].u_out.unread_q) <= SLOTS_WC * BEAMS_FV * N_ELEM);
+        a_reserved :
+        assert (32'(u_slv.u_out.out_reserved_q[chain]) == 32'(back_q) * N_ELEM - 32'(results_q));
+        a_out_empty :
+        assert (state == S_BACK || state == S_BACK_WAIT || state == S_FINISH
             || (u_slv.u_out.out_count[chain] == '0 && u_slv.u_out.out_reserved_q[chain] == '0));
       end
     end
@@ -609,7 +618,7 @@ module ib_slv_step_fv
 
   always_comb begin
     rn_age = 0;
-    rcp_n_count  = 0;
+    rcp_n_count = 0;
     rcp_w0_count = 0;
     rcp_r_count = 0;
     for (int stage = 0; stage <= RCP_LAT; stage++) begin
@@ -741,31 +750,34 @@ module ib_slv_step_fv
   always_ff @(posedge clk) begin
     if (rst_n) begin
       a_mode_n : assert (state == S_IDLE || state == S_DRAIN || u_slv.n_elem_q == NCNT_W'(N_ELEM));
-      a_mode_slot : assert (state == S_IDLE || state == S_DRAIN
-          || u_slv.slot_last_q == SLOT_WC_W'(SLOTS_WC - 1));
+      a_mode_slot :
+      assert (state == S_IDLE || state == S_DRAIN || u_slv.slot_last_q == SLOT_WC_W'(SLOTS_WC - 1));
       a_finish_rate : assert (state != S_FINISH || 32'(age) <= READY_GAP * 32'(writes) + 6);
-      a_finish_left : assert (state != S_FINISH || 32'(writes) + 32'(u_slv.u_out.out_count[0])
+      a_finish_left :
+      assert (state != S_FINISH || 32'(writes) + 32'(u_slv.u_out.out_count[0])
           + 32'(u_slv.u_out.out_count[1]) + 32'(slv_wst_wr_valid) <= WRITES_MAX);
       a_sgr_hold : assert (slv_sgr_hold == (state != S_IDLE && state != S_DRAIN));
       a_trn_hold : assert (slv_trn_hold == (state != S_IDLE));
-      a_taken_walk : assert (walking || state == S_SCAN_WAIT || fetch_restarting
-          || u_slv.taken_q == '0);
-      a_empty_age : assert (!emptying || !array_idle
-          || 32'(age) <= EMPTY_MAX + 1 + 32'(empty_age));
-      a_r_drain : assert (!emptying || !array_idle || r_count == 0
-          || 32'(empty_age) + r_count <= 8);
-      a_values_quiet : assert (state == S_SETUP || state == S_VALUES || state == S_SCAN_WAIT
+      a_taken_walk :
+      assert (walking || state == S_SCAN_WAIT || fetch_restarting || u_slv.taken_q == '0);
+      a_empty_age : assert (!emptying || !array_idle || 32'(age) <= EMPTY_MAX + 1 + 32'(empty_age));
+      a_r_drain :
+      assert (!emptying || !array_idle || r_count == 0 || 32'(empty_age) + r_count <= 8);
+      a_values_quiet :
+      assert (state == S_SETUP || state == S_VALUES || state == S_SCAN_WAIT
           || (u_slv.u_values.value_valid_q == '0 && !u_slv.u_values.values_run_q));
       a_states : assert (state <= S_FINISH || state == S_SCAN || state == S_SCAN_WAIT);
       a_job : assert (u_slv.job_q == 2'd0 || (SCAN && u_slv.job_q == 2'd1));
-      a_job_refresh : assert (u_slv.job_q == 2'd0 || state <= S_LOAD || state == S_SCAN
-          || state == S_SCAN_WAIT);
+      a_job_refresh :
+      assert (u_slv.job_q == 2'd0 || state <= S_LOAD || state == S_SCAN || state == S_SCAN_WAIT);
       a_job_scan : assert (u_slv.job_q == 2'd1 || (state != S_SCAN && state != S_SCAN_WAIT));
       a_scan_off : assert (SCAN || (!u_slv.u_scan.scan_active_q && !slv_ctrl_scan_busy));
-      a_fetch_order : assert (fetch_restarting || (u_fetch_offered <= u_fetch_arrived
+      a_fetch_order :
+      assert (fetch_restarting || (u_fetch_offered <= u_fetch_arrived
           && u_fetch_arrived <= u_fetch_fetched && u_fetch_fetched <= u_fetch_total
           && u_fetch_total <= 2 * SLOTS_WC));
-      a_fetch_walk : assert ((!(state == S_LOAD || state == S_SETUP || state == S_VALUES)
+      a_fetch_walk :
+      assert ((!(state == S_LOAD || state == S_SETUP || state == S_VALUES)
           || u_fetch_offered == 0)
           && (state != S_FORWARD || u_fetch_offered == 32'(u_slv.slot_q))
           && (!(state == S_FORWARD_WAIT || state == S_BACK || state == S_BACK_WAIT
@@ -774,53 +786,69 @@ module ib_slv_step_fv
               || u_fetch_total == SLOTS_WC * BEAMS_FV));
       a_fetch_limit : assert (u_fetch_limit == u_fetch_read_least + 2);
       a_fetch_room : assert (fetch_restarting || u_fetch_fetched <= u_fetch_limit);
-      a_fetch_elems : assert (32'(u_slv.u_fetch.fetch_elem_q) < N_ELEM
+      a_fetch_elems :
+      assert (32'(u_slv.u_fetch.fetch_elem_q) < N_ELEM
           && 32'(u_slv.u_fetch.arrive_elem_q) < N_ELEM);
-      a_fetch_flow : assert (N_ELEM * u_fetch_fetched + 32'(u_slv.u_fetch.fetch_elem_q)
+      a_fetch_flow :
+      assert (N_ELEM * u_fetch_fetched + 32'(u_slv.u_fetch.fetch_elem_q)
           == N_ELEM * u_fetch_arrived + 32'(u_slv.u_fetch.arrive_elem_q) + steer_count);
       a_fetch_pending : assert (32'(u_slv.u_fetch.pending_q) == steer_count);
-      a_rcp_n : assert (state == S_SETUP ? 32'(u_slv.setup_issue_q) + rcp_n_count == 1
+      a_rcp_n :
+      assert (state == S_SETUP ? 32'(u_slv.setup_issue_q) + rcp_n_count == 1
           : !u_slv.setup_issue_q && (rcp_n_count == 0 || state == S_SCAN_WAIT));
-      a_rcp_w0 : assert (state == S_VALUES || state == S_SCAN_WAIT || (rcp_w0_count == 0
+      a_rcp_w0 :
+      assert (state == S_VALUES || state == S_SCAN_WAIT || (rcp_w0_count == 0
           && u_slv.u_values.value_valid_q == '0 && !u_slv.u_values.values_run_q));
       a_values_timed : assert (state != S_VALUES || values_timed);
       a_setup_pipe : assert (state != S_SETUP || 32'(age) <= rn_age);
-      a_r_depth : assert (u_slv.u_values.g_r[0].u_r.count_q <= 3'(R_LIMIT)
+      a_r_depth :
+      assert (u_slv.u_values.g_r[0].u_r.count_q <= 3'(R_LIMIT)
           && u_slv.u_values.g_r[1].u_r.count_q <= 3'(R_LIMIT));
-      a_r_state : assert (state == S_FORWARD || state == S_FORWARD_WAIT || state == S_SCAN
+      a_r_state :
+      assert (state == S_FORWARD || state == S_FORWARD_WAIT || state == S_SCAN
           || state == S_SCAN_WAIT || (r_count == 0 && rcp_r_count == 0));
       a_values_fresh : assert (state != S_SETUP || !u_slv.u_values.values_done_q);
-      a_fetch_wait : assert (!(state == S_FORWARD || state == S_SCAN) || u_slv.forward_ready
+      a_fetch_wait :
+      assert (!(state == S_FORWARD || state == S_SCAN) || u_slv.forward_ready
           || u_fetch_fetched != u_fetch_offered || age <= AGE_W'(u_slv.u_fetch.fetch_elem_q));
-      a_arrive_wait : assert (!(state == S_FORWARD || state == S_SCAN) || u_slv.forward_ready
+      a_arrive_wait :
+      assert (!(state == S_FORWARD || state == S_SCAN) || u_slv.forward_ready
           || u_fetch_fetched == u_fetch_offered || (row_due_found
           && 32'(age) <= N_ELEM + row_due_stage));
-      a_walk_start : assert (!(state == S_SETUP || state == S_VALUES)
+      a_walk_start :
+      assert (!(state == S_SETUP || state == S_VALUES)
           || (u_slv.slot_q == '0 && u_slv.pivot_q == NCNT_W'(N_ELEM - 1)));
       a_group : assert (u_slv.group_q == '0 || state == S_FINISH || fetch_restarting);
       a_out_room : assert (u_slv.u_out.room_q == '1);
-      a_scan_walk : assert (!slv_ctrl_scan_busy || 32'(u_slv.u_scan.scan_last_dir_q) < DIRS_FV
+      a_scan_walk :
+      assert (!slv_ctrl_scan_busy || 32'(u_slv.u_scan.scan_last_dir_q) < DIRS_FV
           && u_slv.u_scan.scan_dir_q <= u_slv.u_scan.scan_last_dir_q
           && (!u_slv.u_scan.scan_steps_done_q || (u_slv.u_scan.scan_dir_q
               == u_slv.u_scan.scan_last_dir_q && u_slv.u_scan.scan_slot_q == SLOT_WC_W'(SLOTS_WC - 1))));
-      a_scan_left : assert (!(state == S_SCAN || state == S_LOAD || state == S_VALUES)
+      a_scan_left :
+      assert (!(state == S_SCAN || state == S_LOAD || state == S_VALUES)
           || u_slv.job_q != 2'd1 || u_fetch_total - u_fetch_offered == scan_left);
-      a_values_alone : assert ((u_slv.u_values.value_valid_q == '0 && !u_slv.u_values.values_run_q)
+      a_values_alone :
+      assert ((u_slv.u_values.value_valid_q == '0 && !u_slv.u_values.values_run_q)
           || (g_chain[0].forward_count == '0 && g_chain[1].forward_count == '0 && r_count == 0));
       a_tail : assert (!emptying || !array_idle || 32'(empty_age) + tail_left <= TAIL_MAX);
-      a_scan_owed : assert (state != S_SCAN || u_slv.u_scan.credits_ok
+      a_scan_owed :
+      assert (state != S_SCAN || u_slv.u_scan.credits_ok
           || 32'(owed_q) + 32'(slv_scn_valid) + 32'(u_slv.u_scan.credits_q) >= CHAINS);
-      a_scan_credits : assert (state != S_SCAN || u_slv.u_scan.credits_ok
+      a_scan_credits :
+      assert (state != S_SCAN || u_slv.u_scan.credits_ok
           || 32'(age) <= 32'(u_slv.u_scan.credits_q) * CREDIT_GAP + 32'(credit_wait_q) + 1);
-      a_scan_todo : assert (!u_slv.u_scan.scan_steps_done_q
-          || (state == S_SCAN_WAIT && u_slv.job_q == 2'd1));
+      a_scan_todo :
+      assert (!u_slv.u_scan.scan_steps_done_q || (state == S_SCAN_WAIT && u_slv.job_q == 2'd1));
       a_scan_group : assert (!u_slv.u_scan.scan_active_q || u_slv.u_scan.scan_group_q == '0);
-      a_scan_wait_why : assert (state != S_SCAN_WAIT || u_slv.u_scan.scan_steps_done_q
+      a_scan_wait_why :
+      assert (state != S_SCAN_WAIT || u_slv.u_scan.scan_steps_done_q
           || u_slv.u_scan.refresh_latched_q);
       a_scan_started : assert (state != S_SCAN || u_slv.taken_q == '0 || u_slv.scan_started_q);
       a_credit_wait : assert (32'(credit_wait_q) < CREDIT_GAP);
       a_scan_results : assert (u_slv.job_q != 2'd0 || (rcp_scan_count == 0 && !slv_scn_valid));
-      a_credit_sum : assert (credit_sum == SCN_CREDITS || credit_sum == SCN_CREDITS - 1
+      a_credit_sum :
+      assert (credit_sum == SCN_CREDITS || credit_sum == SCN_CREDITS - 1
           || (credit_sum == 0 && !slv_ctrl_scan_busy));
       a_back_state : assert (slv_sgr_back == (state == S_BACK || state == S_BACK_WAIT));
       a_mode_group : assert (state == S_IDLE || state == S_DRAIN || u_slv.group_last_q == '0);
