@@ -331,6 +331,14 @@ package ib_top_tb_pkg;
       return offering && frame_start(pos);
     endfunction
 
+    // Each object forks its own process, because Verilator at -O0 gives
+    // every process forked in a loop the loop variable's last value.
+    function void start();
+      fork
+        run();
+      join_none
+    endfunction
+
     task run();
       bit fire;
       forever begin
@@ -372,9 +380,19 @@ package ib_top_tb_pkg;
     bit force_low;
     bit force_high;
 
+    int stall_longest;
+    int stall_space;
+    int stall_count;  // zero stalls forever
+
     function new(virtual ib_top_if vif, int lane);
       this.vif  = vif;
       this.lane = lane;
+    endfunction
+
+    function void start();
+      fork
+        run();
+      join_none
     endfunction
 
     task run();
@@ -383,6 +401,25 @@ package ib_top_tb_pkg;
         @(posedge vif.clk);
         ready = force_high || (!force_low && $urandom_range(99) >= stall_pct);
         vif.tx_tready[lane] <= ready;
+      end
+    endtask
+
+    // Stalls each within the egress allowance
+    function void start_stalls(int longest, int space, int count);
+      stall_longest = longest;
+      stall_space = space;
+      stall_count = count;
+      fork
+        stall_bursts();
+      join_none
+    endfunction
+
+    task stall_bursts();
+      for (int stall = 0; stall_count == 0 || stall < stall_count; stall++) begin
+        repeat ($urandom_range(stall_space, 3 * stall_space)) @(posedge vif.clk);
+        force_low = 1'b1;
+        repeat ($urandom_range(1, stall_longest)) @(posedge vif.clk);
+        force_low = 1'b0;
       end
     endtask
   endclass
@@ -489,6 +526,12 @@ package ib_top_tb_pkg;
                  beat.data
                  ));
       index++;
+    endfunction
+
+    function void start();
+      fork
+        run();
+      join_none
     endfunction
 
     task run();

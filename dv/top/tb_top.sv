@@ -1774,23 +1774,9 @@ module tb_top;
         default: test_name = "overflow";
       endcase
     if (meta.exists("stall_longest"))
-      for (int lane = 0; lane < LANES; lane++) begin
-        automatic int index = lane;
-        fork
-          stall_bursts(index, int'(meta["stall_longest"]), int'(meta["stall_space"]),
-                       meta.exists("stall_count") ? int'(meta["stall_count"]) : 0);
-        join_none
-      end
-  endtask
-
-  // Stalls of one output lane, each within the egress allowance
-  task automatic stall_bursts(int lane, int longest, int space, int count);
-    for (int stall = 0; count == 0 || stall < count; stall++) begin
-      repeat ($urandom_range(space, 3 * space)) @(posedge clk);
-      sink[lane].force_low = 1'b1;
-      repeat ($urandom_range(1, longest)) @(posedge clk);
-      sink[lane].force_low = 1'b0;
-    end
+      for (int lane = 0; lane < LANES; lane++)
+      sink[lane].start_stalls(int'(meta["stall_longest"]), int'(meta["stall_space"]),
+                              meta.exists("stall_count") ? int'(meta["stall_count"]) : 0);
   endtask
 
   // RACES AFTER RESET
@@ -1824,7 +1810,7 @@ module tb_top;
   endtask
 
   task automatic restart_race();
-    bus.rst_n = 1'b0;
+    assert_reset();
     for (int lane = 0; lane < LANES; lane++) begin
       source[lane].offering = 1'b0;
       source[lane].pos = 0;
@@ -2532,6 +2518,17 @@ module tb_top;
     host.check(REG_TBL_DATA, delay_read(3, 2), '1, "last scan row after a soft reset");
   endtask
 
+  // POWER-UP
+  // Flops behind the reset synchronizer get no falling edge when its output
+  // starts low, and keep their random values until the first rising edge. The
+  // checkers are held off over two edges, so no $past reaches back to them.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   // MAIN
   initial begin
     if (!$value$plusargs("build=%s", build_dir)) build_dir = ".";
@@ -2552,7 +2549,7 @@ module tb_top;
     void'($urandom(seed));
     watchdog_cycles = 200000;
 
-    bus.rst_n       = 1'b0;
+    bus.rst_n       = 1'b1;
     bus.psel        = 1'b0;
     bus.penable     = 1'b0;
     bus.pwrite      = 1'b0;
@@ -2574,13 +2571,14 @@ module tb_top;
       board[lane] = new(bus, lane);
     end
     for (int lane = 0; lane < LANES; lane++) begin
-      automatic int index = lane;
-      fork
-        source[index].run();
-        sink[index].run();
-        board[index].run();
-      join_none
+      source[lane].start();
+      sink[lane].start();
+      board[lane].start();
     end
+
+    // rst_n starts random, so it is set high first and falls after time zero to
+    // give every reset flop a real edge.
+    #(PERIOD / 4.0) bus.rst_n = 1'b0;
 
     $display("test %s seed %0d stall %0d%% gap %0d%% build %s", test_name, seed, stall_pct,
              gap_pct, build_dir);

@@ -16,6 +16,16 @@ module tb_axw;
   // The synchronizer flops start random, so the reset needs an edge.
   initial #0.2 rst_n = 1'b0;
 
+  // Flops behind the synchronizer get no edge when its output starts low and
+  // keep their random values until the first rising edge, so the checkers are
+  // held off over two edges.
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   always #1 clk = !clk;
 
   ib_rst_sync u_rst_sync (
@@ -328,7 +338,9 @@ module tb_axw;
       $finish;
     end
     if (!rst_n || !dut_rst_n) begin
-      if (axi_awvalid || axi_wvalid || axi_bready || axw_job_req_ready) begin
+      // The first edge is skipped like the checkers, because the flops behind
+      // the synchronizer can still hold their power-up values there.
+      if (cycle > 1 && (axi_awvalid || axi_wvalid || axi_bready || axw_job_req_ready)) begin
         fail("AXI4 or job port live in reset");
       end
       if (cur_active) begin

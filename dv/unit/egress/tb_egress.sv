@@ -1,10 +1,12 @@
+`timescale 1ns / 1ps
+
 module tb_egress;
   import ib_pkg::*;
 
   localparam int unsigned DRAIN = 400;
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic ctrl_dp_hold = 1'b0;
   logic ctrl_dp_clear = 1'b0;
   ib_mode_t [1:0] ctrl_mode;
@@ -22,6 +24,10 @@ module tb_egress;
   logic [LANES-1:0] egr_ctrl_drop;
 
   always #1 clk = ~clk;
+
+  // A reset that is low from time zero gives the lane flops no edge, and they
+  // would hold their random values at the first rising edge.
+  initial #0.2 rst_n = 1'b0;
 
   ib_egress dut (
       .clk(clk),

@@ -890,7 +890,7 @@ module tb_slv;
     ctrl_sgr_lambda = 16'hFF00;
     foreach (trn_sgr_offer[c]) trn_sgr_offer[c] = '0;
     repeat (4) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
     repeat (4) @(posedge clk);
 
     while ($fscanf(

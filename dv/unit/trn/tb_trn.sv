@@ -819,7 +819,7 @@ module tb_trn;
       ctrl_mode[gen].r_decim = PERIOD_W'(1);
     end
     repeat (5) @(posedge clk);
-    rst_n = 1'b1;
+    rst_n <= 1'b1;
 
     forever begin
       @(posedge clk);
