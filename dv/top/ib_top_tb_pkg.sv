@@ -407,8 +407,8 @@ package ib_top_tb_pkg;
     // Stalls each within the egress allowance
     function void start_stalls(int longest, int space, int count);
       stall_longest = longest;
-      stall_space = space;
-      stall_count = count;
+      stall_space   = space;
+      stall_count   = count;
       fork
         stall_bursts();
       join_none

@@ -1773,10 +1773,11 @@ module tb_top;
         3: test_name = "disable";
         default: test_name = "overflow";
       endcase
-    if (meta.exists("stall_longest"))
+    if (meta.exists("stall_longest")) begin
+      int stalls = meta.exists("stall_count") ? int'(meta["stall_count"]) : 0;
       for (int lane = 0; lane < LANES; lane++)
-      sink[lane].start_stalls(int'(meta["stall_longest"]), int'(meta["stall_space"]),
-                              meta.exists("stall_count") ? int'(meta["stall_count"]) : 0);
+      sink[lane].start_stalls(int'(meta["stall_longest"]), int'(meta["stall_space"]), stalls);
+    end
   endtask
 
   // RACES AFTER RESET
