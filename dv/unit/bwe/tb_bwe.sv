@@ -75,6 +75,7 @@ module tb_bwe;
   logic [7:0] commit_mask = '0;
   logic ctrl_wst_commit = 1'b0;
   bit store_check = 0;
+  bit first_commit = 0;  // commits the first mask once, ahead of the frames
 
 `ifndef WITH_WST
   ib_wgt_t [MACS-1:0] rd_word_q;
@@ -149,7 +150,7 @@ module tb_bwe;
   // its edge, and the commit for the next frame is marked then.
   always @(posedge clk) begin
     if (rst_n) begin
-      ctrl_wst_commit <= store_check;
+      ctrl_wst_commit <= store_check || first_commit;
       if (store_check) begin
         if (wst_bwe_gen != store_gen || wst_bwe_valid != store_valid) begin
           if (errors < 10) begin
@@ -455,11 +456,12 @@ module tb_bwe;
       fd = $fopen({build, "/first_mask.txt"}, "r");
       void'($fscanf(fd, "%h", mask));
       $fclose(fd);
-      commit_mask <= 8'(mask);
-      force ctrl_wst_commit = 1'b1;
-      @(posedge clk);
-      release ctrl_wst_commit;
-      @(posedge clk);
+      @(negedge clk);
+      commit_mask  = 8'(mask);
+      first_commit = 1'b1;
+      @(negedge clk);
+      first_commit = 1'b0;
+      repeat (2) @(posedge clk);
     end
 `endif
     drive();
