@@ -203,9 +203,24 @@ Weaknesses
   ``ib_sgr``. The proofs of M58 cover the full-size build only, not the
   reduced one. The equivalence check of ``make mutants`` pairs registers by
   name and takes undefined values as zero in both versions.
-- Built with Verilator's ``-O0`` (the tests use ``-O2``), ``top_smoke_n4_k16``
-  stops at 1 us on ``a_quiet_in_reset`` of ``ib_top_chk``. This was seen
-  once while timing the mutant builds and has not been analysed.
+- Several unit testbenches set a flag or a unit input with a blocking
+  assignment just after a rising edge, and a clocked block reads it in the
+  same time step: ``tb_axw`` (``src_abort``), ``tb_bwe`` (``ignore_out``,
+  ``skip_count``), ``tb_ctrl`` (``ing_run``, ``ing_hold_req``,
+  ``layout_delay``), ``tb_dmp`` (``scan_on``, ``clear_on``), ``tb_ingress``
+  (the mode and commit requests, ``gap_percent``), ``tb_scn`` (the solver
+  model's run flags), ``tb_sgr`` (the frame model, ``rate_on``) and
+  ``tb_slv`` (the scan flags). Verilator resumes the task before it runs
+  the clocked blocks, at ``-O0`` as at ``-O2``, so these tests are
+  repeatable here, but another simulator may order them the other way. They
+  were found by a search for blocking assignments after ``@(posedge clk)``
+  and have not been changed.
+- ``bwe_store`` depends on the random initial state. It passes with the
+  default seed, but fails with ``+verilator+seed+6`` and ``+verilator+seed+9``
+  (zero or wrong weights for a few beams) and in a model built with ``-O0``.
+  The testbench before its first commit was changed fails the same way. The
+  cause has not been found, so it is not known whether it lies in ``ib_wst``
+  or in the testbench.
 - The array package's ``KX_W`` leaves a spare bit: its comment gives the kx
   parts a range of 2^PF_M_W, while the proof of M233 bounds them to
   2^18 - 1.

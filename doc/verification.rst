@@ -25,6 +25,42 @@ the generated code (``--output-split-cfuncs 500``) and the instrumented
 build costs little more than the plain one. Mutant runs build without
 coverage.
 
+Initial state and races
+-----------------------
+
+Every model is built with ``--x-initial unique`` and ``--x-assign unique``
+and runs with ``+verilator+rand+reset+2``, so every variable starts from a
+random value. ``tb_top``, ``tb_axw`` and ``tb_egress`` set rst_n high at time
+zero and lower it before the first rising edge, so every flop on rst_n sees a
+falling edge whatever value rst_n started with. The other unit testbenches
+hold rst_n low from time zero, so their units take reset at the first rising
+edge, and their checkers are disabled while rst_n is low.
+
+The flops behind a reset synchronizer (``ib_top`` and the one in ``tb_axw``)
+get no falling edge when the synchronizer output starts low. In hardware the
+level holds them in reset, but in simulation they keep their random values
+until the first rising edge. ``tb_top`` and ``tb_axw`` therefore switch the
+assertions off (``$assertoff``) until the falling edge after the second rising
+edge of the power-on reset, so neither that edge nor a ``$past`` of it is
+checked, and ``tb_axw`` skips its own port check at that edge. Every later
+reset is checked from its first clock.
+
+The tests are built with ``-O2``. ``top_smoke_n4_k16_o0`` builds the smoke
+scenario with ``-O0`` as a model of its own. At ``-O0`` Verilator keeps every
+port as a separate variable, which draws a different random initial state
+and changes the order in which port copies settle, so a test that depends on
+either fails there. Its build and run with coverage took 8 minutes 39 seconds
+of wall time and 4 minutes 17 seconds of processor time on the 8-core host at
+a load of about 30 (the ``dv/run.py --coverage`` command of ``make test``, on
+this entry alone). Without coverage, the ``-O0`` and ``-O2`` models of
+``tb_top`` built side by side took 458 and 461 seconds.
+
+Verilator 5.052 at ``-O0`` also gives every process forked in a loop the
+last value of the loop's automatic variable, and the same holds for a task
+argument when the task is called in a loop. The lane sources, sinks and
+scoreboards of ``tb_top`` therefore fork their own processes from a method of
+their class, which ``-O0`` handles correctly.
+
 Coverage model
 --------------
 
