@@ -25,6 +25,42 @@ the generated code (``--output-split-cfuncs 500``) and the instrumented
 build costs little more than the plain one. Mutant runs build without
 coverage.
 
+Initial state and races
+-----------------------
+
+Every model is built with ``--x-initial unique`` and ``--x-assign unique``
+and runs with ``+verilator+rand+reset+2``, so every variable starts from a
+random value. ``tb_top``, ``tb_axw`` and ``tb_egress`` set rst_n high at time
+zero and lower it before the first rising edge, so every flop on rst_n sees a
+falling edge whatever value rst_n started with. The other unit testbenches
+hold rst_n low from time zero, so their units take reset at the first rising
+edge, and their checkers are disabled while rst_n is low.
+
+The flops behind a reset synchronizer (``ib_top`` and the one in ``tb_axw``)
+get no falling edge when the synchronizer output starts low. In hardware the
+level holds them in reset, but in simulation they keep their random values
+until the first rising edge. ``tb_top`` and ``tb_axw`` therefore switch the
+assertions off (``$assertoff``) until the falling edge after the second rising
+edge of the power-on reset, so neither that edge nor a ``$past`` of it is
+checked, and ``tb_axw`` skips its own port check at that edge. Every later
+reset is checked from its first clock.
+
+The tests are built with ``-O2``. ``top_smoke_n4_k16_o0`` builds the smoke
+scenario with ``-O0`` as a model of its own. At ``-O0`` Verilator keeps every
+port as a separate variable, which draws a different random initial state
+and changes the order in which port copies settle, so a test that depends on
+either fails there. Its build and run with coverage took 8 minutes 39 seconds
+of wall time and 4 minutes 17 seconds of processor time on the 8-core host at
+a load of about 30 (the ``dv/run.py --coverage`` command of ``make test``, on
+this entry alone). Without coverage, the ``-O0`` and ``-O2`` models of
+``tb_top`` built side by side took 458 and 461 seconds.
+
+Verilator 5.052 at ``-O0`` also gives every process forked in a loop the
+last value of the loop's automatic variable, and the same holds for a task
+argument when the task is called in a loop. The lane sources, sinks and
+scoreboards of ``tb_top`` therefore fork their own processes from a method of
+their class, which ``-O0`` handles correctly.
+
 Coverage model
 --------------
 
@@ -52,6 +88,10 @@ Sampling points:
   weight write, the egress drops, the d = 0 cases of every PE and the
   exponent updates at row admission.
 
+A host START reaches the solver two clocks after its register pulse, so
+``cg_jobs.cp_scan_start`` holds the pulse until the scan starts and counts a
+scan as scheduled only when no host START is waiting.
+
 A mode command counts as accepted when ``STATUS.PREPARED`` reads 1 in the
 clock after the write completes and no refusal rule applies (a PREPARE alone
 while prepared, any command while MODE_BUSY or SRST_BUSY is high). A command
@@ -60,6 +100,11 @@ setup phase, P of the mode in use. The testbench always writes commands with
 the source paused, so a COMMIT after a short pause (the tables loaded at an
 earlier PREPARE) counts as under traffic and one after the tables are loaded
 does not.
+
+A TBL_DATA access with full strobes is sampled in its setup phase, with the
+refusal that control computes then for the selected table and address.
+Control raises its table start only for the accesses it forwards, so a
+refused access is never seen at that start.
 
 .. list-table:: Covergroups
    :header-rows: 1
@@ -178,7 +223,8 @@ Modes and data path
      - ``top_recon``, ``afb_*``, ``sfb_*``, ``fft_*``
      - ``cg_mode.x_n_k``
    * - Egress stall allowance at P = 1 and P = 2, drops and DROP_CNT
-     - ``top_egress_within``, ``top_egress_overflow``, ``egress_p1``,
+     - ``top_egress_within``, ``top_egress_overflow``,
+       ``top_egress_overflow_m4`` (every lane drops), ``egress_p1``,
        ``egress_p2``, ``ib_egress_chk``
      - ``cg_streams.cp_tx_stall*``, ``cg_streams.cp_drop*``,
        ``cg_irq.cp_egress_drop``
@@ -216,10 +262,14 @@ Mode change
      - ``cg_mode_change.cp_m``, ``cp_k``; no bin for the queue's fill
      - ``cg_mode_change.cp_n``, ``cp_m``, ``cp_p``
    * - R and TRAIN changes, table swap
-     - ``top_train_mode_change``, ``top_kchange``
+     - ``top_train_mode_change``, ``top_kchange``, ``top_mode_commands``
+       (training mode to one without)
      - ``cg_mode_change.cp_r``, ``cp_train``, ``cp_swap``
    * - PREPARE, COMMIT, both together, TABLE_SWAP
-     - ``top_kchange``, ``top_kchange_fast``, ``ctrl_mode``, ``top_legality``
+     - ``top_kchange``, ``top_kchange_fast``, ``ctrl_mode``, ``top_legality``,
+       ``top_mode_commands`` (COMMIT with no PREPARE before it, PREPARE and
+       COMMIT in one write with and without a PREPARE before it, each with
+       and without TABLE_SWAP)
      - ``cg_mode_cmd.x_cmd_prepared``
    * - Change during a refresh (abort, pending solver weights dropped)
      - ``top_refresh_kchange``, ``ctrl_jobs_abort``, ``wst_abort``,
@@ -230,7 +280,10 @@ Mode change
      - ``cg_mode_change.cp_scan``, ``cg_mode_cmd.cp_scan``
    * - Change during a weight dump or a state dump
      - ``ctrl_jobs_abort`` (state dump), ``dmp_clear`` (both dumps
-       cleared); no top-level test
+       cleared), ``top_mode_commands`` (a PREPARE aborts a state dump, its
+       beats checked against the model), ``top_sdump_abort_burst`` (the
+       same with a burst in flight), ``a_state_dump_held`` and
+       ``a_state_dump_cut_ends`` of ``ib_top_chk``
      - ``cg_mode_cmd.cp_wdump``, ``cg_mode_cmd.cp_sdump``
    * - Change during training, state swept, old buffers held to release
      - ``top_train_mode_change``, ``trn_change_gen``, ``top_train_skip``
@@ -240,9 +293,11 @@ Mode change
      - ``cg_apb_error.cp_cause`` (mode_prepared), ``cg_reject_cmd.cp_code``
        (in_flight)
    * - LAYOUT_READY and weight writes between PREPARE and LAYOUT_READY
-     - ``ctrl_mode``, ``wst_modes``
-     - ``cg_table.x_table_refused`` (weight, refused),
-       ``cg_weight_write.cp_gather``
+     - ``ctrl_mode``, ``ctrl_table``, ``wst_modes``, ``top_mode_commands`` (a
+       PREPARE with valid beams in both banks at a pause, weight writes and
+       WCOMMIT refused), ``top_weight_read_layout`` (a weight read in the
+       same window returns 0 without PSLVERR)
+     - ``cg_table.x_table_refused`` (weight, refused)
 
 Weights and commit
 ~~~~~~~~~~~~~~~~~~
@@ -262,7 +317,8 @@ Weights and commit
      - ``top_legality``, ``top_refresh_host_write``, ``wst_errors``
      - ``cg_weight_write.*``, ``cg_apb_error.cp_cause`` (tbl_weight)
    * - Freeze and override per beam during a refresh, masks held
-     - ``top_refresh_masks``, ``top_refresh_freeze_m8``, ``top_refresh_host_write``,
+     - ``top_refresh_owners_m8`` (every beam of M = 8 in all four states),
+       ``top_refresh_masks``, ``top_refresh_freeze_m8``, ``top_refresh_host_write``,
        ``ctrl_shadow``
      - ``cg_refresh_beam.x_beam_owner``, ``cg_refresh_beam.cp_shadow``
 
@@ -291,17 +347,18 @@ Refresh
      - None
    * - Boundary skipped: refresh running, commit pending, weight dump
        running
-     - ``top_refresh_period1``, ``top_wdump``, ``ctrl_refresh``
+     - ``top_refresh_period1``, ``top_wdump``, ``top_jobs_wdump_srst``,
+       ``ctrl_refresh``
      - ``cg_jobs.cp_skip_*``, ``cg_irq.cp_refresh_skip``
    * - Delay table access during a refresh or scan (PSLVERR)
-     - ``top_refresh_host_write``, ``top_scan_bins_n16``
+     - ``top_refresh_host_write``, ``top_scan_bins_n16``, ``top_jobs_k128``
+       (read and write during a scan)
      - ``cg_table.x_table_refused`` (delay, refused)
    * - Solver progress
      - ``solve_retire_bmc72``, ``solve_cover64``, ``slv_gap_bmc48``,
-       ``refresh_cover208``; ``solve_order_bmc72``, ``refresh_done_bmc324``,
-       ``slv_cover140``, ``refresh_cut_bmc404`` and ``slv_walk_prove`` are
-       undecided
-       (``doc/known_issues.rst``)
+       ``refresh_cover208``, ``slv_step_prove``, ``slv_scan_step_prove``,
+       ``sched_step_prove``, ``slv_n2_k16``; ``solve_order_bmc72`` and
+       ``slv_cover140`` are undecided (``doc/known_issues.rst``)
      - None
 
 Training
@@ -324,20 +381,27 @@ Training
      - None
    * - Training frame skipped when both buffers are full
      - ``top_refresh_target_traffic``, ``top_scan_train_max``,
-       ``trn_release``, ``trn_hold``; ``top_train_skip`` is a known issue
+       ``top_train_skip``, ``top_dump_ahead_skip`` (first skip at the third
+       frame selected from a dump's request, with a refresh latched in the
+       dump's hold), ``top_dump_ahead_boundary`` (the boundary frame is that
+       skip), ``trn_release``, ``trn_hold``
      - ``cg_jobs.cp_train_skip``, ``cg_irq.cp_train_skip``
    * - Renormalization down and up, exponent limits
      - ``top_train_jammer``, ``top_refresh_jammer``, ``top_train_zero_bin``,
        ``tst_admission``
-     - ``cg_renorm.*``
+     - ``cg_renorm.*``; the exponent at EXP_MAX and the saturated trace
+       cannot be reached from the ports
    * - d = 0 with x_j != 0 absorbs, d = 0 with x_j = 0 passes
      - ``top_train_muted``, ``sgr_corner``, ``top_train_zero_bin``
      - ``cg_pe_d_zero.cp_case``
    * - Stream part saturated at -2^23 as a visit head
      - ``sgr_stream_bottom``
      - None
-   * - State table reads, busy read refused, TRAIN_BUSY
-     - ``top_train_busy_read``, ``tst_table``
+   * - State table reads, busy read refused, TRAIN_BUSY, reads in modes with
+       TRAIN = 0 (also over 8,704 entries)
+     - ``top_train_busy_read``, ``tst_table``, ``a_tbl_untrained_*`` of
+       ``ib_tst_chk``, ``top_train_off_wide`` (TRAIN = 0 with N = 16 and
+       K = 128, every entry reads 0)
      - ``cg_apb_error.x_cause_dir`` (tbl_state)
 
 Scan, dumps and AXI4 writer
@@ -351,7 +415,7 @@ Scan, dumps and AXI4 writer
      - Cover points
    * - Scan per bin and summed, 1 to 256 directions, peaks
      - ``top_scan_bins_n16``, ``top_scan_sum_n16``, ``top_scan_thesis``,
-       ``scn_*``, ``slv_scan_*``
+       ``top_jobs_k128`` (summed at K = 128), ``scn_*``, ``slv_scan_*``
      - ``cg_scan.*``, ``cg_irq.cp_scan_done``
    * - Scan under training, refresh preempting a scan
      - ``top_scan_train_max``, ``top_scan_refresh``, ``slv_scan_refresh``,
@@ -363,8 +427,14 @@ Scan, dumps and AXI4 writer
      - ``stg_accuracy``, ``stg_sweep``, ``stg_table``
      - None
    * - Scheduled scans (PERIOD)
-     - ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255); no
-       top-level test
+     - ``top_rand_236`` (PERIOD 1 at three boundaries with their refreshes),
+       ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255, restart of
+       the count at a PERIOD write and a soft reset, a boundary in the setup
+       clock), ``a_period_count_*`` of ``ib_ctrl_chk``,
+       ``top_scan_period_srst`` (PERIOD 2 and 3, a PERIOD write with a count
+       in progress, a write that keeps PERIOD, a soft reset with a count in
+       progress), ``top_scan_period_change`` (a mode change with a count in
+       progress, a refused START that changes PERIOD)
      - ``cg_jobs.cp_scan_start`` (scheduled)
    * - START refused (code 13), misaligned base (code 12)
      - ``top_scan_bins_n16``, ``top_sdump``, ``ctrl_scan``, ``ctrl_dump``
@@ -374,16 +444,23 @@ Scan, dumps and AXI4 writer
      - ``cg_jobs.cp_wdump_start``, ``cg_irq.cp_dump_done``
    * - State dump during a scan or a refresh, dumps together
      - ``top_sdump_scan`` (a state dump started while a scan runs, both
-       images bit-exact), ``dmp_mixed``, ``ctrl_dump``; a state dump during
-       a refresh and the two dumps together have no top-level test of their own
+       images bit-exact), ``top_jobs_wdump_srst`` (a state dump and a host
+       scan while the weight dump waits for its commit),
+       ``top_dump_boundary_hold``, ``top_dump_skip_hold`` (a boundary skipped
+       and a later one latched inside the dump's hold),
+       ``top_dump_ahead_skip``, ``dmp_mixed``, ``ctrl_dump``; a state dump
+       during a refresh has no top-level test of its own
      - ``cg_jobs.cp_scan_sdump``, ``cg_jobs.cp_refresh_sdump``,
-       ``cg_jobs.cp_wdump_sdump``, ``cg_jobs.cp_sdump_start_scan``
+       ``cg_jobs.cp_wdump_sdump``, ``cg_jobs.cp_scan_wdump``,
+       ``cg_jobs.cp_sdump_start_scan``
    * - SLVERR and DECERR, sticky AXI_ERROR, failed job, SCAN_ERROR
-     - ``top_axi_err``, ``axw_errors``, ``scn_error``
+     - ``top_axi_err``, ``top_jobs_k128`` (SLVERR with bursts outstanding),
+       ``axw_errors``, ``scn_error``
      - ``cg_axi_resp.cp_resp``, ``cg_irq.cp_axi_error``,
        ``cg_irq.cp_scan_error``
    * - AW and W backpressure, four bursts outstanding, 4 KB rule
-     - ``top_scan_*``, ``axw_rate``, ``ib_axi_port_chk``, ``ib_axw_chk``
+     - ``top_scan_*``, ``top_jobs_k128`` (state dumps with responses up to
+       2,000 clocks late), ``axw_rate``, ``ib_axi_port_chk``, ``ib_axw_chk``
      - ``cg_axi.*``, ``cg_axi_burst.cp_len``
    * - B channel held by the master
      - None: bready is high from the clock after reset, so the slave never
@@ -409,10 +486,12 @@ Registers, resets and interrupts
      - ``top_legality``, ``ctrl_legal``, ``ctrl_mode``
      - ``cg_reject_cmd.cp_code``
    * - PSLVERR: high address, unlisted address, pstrb, every table
-     - ``top_legality``, ``ctrl_regs``, ``ctrl_table``
+     - ``top_legality``, ``top_mode_commands`` (tables 6 and 7), ``ctrl_regs``,
+       ``ctrl_table``
      - ``cg_apb_error.*``, ``cg_table.*``
    * - Shadow table access while a change is in flight
-     - ``ctrl_table``, ``top_kchange``
+     - ``ctrl_table``, ``top_kchange``, ``top_mode_commands`` (reads and
+       writes)
      - ``cg_table.x_table_refused`` (afb, sfb, cal)
    * - Every interrupt and the irq pin
      - ``ctrl_irq_counters``, the top tests named in this plan
@@ -420,6 +499,10 @@ Registers, resets and interrupts
    * - Soft reset in every job state, with traffic and a burst open
      - ``top_soft_reset``, ``top_train_soft_reset``,
        ``top_refresh_soft_reset``, ``top_scan_srst``, ``top_axi_reset``,
+       ``top_jobs_wdump_srst`` (weight dump, state dump, committed mode
+       change), ``top_rand_242`` (a refresh under traffic),
+       ``top_scan_period_srst`` (at a pause, outputs and state after it
+       checked against the model),
        ``ctrl_soft_reset``, ``ctrl_jobs_abort``
      - ``cg_soft_reset.*``
    * - Clearing ENABLE
@@ -428,7 +511,8 @@ Registers, resets and interrupts
    * - rst_n in mid-traffic, mid-refresh and mid-burst, access in the first
        clock after reset
      - ``top_reset``, ``top_reset_n5``, ``top_refresh_reset``,
-       ``top_axi_reset``, ``bwe_reset``, ``ctrl_first_clock``,
+       ``top_axi_reset``, ``top_jobs_wdump_srst`` (during a state dump),
+       ``bwe_reset``, ``ctrl_first_clock``,
        ``ib_axi_port_chk``
      - None
 
@@ -443,17 +527,264 @@ hit, and ``dv/coverage_waivers.tsv`` carries their reasons.
 - ``cg_axi.cp_b_stall``: the master holds bready high from the clock after
   reset.
 - ``cg_apb_error.x_cause_dir``: reads refused for a pstrb, prepared-mode,
-  START, STATE or base cause, which only writes can have.
+  START, STATE or base cause, which only writes can have, and a refused
+  weight read, because a weight read returns 0 without PSLVERR.
+- ``cg_jobs.cp_refresh_wdump``: WDUMP_BUSY rises at the commit request,
+  after the last weight write has ended REFRESH_BUSY, and every boundary is
+  skipped until the weight dump has ended.
+- ``cg_table.x_table_refused.none_x_taken``: TBL_SEL 6 and 7 name no table,
+  and control refuses every access to them.
+- ``cg_weight_write.cp_gather``: the layout copy runs between PREPARE and
+  LAYOUT_READY, where control refuses every weight write, so the weight
+  store never checks a host write during the copy.
+- ``cg_renorm.cp_exp_max``: the most energetic row (16 elements of 20-bit X'
+  at full scale, 2^43 in LSBs of 2^-36) with the slowest forgetting (L =
+  0xFFFF) holds the trace below 2^59, so the block exponent settles at 23
+  and never reaches EXP_MAX = 31.
+- ``cg_renorm.cp_trace_sat``: after a shift up the trace and the row's share
+  each stay below 2^36, so the 38-bit trace cannot saturate. Only a shift
+  held at EXP_MAX saturates it.
+
+The model's admission rule shows both (``test_exponent_ceiling``, ``make
+model-test``). It settles at exponent 23 under 200,000 such rows, and no
+shift up among 50,000 random rows and forgetting factors leaves a trace of
+2^37 or more.
 
 The other unhit bins are listed in the same file with the reason they
-were missed. Most are crosses of N, K, M and P that only ``make sweep``
-reaches outside CI, beams 2 to 7 frozen or overridden during a refresh, the
-job overlaps with a weight dump, soft resets during a dump, saturation of
-the block exponent and the trace, and three or four AXI bursts outstanding.
-The bins of ``cg_mode_change`` and ``cg_mode_cmd`` that count a change under
-traffic or a PREPARE followed by COMMIT are unhit although tests do both,
-so the sampling of those two covergroups is wrong and must be fixed before
-their figures mean anything.
+were missed. They are crosses of N, K, M and P that only ``make sweep``
+reaches outside CI.
+
+Progress bounds
+---------------
+
+A refresh or a scan is bounded step by step. Each harness counts the clocks
+of the step in progress and asserts that the count stays below the step's
+bound, and k-induction (``smtbmc`` with Boolector) proves every bound in
+every reachable state. A step is one take of a walk state of ``ib_slv``
+(loading, forward, backward, scan) or the whole stay in any other state,
+and one state of ``ib_ctrl_job`` or ``ib_ctrl_scan``. The induction closes
+with helper invariants that are proved in the same run: the harness
+counters against the solver's rows in flight, the row kinds in the array's
+tags, the weight queue and r queue occupancies, the steering, loading-value
+and reciprocal pipelines on their fixed schedules, the scan walk and the scan
+credits. Where a wait is long, a rank invariant ties the step's age to the
+retire gap or to the writes taken.
+
+The solver proofs use ``formal/ib_slv_step_fv.sv`` in the reduced build
+with N = 2, K = 16 (one group of eight slots a chain) and one beam. Abort,
+scan stop, dump hold and clear are tied off. The abstract array and the
+neighbours obey these rules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Neighbour
+     - Rule in the harness
+     - Discharged by
+   * - Array, retire gap
+     - ``gap_q`` of each chain, counted exactly as in ``formal/ib_solve_fv.sv``
+       (clocks since the last retire while a row is taken or in flight), stays
+       below 64, and a backward row returns its N results before it retires.
+       ``ib_sgr`` hands the chain's retires to the solver, and its takes
+       while the solver holds the array, so the two counts are the same
+     - ``a_retire_gap`` of ``solve_retire_bmc72`` (N <= 4, two PEs a chain),
+       a bounded proof over the first 72 clocks
+   * - Array, admission
+     - An offered row is taken within 2 clocks (``TAKE_GAP``) once the
+       chain's pace of N + ``SOLVE_GAP`` clocks is over and a row tag is
+       free, and its elements are read one a clock
+     - Not discharged
+   * - Array, retire spacing (scan proof only)
+     - Retires of one chain are at least 4 clocks apart
+     - Not discharged. ``a_r_room`` of ``ib_slv_chk`` checks in simulation
+       that the r queues never overflow
+   * - Weight store
+     - Ready is low for less than 2 clocks
+     - Not discharged
+   * - Training decimator
+     - The drain ends within 4 clocks of the hold
+     - Not discharged
+   * - Steering generator
+     - Every request is answered exactly ``STG_LAT`` (8) clocks later
+     - Not discharged
+   * - Scan unit
+     - Every result's credit comes back within 4 clocks, and control starts
+       a scan only once every credit is back
+     - Not discharged
+   * - Control
+     - Every refresh solves the one beam (``a_start_set`` of ``ib_ctrl_chk``
+       refuses an empty solve set in simulation)
+     - Not discharged
+
+The bounds below are the longest a step may last, in clocks. ``TAKE_MAX``
+is 64 + 2 + N + ``SOLVE_GAP`` + 2 = 72, and a chain of eight rows empties
+within 8 x 64 = 512 clocks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step (``ib_slv`` state)
+     - Bound
+     - Steps a refresh
+     - Steps a scan
+   * - ``ST_IDLE``, from the start pulse
+     - 1 for a refresh, 2 for a scan
+     - 1
+     - 1
+   * - ``ST_DRAIN``
+     - 8
+     - 1
+     - 1
+   * - ``ST_SETUP``
+     - 10
+     - 1
+     - 1
+   * - ``ST_VALUES``
+     - 35
+     - 1
+     - 1
+   * - ``ST_LOAD``, one take
+     - 72
+     - 16
+     - 16
+   * - ``ST_FORWARD``, one take
+     - 92
+     - 8
+     - 0
+   * - ``ST_FORWARD_WAIT``
+     - 535
+     - 1
+     - 0
+   * - ``ST_BACK``, one take
+     - 76
+     - 8
+     - 0
+   * - ``ST_BACK_WAIT``
+     - 514
+     - 1
+     - 0
+   * - ``ST_FINISH``
+     - 74
+     - 1
+     - 0
+   * - ``ST_SCAN``, one take
+     - 96
+     - 0
+     - 16
+   * - ``ST_SCAN_WAIT``
+     - 531
+     - 0
+     - 1
+
+Every bound rests on the rules above. ``slv_step_prove`` proves the refresh
+steps with refreshes started freely, and ``slv_scan_step_prove`` proves
+every step with scans of one or two directions and refreshes started freely,
+so it also covers a refresh that preempts a scan. The sums are:
+
+- A refresh gives ``slv_ctrl_done`` at most 1 + 8 + 10 + 35 + 16 x 72 +
+  8 x 92 + 535 + 8 x 76 + 514 + 74 = 3,673 clocks after ``ctrl_slv_start``
+  with the solver idle.
+- A scan of two directions gives ``slv_ctrl_scan_done`` at most 2 + 8 + 10 +
+  35 + 16 x 72 + 16 x 96 + 531 = 3,274 clocks after ``ctrl_slv_scan_start``
+  when no refresh comes.
+  A refresh latched during the scan waits for at most the scan step in
+  progress and ``ST_SCAN_WAIT`` (96 + 531 clocks), and the group is loaded
+  again after it (1 + 8 + 10 + 35 + 16 x 72 = 1,206 clocks), so every
+  preempting refresh adds at most 627 + 3,673 + 1,206 = 5,506 clocks to the
+  scan.
+
+The refresh bound is far above what the block takes, because every retire
+may use the whole gap of 64 clocks. ``slv_n2_k16`` runs the same size (N = 2,
+K = 16, one beam) with the real array and gives its last weight 457 clocks
+after the start, with the shortest take interval at 8 clocks and the largest
+retire latency at 37 clocks.
+
+The control schedulers are proved in ``formal/ib_sched_fv.sv``
+(``sched_step_prove``), with ``ib_ctrl_job`` and ``ib_ctrl_scan`` wired as in
+``ib_ctrl`` and every other input free. Aborts come at most one in three
+clocks, and a host access to the delay table starts only while no refresh or
+scan holds the table. The neighbours answer within these numbers of clocks:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Waits for
+     - Assumed answer
+     - Bound
+   * - ``JOB_ARM``
+     - The delay table access in flight
+     - 9
+     - 10
+   * - ``JOB_SOLVE``
+     - ``slv_ctrl_done``
+     - 4,096 from the start pulse, met by the 3,673 above at the proof's size
+     - 4,098
+   * - ``JOB_LOAD``
+     - The store's solver busy falling
+     - 64
+     - 64
+   * - ``JOB_COMMIT``
+     - The commit acknowledge, once fewer than 3 commits are stamped
+     - 64, and one seen commit every 64 clocks
+     - 129
+   * - ``JOB_RIDE``
+     - The store seeing the stamped commits, at most 3
+     - One every 64
+     - 192
+   * - ``JOB_FLIP``
+     - The beams' locks falling
+     - 64
+     - 64
+   * - ``SCAN_ARM``
+     - The table access, the solver's scan busy and the scan unit
+     - 9, 4,608 and 4,096
+     - 4,609
+   * - ``SCAN_RUN``
+     - The scan unit's done
+     - 4,096
+     - 4,097
+   * - ``SDUMP_ASK``
+     - ``slv_ctrl_held``
+     - 4,096
+     - 4,097
+   * - ``SDUMP_RUN`` and the weight dump
+     - The dump's done
+     - 4,096
+     - 4,098
+   * - ``SDUMP_FREE``
+     - ``slv_ctrl_held`` falling a clock after the hold
+     - 1
+     - 3
+
+A refresh job thus reaches its commit effect at most 1 + 10 + 4,098 + 64 +
+129 + 192 + 64 = 4,558 clocks after its boundary. Only the solver's answer is
+discharged, by the solver proofs at their size. The table access is bounded
+by ``a_tbl_bound`` of ``ib_ctrl_chk`` in simulation, and the other answers
+are assumptions on the store, the ingress, the scan unit and the dump
+engine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof (``make formal-ci``)
+     - Depth
+     - Run time at a load of about 28 on the 8-core host
+   * - ``slv_step_prove``
+     - k-induction, 10
+     - 1 minute 30 seconds
+   * - ``slv_scan_step_prove``
+     - k-induction, 10
+     - 3 minutes 49 seconds
+   * - ``sched_step_prove``
+     - k-induction, 4
+     - 1 second
+
+The bounds that hold in every mode also run in simulation: ``a_setup_bound``
+(``SETUP_MAX``, 9 clocks) and ``a_values_bound`` (``VALUES_MAX``, 33 clocks)
+in ``ib_slv_chk``, and ``a_arm_bound`` (``ARM_MAX``, 10 clocks) in
+``ib_ctrl_chk``. The other steps wait on the array or on neighbours whose
+timing depends on the mode.
 
 Mutants
 -------

@@ -181,6 +181,7 @@ module ib_ctrl
   logic regs_scan_sum;
   logic [DIR_W-1:0] regs_scan_last_dir;
   logic [SCN_PERIOD_W-1:0] regs_scan_period;
+  logic regs_scan_period_change;
   logic [JOB_AW-1:0] regs_scan_base;
   logic regs_wdump_enable;
   logic regs_sdump_request;
@@ -257,6 +258,7 @@ module ib_ctrl
       .regs_scan_sum(regs_scan_sum),
       .regs_scan_last_dir(regs_scan_last_dir),
       .regs_scan_period(regs_scan_period),
+      .regs_scan_period_change(regs_scan_period_change),
       .regs_scan_base(regs_scan_base),
       .regs_wdump_enable(regs_wdump_enable),
       .regs_sdump_request(regs_sdump_request),
@@ -681,6 +683,7 @@ module ib_ctrl
       .regs_scan_sum(regs_scan_sum),
       .regs_scan_last_dir(regs_scan_last_dir),
       .regs_scan_period(regs_scan_period),
+      .regs_scan_period_change(regs_scan_period_change),
       .regs_scan_base(regs_scan_base),
       .regs_wdump_enable(regs_wdump_enable),
       .regs_wdump_base(regs_wdump_base),
@@ -690,6 +693,7 @@ module ib_ctrl
       .core_train_en(active_mode.train_en),
       .core_mode_idle(mode_idle),
       .core_abort(abort),
+      .core_srst_start(regs_srst_start),
       .core_delay_busy(delay_busy),
       .job_boundary(job_boundary),
       .job_commit_effect(job_commit_effect),
@@ -744,10 +748,11 @@ module ib_ctrl
 
   // The state store answers every state table access itself, an error
   // included, so control forwards them all unless a state dump owns the port.
+  // A weight read is never refused, because the store answers it with 0.
   always_comb begin
     unique case (regs_tbl_id)
       3'(TBL_AFB_PROTO), 3'(TBL_SFB_PROTO), 3'(TBL_CAL): core_tbl_refuse = change_in_flight;
-      3'(TBL_WEIGHT): core_tbl_refuse = layout_wait_q;
+      3'(TBL_WEIGHT): core_tbl_refuse = layout_wait_q && regs_tbl_wr;
       3'(TBL_DELAY): core_tbl_refuse = (job_refresh_busy || scan_table_busy) && !delay_beam_row;
       3'(TBL_STATE): core_tbl_refuse = sdump_busy;
       default: core_tbl_refuse = 1'b1;

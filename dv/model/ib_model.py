@@ -130,6 +130,7 @@ IRQ_BITS = 0x7F3F  # bits that exist in IRQ_STATUS and IRQ_ENABLE
 
 # CONTROL AND STATUS BITS
 CTRL_ENABLE = 1 << 0
+CTRL_SOFT_RESET = 1 << 1
 CTRL_TRAIN_EN = 1 << 2
 STATUS_TRAIN_BUSY = 1 << 5
 JOB_REFRESH_BUSY = 1 << 0
@@ -166,6 +167,7 @@ DELAY_W = 24
 COUNT_MAX = (1 << 32) - 1
 CHANGE_END_MARGIN = 16  # clocks of egress and handshakes on top of the unit latencies
 SKIP_FIRST = 2  # skips start at the third selected frame of a mode start or soft reset
+LAYOUT_COPY_FRAMES = 2  # the copied frame and the edge after it, with a frame of margin
 
 
 @dataclass(frozen=True)
@@ -229,7 +231,7 @@ def lane_columns(n):
     return [(element // LANES, element % LANES) for element in range(n)]
 
 
-@dataclass
+@dataclass(eq=False)
 class Segment:
     """Frames of one mode, from its first frame."""
 
@@ -346,6 +348,7 @@ class IbModel:
         self.scan_sum = 0
         self.scan_last_dir = 0
         self.scan_period = 0
+        self.scan_count = 0  # decided boundaries since the last scheduled start or clear
         self.scan_base = 0
         self.dump_weights = 0
         self.wdump_base = 0
@@ -361,6 +364,8 @@ class IbModel:
         self.expect_switch = {}  # beat address: data from the switch word on
         self.traffic_ended = False
         self.store_swept = False
+        self.restart_allowed = False  # the host program resets at a pause and then sends the mode again
+        self.restart = False  # the next frame starts a new segment of the same mode
 
         # mode control
         self.gen = 0
@@ -369,6 +374,8 @@ class IbModel:
         self.change = None
         self.in_flight = False
         self.locked = False
+        self.layout_ready = True
+        self.layout_frames = 0  # frames since a PREPARE that found valid beams in both banks
 
         # tables, None where never written
         self.proto = [[[None] * PROTO_MAX for _ in range(2)] for _ in range(2)]
@@ -406,7 +413,9 @@ class IbModel:
             if data & 2:
                 self.soft_reset()
             self.ctrl = data & (CTRL_ENABLE | CTRL_TRAIN_EN)
-            if self.ctrl & CTRL_ENABLE:
+            # Ingress searches for sync after a soft reset, and the model has one only after the
+            # traffic, so no frame locks it again.
+            if self.ctrl & CTRL_ENABLE and not data & 2:
                 self.locked = True
             return False
         if addr in (MODE0, MODE1) and self.prepared is not None:
@@ -436,9 +445,12 @@ class IbModel:
             self.refresh_skip_cnt = 0
             return False
         if addr == SCAN_CTRL:
+            period = (data >> 16) & 0xFF
+            if period != self.scan_period:
+                self.scan_count = 0
             self.scan_sum = (data >> 1) & 1
             self.scan_last_dir = (data >> 8) & 0xFF
-            self.scan_period = (data >> 16) & 0xFF
+            self.scan_period = period
             return self.start_scan() if data & SCAN_START else False
         if addr in (SCAN_BASE, WDUMP_BASE, SDUMP_BASE):
             if data & 0xF:
@@ -469,6 +481,8 @@ class IbModel:
             self.mode_command(data)
             return False
         if addr == WCOMMIT:
+            if not self.layout_ready:
+                return True
             self.weight_commit(data & 0xFF)
             return False
         if addr == FREEZE:
@@ -521,7 +535,7 @@ class IbModel:
             return self.ctrl, False
         if addr == STATUS:
             value = (int(self.in_flight) | (int(self.prepared is not None) << 1)
-                     | (int(self.locked) << 3) | (1 << 4) | (self.gen << 8))
+                     | (int(self.locked) << 3) | (int(self.layout_ready) << 4) | (self.gen << 8))
             if self.array_busy:
                 value |= STATUS_TRAIN_BUSY
             return value, False
@@ -584,7 +598,7 @@ class IbModel:
         if addr == JOB_STATUS:
             value = int(self.running is not None) | (JOB_SCAN_BUSY if self.scan else 0)
             value |= JOB_AXI_ERROR if self.axi_error else 0
-            value |= JOB_WDUMP_BUSY if self.wdump else 0
+            value |= JOB_WDUMP_BUSY if self.wdump or self.wdump_pending() else 0
             value |= JOB_SDUMP_BUSY if self.sdump else 0
             return value, False
         if addr == SCAN_CTRL:
@@ -640,8 +654,27 @@ class IbModel:
             self.in_flight = True
 
     def prepare(self, mode):
+        # Every beam moves to the bank of the valid beams, and with valid beams
+        # in both banks the store first copies a frame's words into bank 0.
+        banks = {self.beam_gen[beam] for beam in range(BEAM_MAX) if self.beam_valid[beam]}
+        if len(banks) > 1:
+            self.layout_ready = False
+            self.layout_frames = 0
+            for beam in range(BEAM_MAX):
+                if self.beam_gen[beam]:
+                    self.wbank[0][beam] = self.wbank[1][beam] if self.beam_valid[beam] else {}
+                    self.wbank[1][beam] = {}
+                    self.beam_gen[beam] = 0
+        elif banks:
+            bank = banks.pop()
+            for beam in range(BEAM_MAX):
+                if self.beam_gen[beam] != bank:
+                    self.wbank[0][beam] = {}
+                    self.wbank[1][beam] = {}
+                    self.beam_gen[beam] = bank
         self.prepared = mode
         self.commit_pending = False
+        self.refresh_commit = False
         self.last_refresh = None
         self.abort_refresh()
         self.abort_jobs()
@@ -652,17 +685,23 @@ class IbModel:
         self.update_effective()
 
     def soft_reset(self):
-        if self.segments and not self.traffic_ended:
+        under_traffic = self.segments and not self.traffic_ended
+        if under_traffic and not self.restart_allowed:
             raise NotImplementedError("soft reset under traffic is not modelled")
         self.abort_refresh()
         self.abort_jobs()
         if self.segments:
             self.store_swept = True
+        self.restart = bool(under_traffic)
+        self.last_refresh = None
+        self.scan_count = 0
         self.prepared = None
         self.change = None
         self.in_flight = False
         self.commit_pending = False
+        self.refresh_commit = False
         self.locked = False
+        self.layout_ready = True
         self.beam_ready = [0] * BEAM_MAX
         self.irq_status |= IRQ_SRST_DONE
 
@@ -699,6 +738,8 @@ class IbModel:
         if self.tbl_sel == TBL_WEIGHT:
             element, bin_index, beam = entry_fields(addr)
             mode = self.layout_mode()
+            if not self.layout_ready:
+                return True
             if not (self.eff_override >> beam & 1) or self.beam_ready[beam]:
                 return True
             if element >= mode.n or bin_index >= mode.k or beam >= mode.m:
@@ -882,6 +923,10 @@ class IbModel:
     def frame(self, samples, tuser=None):
         """One input frame: samples (K/2, N, 2) Q1.15 in the grid's mode; tuser (K/2, S, 4) as sent."""
         self.finish_refresh()
+        if not self.layout_ready:
+            self.layout_frames += 1
+            self.layout_ready = self.layout_frames > LAYOUT_COPY_FRAMES
+        self.locked = True
         if self.change is not None:
             mode, _ = self.change
             self.change = None
@@ -899,6 +944,12 @@ class IbModel:
             self.irq_status |= IRQ_MODE_DONE
         elif self.commit_pending and self.prepared is None:
             self.flip_ready()
+        if self.restart:
+            # Filter history, training and the boundary count start again with the same mode and tables.
+            self.restart = False
+            self.store_swept = False
+            old = self.segments[-1]
+            self.segments.append(Segment(old.mode, old.h, old.g, old.cal))
         if not self.segments:
             h, g, cal = self.mode_tables(self.active)
             self.segments.append(Segment(self.active, h, g, cal))
@@ -925,7 +976,10 @@ class IbModel:
         segment.inputs.append(np.asarray(samples, dtype=np.int64))
         segment.weights.append(weights)
         index = segment.frames - 1
+        decided = len(segment.boundaries)
         self.update_boundary(segment, index, weights)
+        if len(segment.boundaries) > decided and segment.boundaries[-1][1] != "prepared":
+            self.scheduled_boundary()
         if mode.train and self.ctrl & CTRL_TRAIN_EN and index % mode.r == 0:
             segment.selected.append((index, self.lam))
         self.in_frame_cnt = min(COUNT_MAX, self.in_frame_cnt + 1)
@@ -954,7 +1008,11 @@ class IbModel:
         if frame - segment.last_boundary < self.update_period:
             return
         segment.last_boundary = frame
-        if self.wdump is not None:
+        distance = None if self.last_refresh is None else self.frames_in - self.last_refresh
+        # The frame that carries the commit cannot have reached the store at its own boundary, so
+        # that boundary is skipped whether or not the dump has started.
+        commit_frame = distance is not None and distance <= 1 and self.prepared is None and not self.in_flight
+        if self.wdump is not None and not commit_frame:
             raise TimingError(f"update boundary at frame {frame} may meet the weight dump, which the host "
                               "has not yet waited for")
 
@@ -972,7 +1030,6 @@ class IbModel:
 
         # The previous commit rides one of the window's frames after its boundary and passes the
         # engine during that frame, so only boundaries clear of the window have a fixed outcome.
-        distance = None if self.last_refresh is None else self.frames_in - self.last_refresh
         if self.running is not None or (distance is not None and distance <= 1):
             self.refresh_skip_cnt += 1
             self.irq_status |= IRQ_REFRESH_SKIP
@@ -1069,6 +1126,18 @@ class IbModel:
         self.scan = Job("scan", scan.jobs(self.scan_base, mode.k, dirs, bool(self.scan_sum)), image)
         return False
 
+    def scheduled_boundary(self):
+        """A decided boundary advances the PERIOD count, and the PERIOD-th starts a scan unless
+        one runs. A boundary during a mode command or a soft reset drain is not decided."""
+        if not self.scan_period:
+            return
+        self.scan_count += 1
+        if self.scan_count < self.scan_period:
+            return
+        self.scan_count = 0
+        if self.scan is None:
+            self.start_scan()
+
     def start_sdump(self):
         mode = self.active
         if self.sdump is not None or self.in_flight or self.prepared is not None or not mode.train:
@@ -1079,6 +1148,10 @@ class IbModel:
         image = dump.state_image(state, self.sdump_base)
         self.sdump = Job("state dump", [dump.state_job(self.sdump_base, state.n, state.k)], image)
         return False
+
+    def wdump_pending(self):
+        """WDUMP_BUSY rises when the refresh's commit is requested, ahead of the frame it rides."""
+        return bool(self.refresh_commit and self.dump_weights)
 
     def start_wdump(self):
         mode = self.active

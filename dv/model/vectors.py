@@ -335,7 +335,11 @@ class Scenario:
             item.setdefault("name", f"{item['do']}{index}")
         self.pending_scan = None  # scan step whose wait comes at a later step
         self.pending_sdump = None
+        self.dump_hold = None  # segment whose skips start at a state dump's request
         self.peaks = None
+
+        # direct mode commands and table probes
+        self.deferred = set()  # segments whose weights wait for LAYOUT_READY at their COMMIT
 
     def poll_bound(self, mode):
         return 16 * mode.k * max(mode.p, mode.columns) + 4000
@@ -354,6 +358,9 @@ class Scenario:
         return {beam: make_weights(kind, beam, mode, self.rng) for beam in beams}
 
     def mode_change(self, mode, seg, initial):
+        if seg.get("command") in ("commit", "prepare_commit"):
+            self.direct_change(mode, seg, initial)
+            return
         self.prepare_mode(mode, seg, initial)
         if not seg.get("commit_first"):
             self.commit_mode(seg)
@@ -367,8 +374,15 @@ class Scenario:
             load_tables(host, mode, *self.segment_tables(mode, seg))
         host.w(im.MODE0, mode.mode0())
         host.w(im.MODE1, mode.mode1())
+        if "sdump_abort" in seg:
+            self.sdump_start(seg["sdump_abort"])
         host.w(im.MODE_CMD, 1)
         host.r(im.MODE_STATUS, 0xF)
+        if "sdump_abort" in seg:
+            self.sdump_dropped(seg["sdump_abort"])
+        if not self.model.layout_ready:
+            self.layout_wait(seg, initial)
+            return
         if seg.get("shadow_locked"):
             host.w(im.MODE0, mode.mode0() ^ 0x1)
             host.w(im.MODE1, mode.mode1() ^ 0x1)
@@ -385,8 +399,126 @@ class Scenario:
             self.bad_writes()
 
     def commit_mode(self, seg):
+        if id(seg) in self.deferred or seg.get("command") == "prepare_commit":
+            self.late_commit(seg)
+            return
         self.host.w(im.MODE_CMD, 2 | (4 if seg.get("swap", True) else 0))
         self.host.r(im.MODE_STATUS, 0xF)
+
+    # DIRECT COMMANDS AND LAYOUT WAITS
+    def direct_change(self, mode, seg, initial):
+        """COMMIT without a PREPARE before it, or PREPARE and COMMIT in one write. Either prepares,
+        so the weights of the new mode follow the command."""
+        host = self.host
+        swap = seg.get("swap", True)
+        if not initial:
+            host.poll(im.STATUS, 0, 1, self.poll_bound(mode))
+        if swap:
+            load_tables(host, mode, *self.segment_tables(mode, seg))
+        host.w(im.MODE0, mode.mode0())
+        host.w(im.MODE1, mode.mode1())
+        prepare = 1 if seg["command"] == "prepare_commit" else 0
+        host.w(im.MODE_CMD, prepare | 2 | (4 if swap else 0))
+        host.r(im.MODE_STATUS, 0xF)
+        host.r(im.STATUS, 0x3)
+        host.r(im.ACTIVE0)
+        host.r(im.ACTIVE1)
+        self.commit_weights(mode, seg)
+        if initial:
+            self.bad_writes()
+
+    def commit_weights(self, mode, seg):
+        host = self.host
+        host.poll(im.STATUS, 0x10, 0x10, self.poll_bound(mode))
+        host.r(im.WSTATUS, 0xFF)
+        weights = self.segment_weights(mode, seg)
+        if weights:
+            load_weights(host, mode, weights)
+            host.w(im.WCOMMIT, beam_mask(weights))
+
+    def late_commit(self, seg):
+        """COMMIT of a prepared mode whose weights could not be written at its PREPARE, or PREPARE
+        and COMMIT together, which prepares again and drops the commit waiting since."""
+        host = self.host
+        mode = self.model.prepared
+        if mode is None:
+            raise ValueError("a late COMMIT with nothing prepared")
+        swap = 4 if seg.get("swap", True) else 0
+        if seg.get("command") == "prepare_commit":
+            host.w(im.MODE_CMD, 3 | swap)
+            host.r(im.MODE_STATUS, 0xF)
+            self.commit_weights(mode, seg)
+            return
+        self.commit_weights(mode, seg)
+        host.w(im.MODE_CMD, 2 | swap)
+        host.r(im.MODE_STATUS, 0xF)
+
+    def layout_wait(self, seg, initial):
+        """The PREPARE found valid beams in both banks, so LAYOUT_READY stays low while the source
+        is paused. Weight writes and WCOMMIT are tried (and a weight read with layout_read), and
+        the weights wait for the COMMIT at the start of the mode."""
+        host, model = self.host, self.model
+        if initial or "prepare_at" not in seg:
+            raise ValueError("a PREPARE with valid beams in both banks needs prepare_at")
+        host.r(im.STATUS, 0x13)
+        mode = model.prepared
+        host.w(im.TBL_SEL, im.TBL_WEIGHT)
+        host.w(im.TBL_ADDR, im.entry_addr(0, 0, 0))
+        host.w(im.TBL_DATA, 0x00001000)
+        host.w(im.TBL_ADDR, im.entry_addr(mode.m - 1, mode.k - 1, mode.n - 1))
+        host.w(im.TBL_DATA, 0x00002000)
+        if seg.get("layout_read"):
+            host.w(im.TBL_ADDR, im.entry_addr(0, 1, 0))
+            host.r(im.TBL_DATA)
+            host.r(im.TBL_ADDR)
+        host.w(im.WCOMMIT, 1)
+        host.r(im.WSTATUS, 0xFF)
+        host.r(im.STATUS, 0x13)
+        self.deferred.add(id(seg))
+
+    def sdump_start(self, item):
+        """A state dump that the PREPARE after it aborts, with in_burst once a burst is in flight."""
+        host, model = self.host, self.model
+        self.settle(model.active)
+        host.w(im.SDUMP_BASE, item["base"])
+        host.w(im.DUMP_CTRL, model.dump_weights | im.DUMP_STATE)
+        if model.sdump is None:
+            raise ValueError("the state dump ahead of the PREPARE is refused by the model")
+        host.r(im.JOB_STATUS, 0x1F)
+        if item.get("in_burst"):
+            host.op(f"WAITAXI {AXI_WAIT}", AXI_WAIT)
+
+    def sdump_dropped(self, item):
+        host = self.host
+        if self.model.sdump is not None:
+            raise ValueError("the PREPARE left the state dump running")
+        host.poll(im.JOB_STATUS, 0, im.JOB_SDUMP_BUSY, JOB_CLOCKS)
+        host.op(f"AXIIDLE {JOB_CLOCKS}", JOB_CLOCKS)
+        host.r(im.IRQ_STATUS, im.IRQ_DUMP_DONE | im.IRQ_AXI_ERROR)
+        host.r(im.JOB_STATUS, 0x1F)
+        host.memory_check(item["name"])
+
+    def table_probes(self, frame):
+        """Accesses to tables 6 and 7, which do not exist, and reads and writes of the shadow tables,
+        which a change in flight refuses. The model decides which answer PSLVERR."""
+        host, model = self.host, self.model
+        if frame not in self.spec.get("table_probes", []):
+            return
+        for table in (6, 7):
+            host.w(im.TBL_SEL, table)
+            host.r(im.TBL_SEL)
+            host.w(im.TBL_ADDR, im.entry_addr(1, 2, 3))
+            host.w(im.TBL_DATA, 0x12345678)
+            host.r_error(im.TBL_DATA)
+            host.r(im.TBL_ADDR)
+        for table in (im.TBL_AFB, im.TBL_SFB, im.TBL_CAL):
+            if not model.in_flight:
+                raise ValueError(f"frame {frame}: the shadow table probes need a change in flight")
+            host.w(im.TBL_SEL, table)
+            host.w(im.TBL_ADDR, 5)
+            host.r_error(im.TBL_DATA)
+            host.w(im.TBL_DATA, 0x00000456)
+            host.r(im.TBL_ADDR)
 
     def illegal_checks(self):
         host = self.host
@@ -619,6 +751,9 @@ class Scenario:
         for item in self.at_frame("mask_at", frame, when):
             host.w(im.FREEZE, item["freeze"])
             host.w(im.OVERRIDE, item["override"])
+            if item.get("read"):
+                for addr in (im.FREEZE, im.OVERRIDE, im.EFFECTIVE, im.WSTATUS):
+                    host.r(addr)
         for item in self.at_frame("host_writes", frame, when):
             host.w(im.TBL_SEL, im.TBL_WEIGHT)
             host.w(im.TBL_ADDR, im.entry_addr(item["beam"], item["bin"], item["element"]))
@@ -660,18 +795,22 @@ class Scenario:
                 host.w(im.TBL_ADDR, im.delay_addr(0, 1))
                 host.r(im.TBL_DATA)
         if frame in self.refresh.get("wait", []):
-            if model.running is None:
-                raise ValueError(f"frame {frame}: no refresh runs to wait for")
-            segment, refresh = model.running
-            boundary = self.first_frame(segment) + refresh.frame
-            if boundary != frame - 1:
-                raise ValueError(f"the wait at frame {frame} is not the frame after its boundary {boundary}")
-            limit = self.refresh.get("limit", REFRESH_CLOCKS)
-            host.lines.append(f"REFRESH {boundary} {limit} {2 * limit + self.train_bound(mode)}")
-            model.finish_refresh()
-            refresh.window = 1
-            host.w(im.IRQ_STATUS, im.IRQ_REFRESH_DONE)
+            self.wait_refresh(frame, mode)
         self.host_items(frame, "done", mode)
+
+    def wait_refresh(self, frame, mode):
+        host, model = self.host, self.model
+        if model.running is None:
+            raise ValueError(f"frame {frame}: no refresh runs to wait for")
+        segment, refresh = model.running
+        boundary = self.first_frame(segment) + refresh.frame
+        if boundary != frame - 1:
+            raise ValueError(f"the wait at frame {frame} is not the frame after its boundary {boundary}")
+        limit = self.refresh.get("limit", REFRESH_CLOCKS)
+        host.lines.append(f"REFRESH {boundary} {limit} {2 * limit + self.train_bound(mode)}")
+        model.finish_refresh()
+        refresh.window = 1
+        host.w(im.IRQ_STATUS, im.IRQ_REFRESH_DONE)
 
     def delay_write(self, item):
         """A beam-set row written while a refresh runs, then read back."""
@@ -693,6 +832,11 @@ class Scenario:
         if model.running is None or model.running[1].frame != local or frame + 1 in self.refresh.get("wait", []):
             return
         segment = model.running[0]
+        if self.dump_hold is segment and model.sdump is not None:
+            # The dump keeps its own start point, because frames selected before this boundary
+            # train only once the dump ends.
+            self.holds.add(index)
+            return
         if index in self.holds:
             if segment.skips or self.spec.get("train_skips") and index == len(self.segments) - 1:
                 raise ValueError(f"frame {frame}: only the first refresh under traffic in a mode may skip")
@@ -930,8 +1074,70 @@ class Scenario:
                 self.state_dump_wait(self.pending_sdump)
             elif kind == "wdump_wait":
                 self.weight_dump_wait(item)
+            elif kind == "soft_reset":
+                self.job_soft_reset(item)
+            elif kind == "hard_reset":
+                self.job_hard_reset(item)
+            elif kind == "scan_period":
+                self.scan_period(item)
+            elif kind == "scheduled_wait":
+                self.scheduled_wait(item)
+            elif kind == "scan_idle":
+                self.scan_idle()
+            elif kind == "scan_refused":
+                self.scan_refused(item)
             else:
                 raise ValueError(f"job step {kind}")
+
+    def job_soft_reset(self, item):
+        """A soft reset after the traffic, with the jobs and requests of the moment. With commit, a
+        mode change is committed first and waits for a frame that never comes."""
+        host, model = self.host, self.model
+        limit = item.get("limit", JOB_CLOCKS)
+        host.w(im.IRQ_STATUS, im.IRQ_BITS)
+        if "commit" in item:
+            mode = Mode(**item["commit"])
+            if im.legality(mode):
+                raise ValueError(f"{item['name']}: the committed mode is illegal")
+            host.w(im.MODE0, mode.mode0())
+            host.w(im.MODE1, mode.mode1())
+            host.w(im.MODE_CMD, 2)
+            host.r(im.MODE_STATUS, 0xF)
+            # LAYOUT_READY waits for frames when valid beams sit in both banks.
+            host.r(im.STATUS, 0x107)
+            host.r(im.ACTIVE0)
+            host.r(im.ACTIVE1)
+        host.r(im.JOB_STATUS, 0x1F)
+        host.w(im.CTRL, model.ctrl | 2)
+        host.op(f"SRSTWAIT {limit}", limit)
+        for addr in (im.CTRL, im.JOB_STATUS, im.STATUS, im.MODE_STATUS, im.ACTIVE0, im.ACTIVE1, im.MODE0,
+                     im.MODE1, im.WSTATUS, im.EFFECTIVE, im.REFRESH_CNT, im.REFRESH_SKIP_CNT, im.SCAN_CNT,
+                     im.IRQ_STATUS, im.DUMP_CTRL):
+            host.r(addr)
+        host.w(im.IRQ_STATUS, im.IRQ_BITS)
+        host.r(im.IRQ_STATUS)
+        host.memory_check(item["name"])
+
+    def job_hard_reset(self, item):
+        """rst_n in mid-burst of the jobs started before, as the last step. Every register then reads
+        its reset value, which a fresh model gives, and the aborted jobs may have written any beat."""
+        host, model = self.host, self.model
+        limit = item.get("limit", AXI_WAIT)
+        host.r(im.JOB_STATUS, 0x1F)
+        host.op(f"HARDRESET {limit}", limit)
+        model.abort_jobs()
+        fresh = im.IbModel()
+        for addr in (im.ID, im.VERSION, im.CTRL, im.STATUS, im.MODE0, im.MODE1, im.MODE_STATUS, im.ACTIVE0,
+                     im.ACTIVE1, im.WSTATUS, im.FREEZE, im.OVERRIDE, im.EFFECTIVE, im.TBL_SEL, im.TBL_ADDR,
+                     im.IRQ_STATUS, im.IRQ_ENABLE, im.IN_FRAME_CNT, im.UPDATE_PERIOD, im.LAMBDA, im.EPS,
+                     im.S_FLOOR, im.FC_FS, im.SCAN_CTRL, im.SCAN_BASE, im.DUMP_CTRL, im.WDUMP_BASE,
+                     im.JOB_STATUS, im.REFRESH_SKIP_CNT, im.TRAIN_SKIP_CNT, im.TRAIN_ROW_CNT, im.REFRESH_CNT,
+                     im.SDUMP_BASE, im.SCAN_CNT):
+            data, _ = fresh.read(addr)
+            host.lines.append(f"R {addr:04X} {data:08X} FFFFFFFF")
+        host.op("IDLE 200", 200)
+        host.op("AXIIDLE 100", 100)
+        host.memory_check(item["name"])
 
     def error_range(self, item, base):
         if "errors" not in item:
@@ -980,6 +1186,8 @@ class Scenario:
             host.w(im.TBL_ADDR, im.delay_addr(im.BEAM_MAX, 0))
             host.w(im.TBL_DATA, 0)
             host.w(im.IRQ_STATUS, im.IRQ_CFG_REJECT)
+        if item.get("delay_probe"):
+            self.delay_probe()
         abort = item.get("abort")
         if abort:
             self.scan_abort(item, abort)
@@ -987,6 +1195,20 @@ class Scenario:
             self.scan_wait(item)
         else:
             self.pending_scan = item
+
+    def delay_probe(self):
+        """While the scan runs, a scan-direction row answers PSLVERR both ways and a beam-set row
+        does not."""
+        host = self.host
+        host.w(im.TBL_SEL, im.TBL_DELAY)
+        host.w(im.TBL_ADDR, im.delay_addr(im.BEAM_MAX + 1, 2))
+        host.r_error(im.TBL_DATA)
+        host.w(im.TBL_DATA, 0x00000321)
+        host.r(im.TBL_ADDR)
+        host.w(im.TBL_ADDR, im.delay_addr(3, 0))
+        host.w(im.TBL_DATA, 0x00FFF000)
+        host.w(im.TBL_ADDR, im.delay_addr(3, 0))
+        host.r(im.TBL_DATA)
 
     def scan_abort(self, item, abort):
         host, model = self.host, self.model
@@ -1058,6 +1280,53 @@ class Scenario:
         else:
             host.memory_check(item["name"])
 
+    def scan_period(self, item):
+        """SCAN_CTRL with PERIOD, once the boundary of the frame before the pause has been decided."""
+        host = self.host
+        host.idle(DRAIN_CLOCKS)
+        host.w(im.SCAN_BASE, item.get("base", 0x10000))
+        host.w(im.SCAN_CTRL, (item.get("sum", 0) << 1) | ((item["dirs"] - 1) << 8) | (item["period"] << 16))
+        host.r(im.SCAN_CTRL)
+
+    def scheduled_wait(self, item):
+        """The running scan, started by the boundary of the frame before the pause or by the host."""
+        host, model = self.host, self.model
+        if model.scan is None:
+            raise ValueError(f"{item['name']}: no scheduled scan runs")
+        limit = item.get("limit", JOB_CLOCKS)
+        host.op(f"POLLANY {im.IRQ_STATUS:04X} {SCAN_BUSY_BITS:08X} {limit}", limit)
+        model.finish_scan()
+        host.r(im.IRQ_STATUS, SCAN_BUSY_BITS)
+        host.r(im.JOB_STATUS, im.JOB_SCAN_BUSY)
+        host.r(im.SCAN_CNT)
+        host.w(im.IRQ_STATUS, im.IRQ_SCAN_DONE)
+        host.memory_check(item["name"])
+
+    def scan_refused(self, item):
+        """A host START that keeps PERIOD, then a START refused while that scan runs, which
+        changes PERIOD and so clears the count."""
+        host, model = self.host, self.model
+        host.idle(DRAIN_CLOCKS)
+        kept = (model.scan_sum << 1) | ((item["dirs"] - 1) << 8) | (model.scan_period << 16)
+        host.w(im.SCAN_BASE, item.get("base", 0x10000))
+        host.w(im.SCAN_CTRL, kept | im.SCAN_START)
+        if model.scan is None:
+            raise ValueError(f"{item['name']}: the host START is refused by the model")
+        host.w(im.SCAN_CTRL, (kept & 0xFFFF) | (item["period"] << 16) | im.SCAN_START)
+        host.r(im.MODE_STATUS, 0xF)
+        host.r(im.SCAN_CTRL)
+        host.w(im.IRQ_STATUS, im.IRQ_CFG_REJECT)
+        self.scheduled_wait(item)
+
+    def scan_idle(self):
+        """No scan may start at the boundary of the frame before the pause."""
+        host, model = self.host, self.model
+        if model.scan is not None:
+            raise ValueError("a scheduled scan runs where the scenario expects none")
+        host.idle(DRAIN_CLOCKS)
+        host.r(im.JOB_STATUS, im.JOB_SCAN_BUSY)
+        host.r(im.SCAN_CNT)
+
     def scan_dropped(self, item):
         """A scan that a mode command aborted: wait for its bursts, then check what it wrote."""
         host, model = self.host, self.model
@@ -1128,6 +1397,7 @@ class Scenario:
         if item.get("hold"):
             # Frames selected from here on wait behind the dump's hold.
             model.hold_skips(model.segments[-1], local)
+            self.dump_hold = model.segments[-1]
         host.w(im.SDUMP_BASE, base)
         self.error_range(item, base)
         if item.get("irq"):
@@ -1154,13 +1424,14 @@ class Scenario:
         if item is None or model.sdump is None:
             raise ValueError("no state dump runs to wait for")
         self.pending_sdump = None
+        self.dump_hold = None
         limit = item.get("limit", JOB_CLOCKS)
         model.finish_dump("state")
         host.poll(im.JOB_STATUS, 0, im.JOB_SDUMP_BUSY, limit)
         status = host.r(im.IRQ_STATUS, im.IRQ_DUMP_DONE | im.IRQ_AXI_ERROR)
         if bool(status & im.IRQ_DUMP_DONE) != (item.get("expect", "done") == "done"):
             raise ValueError(f"state dump {item['name']}: the model gives IRQ_STATUS {status:08X}")
-        host.r(im.JOB_STATUS, 0x1F)
+        host.r(im.JOB_STATUS, item.get("status_mask", 0x1F))
         if not status & im.IRQ_DUMP_DONE:
             if item.get("irq"):
                 host.op("IRQPIN 1")
@@ -1193,6 +1464,22 @@ class Scenario:
         host.r(im.IRQ_STATUS, im.IRQ_DUMP_DONE | im.IRQ_AXI_ERROR)
         host.w(im.IRQ_STATUS, im.IRQ_DUMP_DONE)
         host.memory_check(item["name"])
+
+    def restart(self, mode, index):
+        """A soft reset at the pause, after which the source sends the same mode again from a
+        frame sync. Output frames still waiting for later input are lost with the datapath."""
+        host, model = self.host, self.model
+        if mode != self.segments[index - 1][1]:
+            raise ValueError(f"segment {index} follows a soft reset and must keep the mode before it")
+        if model.running is not None or model.scan is not None or model.sdump is not None or model.wdump is not None:
+            raise ValueError(f"segment {index}: a job still runs at the soft reset")
+        host.idle(DRAIN_CLOCKS)
+        model.restart_allowed = True
+        host.w(im.CTRL, model.ctrl | im.CTRL_SOFT_RESET)
+        model.restart_allowed = False
+        host.op(f"SRSTWAIT {JOB_CLOCKS}", JOB_CLOCKS)
+        host.r(im.IRQ_STATUS, im.IRQ_SRST_DONE)
+        host.w(im.IRQ_STATUS, im.IRQ_SRST_DONE)
 
     def tuser_of(self, frame, mode):
         tuser = np.zeros((mode.hop, mode.columns, im.LANES), dtype=np.int64)
@@ -1230,6 +1517,7 @@ class Scenario:
         if self.refreshing:
             paused |= self.refresh_pauses()
         paused |= {item["at"] for item in self.jobs if item.get("at", "end") != "end"}
+        paused |= set(self.spec.get("table_probes", []))
         frame = 0
         for index, (first, mode, seg) in enumerate(self.segments):
             if seg.get("signal", {}).get("kind") == "thesis":
@@ -1261,7 +1549,9 @@ class Scenario:
                     self.model.set_skips(self.segments[index - 1][2].get("skips", 0))
                     if self.refreshing and not seg.get("during_refresh"):
                         host.idle(DRAIN_CLOCKS)
-                    if "prepare_at" in seg:
+                    if seg.get("soft_reset"):
+                        self.restart(mode, index)
+                    elif "prepare_at" in seg:
                         self.commit_mode(seg)
                     else:
                         self.mode_change(mode, seg, False)
@@ -1277,6 +1567,7 @@ class Scenario:
                     self.frame_commit(frame, mode, commits[frame])
                 self.frame_rejects(frame)
                 self.shadow_busy(frame)
+                self.table_probes(frame)
 
                 block = samples[local * mode.hop:(local + 1) * mode.hop]
                 tuser = self.tuser_of(frame, mode)
@@ -1305,6 +1596,9 @@ class Scenario:
 
         # final checks
         host.end()
+        if self.refreshing and self.refresh.get("end_wait"):
+            # A boundary at the last frame: its commit waits for a frame that never comes.
+            self.wait_refresh(self.frames, self.segments[-1][1])
         if self.refreshing:
             self.refresh_reads(self.segments[-1][1])
             self.measure_ops()

@@ -174,7 +174,14 @@ module ib_top_cov
   endgroup
 
   // TABLE ACCESSES REFUSED BY CONTROL
-  covergroup cg_table @(posedge clk iff tbl_start);
+  // Sampled in the setup phase of every TBL_DATA access with full strobes,
+  // because control raises tbl_start only for the accesses it forwards.
+  logic tbl_access;
+
+  assign tbl_access = apb_psel && !apb_penable && apb_paddr[15:8] == '0 && word_addr == 8'h48 &&
+      !(apb_pwrite && apb_pstrb != 4'hF);
+
+  covergroup cg_table @(posedge clk iff tbl_access);
     cp_table: coverpoint tbl_id {
       bins afb = {0};
       bins sfb = {1};
@@ -185,7 +192,7 @@ module ib_top_cov
       bins none = {[6 : 7]};
     }
     cp_refused: coverpoint tbl_refuse {bins taken = {0}; bins refused = {1};}
-    cp_dir: coverpoint tbl_write {bins read = {0}; bins write = {1};}
+    cp_dir: coverpoint apb_pwrite {bins read = {0}; bins write = {1};}
     x_table_refused: cross cp_table, cp_refused;
     x_table_dir: cross cp_table, cp_dir;
   endgroup
@@ -512,6 +519,23 @@ module ib_top_cov
 
   assign train_busy = status[5];
 
+  // A host START reaches the solver two clocks after its register pulse, so
+  // the pulse is held until the scan starts to tell it from a scheduled one.
+  logic scan_host_pending_q;
+  logic scan_from_host;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_host_pending_q <= 1'b0;
+    end else if (scan_start || srst_start) begin
+      scan_host_pending_q <= 1'b0;
+    end else if (scan_host_start) begin
+      scan_host_pending_q <= 1'b1;
+    end
+  end
+
+  assign scan_from_host = scan_host_start || scan_host_pending_q;
+
   covergroup cg_jobs @(posedge clk);
     cp_refresh_scan: coverpoint job_status[0] && job_status[1] {bins hit = {1};}
     cp_refresh_wdump: coverpoint job_status[0] && job_status[3] {bins hit = {1};}
@@ -530,7 +554,7 @@ module ib_top_cov
     cp_skip_wdump: coverpoint refresh_skip && job_status[3] {bins hit = {1};}
     cp_skip_commit: coverpoint refresh_skip && !job_status[0] && !job_status[3] {bins hit = {1};}
     cp_scan_start: coverpoint {
-      scan_start, scan_host_start
+      scan_start, scan_from_host
     } {
       bins scheduled = {2'b10}; bins host = {2'b11};
     }

@@ -1,7 +1,10 @@
 // Handshake and invariant checks for ib_ctrl.
 module ib_ctrl_chk
   import ib_pkg::*;
-(
+#(
+    parameter int unsigned ARM_MAX = 10  // clocks a taken refresh waits for a delay table access
+) (
+
     input logic clk,
     input logic rst_n,
 
@@ -66,11 +69,19 @@ module ib_ctrl_chk
     input logic        scn_ctrl_done,
     input logic        scn_ctrl_error,
     input logic        scan_param_hold,
-    input logic        ctrl_dmp_wdump_start,
-    input logic        ctrl_dmp_sdump_start,
-    input logic        sdump_busy,
-    input logic        ctrl_job_clear,
-    input logic        axw_ctrl_idle
+
+    input logic [SCN_PERIOD_W-1:0] regs_scan_period,
+    input logic                    regs_scan_period_change,
+    input logic                    regs_srst_start,
+    input logic [SCN_PERIOD_W-1:0] period_cnt_q,
+    input logic                    job_boundary,
+
+    input logic ctrl_dmp_wdump_start,
+    input logic ctrl_dmp_sdump_start,
+    input logic sdump_busy,
+    input logic ctrl_job_clear,
+    input logic axw_ctrl_idle,
+    input logic [2:0] job_state
 );
 
   default clocking cb @(posedge clk);
@@ -250,6 +261,18 @@ module ib_ctrl_chk
       ctrl_stg_fc_fs
   ));
 
+  // SCHEDULED SCAN COUNT
+  a_period_count_range :
+  assert property ((regs_scan_period == '0) ? (period_cnt_q == '0) : (period_cnt_q < regs_scan_period));
+  a_period_count_restart :
+  assert property ($past(regs_scan_period_change || regs_srst_start) |-> period_cnt_q == '0);
+  a_period_count_step :
+  assert property (period_cnt_q != $past(
+      period_cnt_q
+  ) |-> period_cnt_q == '0 || $past(
+      job_boundary
+  ));
+
   // DUMPS
   logic tbl_state;
 
@@ -265,6 +288,22 @@ module ib_ctrl_chk
   assert property (ctrl_dmp_sdump_start |=> !ctrl_dmp_sdump_start);
   a_dump_start_no_clear :
   assert property (ctrl_dmp_wdump_start || ctrl_dmp_sdump_start |-> !ctrl_job_clear);
+
+  // STEP BOUNDS
+  // A taken refresh waits in JOB_ARM only for the delay table access in
+  // flight, which is bounded above, so this bound holds in every mode.
+  logic [4:0] arm_age_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arm_age_q <= '0;
+    end else begin
+      arm_age_q <= (job_state == 3'd1 && arm_age_q != '1) ? arm_age_q + 5'd1 : '0;
+    end
+  end
+
+  a_arm_bound :
+  assert property (job_state == 3'd1 |-> 32'(arm_age_q) < ARM_MAX);
 
 endmodule
 
@@ -325,9 +364,15 @@ bind ib_ctrl ib_ctrl_chk u_ib_ctrl_chk (
     .scn_ctrl_done(scn_ctrl_done),
     .scn_ctrl_error(scn_ctrl_error),
     .scan_param_hold(scan_param_hold),
+    .regs_scan_period(regs_scan_period),
+    .regs_scan_period_change(regs_scan_period_change),
+    .regs_srst_start(regs_srst_start),
+    .period_cnt_q(u_scan.period_cnt_q),
+    .job_boundary(job_boundary),
     .ctrl_dmp_wdump_start(ctrl_dmp_wdump_start),
     .ctrl_dmp_sdump_start(ctrl_dmp_sdump_start),
     .sdump_busy(sdump_busy),
     .ctrl_job_clear(ctrl_job_clear),
-    .axw_ctrl_idle(axw_ctrl_idle)
+    .axw_ctrl_idle(axw_ctrl_idle),
+    .job_state(u_job.job_q)
 );

@@ -141,7 +141,7 @@ write.
 
 A job step has a `do` kind and a `name` that names its memory image.
 
-- `scan`: `dirs` (D), `sum`, `base`, `limit` (clocks). `errors` (first, last, resp) puts an error range on beats relative to the base, and `expect` is then `error`. `checks` adds a refused base, a second START and a delay table write while the scan runs. `irq` enables the job interrupts and checks the pin. `abort` is `prepare`, `soft_reset` or `reset`, given once a burst is in flight. `wait: false` leaves the wait to a later `scan_wait` step. `groups` checks a scan under training with `SCANGROUPS`, and `peaks` the thesis peaks.
+- `scan`: `dirs` (D), `sum`, `base`, `limit` (clocks). `errors` (first, last, resp) puts an error range on beats relative to the base, and `expect` is then `error`. `checks` adds a refused base, a second START and a delay table write while the scan runs. `irq` enables the job interrupts and checks the pin. `abort` is `prepare`, `soft_reset` or `reset`, given once a burst is in flight. `wait: false` leaves the wait to a later `scan_wait` step. `groups` checks a scan under training with `SCANGROUPS`, and `peaks` the thesis peaks. `delay_probe` reads and writes a scan-direction row of the delay table while the scan runs, both answering PSLVERR, and writes and reads back a beam-set row.
 - `sdump`: `base`, `errors`, `expect`, `checks` (a second request and a state read while it runs), `irq`.
 - `wdump_wait`: waits for the weight dump of the last refresh and checks it against the weights the engine reads after the commit. A host commit during the dump gives the beats it changes a second value, because the word at which its beams flip depends on timing.
 
@@ -158,6 +158,33 @@ start (48 on) is one of them. A group's state then depends only on
 how many frames trained before it, and the model writes each group's image for
 a window of counts. `top_scan_refresh` clears TRAIN_EN before its scan, so the
 refresh at the boundary of frame 25 and the scan both see one state.
+
+## Job overlaps and soft resets after the traffic
+
+| Key | Meaning |
+| --- | --- |
+| `mask_at` item `read` | FREEZE, OVERRIDE, EFFECTIVE and WSTATUS are read back after the masks are written |
+| `refresh.end_wait` | The last frame is an update boundary, and the host waits for its refresh after `END`. Its commit then waits for a frame that never comes, so WDUMP_BUSY stays high when DUMP_CTRL.WEIGHTS is set |
+| job `soft_reset` | IRQ_STATUS is cleared and JOB_STATUS read, then a soft reset is written and `SRSTWAIT` puts an access in the first clock after the clear. Every register that the clear may touch is read, and the memory must hold only beats of the jobs it aborted. With `commit` (`n`, `klog`, `m`, `p`, `r`, `train`) a legal mode is committed first and waits for a frame, so the reset meets MODE_BUSY and PREPARED both high |
+| job `hard_reset` | The last step: JOB_STATUS is read, then `HARDRESET` asserts rst_n in mid-burst. Every register must then read the reset value of a fresh model, and the memory may hold only beats of the aborted jobs |
+| job `sdump` `status_mask` | Mask of the JOB_STATUS read when the dump has ended, for a scan that may or may not still run then |
+
+`top_refresh_owners_m8` runs four refreshes at M = 8 with the masks of a
+Latin square, so that each beam is solved, frozen, overridden and both in
+one of them. The masks for the next refresh are written while the current one
+runs, read back (EFFECTIVE must not follow them yet) and written again after
+its commit. Host weight writes during each refresh answer as the model's
+effective masks decide.
+
+`top_jobs_wdump_srst` pauses after its first refresh, while the commit waits
+for its frame and WDUMP_BUSY is high. There a state dump and then a host scan
+are started, both images are checked, and UPDATE_PERIOD = 1 makes the frame
+that carries the commit a boundary, which is skipped. After the traffic the
+soft resets meet the weight dump waiting for its commit, a state dump, and a
+committed mode change. A state dump of the swept state follows, and rst_n
+in mid-burst of another state dump closes the test. AWREADY and WREADY are
+held high, because a frame lasts 8 clocks and the dump keeps to one frame for
+every 32 weights only while it writes a beat a clock.
 
 ## Random scenarios
 
@@ -271,6 +298,16 @@ ahead of the scenario count too.
 | job `scan_dropped` | Waits for a scan that a mode command has aborted and checks the beats it wrote |
 | segment `commit_first` | The mode's COMMIT is written right after its PREPARE, ahead of its weights and WCOMMIT |
 | `delay_writes` | Beam-set rows (`beam`, `angle` or `delays`) written and read back at a paused frame while the refresh runs (`when: busy`). The running refresh does not see them and the next one does |
+| job `scan_period` | `period`, `dirs`, `sum`, `base`: SCAN_BASE and SCAN_CTRL with PERIOD, written 2,000 clocks into the pause so that the boundary of the frame before it has been decided |
+| job `scheduled_wait` | Waits for the running scan, which the boundary of the frame before the pause started, and checks its image and SCAN_CNT |
+| job `scan_refused` | `period`, `dirs`, `base`, `name`: a host START that keeps PERIOD, then a START with PERIOD `period` that is refused while that scan runs, then the wait of `scheduled_wait` |
+| job `scan_idle` | After 2,000 clocks JOB_STATUS.SCAN_BUSY must read 0 and SCAN_CNT must hold the model's count |
+
+A refresh whose boundary comes while a `hold` dump has the array does not move the start of the skips, because the frames selected before the boundary train only after the dump. `top_dump_ahead_skip` requests the dump ahead of selected frame 40, the boundary of frame 41 latches a refresh, and the first skip falls on frame 48. `top_dump_ahead_boundary` requests it ahead of frame 39 with the boundary at frame 48, so the boundary frame itself is the first skip and frames 40 and 44 train before the refresh.
+
+`top_dump_skip_hold` places update boundaries inside a dump's hold with pauses (N = 4, K = 32, P = 16, R = 2). The refresh of frame 24 is waited for at frame 25, where the dump is requested and UPDATE_PERIOD is set to 1, so the boundary of frame 25 is skipped while the commit is on its way. UPDATE_PERIOD = 3, written at frame 26, puts the next boundary at frame 28, which latches a refresh inside the hold. That refresh must solve on frame 26, selected after the skipped boundary, and its weights reach the outputs.
+
+`top_scan_period_srst` runs scheduled scans with UPDATE_PERIOD = 3 and TRAIN_EN clear, each refresh waited for at the frame after its boundary. PERIOD 2 is written at frame 24, PERIOD 3 at frame 31 with one boundary counted, SCAN_CTRL with the same PERIOD at frame 34, and a soft reset at frame 44 with one boundary counted. Scans must start at the boundaries of frames 27, 39 and 53 only. `top_scan_period_change` writes PERIOD 3 at frame 24 and changes from N = 4 to N = 2 at frame 36 with one boundary counted. The boundaries of the change are not counted, so after the change has ended at egress the second decided boundary (frame 57) starts the scan. At frame 64, with two boundaries counted, it starts a host scan that keeps PERIOD and then writes a START with PERIOD 2, which is refused and clears the count, so the next scan starts at frame 69.
 
 `top_train_skip` holds the array with a state dump started at frame 59, in a
 mode (N = 2, K = 16, P = 1, R = 40) whose dump of 64 entries at 24 clocks an
