@@ -89,10 +89,16 @@ Targets not measured or not met
        (``doc/layout.rst``). ``ib_ctn`` missed after two attempts: the
        second met timing after clock tree synthesis (605 ps setup, 20 ps
        hold) but its detailed routing was killed by the host's memory limit
-       with 2,419 violations left. ``ib_slv`` has not been laid out, and the
+       with 2,419 violations left. ``ib_slv`` has not been laid out. The
        units over about 60,000 cells (the PE, the FFT, calibration, the state
-       store, both filter banks and the engine) need a reduced size that has
-       not been set up. The flow reports the worst slack over WC and BC
+       store, both filter banks and the engine) are laid out by parts. Stage 1
+       of the FFT and the u update of a PE close. Their other parts have not
+       been run, a level with logic of its own around its parts has no layout
+       of its own, and four parts are still over the limit (``ib_cal``,
+       ``ib_bwe_sum`` and the own logic of ``ib_bwe`` and
+       ``ib_sfb_engine``). Only the FFT stages and the u update have part
+       budgets of their own in the SDC, so the other part boundaries would
+       use the unit budgets until they are worked through. The flow reports the worst slack over WC and BC
        together, so the setup figures are bounds on the slow corner and the
        hold figures on the fast corner, not per-corner values. ``make gate``
        runs the ``ib_ctrl`` netlist in ``top_axi_err``, ``top_refresh_regs``

@@ -6,7 +6,8 @@ from synthesis through detailed routing and the flow's final report, against
 the same clock of 2,083 ps (480 MHz) and the same port budgets as synthesis.
 The whole block is about 5.6 million cells, far past what one run can place
 and route on a build host, so only units of up to about 60,000 cells are laid
-out.
+out whole. The larger units are laid out through their parts (see Parts of
+the large units).
 
 Running
 -------
@@ -259,33 +260,31 @@ Units not laid out
        a run on a host of its own.
    * - ``ib_sgr`` (without PEs)
      - 37,863
-     - A layout needs the 16 PEs, which are not black boxes to the router.
+     - Over about 60,000 cells, so it is laid out by parts.
    * - ``ib_sgr_pe`` (one of 16)
      - 107,837
-     - Over about 60,000 cells. Follows once the training array's area
-       work lands.
+     - Over about 60,000 cells, so it is laid out by parts.
    * - ``ib_fft`` (one of 4)
      - 72,771
-     - Over about 60,000 cells. Follows once the training array's area
-       work lands.
+     - Over about 60,000 cells, so it is laid out by parts.
    * - ``ib_cal``
      - 92,451
-     - Over about 60,000 cells.
+     - Over about 60,000 cells, so it is laid out by parts.
    * - ``ib_tst``
      - 93,228
-     - Over about 60,000 cells.
+     - Over about 60,000 cells, so it is laid out by parts.
    * - ``ib_sfb_engine`` (one of 8)
      - 153,287
-     - Over about 60,000 cells.
+     - Over about 60,000 cells, so it is laid out by parts.
    * - ``ib_sfb`` (without engines)
      - 201,879
-     - Over about 60,000 cells, and needs its engines as well.
+     - Over about 60,000 cells, so it is laid out by parts.
    * - ``ib_afb``
      - 448,043
-     - Over about 60,000 cells.
+     - Over about 60,000 cells, so it is laid out by parts.
    * - ``ib_bwe``
      - 459,116
-     - Over about 60,000 cells.
+     - Over about 60,000 cells, so it is laid out by parts.
    * - ``ib_slv``
      - 59,209
      - Not started. A run of this size takes most of the host's memory for
@@ -297,6 +296,335 @@ Units not laid out
 A run of about 60,000 cells takes 18 GB of the build host's 24 GB, which
 other work shares, so a larger unit is laid out only at a reduced size or
 after its area comes down.
+
+Parts of the large units
+------------------------
+
+A unit over about 60,000 cells is laid out through the submodules that make
+it up. We cut each such unit at its module boundaries, count every part with
+``make synth-parts-<unit>`` and lay out each part of up to about 60,000
+cells on its own, with the same ``syn/config.mk`` and ``syn/ib_top.sdc`` as a
+unit.
+
+``make synth-parts-<unit>`` runs the Yosys step of the flow with
+``SYNTH_HIERARCHICAL=1`` into ``build/syn/parts/<unit>`` and prints the tree
+of the unit. The first line is the unit's total and every other line the
+cells of one instance without its submodules. Yosys keeps every submodule
+above 1,000 gate equivalents and merges the smaller ones into their parent.
+Where the unit has a black box (the PEs of ``ib_sgr``, the engines of
+``ib_sfb``, the FFT of ``ib_sfb_engine``, the lanes of ``ib_afb`` and the
+sum of ``ib_bwe``), every submodule is kept, because the size threshold
+cannot be evaluated for a black box. No logic is merged across a kept
+boundary, so the parts add up to more than the flat count of
+``make synth-<unit>``: 115,208 against 107,837 cells for the PE and 97,758
+against 72,771 for the FFT. The gap of the FFT has not been traced. Stage 1
+alone comes to 15,760 cells in the flat synthesis of its layout run, close
+to its count here.
+
+A part is run with ``make pnr UNIT=<module>``. A submodule without
+parameters is laid out as it stands (``make pnr UNIT=ib_sgr_pe_update``).
+A parameterized submodule gets the parameters of its instance from a small
+wrapper in ``syn/parts``, which ``syn/config.mk`` reads in place of
+``rtl/<unit>.sv`` when a file of that name exists. The flow takes no
+parameters for the top module, and a wrapper leaves the RTL and its tests
+untouched. ``ib_part_fft_stage0`` and ``ib_part_fft_stage1`` are stages 0 and
+1 of the forward FFT.
+
+Part boundaries
+~~~~~~~~~~~~~~~
+
+A part boundary gets the unit budgets: 833 ps from the last flop to an
+output and 1,250 ps from an input to the first flop. A net that crosses the
+boundary with no register, or that reaches its first flop only through deep
+logic, gets delays of its own in the ``PART BOUNDARIES`` section of
+``syn/ib_top.sdc``, selected by ``IB_UNIT``, with the reason beside each
+number. The two sides of every such net add up to one period. So far this
+covers:
+
+- The FFT stages. Every stage output is a flop or one gate past a flop,
+  while the next stage sends its inputs through the commutator swap into
+  the butterfly add, and stage 0 also into the twiddle table. The outputs
+  are therefore given an early arrival and the inputs most of the period.
+- The u update of a PE. kx comes from flops of the scalar path and feeds
+  only the partial products, so it arrives early. The visit start, length,
+  address and target are formed by the PE from its row table and arrive
+  late, because the update only registers them. The scalar path carries the
+  other side of the kx nets.
+
+The boundaries of the other parts have not been worked through yet. A part
+run with none of its ports listed uses the unit budgets, which is correct
+only where its ports are registered or nearly so on both sides.
+
+Parts
+~~~~~
+
+Cells are from ``make synth-parts-<unit>`` and include the submodules of a
+part, except for ``ib_cal``, which has no submodule but its RAMs, and whose
+count is from ``make synth-ib_cal``. A level with its own logic is laid out
+only together with its parts, because the flow here has no abstract view of
+a laid-out part to stand in for it. A level of instances and wiring alone
+needs no layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Part
+     - Cells
+     - Layout
+   * - ``ib_sgr_pe`` (one of 16)
+     - PE level (``ib_sgr_pe``): visit scheduler, backward queue, state read
+       sequencing, mode copies
+     - 5,268
+     - With its parts only
+   * -
+     - d working copy (``u_read.u_wc_d``, ``ib_ram_1r1w`` in flops)
+     - 5,666
+     - Not run this session
+   * -
+     - u and z working copies (two ``ib_ram_1r1w_macro``, one macro each)
+     - 4
+     - With the PE level
+   * -
+     - Forward queue (``ib_sgr_queue``)
+     - 3,965
+     - Not run this session
+   * -
+     - Scalar path (``ib_sgr_pe_scalar``), with four float multipliers
+       (``ib_sgr_pfmul``, 2,313 each) and two reciprocals (``ib_sgr_rcp``,
+       6,722 and 6,641)
+     - 50,309
+     - Not run this session
+   * -
+     - x stream (``ib_sgr_pe_stream``), with y of the backward solve
+       (``ib_sgr_pe_y``, 6,294)
+     - 27,474
+     - Not run this session
+   * -
+     - u update (``ib_sgr_pe_update``)
+     - 22,522
+     - Laid out (``ib_sgr_pe_update``)
+   * - ``ib_sgr`` (without PEs)
+     - Array level (``ib_sgr``)
+     - 711
+     - With its parts only
+   * -
+     - Chain level (``ib_sgr_chain``), two
+     - 2,458 and 2,456
+     - With its parts only
+   * -
+     - Row admission (``ib_sgr_adm``), one per chain
+     - 9,803 and 9,685
+     - Not run this session
+   * -
+     - Reciprocal of lambda (``ib_sgr_rcp``)
+     - 7,004
+     - Not run this session
+   * - ``ib_fft`` (one of 4)
+     - FFT level (``ib_fft``): input count and register, reorder write, tag
+       queue, reorder read
+     - 1,950
+     - With its parts only
+   * -
+     - Reorder buffer (``ib_ram_1r1w_macro``, two ``fakeregfile_128x64``)
+     - 3
+     - With the FFT level
+   * -
+     - Stage 0 (``ib_fft_stage``, with its twiddle table ``ib_fft_twiddle``)
+     - 12,925
+     - Not run this session
+   * -
+     - Stage 1
+     - 15,743
+     - Laid out (``ib_part_fft_stage1``)
+   * -
+     - Stages 2 to 6
+     - 14,463, 13,694, 13,280, 12,745 and 12,955
+     - Not run this session
+   * - ``ib_cal``
+     - Calibration (``ib_cal``) with its 16 ``fakeram7_256x32``
+     - 92,451
+     - Not laid out, over about 60,000 cells (below)
+   * - ``ib_tst``
+     - Store level (``ib_tst``): sweep flags, bank address and read muxes
+     - 11,329
+     - With its parts only
+   * -
+     - PE banks, 32 ``ib_ram_1r1w_macro`` with 96 ``fakeregfile_128x64``
+     - 5,824
+     - With the store level
+   * -
+     - Exponent and trace table with admission (``ib_tst_adm``), one per chain
+     - 32,963 and 32,827
+     - Not run this session
+   * -
+     - Table reads (``ib_tst_tbl``)
+     - 5,127
+     - Not run this session
+   * - ``ib_afb``
+     - Filter bank level (``ib_afb``)
+     - 4
+     - Instances and wiring only
+   * -
+     - Prototype table level (``ib_afb_coef``): host port and branch crossbar
+     - 13,195
+     - With its parts only
+   * -
+     - Prototype RAMs (``ib_ram_1r1w`` in flops), 32
+     - 5,408 to 5,605 each, 179,163 in all
+     - Not run this session
+   * -
+     - Block scheduler (``ib_afb_ctrl``), with its queue (``ib_fifo``, 6,801)
+     - 10,171
+     - Not run this session
+   * -
+     - History writer (``ib_afb_wr``)
+     - 4,898
+     - Not run this session
+   * -
+     - Lanes (``ib_afb_lane``), four, each with 16 ``ib_ram_1r1w_macro`` (32
+       ``fakeregfile_128x64``, 2,432 cells)
+     - 64,592 each
+     - Not run this session, and at the limit of about 60,000 cells
+   * - ``ib_bwe``
+     - Engine level (``ib_bwe``): input FIFO, sample ring, frame queue, issue,
+       weight read, sample select
+     - 94,084
+     - Not laid out, over about 60,000 cells (below)
+   * -
+     - Input RAM (``ib_ram_1r1w_macro``)
+     - 2,628
+     - With the engine level
+   * -
+     - Mode geometry (``ib_bwe_mode``), two
+     - 4,576 each
+     - Not run this session
+   * -
+     - Beam output queue (``ib_bwe_out``), with its frame FIFO (217)
+     - 33,164
+     - Not run this session
+   * -
+     - Frame FIFO (``ib_fifo``)
+     - 285
+     - With the engine level
+   * -
+     - Products and segmented sum (``ib_bwe_sum``)
+     - 334,279
+     - Not laid out, over about 60,000 cells (below)
+   * - ``ib_sfb_engine`` (one of 8)
+     - Engine level (``ib_sfb_engine``): input ring, transposed polyphase sum
+     - 84,048
+     - Not laid out, over about 60,000 cells (below)
+   * -
+     - Ring and set RAMs (three ``ib_ram_1r1w_macro`` with two
+       ``fakeregfile_128x64`` and 18 ``fakeregfile_64x64``)
+     - 23
+     - With the engine level
+   * -
+     - Inverse FFT (``ib_fft`` with ``INVERSE``)
+     - as ``ib_fft``
+     - Parts as for ``ib_fft``, not run this session
+   * - ``ib_sfb`` (without engines)
+     - Bank level (``ib_sfb``): controller, host port, feed
+     - 14,084
+     - With its parts only
+   * -
+     - Prototype RAMs (``ib_ram_1r1w`` in flops), 32
+     - 5,318 to 5,605 each, 178,786 in all
+     - Not run this session
+   * -
+     - Flush skid (``ib_fifo``)
+     - 6,638
+     - Not run this session
+   * -
+     - Frame FIFO (``ib_fifo``)
+     - 287
+     - With the bank level
+   * -
+     - Output queue (``ib_sfb_outq``), with its skid (3,916) and RAM (2,427)
+     - 6,612
+     - Not run this session
+
+Parts over about 60,000 cells
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Four parts are still too large for one run, and none of them has been split
+yet:
+
+- ``ib_cal`` is one module around its 16 coefficient RAMs. The reduced build
+  (``IB_REDUCED``) keeps the four lanes and the eight complex multiplies, so
+  it shrinks only the RAMs. The natural seam is the multiply of one lane,
+  stages 2 to 5, which would leave the coefficient addressing, the table
+  port and stage 1 in ``ib_cal``. The mutant table (``dv/mutants.tsv``) and
+  the conservation proofs name lines and files of ``ib_cal.sv``, so the split
+  has to carry them along.
+- ``ib_bwe_sum`` forms the three products of each of the 32 MACs and the
+  segmented scan in one module. The products of a group of MACs and the
+  scan are the seams.
+- The own logic of ``ib_bwe`` (94,084 cells) has not been studied for a
+  seam.
+- The own logic of ``ib_sfb_engine`` (84,048 cells) holds the input ring
+  and the transposed polyphase sum. Whether the reduced build brings it
+  under the limit was not tried.
+
+The lanes of ``ib_afb`` (64,592 cells each in the hierarchical count) are at
+the limit and would be run alone on an otherwise idle host.
+
+Results of the parts
+~~~~~~~~~~~~~~~~~~~~
+
+The figures are read as for the units above, with ``make pnr UNIT=<part>``
+on a clean copy of the tree at the commit given.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Macros
+     - Area (um2)
+     - Utilization
+     - Setup after CTS
+     - Hold after CTS
+     - Setup routed
+     - Hold routed
+     - DRC
+     - Antenna
+     - Tree
+   * - ``ib_part_fft_stage1``
+     - 16,766
+     - 0
+     - 2,669
+     - 41.9%
+     - 81 / 0 (WC)
+     - 21 / 0 (BC)
+     - 89 / 0 (WC)
+     - 24 / 0 (BC)
+     - 0
+     - 0
+     - 2026-12-22, ``ed66b99``
+   * - ``ib_sgr_pe_update``
+     - 23,141
+     - 0
+     - 3,371
+     - 41.4%
+     - 64 / 0 (WC)
+     - 20 / 0 (BC)
+     - 53 / 0 (WC)
+     - 24 / 0 (BC)
+     - 0
+     - 0
+     - 2026-12-22, ``36cce10``
+
+Stage 1 of the FFT took 56 minutes on a host shared with other builds, and
+the detailed router peaked at 6.2 GB on a core of 6,366 um2. Its worst
+routed path runs from the read pointer of the size FIFO to ``out_k_log2``,
+within the early output budget of the stage. The u update took 30 minutes,
+with the router at 7.8 GB on a core of 8,147 um2. Its worst routed path
+runs from ``kx_im`` into a partial product. With the unit input budget of
+833 ps that path would miss by about 380 ps, which is why kx has a budget of
+its own. On these small cores the router needs about 1 MB per um2, against
+about 0.6 MB per um2 on the large units.
 
 Gate-level runs
 ---------------
