@@ -341,7 +341,7 @@ logic, gets delays of its own in the ``PART BOUNDARIES`` section of
 number. The two sides of every such net add up to one period. So far this
 covers:
 
-- The FFT stages. Every stage output is a flop or one gate past a flop,
+- The FFT stages. Every stage output is a flop or a few gates past one,
   while the next stage sends its inputs through the commutator swap into
   the butterfly add, and stage 0 also into the twiddle table. The outputs
   are therefore given an early arrival and the inputs most of the period.
@@ -349,7 +349,9 @@ covers:
   only the partial products, so it arrives early. The visit start, length,
   address and target are formed by the PE from its row table and arrive
   late, because the update only registers them. The scalar path carries the
-  other side of the kx nets.
+  other side of the kx nets. The PE level, which drives the start nets, is
+  laid out only with its parts, so their driving side is not timed by a part
+  run.
 
 The boundaries of the other parts have not been worked through yet. A part
 run with none of its ports listed uses the unit budgets, which is correct
