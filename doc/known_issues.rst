@@ -91,8 +91,8 @@ Targets not measured or not met
        hold) but its detailed routing was killed by the host's memory limit
        with 2,419 violations left. ``ib_slv`` has not been laid out. The
        units over about 60,000 cells (the PE, the FFT, calibration, the state
-       store, both filter banks and the engine) are laid out by parts. Stage 1
-       of the FFT and the u update of a PE close. Their other parts have not
+       store, both filter banks and the engine) are laid out by parts. Stages
+       0 and 1 of the FFT and the u update of a PE close. Their other parts have not
        been run, a level with logic of its own around its parts has no layout
        of its own, and four parts are still over the limit (``ib_cal``,
        ``ib_bwe_sum`` and the own logic of ``ib_bwe`` and

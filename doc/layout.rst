@@ -434,7 +434,7 @@ needs no layout.
    * -
      - Stage 0 (``ib_fft_stage``, with its twiddle table ``ib_fft_twiddle``)
      - 12,925
-     - Not run this session
+     - Laid out (``ib_part_fft_stage0``)
    * -
      - Stage 1
      - 15,743
@@ -617,6 +617,18 @@ on a clean copy of the tree at the commit given.
      - 0
      - 0
      - 2026-12-22, ``36cce10``
+   * - ``ib_part_fft_stage0``
+     - 13,238
+     - 0
+     - 1,598
+     - 40.6%
+     - 329 / 0 (WC)
+     - 27 / 0 (BC)
+     - 329 / 0 (WC)
+     - 27 / 0 (BC)
+     - 0
+     - 0
+     - 2026-12-22, ``36cce10``
 
 Stage 1 of the FFT took 56 minutes on a host shared with other builds, and
 the detailed router peaked at 6.2 GB on a core of 6,366 um2. Its worst
@@ -625,7 +637,10 @@ within the early output budget of the stage. The u update took 30 minutes,
 with the router at 7.8 GB on a core of 8,147 um2. Its worst routed path
 runs from ``kx_im`` into a partial product. With the unit input budget of
 833 ps that path would miss by about 380 ps, which is why kx has a budget of
-its own. On these small cores the router needs about 1 MB per um2, against
+its own. Stage 0 took 20 minutes, with the router at 4.7 GB on a core of
+3,937 um2. Its inputs reach the twiddle table with over 300 ps to spare,
+and its worst routed path is ``out_first``, again within the early output
+budget. On these small cores the router needs about 1 MB per um2, against
 about 0.6 MB per um2 on the large units.
 
 Gate-level runs
