@@ -97,8 +97,9 @@ switch -glob $::env(IB_UNIT) {
     # products get the remaining 1,683 ps.
     part_inputs {kx_*} 400
     # The PE forms start_addr from the row table, a mux over the rows and an
-    # add, and start_len and start_target from the row kind. These arrive at
-    # 1,250 ps, leaving 833 ps for the length test and the address mux.
+    # add, start_target from the row kind and start_len from the side of the
+    # visit. These arrive at 1,250 ps, leaving 833 ps for the length test and
+    # the address mux.
     part_inputs {start*} 1250
   }
   ib_sgr_pe_scalar {
