@@ -106,6 +106,12 @@ switch -glob $::env(IB_UNIT) {
     # The other side of the kx nets above.
     part_outputs {kx_*} 1683
   }
+  ib_sgr_rcp {
+    # In ib_sgr the operand of the lambda reciprocal passes the hold select
+    # from a unit input (slv_sgr_rcp_value, at 833 ps), so it arrives at
+    # 950 ps and the seed table gets the remaining 1,133 ps.
+    part_inputs {in_*} 950
+  }
 }
 
 # RESET
