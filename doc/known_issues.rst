@@ -85,27 +85,27 @@ Targets not measured or not met
        run on its own.
    * - Layout (``make pnr``)
      - ``ib_axw``, ``ib_ctrl``, ``ib_ingress``, ``ib_egress``, ``ib_scn``,
-       ``ib_dmp``, ``ib_wst``, ``ib_stg`` and ``ib_trn`` close setup and hold after routing with no DRC or antenna violation
-       (``doc/layout.rst``). ``ib_ctn`` missed after two attempts: the
-       second met timing after clock tree synthesis (605 ps setup, 20 ps
-       hold) but its detailed routing was killed by the host's memory limit
-       with 2,419 violations left. ``ib_slv`` has not been laid out. The
-       units over about 60,000 cells (the PE, the FFT, calibration, the state
-       store, both filter banks and the engine) are laid out by parts. Stages
-       0 and 1 of the FFT and the u update of a PE close. Their other parts have not
-       been run, a level with logic of its own around its parts has no layout
-       of its own, and four parts are still over the limit (``ib_cal``,
-       ``ib_bwe_sum`` and the own logic of ``ib_bwe`` and
-       ``ib_sfb_engine``). Only the FFT stages and the u update have part
-       budgets of their own in the SDC, so the other part boundaries would
-       use the unit budgets until they are worked through. The flow reports the worst slack over WC and BC
-       together, so the setup figures are bounds on the slow corner and the
-       hold figures on the fast corner, not per-corner values. ``make gate``
-       runs the ``ib_ctrl`` netlist in ``top_axi_err``, ``top_refresh_regs``
-       and ``top_train_regs``. It also starts the Yosys netlists of the nine
-       laid-out units, ``ib_ctn`` and ``ib_slv`` from X in Icarus and runs
-       them through traffic, and every control output stays known. All pass.
-       No placed or routed netlist has been simulated.
+       ``ib_dmp``, ``ib_wst``, ``ib_stg`` and ``ib_trn`` close setup and hold
+       after routing with no DRC or antenna violation (``doc/layout.rst``).
+       ``ib_ctn`` missed after two attempts: the second met timing after clock
+       tree synthesis (605 ps setup, 20 ps hold) but its detailed routing was
+       killed by the host's memory limit with 2,419 violations left. ``ib_slv``
+       has not been laid out. The units over about 60,000 cells (the PE, the
+       FFT, calibration, the state store, both filter banks and the engine) are
+       laid out by parts. Stages 0 and 1 of the FFT, the u update of a PE and
+       the reciprocal of lambda close. Their other parts have not been run, a
+       level with logic of its own around its parts has no layout of its own,
+       and four parts are still over the limit (``ib_cal``, ``ib_bwe_sum`` and
+       the own logic of ``ib_bwe`` and ``ib_sfb_engine``). Only these parts
+       have budgets of their own in the SDC, so the other part boundaries would
+       use the unit budgets until they are worked through. The flow reports the
+       worst slack over WC and BC together, so the setup figures are bounds on
+       the slow corner and the hold figures on the fast corner, not per-corner
+       values. ``make gate`` runs the ``ib_ctrl`` netlist in ``top_axi_err``,
+       ``top_refresh_regs`` and ``top_train_regs``. It also starts the Yosys
+       netlists of the nine laid-out units, ``ib_ctn`` and ``ib_slv`` from X in
+       Icarus and runs them through traffic, and every control output stays
+       known. All pass. No placed or routed netlist has been simulated.
    * - Whole-block synthesis
      - Not run. The block is about 5 million cells and 590 macros, too large
        for one run here, so ``make synth`` works unit by unit.

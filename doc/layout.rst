@@ -352,6 +352,8 @@ covers:
   other side of the kx nets. The PE level, which drives the start nets, is
   laid out only with its parts, so their driving side is not timed by a part
   run.
+- The reciprocal of lambda in ``ib_sgr``, whose operand passes a select
+  from a unit input and so arrives later than the unit budget.
 
 The boundaries of the other parts have not been worked through yet. A part
 run with none of its ports listed uses the unit budgets, which is correct
@@ -421,7 +423,7 @@ needs no layout.
    * -
      - Reciprocal of lambda (``ib_sgr_rcp``)
      - 7,004
-     - Not run this session
+     - Laid out (``ib_sgr_rcp``)
    * - ``ib_fft`` (one of 4)
      - FFT level (``ib_fft``): input count and register, reorder write, tag
        queue, reorder read
@@ -629,6 +631,18 @@ on a clean copy of the tree at the commit given.
      - 0
      - 0
      - 2026-12-22, ``36cce10``
+   * - ``ib_sgr_rcp``
+     - 7,102
+     - 0
+     - 869
+     - 40.5%
+     - 369 / 0 (WC)
+     - 25 / 0 (BC)
+     - 378 / 0 (WC)
+     - 25 / 0 (BC)
+     - 0
+     - 0
+     - 2026-12-22, ``410f0e4``
 
 Stage 1 of the FFT took 56 minutes on a host shared with other builds, and
 the detailed router peaked at 6.2 GB on a core of 6,366 um2. Its worst
@@ -640,8 +654,11 @@ runs from ``kx_im`` into a partial product. With the unit input budget of
 its own. Stage 0 took 20 minutes, with the router at 4.7 GB on a core of
 3,937 um2. Its inputs reach the twiddle table with over 300 ps to spare,
 and its worst routed path is ``out_first``, again within the early output
-budget. On these small cores the router needs about 1 MB per um2, against
-about 0.6 MB per um2 on the large units.
+budget. The reciprocal took 6 minutes, with the router at 3.3 GB on a core
+of 2,144 um2. Its first run (``e841a05``) had the unit budget on its
+operand and gave the same figures, because its worst path lies inside, from
+the Newton estimate to the remainder test. On these small cores the router
+needs about 1 MB per um2, against about 0.6 MB per um2 on the large units.
 
 Gate-level runs
 ---------------
