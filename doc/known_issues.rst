@@ -85,11 +85,9 @@ Targets not measured or not met
        run on its own.
    * - Layout (``make pnr``)
      - ``ib_axw``, ``ib_ctrl``, ``ib_ingress``, ``ib_egress``, ``ib_scn``,
-       ``ib_dmp``, ``ib_wst``, ``ib_stg`` and ``ib_trn`` close setup and hold after routing with no DRC or antenna violation
-       (``doc/layout.rst``). ``ib_ctn`` missed after two attempts: the
-       second met timing after clock tree synthesis (605 ps setup, 20 ps
-       hold) but its detailed routing was killed by the host's memory limit
-       with 2,419 violations left. ``ib_slv`` has not been laid out, and the
+       ``ib_dmp``, ``ib_wst``, ``ib_stg``, ``ib_trn`` and ``ib_ctn`` close setup
+       and hold after routing with no DRC or antenna violation
+       (``doc/layout.rst``). ``ib_slv`` has not been laid out, and the
        units over about 60,000 cells (the PE, the FFT, calibration, the state
        store, both filter banks and the engine) need a reduced size that has
        not been set up. The flow reports the worst slack over WC and BC

@@ -221,6 +221,19 @@ at the commit given. Slack and TNS are in ps, WNS first.
      - 0
      - 2026-12-21, ``16b7a54``
 
+   * - ``ib_ctn``
+     - 18,663
+     - 20
+     - 7,223
+     - 37.5%
+     - 595 / 0 (WC)
+     - 20 / 0 (BC)
+     - 574 / 0 (WC)
+     - 19 / 0 (BC)
+     - 0
+     - 0
+     - 2026-12-22, ``3631842``
+
 ``ib_axw`` took three runs. In the first (``5e61653``) the port delays were
 still counted from the clock port, every input into the register file and
 most inputs into flops missed hold by up to 150 ps after clock tree
@@ -239,6 +252,24 @@ its first run in 1 hour 9 minutes, with the detailed router at about 19.5 GB.
 It left clock tree synthesis 90 ps short of hold at BC (TNS -178 ps), and the
 hold repair after global routing closed it.
 
+``ib_ctn`` closed on its third run. Every signal pin of a register-file macro
+sits on the macro's left edge, 210 pins in 34 um of M4, and the ring of
+``ib_ctn`` is 20 such macros read through a 4:1 row multiplexer. With the
+default floorplan the pins of neighbouring macros shared a 4 um channel, and
+the second run was still 2,419 violations short after the router's second
+pass. The third run gives each macro a channel of 5 um on either side
+(``MACRO_PLACE_HALO = 5 2``), sizes the core for 35% utilization and places
+at a density of 0.50 (``syn/pnr.mk``). The router started from 3,938
+violations and reached zero in its fifth pass. A first try of this run at
+20% utilization and an 8 um channel was stopped in routing because the
+router grew to 11 GB at a fifth of its first pass. The router's memory grows
+with the die area, so the core is kept no larger than the channels need. The
+third run stopped after global routing and resumed later
+(``make pnr-resume``), so that detailed routing, 56 minutes and 8.5 GB at its
+peak, could start when the shared host had the memory. Other builds shared
+the host throughout. The cell count is twice that of synthesis because it
+holds 6,926 tap cells and 2,372 timing repair buffers.
+
 Units not laid out
 ------------------
 
@@ -248,15 +279,6 @@ Units not laid out
    * - Unit
      - Cells (synthesis)
      - Reason
-   * - ``ib_ctn``
-     - 8,700
-     - Not closed after two attempts. The first was stopped in global
-       routing to free the host. The second (``14b1382``) met timing after
-       clock tree synthesis (setup 605 ps at WC, hold 20 ps at BC, no
-       violating path), but the detailed router was killed by the host's
-       memory limit after 1 hour 43 minutes, at 70% of its second pass with
-       2,419 violations left, while other builds shared the host. It needs
-       a run on a host of its own.
    * - ``ib_sgr`` (without PEs)
      - 37,863
      - A layout needs the 16 PEs, which are not black boxes to the router.

@@ -132,7 +132,7 @@ NumPy, SciPy and pytest.
 | AXI4 writer throughput | one beat a clock | 1.000 beats a clock at up to 40 clocks of response latency | `make test` (`axw_rate`) |
 | Timing at 480 MHz, slow corner, unit port budgets, before placement | no negative slack | every unit synthesized meets (this round `ib_sgr_pe` 140 ps, `ib_sgr` 382 ps, `ib_slv` 55 ps, `ib_scn` 596 ps, `ib_tst` 138 ps, `ib_bwe` 17 ps, `ib_stg` 590 ps, `ib_ctrl` 351 ps) | `make synth-<unit>` |
 | Training array area, 16 PEs and glue | 1.3 million cells | about 1.8 million (107,837 cells a PE at the 18-bit mantissa); not met | `make synth-ib_sgr_pe`, `make synth-ib_sgr` |
-| Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met | `ib_axw` 505 / 12 ps, `ib_ctrl` 298 / 21 ps, `ib_ingress` 275 / 27 ps, `ib_egress` 563 / 9 ps, `ib_scn` 437 / 7 ps, `ib_dmp` 311 / 20 ps, `ib_wst` 231 / 24 ps, `ib_stg` 326 / 31 ps, `ib_trn` 29 / 10 ps, 0 DRC and 0 antenna each; `ib_ctn` missed after two attempts (routing stopped by the host's memory); other units not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
+| Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met | `ib_axw` 505 / 12 ps, `ib_ctrl` 298 / 21 ps, `ib_ingress` 275 / 27 ps, `ib_egress` 563 / 9 ps, `ib_scn` 437 / 7 ps, `ib_dmp` 311 / 20 ps, `ib_wst` 231 / 24 ps, `ib_stg` 326 / 31 ps, `ib_trn` 29 / 10 ps, `ib_ctn` 574 / 19 ps, 0 DRC and 0 antenna each; other units not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit>` |
 | Synthesized netlist in a top-level test, and from X through reset | passes, every control output known | `ib_ctrl` netlist passes `top_axi_err`, `top_refresh_regs` and `top_train_regs`; the netlists of `ib_ctrl`, `ib_ingress`, `ib_axw`, `ib_egress`, `ib_scn`, `ib_dmp`, `ib_wst`, `ib_stg`, `ib_trn`, `ib_ctn` and `ib_slv` keep every control output known in Icarus from reset through traffic | `make gate-top`, `make gate-reset-<unit>` |
 | Line and branch coverage of the RTL over the CI suite | 90% each | 99.4% lines, 99.4% branches; 511 of 767 cover bins hit, every unhit bin listed with its reason | `make coverage` |
 | CI on a clean clone with an empty HOME, 8-core host | under 45 minutes | 28 minutes 12 seconds (249 tests, 275 model tests, all 307 mutant rows, 54 proofs) | `.ci/run` |
