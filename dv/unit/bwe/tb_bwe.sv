@@ -130,10 +130,9 @@ module tb_bwe;
       .wst_bwe_valid(wst_bwe_valid)
   );
 
-  // The store takes reset at the first rising edge, where its write enables
-  // still hold random values and can write a whole word in either bank. The
-  // banks are therefore loaded at the falling edge after it, and checked again
-  // when rst_n rises.
+  // The store takes reset at the first rising edge, where its random write
+  // enables can still write a whole word. Load after that edge, and check the
+  // banks again when rst_n rises.
   for (genvar bank = 0; bank < 2; bank++) begin : g_load
     for (genvar slot = 0; slot < MACS; slot++) begin : g_slot
       initial begin
@@ -149,7 +148,7 @@ module tb_bwe;
         @(posedge rst_n);
         for (int word = 0; word < WORDS_PER_BANK; word++) begin
           logic [31:0] loaded;
-          loaded = bank == 0 ? bank0[word * MACS + slot] : bank1[word * MACS + slot];
+          loaded = bank == 0 ? bank0[word*MACS+slot] : bank1[word*MACS+slot];
           if (u_wst.g_bank[bank].g_pair[slot/2].u_ram.mem[word][slot%2*32+:32] !== loaded) begin
             if (errors < 10) begin
               $display("%t bank %0d word %0d slot %0d changed during reset", $time, bank, word,
