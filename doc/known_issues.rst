@@ -230,12 +230,9 @@ Weaknesses
   repeatable here, but another simulator may order them the other way. They
   were found by a search for blocking assignments after ``@(posedge clk)``
   and have not been changed.
-- ``bwe_store`` depends on the random initial state. It passes with the
-  default seed, but fails with ``+verilator+seed+6`` and ``+verilator+seed+9``
-  (zero or wrong weights for a few beams) and in a model built with ``-O0``.
-  The testbench before its first commit was changed fails the same way. The
-  cause has not been found, so it is not known whether it lies in ``ib_wst``
-  or in the testbench.
+- Only the ``bwe_*`` and ``wst_*`` unit tests have been run with seeds other
+  than the default one (``doc/verification.rst``). A test that depends on the
+  random initial state in a way the default seed hides would not be seen.
 - The array package's ``KX_W`` leaves a spare bit: its comment gives the kx
   parts a range of 2^PF_M_W, while the proof of M233 bounds them to
   2^18 - 1.

@@ -36,6 +36,21 @@ falling edge whatever value rst_n started with. The other unit testbenches
 hold rst_n low from time zero, so their units take reset at the first rising
 edge, and their checkers are disabled while rst_n is low.
 
+A unit reset in this way can still act on its random state at that first
+edge. The write enables of the ``ib_wst`` weight RAMs come from flops that
+are reset there, so a whole word of either bank can be written at the edge.
+``tb_bwe`` therefore loads the weight store of ``bwe_store`` by back door at
+the falling edge after it, and compares both banks with the loaded words when
+rst_n rises. When the load was made at the first rising edge itself, that
+write overwrote it at ``-O2`` for seeds 6, 9 and 15 of the seeds 1 to 20, and
+at ``-O0`` for seeds 1, 12, 14 and 20 and the default seed.
+
+``dv/run.py`` passes no ``+verilator+seed+N``, so every test runs with the
+default seed. The 15 ``bwe_*`` and 12 ``wst_*`` unit tests were also run with
+``+verilator+seed+1`` to ``+verilator+seed+20`` on their ``dv/run.py`` models
+built at ``-O2`` and at ``-O0`` (``--vflag=-O0``), by adding the seed to the
+simulation command of each ``run.log``. All 1,080 runs passed.
+
 The flops behind a reset synchronizer (``ib_top`` and the one in ``tb_axw``)
 get no falling edge when the synchronizer output starts low. In hardware the
 level holds them in reset, but in simulation they keep their random values
