@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test regress sweep queue-bound elab model-test study study-sgr study-slv study-loop mutants formal formal-known coverage clean
+.PHONY: all ci venv lint test regress sweep sweep-coverage queue-bound elab model-test study study-sgr study-slv study-loop mutants formal formal-known coverage clean
 
 all: ci
 
@@ -37,6 +37,12 @@ regress: $(PYTHON)
 # Every legal mode at full rate apart from the slice in top_sweep_ci
 sweep: $(PYTHON)
 	$(PYTHON) dv/top/sweep.py run --python $(PYTHON) --build $(BUILD)/sweep -j 2
+
+# The sweep on the coverage build next to the CI suite, so the merge can check
+# every legal mode bin
+sweep-coverage: test
+	$(PYTHON) dv/top/sweep.py run --coverage --python $(PYTHON) --build $(BUILD)/tests -j 2
+	$(PYTHON) dv/coverage.py $(BUILD)/tests --sweep
 
 # Engine input queue: steady fill, every pair, the bound over every mode
 # sequence and a search of random chains, about 8 minutes

@@ -7,6 +7,7 @@ import fnmatch
 import os
 import subprocess
 import sys
+import tomllib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TARGET = 90.0
@@ -144,8 +145,13 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("build", help="folder holding the tests' coverage.dat files")
     parser.add_argument("--waivers", default=os.path.join(ROOT, "dv", "coverage_waivers.tsv"))
+    parser.add_argument("--sweep", action="store_true",
+                        help="merge the runs of make sweep too and check every legal mode bin")
     args = parser.parse_args()
     entries = run.load_tests()
+    if args.sweep:
+        with open(os.path.join(ROOT, "dv", "top", "sweep.toml"), "rb") as handle:
+            entries += tomllib.load(handle)["test"]
     names = [entry["name"] for entry in entries]
     data = [os.path.join(args.build, name, "coverage.dat") for name in names]
     # A known failing test may stop before it writes its data, which is listed
@@ -180,6 +186,17 @@ def main():
     report += ["", "WAIVERS THAT MATCH NOTHING"]
     report += [f"{w['kind']} {w['target']} {spans(w['lines']) or '-'}" for w in stale] or ["none"]
 
+    # MODE BINS
+    # A mode bin is legal unless its waiver calls the mode illegal.
+    mode_missed = []
+    if args.sweep:
+        illegal = [w for w in waivers if w["kind"] == "bin" and w["reason"].startswith("Illegal mode")]
+        legal = [name for name in bins if name.startswith("cg_mode.")
+                 and not any(fnmatch.fnmatch(name, w["target"]) for w in illegal)]
+        mode_missed = [name for name in legal if bins[name][0] == 0]
+        report += ["", f"LEGAL MODE BINS NOT HIT ({len(mode_missed)} of {len(legal)})"]
+        report += mode_missed or ["none"]
+
     path = os.path.join(args.build, "coverage_report.txt")
     with open(path, "w") as handle:
         handle.write("\n".join(report) + "\n")
@@ -198,6 +215,8 @@ def main():
         failures.append(f"below the {TARGET:.0f}% target")
     if any(reason is None for _, reason in unhit):
         failures.append("a bin that no test hits has no reason")
+    if mode_missed:
+        failures.append(f"{len(mode_missed)} legal mode bins not hit with the sweep merged")
     print("")
     print(f"line coverage {line_pct:.1f}% ({sums[1]}/{sums[0]}), branch coverage "
           f"{branch_pct:.1f}% ({sums[3]}/{sums[2]}), target {TARGET:.0f}%")

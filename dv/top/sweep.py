@@ -92,6 +92,7 @@ def run_parts(args):
         tests = [test for test in tests if test["name"] in args.names]
     for test in tests:
         test["dir"] = HERE
+    run.COVERAGE = args.coverage
     build = os.path.abspath(args.build)
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
@@ -115,6 +116,7 @@ def main():
     runs.add_argument("--python", default=sys.executable)
     runs.add_argument("--build", default=os.path.join(ROOT, "build", "sweep"))
     runs.add_argument("-j", type=int, default=2)
+    runs.add_argument("--coverage", action="store_true", help="run on the coverage build")
     args = parser.parse_args()
     if args.command == "run":
         return run_parts(args)
