@@ -13,16 +13,26 @@ sys.path.insert(0, os.path.join(os.path.dirname(os.path.abspath(__file__)), "mod
 from random_scenario import VERSION  # noqa: E402
 
 TOP_FILES = ["dv/top/ib_top_if.sv", "dv/top/ib_top_tb_pkg.sv", "dv/top/ib_axi_mem.sv", "dv/top/tb_top.sv"]
+REDUCED_EVERY = 4  # seeds divisible by this run on the IB_REDUCED build
+
+
+def reduced(seed):
+    return seed % REDUCED_EVERY == 0
+
+
+def name(seed):
+    return f"regress_reduced_{seed}" if reduced(seed) else f"regress_{seed}"
 
 
 def entry(seed):
     return {
-        "name": f"regress_{seed}",
+        "name": name(seed),
         "top": "tb_top",
         "filelists": ["rtl/ib_top.f", "rtl/ib_chk.f"],
         "files": TOP_FILES,
-        "vflags": ["--timescale", "1ns/1ps"],
-        "gen": [f"dv/model/random_scenario.py --seed {seed} --version {VERSION} --out {{build}}"],
+        "vflags": ["--timescale", "1ns/1ps"] + (["+define+IB_REDUCED"] if reduced(seed) else []),
+        "gen": [f"dv/model/random_scenario.py --seed {seed} --version {VERSION} --out {{build}}"
+                + (" --reduced" if reduced(seed) else "")],
         "plusargs": [f"+seed={seed}"],
         "timeout": 900,
         "dir": os.path.join(run.ROOT, "dv", "top"),
@@ -47,7 +57,7 @@ def main():
         for job in concurrent.futures.as_completed(jobs):
             _, verdict = job.result()
             failed += verdict != "PASS"
-            log = os.path.join(build, f"regress_{jobs[job]}", "run.log")
+            log = os.path.join(build, name(jobs[job]), "run.log")
             print(f"SEED {jobs[job]:<11d} {verdict:28s} {log}", flush=True)
     print(f"{len(seeds) - failed} passed, {failed} failed")
     return 1 if failed else 0

@@ -16,15 +16,17 @@ import vectors  # noqa: E402
 from ib_model import Mode  # noqa: E402
 
 TRIES = 60
-VERSION = 2  # newest generator version, which make regress draws
+VERSION = 3  # newest generator version, which make regress draws
 CLOCK_BUDGET = 120000  # estimated clocks of one drawn run
 SCAN_BASE_MIN = 0x10000
 MEMORY_TOP = 0x800000
 WEIGHT_KINDS = ["unity", "random", "steer", "loud"]
 ELEMENTS = [2, 2, 3, 4, 4, 4, 5, 6, 7, 8, 8, 9, 11, 12, 13, 16]
+KLOGS = [4, 4, 5, 5, 6, 7]
 SINK_STALL_LONGEST = 20  # clocks of one stall between frames of a P >= 2 run
 SINK_STALL_SPACE = 900  # fewest clocks between stalls, so a mode change flush sees at most 60
 SINK_ONCE_LONGEST = 50  # the one stall of a run that has a P = 1 mode
+RESET_ROOM = 10  # first paused frame of a run with a reset ahead of its pauses
 
 
 def t_row(n):
@@ -36,9 +38,10 @@ def draw_mode(rng, train, avoid=None):
     """A legal mode, small enough to simulate. Training modes keep R x P at three times the
     array's row interval or more, so no frame is skipped in steady state."""
     while True:
-        n = rng.choice(ELEMENTS)
-        klog = rng.choice([4, 4, 5, 5, 6, 7])
-        m = rng.randint(1, 8)
+        # The lists shrink only in the reduced build, so full-build draws keep their sequence.
+        n = rng.choice([n for n in ELEMENTS if n <= im.ELEM_MAX])
+        klog = rng.choice([klog for klog in KLOGS if klog <= im.KLOG_MAX])
+        m = rng.randint(1, im.BEAM_MAX)
         columns = (n + 3) // 4
         p = rng.choice([columns, columns, columns + 1, 2 * columns, 4, 8])
         p = max(p, columns)
@@ -83,6 +86,14 @@ class Draw:
         self.notes = []
         self.clocks = 0
         self.reset_run = rng.random() < 0.2  # no pause, so a reset can come in mid-traffic
+        # From version 3 a reset may also come ahead of the first pause of any run.
+        self.paused_reset = None
+        if version >= 3 and not self.reset_run and rng.random() < 0.25:
+            self.paused_reset = rng.choice(["reset", "soft_reset", "disable"])
+
+    def soft_reset(self):
+        """A soft reset keeps the frame and row counters, so nothing may depend on their values."""
+        return self.paused_reset in ("soft_reset", "disable")
 
     def segments(self):
         rng = self.rng
@@ -149,7 +160,8 @@ class Draw:
     def paused_frames(self):
         """Frames whose pause the draw may add host steps to: not a mode start."""
         starts = {first for first, _, _ in self.layout}
-        return [frame for frame in range(1, self.frames) if frame not in starts]
+        lowest = RESET_ROOM if self.paused_reset else 1
+        return [frame for frame in range(lowest, self.frames) if frame not in starts]
 
     def prepared_frames(self):
         """Frames from a PREPARE ahead of a mode to its start, which hold commits, jobs and boundaries."""
@@ -222,9 +234,15 @@ class Draw:
     def refresh(self):
         """Update boundaries, each waited for at the frame after it so that its commit frame is fixed."""
         rng = self.rng
+        # Where the boundary count stands after a soft reset is not specified.
+        if self.soft_reset():
+            return
         if not self.train or rng.random() < 0.35:
             return
         period = rng.randint(4, 24)
+        if self.version >= 3 and rng.random() < 0.3:
+            # Short periods give a scheduled scan with PERIOD above 1 several boundaries.
+            period = rng.randint(4, 8)
         self.dump_weights = rng.random() < 0.5
         if self.dump_weights:
             # Each weight dump is waited for before the next boundary.
@@ -244,9 +262,11 @@ class Draw:
             refresh["eps"] = rng.choice([0x0000, 0x0004, 0x0100, 0x1000])
         if rng.random() < 0.4:
             refresh["s_floor"] = rng.choice([0x0000, 0x0001, 0x0040, 0x0800])
-        if len(self.layout) == 1 and (rng.random() < 0.4 or self.reset_run) and self.refresh_traffic(refresh):
+        windows = not self.paused_reset
+        if windows and len(self.layout) == 1 and (rng.random() < 0.4 or self.reset_run) and self.refresh_traffic(refresh):
             return
-        if self.version >= 2 and len(self.layout) > 1 and rng.random() < 0.4 and self.refresh_traffic_modes(refresh):
+        if windows and self.version >= 2 and len(self.layout) > 1 and rng.random() < 0.4 \
+                and self.refresh_traffic_modes(refresh):
             return
         if self.reset_run:
             return
@@ -412,7 +432,7 @@ class Draw:
         return True
 
     def held_mask(self, chance):
-        return sum(1 << beam for beam in range(8) if beam != self.free_beam and self.rng.random() < chance)
+        return sum(1 << beam for beam in range(im.BEAM_MAX) if beam != self.free_beam and self.rng.random() < chance)
 
     def refresh_steps(self, refresh, boundaries):
         rng = self.rng
@@ -609,18 +629,19 @@ class Draw:
             return
         if rng.random() < 0.8:
             self.periodic_scans()
-        if rng.random() < 0.7:
+        if rng.random() < 0.7 and not self.soft_reset():
             self.grouped_scan()
-        if rng.random() < 0.6:
+        if rng.random() < 0.6 and not self.soft_reset():
             self.busy_read()
 
     def boundary_frames(self):
         return {frame for frame, _ in getattr(self, "boundaries", [])}
 
     def periodic_scans(self):
-        """SCAN_CTRL.PERIOD = 1 from a pause in the last mode, with TRAIN_EN cleared there, so
-        every later boundary starts a scan of the same state as its refresh. The specification
-        does not say where the count of a larger PERIOD starts, so only 1 is drawn."""
+        """SCAN_CTRL.PERIOD from a pause in the last mode, with TRAIN_EN cleared there, so every
+        scan starts at a boundary and sees the same state as its refresh. The write clears the
+        boundary count, so the PERIOD-th later boundary starts the first scan. Versions before 3
+        draw PERIOD = 1 only."""
         rng = self.rng
         refresh = self.spec.get("refresh", {})
         if "wait" not in refresh or "weight_dump" in self.spec or "train_en_at" in self.spec:
@@ -634,6 +655,9 @@ class Draw:
                   and any(boundary >= frame for boundary in boundaries)]
         if not frames:
             return
+        if self.version >= 3:
+            # Early frames leave more boundaries for a PERIOD above 1.
+            frames = frames[:max(1, len(frames) // 3)]
         frame = rng.choice(frames)
         self.scan_directions()
         dirs = rng.randint(1, min(8, self.dirs_max))
@@ -641,9 +665,13 @@ class Draw:
         self.spec["train_en_at"] = [{"frame": frame, "value": 0}]
         self.spec["scan_period"] = {"frame": frame, "dirs": dirs, "sum": rng.randint(0, 1), "base": self.base(),
                                     "limit": 20 * scan_clocks(mode, dirs) + 50000 + 2 * refresh_clocks(mode)}
-        self.clocks += count * scan_clocks(mode, dirs)
-        self.notes.append(f"at frame {frame}: TRAIN_EN cleared and a scan of {dirs} directions at each of "
-                          f"the {count} later boundaries")
+        period = 1
+        if self.version >= 3:
+            period = rng.randint(1, max(2, count))
+            self.spec["scan_period"]["period"] = period
+        self.clocks += count // period * scan_clocks(mode, dirs)
+        self.notes.append(f"at frame {frame}: TRAIN_EN cleared and SCAN_CTRL.PERIOD {period}, a scan of {dirs} "
+                          f"directions at {count // period} of the {count} later boundaries")
 
     def grouped_scan(self):
         """A scan while the last mode trains on zero input, checked group by group against a window
@@ -652,8 +680,9 @@ class Draw:
         if "refresh" in self.spec or "train_en_at" in self.spec or "scan_period" in self.spec:
             return
         # SCANGROUPS takes the frames trained before the scan from TRAIN_ROW_CNT, which also counts
-        # the rows of earlier modes.
-        if len(self.layout) > 1:
+        # the rows of earlier modes. From version 3 a pause early in the last mode reads the count
+        # of those rows.
+        if len(self.layout) > 1 and self.version < 3:
             return
         first, mode, seg = self.layout[-1]
         if any(item.get("at", "end") != "end" and item["at"] >= first for item in self.spec.get("jobs", [])):
@@ -674,6 +703,8 @@ class Draw:
             self.clocks += added * frame_clocks(mode)
         seg["signal"]["zero_from"] = zero
         jobs = [item for item in self.spec.get("jobs", []) if item.get("at", "end") != "end"]
+        if len(self.layout) > 1:
+            jobs.append({"do": "row_base", "at": first + zero})
         jobs += [{"do": "scan", "dirs": dirs, "sum": 0, "base": self.base(), "at": first + start, "groups": True,
                   "wait": False, "limit": 20 * scan_clocks(mode, dirs) + 50000},
                  {"do": "scan_wait", "at": first + end}]
@@ -766,7 +797,8 @@ class Draw:
             self.spec["shadow_busy"] = busy
         _, mode, _ = self.layout[0]
         if rng.random() < 0.2:
-            self.spec["bad_writes"] = [{"beam": rng.randint(mode.m, 7) if mode.m < 8 else 0,
+            top = im.BEAM_MAX - 1
+            self.spec["bad_writes"] = [{"beam": rng.randint(mode.m, top) if mode.m <= top else 0,
                                         "bin": rng.randrange(im.K_MAX), "element": rng.randrange(im.ELEM_MAX)}]
         if kept or busy or "bad_writes" in self.spec:
             self.notes.append(f"{kept} changes keep the tables, {len(busy)} shadow writes in flight, "
@@ -779,7 +811,7 @@ class Draw:
         if rng.random() < 0.3:
             self.spec["lead"] = [rng.randint(0, 6) for _ in range(im.LANES)]
         # A soft reset replays the frames before it, and SYNC_ERR_CNT keeps their errors.
-        if rng.random() < 0.25 and not self.reset_run:
+        if rng.random() < 0.25 and not self.reset_run and not self.soft_reset():
             faults = {}
             for _ in range(rng.randint(1, 6)):
                 frame = rng.randrange(1, self.frames)
@@ -811,7 +843,7 @@ class Draw:
             if all(mode.p >= 4 for mode in modes) and len(modes) == 1:
                 self.spec["sink"] = "random"
                 self.bench["stall_pct"] = rng.choice([10, 25, 40])
-            elif self.reset_run:
+            elif self.reset_run or self.paused_reset:
                 pass
             elif all(mode.p >= 2 for mode in modes):
                 self.bench["stall_longest"] = rng.randint(1, SINK_STALL_LONGEST)
@@ -849,6 +881,11 @@ class Draw:
                 self.bench.pop("refresh_busy", None)
                 self.bench.pop("train_busy", None)
             self.notes.append(f"{kind} in mid-traffic")
+        if self.paused_reset:
+            kind = self.paused_reset
+            self.bench["reset_test"] = {"reset": 1, "soft_reset": 2, "disable": 3}[kind]
+            self.bench["reset_frame"] = rng.randint(2, RESET_ROOM - 2)
+            self.notes.append(f"{kind} after frame {self.bench['reset_frame']}, ahead of the first pause")
         self.notes.append("bench " + " ".join(f"{key}={value}" for key, value in sorted(self.bench.items())))
 
 
@@ -875,12 +912,14 @@ def draw(rng, version=1):
 class RandomScenario(vectors.Scenario):
     """The vector writer's scenario with delay table writes at pauses between refreshes
     (delay_pokes: frame, row, element, value), scans started by SCAN_CTRL.PERIOD (scan_period:
-    frame, dirs, sum, base, limit) and weight dumps that a mode command drops (job wdump_dropped)."""
+    frame, dirs, sum, base, limit, period), a read of the row count ahead of the last mode (job
+    row_base) and weight dumps that a mode command drops (job wdump_dropped)."""
 
     def __init__(self, spec, cases=vectors.CASES):
         super().__init__(spec, cases)
         self.periodic = spec.get("scan_period")
         self.scheduled = None
+        self.period_count = 0  # decided boundaries since the PERIOD write
         if self.periodic:
             scheduled_scans(self)
 
@@ -894,8 +933,10 @@ class RandomScenario(vectors.Scenario):
         for item in self.jobs:
             if item["do"] == "wdump_dropped" and item.get("at", "end") == frame:
                 self.weight_dump_dropped(item)
+            if item["do"] == "row_base" and item["at"] == frame:
+                self.row_base()
         jobs = self.jobs
-        self.jobs = [item for item in jobs if item["do"] != "wdump_dropped"]
+        self.jobs = [item for item in jobs if item["do"] not in ("wdump_dropped", "row_base")]
         try:
             super().job_steps(frame, local)
         finally:
@@ -913,6 +954,13 @@ class RandomScenario(vectors.Scenario):
         host.op(f"AXIIDLE {limit}", limit)
         host.w(im.IRQ_STATUS, im.IRQ_DUMP_DONE)
         host.memory_check(item["name"])
+
+    def row_base(self):
+        """TRAIN_ROW_CNT less the rows of the mode in use, read with training quiet. Rows of
+        earlier modes may or may not count, so only the block knows this base."""
+        segment = self.model.segments[-1]
+        self.settle(segment.mode)
+        self.host.op(f"ROWBASE {segment.mode.k * len(segment.trained())}")
 
     def scheduled_wait(self):
         """Wait for the scan of the boundary just waited for and check its image."""
@@ -934,7 +982,8 @@ class RandomScenario(vectors.Scenario):
         if self.periodic and self.periodic["frame"] == frame:
             item = self.periodic
             host.w(im.SCAN_BASE, item["base"])
-            host.w(im.SCAN_CTRL, (item["sum"] << 1) | ((item["dirs"] - 1) << 8) | (1 << 16))
+            host.w(im.SCAN_CTRL, (item["sum"] << 1) | ((item["dirs"] - 1) << 8) | (item.get("period", 1) << 16))
+            self.period_count = 0
             host.r(im.SCAN_CTRL)
         for item in self.spec.get("delay_pokes", []):
             if item["frame"] != frame:
@@ -947,7 +996,8 @@ class RandomScenario(vectors.Scenario):
 
 
 def scheduled_scans(scenario):
-    """A scan starts at every boundary that control decides on while SCAN_CTRL.PERIOD is 1."""
+    """A scan starts at every PERIOD-th boundary that control decides on, counted from the write
+    that set PERIOD."""
     model = scenario.model
     update_boundary = model.update_boundary
 
@@ -956,8 +1006,12 @@ def scheduled_scans(scenario):
         update_boundary(segment, frame, weights)
         if len(segment.boundaries) == count or segment.boundaries[-1][1] == "prepared":
             return
-        if model.scan_period != 1:
+        if not model.scan_period:
             return
+        scenario.period_count += 1
+        if scenario.period_count < model.scan_period:
+            return
+        scenario.period_count = 0
         if model.scan is not None:
             raise ValueError(f"boundary at frame {frame} finds the scheduled scan still running")
         if model.in_flight or model.prepared is not None or not model.active.train:
@@ -992,11 +1046,20 @@ def watch_banks(model):
     model.prepare = prepare_checked
 
 
-def generate(seed, out, budget=CLOCK_BUDGET, version=1):
+def first_pause(lines):
+    frames = [int(line.split()[1]) for line in lines if line.startswith("AT ")]
+    return min(frames) if frames else None
+
+
+def generate(seed, out, budget=CLOCK_BUDGET, version=1, reduced=False):
     rng = random.Random(seed)
     refused = []
+    if reduced:
+        im.use_reduced_build()
     for attempt in range(TRIES):
         candidate = draw(rng, version)
+        if reduced:
+            candidate.spec["build"] = "reduced"
         if candidate.clocks > budget:
             refused.append(f"{candidate.clocks} clocks")
             continue
@@ -1008,8 +1071,12 @@ def generate(seed, out, budget=CLOCK_BUDGET, version=1):
         except (ValueError, im.TableError, im.TimingError, NotImplementedError) as error:
             refused.append(f"{type(error).__name__}: {error}")
             continue
-        if "reset_test" in candidate.bench and any(line.startswith("AT ") for line in scenario.host.lines):
+        pause = first_pause(scenario.host.lines)
+        if "reset_test" in candidate.bench and "reset_frame" not in candidate.bench and pause is not None:
             refused.append("reset in mid-traffic with a paused source")
+            continue
+        if "reset_frame" in candidate.bench and pause is not None and pause <= candidate.bench["reset_frame"] + 1:
+            refused.append(f"pause at frame {pause} before the reset")
             continue
         clocks = candidate.clocks + 4 * scenario.host.writes
         if clocks > budget:
@@ -1044,6 +1111,8 @@ def replay(path, out):
     """A scenario drawn earlier, kept in dv/tests/cases so that a generator change leaves it alone."""
     with open(path) as handle:
         spec = json.load(handle)
+    if spec.get("build") == "reduced":
+        im.use_reduced_build()
     scenario = RandomScenario(copy.deepcopy(spec))
     scenario.run()
     write(scenario, spec, out)
@@ -1060,12 +1129,13 @@ def main():
     parser.add_argument("--budget", type=int, default=CLOCK_BUDGET)
     parser.add_argument("--version", type=int, default=1, choices=range(1, VERSION + 1),
                         help="generator version; seeds of the CI tests keep version 1")
+    parser.add_argument("--reduced", action="store_true", help="draw for the IB_REDUCED build")
     args = parser.parse_args()
     if args.replay:
         return replay(args.replay, args.out)
     if args.seed is None:
         parser.error("--seed or --replay is required")
-    return generate(args.seed, args.out, args.budget, args.version)
+    return generate(args.seed, args.out, args.budget, args.version, args.reduced)
 
 
 if __name__ == "__main__":

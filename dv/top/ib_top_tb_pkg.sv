@@ -117,6 +117,7 @@ package ib_top_tb_pkg;
     OP_POLLANY,
     OP_SCANTIME,
     OP_ROWMARK,
+    OP_ROWBASE,
     OP_SCANGROUPS,
     OP_MEMCHECK,
     OP_MEMCLEAR,

@@ -128,6 +128,7 @@ module tb_top;
   bit recon;
   bit train_busy;
   bit refresh_busy;
+  int reset_frame = -1;  // input frame after which a reset may come, ahead of the first pause
   bit prepare_clear;  // soft reset test: PREPARE the mode in use again after the clear
   logic [31:0] status_ignore;  // STATUS bits left out of the closing read
   longint watchdog_cycles;
@@ -189,6 +190,7 @@ module tb_top;
   bit covered[longint];  // beats a memory check has accounted for
   int memory_checks;
   logic [31:0] row_mark;  // TRAIN_ROW_CNT just before a scan
+  logic [31:0] row_base;  // TRAIN_ROW_CNT ahead of the mode in use
   int group_trained[int];  // trained frames each scan group saw
 
   // WATCHDOG
@@ -366,6 +368,10 @@ module tb_top;
           void'($sscanf(line, "%s %d", word, op.count));
         end
         "ROWMARK": op.kind = OP_ROWMARK;
+        "ROWBASE": begin
+          op.kind = OP_ROWBASE;
+          void'($sscanf(line, "%s %d", word, op.data));
+        end
         "SCANGROUPS": begin
           op.kind = OP_SCANGROUPS;
           void'($sscanf(
@@ -520,6 +526,10 @@ module tb_top;
         OP_POLLANY: poll_any(op.addr, op.mask, op.count);
         OP_SCANTIME: scan_time(op.count);
         OP_ROWMARK: host.read(REG_TRAIN_ROW_CNT, row_mark);
+        OP_ROWBASE: begin
+          host.read(REG_TRAIN_ROW_CNT, row_base);
+          row_base -= op.data;
+        end
         OP_SCANGROUPS: scan_groups(op.label, op.count, op.first, op.data, op.high, op.mask);
         OP_MEMCHECK: memory_check(op.label);
         OP_MEMCLEAR: memory_clear();
@@ -1271,7 +1281,7 @@ module tb_top;
   // when the scan started).
   task automatic scan_groups(string name, int groups, int low, int high, int bin_count,
                              int step_max);
-    int previous = (int'(row_mark) + bin_count - 1) / bin_count;
+    int previous = (int'(row_mark - row_base) + bin_count - 1) / bin_count;
     for (int group = 0; group < groups; group++) begin
       int chosen = -1;
       int closest = -1;
@@ -1587,7 +1597,12 @@ module tb_top;
   task automatic approach_mid_traffic();
     int goal = board[0].expected.size() / 3;
     if (refresh_busy) wait_refresh_busy();
-    else while (board[0].index < goal || board[0].index == 0) @(posedge clk);
+    else if (reset_frame >= 0) begin
+      while (source[0].pos < source[0].beat_frame.size() &&
+             source[0].beat_frame[source[0].pos] <= reset_frame)
+        @(posedge clk);
+      while (board[0].index == 0) @(posedge clk);
+    end else while (board[0].index < goal || board[0].index == 0) @(posedge clk);
     if (train_busy) wait_row_retired();
     for (int lane = 0; lane < LANES; lane++) source[lane].hold_sync = 1'b1;
     while (sync_offered()) @(posedge clk);
@@ -1766,6 +1781,7 @@ module tb_top;
     if (meta.exists("train_busy")) train_busy = 1'b1;
     if (meta.exists("refresh_busy")) refresh_busy = 1'b1;
     if (meta.exists("stall_window")) stall_window = int'(meta["stall_window"]);
+    if (meta.exists("reset_frame")) reset_frame = int'(meta["reset_frame"]);
     if (meta.exists("reset_test"))
       case (meta["reset_test"])
         1: test_name = "reset";
@@ -1986,8 +2002,10 @@ module tb_top;
     if (test_name == "srst_race") srst_race();
 
     if (test_name != "vectors" && test_name != "prepare_first" && test_name != "srst_race") begin
+      // A drawn reset may come ahead of the first pause, and the replay then
+      // reaches it as the first run would have.
       for (int index = next_op; index < ops.size(); index++)
-      if (ops[index].kind == OP_AT) begin
+      if (ops[index].kind == OP_AT && reset_frame < 0) begin
         tb_log::error("reset and overflow tests take a scenario without AT operations");
         return;
       end
@@ -1995,8 +2013,10 @@ module tb_top;
       stop_watch();
       case (test_name)
         "reset": hard_reset_mid_traffic();
-        "soft_reset": soft_reset_mid_traffic(1'b0);
-        "disable": soft_reset_mid_traffic(1'b1);
+        "soft_reset", "disable": begin
+          skip_frame_counts = 1'b1;
+          soft_reset_mid_traffic(test_name == "disable");
+        end
         "overflow": begin
           for (int lane = 0; lane < LANES; lane++) board[lane].lossy = 1'b1;
           egress_overflow();

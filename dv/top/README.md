@@ -127,7 +127,8 @@ write.
 | `HARDRESET c` | `WAITAXI c`, then rst_n in mid-burst. awvalid, wvalid and bready must stay low through reset and the two synchronizer clocks, bready must be high in the clock after the first, and an ID read starts in the first |
 | `IRQPIN v` | irq must read v |
 | `ROWMARK` | Note TRAIN_ROW_CNT before a scan that runs under training |
-| `SCANGROUPS name G lo hi K step` | Group g of the scan must match `mem_<name>_g<g>_t<t>.txt` for some t from lo to hi trained frames. t may not fall from group to group and may rise by at most step, also from the frames trained when the scan started (TRAIN_ROW_CNT / K) |
+| `ROWBASE r` | Read TRAIN_ROW_CNT, which must then hold r rows of the mode in use, and take the rest as the rows of earlier modes. `SCANGROUPS` leaves them out |
+| `SCANGROUPS name G lo hi K step` | Group g of the scan must match `mem_<name>_g<g>_t<t>.txt` for some t from lo to hi trained frames. t may not fall from group to group and may rise by at most step, also from the frames trained when the scan started ((TRAIN_ROW_CNT - base) / K, base from `ROWBASE` or 0) |
 | `PEAKS beat bin D a b tol` | The two largest local maxima of bin's spectrum in memory (direction d at angle d) must lie within tol of a and b, printed on a line starting `SCAN PEAKS` |
 
 ## Scan and dump scenarios
@@ -197,7 +198,7 @@ The draw covers:
 - a reset, soft reset, ENABLE clear or egress overflow in mid-traffic, in runs
   without a pause.
 
-Version 2 of the generator (`--version 2`, which `make regress` draws) adds:
+Version 2 of the generator (`--version 2`) adds:
 
 - a mode change written while a refresh runs, which aborts it (the mode before
   is stretched so that its last frame is a boundary);
@@ -210,8 +211,25 @@ Version 2 of the generator (`--version 2`, which `make regress` draws) adds:
 - a state read answering PSLVERR while the first mode's array holds rows;
 - refreshes under traffic in every mode of a run of two or three modes.
 
-The CI seeds and the committed scenarios keep version 1, so they replay as
-before.
+Version 3 (`--version 3`, which `make regress` draws) adds:
+
+- a reset, soft reset or ENABLE clear in a run with pauses and several modes.
+  It comes after input frame `reset_frame` and ahead of the first pause, which
+  is frame 10 or later, so the replay from frame 0 meets every pause as the
+  first run would have. After a soft reset no pause step may depend on the
+  frame or row counters, so those runs draw no update boundaries, sync faults,
+  grouped scans or busy state reads;
+- `SCAN_CTRL.PERIOD` above 1. The write at the pause clears the boundary
+  count, and the model starts a scan at every PERIOD-th decided boundary
+  after it (`period` in `scan_period`);
+- the scan under training of version 2 in the last mode of a run of two or
+  three modes. A pause early in that mode reads `ROWBASE`, so `SCANGROUPS`
+  counts only the frames trained in the last mode;
+- draws for the reduced build with `--reduced`, which keep N, K and M within
+  its limits and mark the scenario `"build": "reduced"`.
+
+Seeds drawn at versions 1 and 2 draw the same scenarios as before, and the
+committed scenarios replay as before.
 
 The bench settings reach the testbench as extra `meta.txt` lines:
 
@@ -223,12 +241,14 @@ The bench settings reach the testbench as extra `meta.txt` lines:
 | `axi_ready`, `axi_bdelay` | As `+axi_ready` and `+axi_bdelay` |
 | `reset_test` | 1 reset, 2 soft reset, 3 ENABLE clear, 4 overflow, as `+test=` |
 | `train_busy`, `refresh_busy`, `stall_window` | As the plusargs of the same names |
+| `reset_frame` | The reset of `reset_test` comes once input frame `reset_frame` has entered and output has started, and the host program may hold pauses after it |
 
 The `scenario.json` of a run also holds the bench settings under `bench`, and
 `random_scenario.py --replay FILE --out DIR` writes the same run again.
 
 `make regress COUNT=n` draws n new seeds and runs them two at a time, printing
-each seed and its verdict. The `top_rand_<seed>` tests of `dv/top/manifest.toml`
+each seed and its verdict. A seed divisible by 4 runs on the reduced build
+(`+define+IB_REDUCED`) as `regress_reduced_<seed>`. The `top_rand_<seed>` tests of `dv/top/manifest.toml`
 draw fixed seeds. A change to the generator changes what every seed draws, so
 a seed that fails is kept as `dv/tests/cases/rand_<seed>.json` and replayed by
 a `top_rand_<seed>` test with `known_issue = true`, which a later generator
