@@ -32,6 +32,7 @@ def use_reduced_build():
     global ELEM_BITS, BIN_BITS, BEAM_BITS, ENTRY_BITS, DELAY_ROWS
     BEAM_MAX, ELEM_MAX, KLOG_MAX = 4, 8, 5
     DELAY_ROWS = BEAM_MAX + SCAN_DIRS
+    scan.SCAN_ROW0 = BEAM_MAX
     K_MAX = 1 << KLOG_MAX
     PROTO_MAX = 8 * K_MAX
     WEIGHTS_PER_BANK = K_MAX * ELEM_MAX * BEAM_MAX
@@ -52,11 +53,11 @@ def entry_fields(addr):
 
 
 def delay_addr(row, element):
-    return (row << 4) | element
+    return (row << ELEM_BITS) | element
 
 
 def delay_fields(addr):
-    return (addr >> 4) & 0x1FF, addr & 0xF
+    return (addr >> ELEM_BITS) & 0x1FF, addr & ((1 << ELEM_BITS) - 1)
 
 
 def state_addr(bin_index, row, column, word=0):
