@@ -190,7 +190,7 @@ module tb_top;
   bit covered[longint];  // beats a memory check has accounted for
   int memory_checks;
   logic [31:0] row_mark;  // TRAIN_ROW_CNT just before a scan
-  logic [31:0] row_base;  // TRAIN_ROW_CNT ahead of the mode in use
+  logic [31:0] row_base = 0;  // TRAIN_ROW_CNT ahead of the mode in use
   int group_trained[int];  // trained frames each scan group saw
 
   // WATCHDOG
