@@ -268,7 +268,10 @@ and mode changes on a line starting `MODES`.
 (M = 1 with N = 11 at K = 64 and 128, and N = 13 to 15 at every K), each
 followed by a mode with K = 16 so that small frames follow large ones.
 `make sweep` runs the other 368 modes in the eight runs of `dv/top/sweep.toml`,
-two at a time.
+two at a time. `make sweep-coverage` runs them on the coverage build next to
+the CI suite's data in `build/tests` and then `dv/coverage.py --sweep`, which
+merges both and fails when a mode bin of `cg_mode` is not hit. A bin counts
+as legal unless its waiver reason starts with "Illegal mode".
 
 ## Races after reset
 
