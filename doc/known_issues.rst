@@ -205,11 +205,14 @@ Weaknesses
   and MODE_DONE. No CI test writes a mode command during a state dump,
   changes from a training mode to one without, writes an accepted COMMIT
   without a PREPARE, or writes PREPARE and COMMIT in one write.
-- The random regression (generator version 2, ``make regress``) does not yet
-  draw a soft or hard reset in runs with pauses or several modes, or the
-  reduced build. It draws ``SCAN_CTRL.PERIOD`` = 1 only, because the model
-  starts scheduled scans for that value only, and grouped scans under
-  training only in runs of one mode.
+- The random generator (version 3, ``make regress``) places a reset in a run
+  with pauses only ahead of the first pause, in the first mode. After a soft
+  reset or ENABLE clear it draws no update boundaries, because the
+  specification does not say whether the boundary count restarts with the
+  replayed stream, and no sync faults, grouped scans or busy state reads,
+  because those read counters that the soft reset keeps. A PERIOD above 1 is
+  written only in the last mode, so no drawn run carries the PERIOD count
+  across a mode change.
 - The conservation proof is bounded (depth 48 for order, 36 for data), at
   K = 16 and N <= 8, with one generation change, no soft reset and no table
   traffic. The data proof checks lanes 0 and 3; lanes 1 and 2 are taken to
@@ -233,7 +236,12 @@ Weaknesses
 - Scan-direction rows of the delay table are refused while a refresh or scan
   runs. Beam-set rows go to a shadow that each refresh copies at its start.
 - In the reduced build the table address layout differs from the full-size
-  register map.
+  register map, and ``interface.rst`` does not give it. The model narrows
+  the element field of the weight, calibration and state addresses to 3 bits.
+  It now also narrows the delay table's element field and starts the
+  scan-direction rows at row 4, after the first reduced random runs failed
+  every scan and the steering of beam 1. Those two points follow the block,
+  because no document states them.
 - The analysis history is 1 Mbit (16 x 512 samples per lane), about twice the
   plan, needed for no loss across mode changes at full rate.
 - Round half up biases every forward FFT bin by about half an LSB, so a
