@@ -26,7 +26,7 @@ KLOGS = [4, 4, 5, 5, 6, 7]
 SINK_STALL_LONGEST = 20  # clocks of one stall between frames of a P >= 2 run
 SINK_STALL_SPACE = 900  # fewest clocks between stalls, so a mode change flush sees at most 60
 SINK_ONCE_LONGEST = 50  # the one stall of a run that has a P = 1 mode
-RESET_ROOM = 10  # first paused frame of a run with a reset ahead of its pauses
+RESET_ROOM = 20  # first paused frame of a run with a reset ahead of its pauses
 
 
 def t_row(n):
@@ -1075,7 +1075,9 @@ def generate(seed, out, budget=CLOCK_BUDGET, version=1, reduced=False):
         if "reset_test" in candidate.bench and "reset_frame" not in candidate.bench and pause is not None:
             refused.append("reset in mid-traffic with a paused source")
             continue
-        if "reset_frame" in candidate.bench and pause is not None and pause <= candidate.bench["reset_frame"] + 1:
+        # The first output frame leaves only after SYN_FRAMES input frames, and the reset waits for it.
+        if "reset_frame" in candidate.bench and pause is not None \
+                and pause <= max(candidate.bench["reset_frame"] + 1, im.SYN_FRAMES):
             refused.append(f"pause at frame {pause} before the reset")
             continue
         clocks = candidate.clocks + 4 * scenario.host.writes

@@ -214,9 +214,10 @@ Version 2 of the generator (`--version 2`) adds:
 Version 3 (`--version 3`, which `make regress` draws) adds:
 
 - a reset, soft reset or ENABLE clear in a run with pauses and several modes.
-  It comes after input frame `reset_frame` and ahead of the first pause, which
-  is frame 10 or later, so the replay from frame 0 meets every pause as the
-  first run would have. After a soft reset no pause step may depend on the
+  It comes after input frame `reset_frame` and once output has started, and
+  ahead of the first pause, so the replay from frame 0 meets every pause as
+  the first run would have. The first pause is frame 17 or later, because the
+  first output frame leaves only after 16 input frames. After a soft reset no pause step may depend on the
   frame or row counters, so those runs draw no update boundaries, sync faults,
   grouped scans or busy state reads;
 - `SCAN_CTRL.PERIOD` above 1. The write at the pause clears the boundary
