@@ -1646,6 +1646,10 @@ module tb_top;
     // A beat held on an output lane keeps the clear busy until the sink takes it.
     approach_mid_traffic();
     for (int lane = 0; lane < LANES; lane++) sink[lane].force_low = 1'b1;
+
+    // The sinks drop tready only after the next edge, and a beat taken at that
+    // edge may leave its lane empty, so tvalid is judged from the edge after.
+    repeat (2) @(posedge clk);
     while (bus.tx_tvalid == '0) @(posedge clk);
     repeat ($urandom_range(1, 4)) @(posedge clk);
     tb_log::note(
