@@ -39,7 +39,33 @@ Features not built
 Failing tests
 -------------
 
-None. ``top_rand_101`` and ``top_rand_1669517862`` failed because the store
+Three seeds of the random regression fail and are kept as ``top_rand_<seed>``
+replays marked ``known_issue``. Their causes have not been found.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failure
+   * - ``top_rand_1248475971``
+     - N = 6, K = 64, M = 1, P = 2, R = 21 with training. After the traffic a
+       scan is aborted by a soft reset, and the next scan (8 directions,
+       summed) writes no burst within 200,000 clocks. The specification does
+       not make a scan wait for input after a soft reset. The block does, as
+       listed under Weaknesses.
+   * - ``top_rand_188875556``
+     - Reduced build, three training modes with a scan under training in the
+       last. From output frame 49, in the second mode (N = 4, K = 16, M = 1,
+       P = 8, near-full-scale weights), lane 0 differs from the model by one
+       to a few LSB, and the run ends on the watchdog. The full-size build
+       fails the same way, and so does the run without its sync faults.
+   * - ``top_rand_1223733912``
+     - Reduced build, N = 8, K = 32, M = 3, P = 64, R = 6, refreshes under
+       traffic. After rst_n during a refresh and the replay, the scan after
+       the traffic writes no burst within 200,000 clocks. The full-size build
+       fails the same way.
+
+``top_rand_101`` and ``top_rand_1669517862`` failed earlier because the store
 kept the old N and K when the new mode trained no row. The store now sweeps
 into the active mode at every mode change, and both pass.
 
