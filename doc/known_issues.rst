@@ -39,7 +39,7 @@ Features not built
 Failing tests
 -------------
 
-Three seeds of the random regression fail and are kept as ``top_rand_<seed>``
+Four seeds of the random regression fail and are kept as ``top_rand_<seed>``
 replays marked ``known_issue``. Their causes have not been found.
 
 .. list-table::
@@ -59,6 +59,12 @@ replays marked ``known_issue``. Their causes have not been found.
        P = 8, near-full-scale weights), lane 0 differs from the model by one
        to a few LSB, and the run ends on the watchdog. The full-size build
        fails the same way, and so does the run without its sync faults.
+   * - ``top_rand_92485137``
+     - Two modes without training. In the first (N = 4, K = 16, M = 6,
+       P = 8, near-full-scale weights) lanes 0 to 2 differ from the model by
+       one LSB in some samples from output frame 5 on, and the run ends on
+       the watchdog. Like ``top_rand_188875556`` it fails in a mode with
+       N = 4, K = 16, P = 8 and near-full-scale weights.
    * - ``top_rand_1223733912``
      - Reduced build, N = 8, K = 32, M = 3, P = 64, R = 6, refreshes under
        traffic. After rst_n during a refresh and the replay, the scan after
