@@ -516,6 +516,12 @@ class Draw:
             return
         if "wait" in self.spec.get("refresh", {}) and rng.random() < 0.5 and self.preempted_scan(frames):
             return
+        if self.version >= 3:
+            # The state reads at a pause come before its refresh wait, so they avoid the frame after a
+            # boundary, whose refresh still holds the array then.
+            frames = [frame for frame in frames if frame - 1 not in self.boundary_frames()]
+            if not frames:
+                return
         frame = rng.choice(frames)
         _, mode, _ = self.segment_of(frame)
         toggles = [{"frame": frame, "value": 0}]
