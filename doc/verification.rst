@@ -367,7 +367,8 @@ Scan, dumps and AXI4 writer
    * - Scheduled scans (PERIOD)
      - ``ctrl_scan``, ``ctrl_scan_period`` (PERIOD 129 and 255, restart of
        the count at a PERIOD write and a soft reset, a boundary in the setup
-       clock), ``a_period_count_*`` of ``ib_ctrl_chk``; no top-level test
+       clock), ``a_period_count_*`` of ``ib_ctrl_chk``,
+       ``top_rand_1875433726`` (PERIOD 2 at the top level)
      - ``cg_jobs.cp_scan_start`` (scheduled)
    * - START refused (code 13), misaligned base (code 12)
      - ``top_scan_bins_n16``, ``top_sdump``, ``ctrl_scan``, ``ctrl_dump``
@@ -457,6 +458,102 @@ The bins of ``cg_mode_change`` and ``cg_mode_cmd`` that count a change under
 traffic or a PREPARE followed by COMMIT are unhit although tests do both,
 so the sampling of those two covergroups is wrong and must be fixed before
 their figures mean anything.
+
+Mode sweep coverage
+-------------------
+
+``make sweep-coverage`` runs ``make test``, then the eight runs of ``make
+sweep`` on the same coverage build into ``build/tests``, and then
+``dv/coverage.py --sweep``, which merges the sweep's data with the CI suite's.
+Besides the usual report it lists every legal bin of ``cg_mode`` that the
+merged data does not hit, and it fails if there is one. A bin counts as legal
+unless its waiver reason starts with "Illegal mode".
+
+We ran the eight sweep runs once, on the coverage build of commit bbc3711
+(whose RTL is that of 38f7492), and all eight passed. The CI suite was not
+run on the coverage build. The merge took the sweep and 29 top-level tests
+of the CI suite run on the same build (the 17 ``top_rand_*`` tests and the
+reset, soft reset, disable and overflow tests), so its line and branch
+figures are not those of the suite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bins
+     - Count
+   * - Legal ``cg_mode`` bins
+     - 432
+   * - Not hit by the merge
+     - 63
+   * - Waived as "Mode combination not run by the CI suite"
+     - 189
+   * - Of those, hit by the merge
+     - 134
+
+Eight of the 63 are hit by CI tests that the merge left out (for example
+``top_sweep_ci`` and ``top_train_r4096``). The other 55 are waived bins that
+the sweep cannot reach, because it never trains, keeps R at 1 and runs P at
+its smallest legal value, which is at most 8:
+
+- P = 4096, and P from 17 to 4095 for every N and M that no random test
+  happened to draw;
+- the N and P pairs (N = 2, 3 and 4 with P = 3, N = 5 with P = 4, N = 6 to
+  8 with P from 5 to 16) and M = 4 with P from 5 to 16, which the smallest P
+  never gives;
+- training at N = 10, 14 and 15, and R above 1 with training off.
+
+The reason on those waiver lines is therefore wrong for these 55 bins, and
+the lines are unchanged.
+
+Random regression
+-----------------
+
+``make regress COUNT=n`` draws n seeds with the newest generator version and
+runs them two at a time. Seeds divisible by 4 run on the reduced build. A
+failing seed is replayed from its drawn scenario by a ``top_rand_<seed>``
+entry, so that generator changes leave it alone.
+
+The run of record drew 200 new seeds with generator version 3 on commit
+b104aa8 (the RTL of main with the specification branch merged), one at a
+time next to other work, and reran the seven seeds that had failed in the
+runs before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seeds
+     - Passed
+     - Failed
+   * - 200 new (48 on the reduced build)
+     - 198
+     - 2
+   * - 7 earlier failures
+     - 4
+     - 3
+
+The failing seeds of that run are kept as known-issue replays, except where
+the generator was at fault (see below), and are listed in
+``known_issues.rst``. The runs before it, on the commits between 6b66d27
+and c7ac5c8, found these faults, which were fixed before the run of record:
+
+- The model kept the full-size delay table address and first scan row in
+  the reduced build.
+- The testbench's row base for ``SCANGROUPS`` started unset.
+- A reset ahead of the first pause could come before the first output frame,
+  so the testbench waited for output that the paused source never gave.
+- The soft reset and ENABLE clear tests judged the held output beat before
+  the sinks had dropped tready, so a beat taken in that clock left nothing
+  held (``top_soft_reset`` and the other CI reset tests pass with the fix).
+
+Seed 23915149 failed because the generator put state reads at the pause
+after an update boundary, where they come before the wait for its refresh
+and find the array held. Version 3 now leaves that frame out, and the seed,
+drawn again, passes. Seed 92485137 is ``top_rand_92485137``. The seeds of
+the run that hit features new in version 3 (PERIOD 2 with a scheduled scan,
+a grouped scan after a mode change, a soft reset and an ENABLE clear ahead
+of the pauses of runs with several modes, and the reduced build with
+refreshes under traffic) are in CI as fixed ``top_rand_<seed>`` entries.
+Their coverage was not measured.
 
 Mutants
 -------
