@@ -174,9 +174,15 @@ def test_legality(fields, code):
 def test_scenarios_write(path, tmp_path):
     with open(path) as handle:
         spec = json.load(handle)
-    if spec.get("build") == "reduced":
-        # The reduced build's limits are module globals, so it runs in a process of its own.
-        subprocess.run([sys.executable, vectors.__file__, "--scenario", path, "--out", str(tmp_path)], check=True)
+    drawn = os.path.basename(path).startswith("rand_")
+    if spec.get("build") == "reduced" or drawn:
+        # The reduced build's limits are module globals, so it runs in a process of its own. A drawn
+        # scenario may hold keys that only the random generator's replay writes.
+        if drawn:
+            writer = [os.path.join(os.path.dirname(vectors.__file__), "random_scenario.py"), "--replay"]
+        else:
+            writer = [vectors.__file__, "--scenario"]
+        subprocess.run([sys.executable] + writer + [path, "--out", str(tmp_path)], check=True)
         lanes = [open(tmp_path / f"tx{lane}.txt").read().splitlines() for lane in range(im.LANES)]
         host = open(tmp_path / "host.txt").read().splitlines()
     else:
