@@ -217,9 +217,11 @@ Version 3 (`--version 3`, which `make regress` draws) adds:
   It comes after input frame `reset_frame` and once output has started, and
   ahead of the first pause, so the replay from frame 0 meets every pause as
   the first run would have. The first pause is frame 17 or later, because the
-  first output frame leaves only after 16 input frames. After a soft reset no pause step may depend on the
-  frame or row counters, so those runs draw no update boundaries, sync faults,
-  grouped scans or busy state reads;
+  first output frame leaves only after 16 input frames. A run with a soft
+  reset or ENABLE clear draws no update boundaries, because the specification
+  does not say where the boundary count stands after the replay, and no sync
+  faults, grouped scans or busy state reads, because those depend on counters
+  that the soft reset keeps;
 - `SCAN_CTRL.PERIOD` above 1. The write at the pause clears the boundary
   count, and the model starts a scan at every PERIOD-th decided boundary
   after it (`period` in `scan_period`);
@@ -227,7 +229,9 @@ Version 3 (`--version 3`, which `make regress` draws) adds:
   three modes. A pause early in that mode reads `ROWBASE`, so `SCANGROUPS`
   counts only the frames trained in the last mode;
 - draws for the reduced build with `--reduced`, which keep N, K and M within
-  its limits and mark the scenario `"build": "reduced"`.
+  its limits and mark the scenario `"build": "reduced"`;
+- no state reads at the pause after an update boundary, because they come
+  ahead of the wait for its refresh.
 
 Seeds drawn at versions 1 and 2 draw the same scenarios as before, and the
 committed scenarios replay as before.
