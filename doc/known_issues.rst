@@ -46,7 +46,39 @@ Features not built
 Failing tests
 -------------
 
-None. ``top_rand_101`` and ``top_rand_1669517862`` failed because the store
+Four seeds of the random regression fail and are kept as ``top_rand_<seed>``
+replays marked ``known_issue``. Their causes have not been found.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Failure
+   * - ``top_rand_1248475971``
+     - N = 6, K = 64, M = 1, P = 2, R = 21 with training. After the traffic a
+       scan is aborted by a soft reset, and the next scan (8 directions,
+       summed) writes no burst within 200,000 clocks. The specification does
+       not make a scan wait for input after a soft reset. The block does, as
+       listed under Weaknesses.
+   * - ``top_rand_188875556``
+     - Reduced build, three training modes with a scan under training in the
+       last. From output frame 49, in the second mode (N = 4, K = 16, M = 1,
+       P = 8, near-full-scale weights), lane 0 differs from the model by one
+       to a few LSB, and the run ends on the watchdog. The full-size build
+       fails the same way, and so does the run without its sync faults.
+   * - ``top_rand_92485137``
+     - Two modes without training. In the first (N = 4, K = 16, M = 6,
+       P = 8, near-full-scale weights) lanes 0 to 2 differ from the model by
+       one LSB in some samples from output frame 5 on, and the run ends on
+       the watchdog. Like ``top_rand_188875556`` it fails in a mode with
+       N = 4, K = 16, P = 8 and near-full-scale weights.
+   * - ``top_rand_1223733912``
+     - Reduced build, N = 8, K = 32, M = 3, P = 64, R = 6, refreshes under
+       traffic. After rst_n during a refresh and the replay, the scan after
+       the traffic writes no burst within 200,000 clocks. The full-size build
+       fails the same way.
+
+``top_rand_101`` and ``top_rand_1669517862`` failed earlier because the store
 kept the old N and K when the new mode trained no row. The store now sweeps
 into the active mode at every mode change, and both pass.
 
@@ -264,11 +296,14 @@ Weaknesses
   the array still idle. That no such read meets a training row rests on the
   decimator's offer rule and is checked only by ``a_dump_read_ok`` of
   ``ib_dmp_chk``. The read's data is dropped in any case.
-- The random regression (generator version 2, ``make regress``) does not yet
-  draw a soft or hard reset in runs with pauses or several modes, or the
-  reduced build. It draws ``SCAN_CTRL.PERIOD`` = 1 only, the one value its
-  scheduled-scan step handles, although the model counts any PERIOD, and
-  grouped scans under training only in runs of one mode.
+- The random generator (version 3, ``make regress``) places a reset in a run
+  with pauses only ahead of the first pause, in the first mode. After a soft
+  reset or ENABLE clear it draws no update boundaries, because the
+  specification does not say whether the boundary count restarts with the
+  replayed stream, and no sync faults, grouped scans or busy state reads,
+  because those read counters that the soft reset keeps. A PERIOD above 1 is
+  written only in the last mode, so no drawn run carries the PERIOD count
+  across a mode change.
 - The conservation proof is bounded (depth 48 for order, 36 for data), at
   K = 16 and N <= 8, with one generation change, no soft reset and no table
   traffic. The data proof checks lanes 0 and 3; lanes 1 and 2 are taken to
@@ -301,7 +336,12 @@ Weaknesses
 - Scan-direction rows of the delay table are refused while a refresh or scan
   runs. Beam-set rows go to a shadow that each refresh copies at its start.
 - In the reduced build the table address layout differs from the full-size
-  register map.
+  register map, and ``interface.rst`` does not give it. The model narrows
+  the element field of the weight, calibration and state addresses to 3 bits.
+  It now also narrows the delay table's element field and starts the
+  scan-direction rows at row 4, after the first reduced random runs failed
+  every scan and the steering of beam 1. Those two points follow the block,
+  because no document states them.
 - The analysis history is 1 Mbit (16 x 512 samples per lane), about twice the
   plan, needed for no loss across mode changes at full rate.
 - Round half up biases every forward FFT bin by about half an LSB, so a
