@@ -7,6 +7,11 @@ module ib_sgr_pe_chk
     input logic                        rst_n,
     input logic                        clear,
     input ib_sgr_pe_cfg_t              cfg,
+    input logic                        back_phase,
+    input logic                        back_q,
+    input logic           [RETIRE_AT:1] scalar_valid,
+    input logic                        pop_active,
+    input logic                        update_valid_d1,
     input logic                        pick,
     input logic                        pick_b,
     input logic           [NCNT_W-1:0] wait_q,
@@ -51,6 +56,14 @@ module ib_sgr_pe_chk
   a_pops_in_order :
   assert property (pick |=> ##(READ_LEAD-1) pop_left_q != '0);
 
+  // PHASE
+  // The PE copies the phase a clock late, and in that clock it must hold no
+  // visit in its scalar path, no pop and no u update read, because each of
+  // them reads the phase.
+  a_phase_idle :
+  assert property (back_phase != back_q |-> scalar_valid == '0 && !pop_active
+      && update_read_left == '0 && !update_valid_d1);
+
   // The reciprocals deliver in the stage the scalar pipeline reads them.
   a_gain_in_step :
   assert property (gain_stage |-> gain_ready);
@@ -68,6 +81,11 @@ bind ib_sgr_pe ib_sgr_pe_chk u_ib_sgr_pe_chk (
     .rst_n(rst_n),
     .clear(clear),
     .cfg(cfg),
+    .back_phase(back_phase),
+    .back_q(back_q),
+    .scalar_valid(u_scalar.valid_q),
+    .pop_active(pop_active),
+    .update_valid_d1(u_update.valid_d1_q),
     .pick(pick),
     .pick_b(pick_b),
     .wait_q(wait_q),
