@@ -73,7 +73,7 @@ model-test: $(PYTHON)
 PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
   sgr_hazard_bmc64 sgr_retire_bmc72 sgr_cover50 \
   commit_bank_bmc32 commit_write_bmc24 commit_lock_bmc32 commit_flip_bmc32 commit_cover24 \
-  solve_retire_bmc72 solve_order_bmc72 solve_cover64 slv_gap_bmc48 refresh_cover208 \
+  solve_retire_bmc72 solve_order_prove solve_cover64 slv_gap_bmc48 refresh_cover208 \
   mutant_m095_wr_prove mutant_m165_bmc1 mutant_m084_prove mutant_m205_sgr_prove \
   mutant_m058_prove mutant_m058_ctrl_prove mutant_m265_prove mutant_m212_prove mutant_m216_prove \
   mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove \

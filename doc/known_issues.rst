@@ -20,13 +20,17 @@ Features not built
        (19,067 clocks against 20,000 in ``top_refresh_target``), so the
        margin is now 5%.
    * - Progress proof of a whole refresh and of a scan
-     - The solver's row proof is split. Its retire gap (a retire at least
-       every 64 clocks while rows are in flight, N <= 4) passes at depth 72
-       with ``abc bmc3`` (``solve_retire_bmc72``, in ``make formal-ci``). Its
-       order and flight checks (``solve_order_bmc72``) are undecided: each
-       alone reaches step 50 to 60 of 72 with ``abc bmc3`` and ``abc pdr``
-       proves none in 8 minutes, and k-induction needs invariants on the row
-       tags and the harness counters. The sequencer's step, wait and event
+     - The solver's row proof on the array is split. Its order and flight
+       checks and the PE phase rule are proved without bound
+       (``solve_order_prove``, ``doc/verification.rst``). Its retire gap (a retire at
+       least every 64 clocks while rows are in flight, N <= 4) is still
+       bounded and passes at depth 72 with ``abc bmc3``
+       (``solve_retire_bmc72``, in ``make formal-ci``). A k-induction proof of
+       the gap needs a bound on the clocks the oldest row still needs at each
+       place in the chain, which we have not written. ``abc pdr`` on the gap
+       with an early set of the row invariants of ``solve_order_prove``
+       decided 25 of its 110 checks, and not the gap, in 25 minutes. The
+       sequencer's step, wait and event
        gaps hold over the first 48 clocks (``slv_gap_bmc48``, ``abc bmc3``).
        The whole-refresh bound (``refresh_done_bmc324``, step 99 in 7 minutes
        with ``abc bmc3``), the cover of a finished refresh and scan
@@ -117,12 +121,13 @@ a loaded host. These stay under ``make formal`` only:
      - passes, 20 minutes 36 seconds (``abc bmc3``)
    * - ``sgr_retire_bmc72``
      - passes, 18 minutes 31 seconds (``abc bmc3``)
+   * - ``solve_order_prove``
+     - passes, 13 minutes 4 seconds (Bitwuzla, k-induction at depth 7) on
+       the shared host, over the budget of 10 minutes
    * - ``conserve_data_bmc36``
      - passes, 6 minutes 30 seconds (Bitwuzla) at a load of about 28 on the
        8-core host, but over the budget of 10 minutes at a load of 50, so
        it stays out of ``formal-ci``
-   * - ``solve_order_bmc72``
-     - undecided (see above), so ``make formal`` fails
 
 ``refresh_cover208`` is reached at step 207 of 208, so one more clock of
 solver latency fails it.
@@ -199,9 +204,12 @@ Weaknesses
   so the array rows also list solver tests.
 - Two mutant proofs rest on an assumption or a build. The proof of M233
   assumes that a PE's phase changes only while the PE holds no visit, pop
-  or update read, which is the array's rule but is not proved on
-  ``ib_sgr``. The proofs of M58 cover the full-size build only, not the
-  reduced one. The equivalence check of ``make mutants`` pairs registers by
+  or update read. ``solve_order_prove`` proves this rule on a chain of two
+  PEs at N <= 4, given the solver's rule that the phase changes only with no
+  row in flight and none admitted, and ``ib_sgr_pe_chk`` checks it in
+  simulation. It is not proved on the full-size chain of eight PEs that the
+  M233 harness models. The proofs of M58 cover the full-size build only, not
+  the reduced one. The equivalence check of ``make mutants`` pairs registers by
   name and takes undefined values as zero in both versions.
 - Built with Verilator's ``-O0`` (the tests use ``-O2``), ``top_smoke_n4_k16``
   stops at 1 us on ``a_quiet_in_reset`` of ``ib_top_chk``. This was seen

@@ -297,8 +297,8 @@ Refresh
      - ``top_refresh_host_write``, ``top_scan_bins_n16``
      - ``cg_table.x_table_refused`` (delay, refused)
    * - Solver progress
-     - ``solve_retire_bmc72``, ``solve_cover64``, ``slv_gap_bmc48``,
-       ``refresh_cover208``; ``solve_order_bmc72``, ``refresh_done_bmc324``,
+     - ``solve_order_prove``, ``solve_retire_bmc72``, ``solve_cover64``,
+       ``slv_gap_bmc48``, ``refresh_cover208``; ``refresh_done_bmc324``,
        ``slv_cover140``, ``refresh_cut_bmc404`` and ``slv_walk_prove`` are
        undecided
        (``doc/known_issues.rst``)
@@ -431,6 +431,40 @@ Registers, resets and interrupts
        ``top_axi_reset``, ``bwe_reset``, ``ctrl_first_clock``,
        ``ib_axi_port_chk``
      - None
+
+Array row proofs
+----------------
+
+``formal/ib_solve_fv.sv`` runs one chain of two PEs at N <= 4 with every bin
+on offer and the solver's hold, phase and row kinds chosen freely. The
+harness changes the hold and the phase only in a clock with no row in
+flight and admission off, which is the solver's rule.
+
+``solve_order_prove`` proves the order and flight checks of that harness and
+the PE phase rule (``a_phase_idle``: a PE takes a new phase only while it
+holds no visit in its scalar path, no pop and no u update read) by
+k-induction at depth 7 with Bitwuzla. The induction rests on helper invariants
+in the same file, switched on by ``INVARIANTS``:
+
+- Every row in flight has exactly one owner. The owner is a visit in a
+  queue, a picked visit whose announce has not reached the next queue, or
+  the row's final visit up to its retire.
+- Owners are ranked by visit and then by place in the queue or age. The
+  count of rows ahead of the watched row equals the rows of higher rank, and
+  the retiring row always has the highest rank.
+- Each queue's pointers and visit count agree, and its room is its depth
+  less the pops still due. Training visits never reserve the extra room
+  kept for the solver.
+- Every busy scalar stage, pop, issue stage and announce belongs to a row in
+  flight, and a row's final visit runs at least HOP stages behind its other
+  visits, so the row retires after their writes.
+- Picks are at least one visit length apart, a visit still popping sits in
+  the scalar stage of its pop index, and the u update reads only while its
+  visit is in the last two scalar stages.
+
+The retire gap of the same harness is still a bounded proof
+(``solve_retire_bmc72``). ``ib_sgr_pe_chk`` checks the phase rule in every
+simulation that contains the array.
 
 Bins no test hits
 -----------------

@@ -142,9 +142,11 @@ module ib_mutant_eq_m233_fv
   );
 
   // PHASE CHANGES
-  // The sequencer changes the phase only while the array is empty, so the
-  // harness changes it only while this PE has no visit in its scalar path,
-  // no pop and no u update in flight.
+  // The harness changes the phase only while this PE has no visit in its
+  // scalar path, no pop and no u update read. On the chain this is
+  // a_phase_idle of formal/ib_solve_fv.sv, proved by solve_order_prove
+  // with the solver's rule that the phase changes only with no row in flight
+  // and none admitted, and checked in simulation by ib_sgr_pe_chk.
   logic idle;
 
   assign idle = u_pe.u_scalar.valid_q == '0 && !u_pe.pop_active

@@ -123,7 +123,7 @@ NumPy, SciPy and pytest.
 | w^H a for every beam and bin of every refresh | 1 within 0.05 dB | 0.0012 dB at worst in the top-level refresh tests before the width change, 0.0021 dB over the model's grid after it | `make test` (`top_refresh_*`) |
 | Solved weights against the bit-exact model | bit-exact | bit-exact at N = 5, 16 and an all-zero factor, and at the top level with fewer random training rows than N at N = 8 (3 rows) and N = 16 (5 rows) | `make test` (`slv_exact_*`, `top_refresh_random_rows_*`) |
 | Steering generator against float64 | stated bounds 1.27e-5 rad and 1.39e-5 | 1.19e-5 rad phase and 1.32e-5 magnitude error at worst | `make test` (`stg_accuracy`) |
-| Solver rows (loading, frozen, backward) progress on the array, N <= 4, two PEs a chain | proved | a retire at least every 64 clocks while rows are in flight, depth 72 (`abc bmc3`); the order and flight checks of the same harness are undecided | `make formal-ci` (`solve_retire_bmc72`), `make formal` (`solve_order_bmc72`) |
+| Solver rows (loading, frozen, backward) progress on the array, N <= 4, two PEs a chain | proved | the order and flight checks and the PE phase rule are proved by k-induction at depth 7 with helper invariants; a retire at least every 64 clocks while rows are in flight passes as a bounded proof at depth 72 (`abc bmc3`) | `make formal-ci` (`solve_retire_bmc72`), `make formal` (`solve_order_prove`) |
 | Solver sequencer progress (refresh, scan, refresh preempting a scan), N = 2, K = 16, one beam, abstract array | every scheduled job finishes within a stated bound | not met: step, wait and event gaps hold over the first 48 clocks and a refresh is covered on a model with its data cut; the whole-refresh bound (`refresh_done_bmc324`, `refresh_cut_bmc404`) and the unbounded gaps (`slv_walk_prove`) are undecided | `make formal-ci` (`slv_gap_bmc48`, `refresh_cover208`), `make formal-known` |
 | Atomic weight commit: one bank per beam and frame, no write into a bank a frame may read, locks, flips only at commit frames | proved | bounded proofs pass at depth 24 to 32 at reduced size, with two slots a RAM | `make formal-ci` (`commit_write_bmc24`, `commit_lock_bmc32`, `commit_flip_bmc32`, `commit_bank_bmc32`, `commit_cover24`) |
 | Capon peaks of the block's spectrum read from memory against the float64 spectrum of the same snapshots (four-element line array, sources at 60 and 120 degrees, 10 dB SNR, 120 snapshots, 181 directions) | within one grid step | 60 and 120 degrees against 60 and 120 (0 steps) | `make test` (`top_scan_thesis`) |
