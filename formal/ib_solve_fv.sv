@@ -400,7 +400,7 @@ module ib_solve_fv
           dest_visit(u_chain.g_pe[pe].u_pe.out_announce_dest_q), 6'(pe_back ? 6 : 2)
         };
 
-        // final visit: first pop at clock 4, scalar stages from clock 5
+        // final visit from its first pop at clock 4
         valid[QUEUE_LOCS+7] = u_chain.g_pe[pe].u_pe.pop_first
             && u_chain.g_pe[pe].u_pe.pop_dest_q == DEST_NONE;
         tag[QUEUE_LOCS+7] = u_chain.g_pe[pe].u_pe.pop_tag_q;
@@ -454,7 +454,7 @@ module ib_solve_fv
             == (u_chain.g_pe[pe].u_pe.pop_side_q && final_b)));
       end
 
-      // Bound on the rank of a row whose visit popped its head `clocks` ago.
+      // Highest rank of a row whose visit popped its head some clocks ago.
       // The next visit can be picked a clock before that pop, and each later
       // visit at least HOP clocks after the one before.
       function automatic logic [POS_W-1:0] rank_bound(input logic [1:0] visit, input int clocks);
