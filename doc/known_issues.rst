@@ -122,7 +122,7 @@ a loaded host. These stay under ``make formal`` only:
    * - ``sgr_retire_bmc72``
      - passes, 18 minutes 31 seconds (``abc bmc3``)
    * - ``solve_order_prove``
-     - passes, 13 minutes 4 seconds (Bitwuzla, k-induction at depth 7) on
+     - passes, 11 minutes 52 seconds (Bitwuzla, k-induction at depth 7) on
        the shared host, over the budget of 10 minutes
    * - ``conserve_data_bmc36``
      - passes, 6 minutes 30 seconds (Bitwuzla) at a load of about 28 on the
