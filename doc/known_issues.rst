@@ -25,10 +25,14 @@ Features not built
        ``sched_step_prove``, in ``make formal-ci``), and the whole refresh
        and scan bounds are their sums (``doc/verification.rst``). These sums
        are not a complete proof yet, for four reasons. The retire gap they assume is
-       proved only over the first 72 clocks (``solve_retire_bmc72``), and the
-       solver's order and flight checks (``solve_order_bmc72``) are
-       undecided: each alone reaches step 50 to 60 of 72 with ``abc bmc3``
-       and ``abc pdr`` proves none in 8 minutes. The array's admission time,
+       proved only over the first 72 clocks (``solve_retire_bmc72``). A
+       k-induction proof of the gap needs a bound on the clocks the oldest
+       row still needs at each place in the chain, which we have not
+       written, and ``abc pdr`` on it with an early set of the row
+       invariants decided 25 of 110 checks, not the gap, in 25 minutes. The
+       solver's order and flight checks and the PE phase rule are proved
+       without bound (``solve_order_prove``, k-induction at depth 7, 12
+       minutes, so under ``make formal`` only). The array's admission time,
        its retire spacing in the scan proof and the answer times of the
        store, the decimator, the steering generator, the scan unit, the
        ingress and the dump engine are assumptions that no proof
@@ -156,12 +160,13 @@ a loaded host. These stay under ``make formal`` only:
      - passes, 20 minutes 36 seconds (``abc bmc3``)
    * - ``sgr_retire_bmc72``
      - passes, 18 minutes 31 seconds (``abc bmc3``)
+   * - ``solve_order_prove``
+     - passes, 11 minutes 52 seconds (Bitwuzla, k-induction at depth 7) on
+       the shared host, over the budget of 10 minutes
    * - ``conserve_data_bmc36``
      - passes, 6 minutes 30 seconds (Bitwuzla) at a load of about 28 on the
        8-core host, but over the budget of 10 minutes at a load of 50, so
        it stays out of ``formal-ci``
-   * - ``solve_order_bmc72``
-     - undecided (see above), so ``make formal`` fails
 
 ``refresh_cover208`` is reached at step 207 of 208, so one more clock of
 solver latency fails it.
@@ -244,9 +249,12 @@ Weaknesses
   so the array rows also list solver tests.
 - Two mutant proofs rest on an assumption or a build. The proof of M233
   assumes that a PE's phase changes only while the PE holds no visit, pop
-  or update read, which is the array's rule but is not proved on
-  ``ib_sgr``. The proofs of M58 cover the full-size build only, not the
-  reduced one. The equivalence check of ``make mutants`` pairs registers by
+  or update read. ``solve_order_prove`` proves this rule on a chain of two
+  PEs at N <= 4, given the solver's rule that the phase changes only with no
+  row in flight and none admitted, and ``ib_sgr_pe_chk`` checks it in
+  simulation. It is not proved on the full-size chain of eight PEs that the
+  M233 harness models. The proofs of M58 cover the full-size build only, not
+  the reduced one. The equivalence check of ``make mutants`` pairs registers by
   name and takes undefined values as zero in both versions.
 - Several unit testbenches set a flag or a unit input with a blocking
   assignment just after a rising edge, and a clocked block reads it in the
