@@ -3,7 +3,8 @@ module ib_wst_fv
   import ib_pkg::*;
 #(
     parameter int unsigned READY_GAP = 2,  // clocks ready may stay low, as the solver harness assumes
-    parameter int unsigned BUSY_MAX = 5  // clocks of busy after the solver's last write or done
+    parameter int unsigned BUSY_MAX = 5,  // clocks of busy after the solver's last write or done
+    parameter int unsigned LOCK_MAX = 2  // clocks from a commit seen to the flipped beams' locks low
 ) (
     input logic clk,
 
@@ -130,11 +131,48 @@ module ib_wst_fv
     end
   end
 
+  // LOCKS AFTER A COMMIT FRAME
+  // Beams are watched from a frame that carries a commit while the store is
+  // quiet and has no layout change prepared, as in every refresh job. A beam
+  // that is frozen at that frame, or that a later done or host commit names,
+  // is no longer watched, because its ready flag may be set again.
+  logic [BEAM_MAX-1:0] renamed;
+  logic [BEAM_MAX-1:0] watch_q;
+  logic [AGE_W-1:0] lock_age_q;
+  logic commit_frame;
+
+  assign renamed = (free_done ? free_done_mask : '0) | (free_commit ? free_commit_mask : '0);
+  assign commit_frame = free_frame && free_frame_commit && !free_prepare && !free_clear
+      && !wst_ctrl_slv_busy && u_wst.prep_q == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      watch_q <= '0;
+      lock_age_q <= '0;
+    end else if (commit_frame) begin
+      watch_q <= ~free_freeze & ~renamed;
+      lock_age_q <= '0;
+    end else begin
+      watch_q <= watch_q & ~renamed;
+      if (lock_age_q != '1) lock_age_q <= lock_age_q + AGE_W'(1);
+    end
+  end
+
   // BOUNDS
   always_ff @(posedge clk) begin
     if (rst_n) begin
       a_ready_gap : assert (wst_slv_wr_ready || ready_low_q < AGE_W'(READY_GAP - 1));
       a_busy_gap : assert (!wst_ctrl_slv_busy || quiet_q < AGE_W'(BUSY_MAX));
+      a_lock_fall : assert (lock_age_q < AGE_W'(LOCK_MAX) || (wst_ctrl_locked & watch_q) == '0);
+    end
+  end
+
+  // HELPER INVARIANTS
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_watch_ready : assert (((u_wst.ready_q | u_wst.slv_done_q) & watch_q) == '0);
+      a_watch_flip0 : assert (lock_age_q == '0 || (u_wst.flip_hist_q[0] & watch_q) == '0);
+      a_watch_flip1 : assert (lock_age_q < AGE_W'(2) || (u_wst.flip_hist_q[1] & watch_q) == '0);
     end
   end
 
