@@ -74,7 +74,8 @@ PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
   sgr_hazard_bmc64 sgr_retire_bmc72 sgr_cover50 \
   commit_bank_bmc32 commit_write_bmc24 commit_lock_bmc32 commit_flip_bmc32 commit_cover24 \
   solve_retire_bmc72 solve_order_bmc72 solve_cover64 slv_gap_bmc48 refresh_cover208 \
-  sched_step_prove slv_step_prove slv_scan_step_prove stg_latency_prove ctrl_set_prove wst_bound_prove \
+  sched_step_prove slv_step_prove slv_scan_step_prove \
+  stg_latency_prove ctrl_set_prove wst_bound_prove sgr_take3_prove \
   mutant_m095_wr_prove mutant_m165_bmc1 mutant_m084_prove mutant_m205_sgr_prove \
   mutant_m058_prove mutant_m058_ctrl_prove mutant_m265_prove mutant_m212_prove mutant_m216_prove \
   mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove \
@@ -86,7 +87,7 @@ PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
   mutant_m089_prove mutant_m090_prove mutant_m091_prove mutant_m162_prove mutant_m164_prove \
   mutant_m283_prove mutant_m44_prove mutant_m093_prove mutant_m292_prove mutant_m213_prove
 # Known failing proofs (undecided or refuted), listed in doc/known_issues.rst
-PROOFS_KNOWN := slv_cover140 scn_credit_bmc16
+PROOFS_KNOWN := slv_cover140 scn_credit_bmc16 sgr_take_bmc8
 
 # Proofs of PROOFS that finish within FORMAL_BUDGET seconds each on a loaded
 # host run in CI, three at a time, and a run over the budget fails.
@@ -96,7 +97,8 @@ PROOFS_CI := refresh_cover208 slv_scan_step_prove mutant_m180_bmc12 solve_cover6
   conserve_order_bmc48 commit_write_bmc24 \
   commit_lock_bmc32 \
   commit_bank_bmc32 sgr_cover50 slv_gap_bmc48 commit_flip_bmc32 conserve_cover48 commit_cover24 \
-  solve_retire_bmc72 sched_step_prove stg_latency_prove ctrl_set_prove wst_bound_prove \
+  solve_retire_bmc72 sched_step_prove \
+  stg_latency_prove ctrl_set_prove wst_bound_prove sgr_take3_prove \
   mutant_m095_wr_prove mutant_m165_bmc1 mutant_m084_prove mutant_m205_sgr_prove \
   mutant_m058_prove mutant_m058_ctrl_prove mutant_m265_prove mutant_m212_prove mutant_m216_prove \
   mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove \
