@@ -24,15 +24,28 @@ Features not built
        bounded by k-induction (``slv_step_prove``, ``slv_scan_step_prove``,
        ``sched_step_prove``, in ``make formal-ci``), and the whole refresh
        and scan bounds are their sums (``doc/verification.rst``). These sums
-       are not a complete proof yet, for four reasons. The retire gap they assume is
+       are not a complete proof yet, for five reasons. Three rules that the
+       solver harness assumes do not hold for the real units, and their
+       checks fail under ``make formal-known``. The array admits a row
+       that is offered after its pace has ended in the third clock, not
+       within 2 (``sgr_take_bmc8``, while ``sgr_take3_prove`` proves 3
+       clocks for steady forward offers). The training drain lasts until
+       the early frame has arrived and been trained, not 4 clocks
+       (``trn_drain_bmc12``). The scan unit holds a result's credit until
+       its beat is complete, not 4 clocks (``scn_credit_bmc16``). The
+       harness must take rules that the units meet before the sums bound
+       the block. The retire gap they assume is
        proved only over the first 72 clocks (``solve_retire_bmc72``), and the
        solver's order and flight checks (``solve_order_bmc72``) are
        undecided: each alone reaches step 50 to 60 of 72 with ``abc bmc3``
-       and ``abc pdr`` proves none in 8 minutes. The array's admission time,
-       its retire spacing in the scan proof and the answer times of the
-       store, the decimator, the steering generator, the scan unit, the
-       ingress and the dump engine are assumptions that no proof
-       discharges. The solver proofs run at one size and tie off abort,
+       and ``abc pdr`` proves none in 8 minutes. The array's retire spacing
+       in the scan proof, the busy bins and PE 0 room at admission, the scan
+       unit's done, the ingress's commit acknowledge, the engine's frames,
+       the held answer and the dump engine are assumptions that no proof
+       discharges. The steering latency, the store's ready, busy and lock
+       times and the solve set of a start are proved on their units
+       (``stg_latency_prove``, ``wst_bound_prove``, ``ctrl_set_prove``).
+       The solver proofs run at one size and tie off abort,
        scan stop, dump hold and clear. The cover of a finished scan
        (``slv_cover140``) is still undecided and runs under
        ``make formal-known``. The same cover with every neighbour answering
@@ -49,6 +62,11 @@ Failing tests
 None. ``top_rand_101`` and ``top_rand_1669517862`` failed because the store
 kept the old N and K when the new mode trained no row. The store now sweeps
 into the active mode at every mode change, and both pass.
+
+Three formal checks fail: ``sgr_take_bmc8``, ``trn_drain_bmc12`` and
+``scn_credit_bmc16``. Each states a rule of the solver harness on the real
+unit, and the counterexample is described with the progress proof above and
+in ``doc/verification.rst``. They run under ``make formal-known``.
 
 Targets not measured or not met
 -------------------------------

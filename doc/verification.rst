@@ -557,28 +557,42 @@ neighbours obey these rules:
      - An offered row is taken within 2 clocks (``TAKE_GAP``) once the
        chain's pace of N + ``SOLVE_GAP`` clocks is over and a row tag is
        free, and its elements are read one a clock
-     - Not discharged
+     - Refuted by ``sgr_take_bmc8``. ``ib_sgr_adm`` registers the eligible
+       bins and searches them a clock later, so an offer raised after the
+       pace has ended is admitted in its third clock.
+       ``sgr_take3_prove`` proves a take within 3 clocks for a steady
+       forward offer with room at PE 0. Busy bins, PE 0 room and the reads
+       are not covered
    * - Array, retire spacing (scan proof only)
      - Retires of one chain are at least 4 clocks apart
      - Not discharged. ``a_r_room`` of ``ib_slv_chk`` checks in simulation
        that the r queues never overflow
    * - Weight store
      - Ready is low for less than 2 clocks
-     - Not discharged
+     - ``a_ready_gap`` of ``wst_bound_prove``
    * - Training decimator
      - The drain ends within 4 clocks of the hold
-     - Not discharged
+     - Refuted by ``trn_drain_bmc12``. A buffer allocated before the mark
+       stays early until its frame has arrived and the array has taken
+       every bin of it, so the drain follows the input frames and the
+       training pace
    * - Steering generator
      - Every request is answered exactly ``STG_LAT`` (8) clocks later
-     - Not discharged
+     - ``a_answer`` of ``stg_latency_prove``
    * - Scan unit
      - Every result's credit comes back within 4 clocks, and control starts
        a scan only once every credit is back
-     - Not discharged
+     - Refuted by ``scn_credit_bmc16``. A result waits in the buffer until
+       its beat of four words is complete, so its credit depends on the
+       solver's next results and on the writer. The start rule is not
+       checked
    * - Control
      - Every refresh solves the one beam (``a_start_set`` of ``ib_ctrl_chk``
        refuses an empty solve set in simulation)
-     - Not discharged
+     - ``a_start_set`` and ``a_start_allowed`` of ``ctrl_set_prove``. A
+       start of ``ib_ctrl_job`` carries a non-empty set of beams below M
+       that were neither frozen nor overridden at the take, which at M = 1
+       is beam 0
 
 The bounds below are the longest a step may last, in clocks. ``TAKE_MAX``
 is 64 + 2 + N + ``SOLVE_GAP`` + 2 = 72, and a chain of eight rows empties
@@ -640,7 +654,9 @@ within 8 x 64 = 512 clocks.
      - 0
      - 1
 
-Every bound rests on the rules above. ``slv_step_prove`` proves the refresh
+Every bound rests on the rules above, and three of them do not hold for the
+real units (see below), so the sums are not yet bounds of the block.
+``slv_step_prove`` proves the refresh
 steps with refreshes started freely, and ``slv_scan_step_prove`` proves
 every step with scans of one or two directions and refreshes started freely,
 so it also covers a refresh that preempts a scan. The sums are:
@@ -722,11 +738,30 @@ scan holds the table. The neighbours answer within these numbers of clocks:
      - 3
 
 A refresh job thus reaches its commit effect at most 1 + 10 + 4,098 + 64 +
-129 + 192 + 64 = 4,558 clocks after its boundary. Only the solver's answer is
-discharged, by the solver proofs at their size. The table access is bounded
-by ``a_tbl_bound`` of ``ib_ctrl_chk`` in simulation, and the other answers
-are assumptions on the store, the ingress, the scan unit and the dump
-engine.
+129 + 192 + 64 = 4,558 clocks after its boundary. The answers are discharged
+as follows:
+
+- ``JOB_SOLVE`` is met by the solver proofs at their size, as far as their
+  own rules hold.
+- ``JOB_LOAD`` is met by ``a_busy_gap`` of ``wst_bound_prove``. The store's
+  solver busy is low within 5 clocks of the solver's last write offer or
+  done, and the solver gives its done only once its writes are idle.
+- ``JOB_FLIP`` is met by ``a_lock_fall`` of ``wst_bound_prove``. The locks
+  fall within 2 clocks of a frame that carries a commit while the store is
+  quiet and has no layout change prepared, for every beam that was not
+  frozen at that frame and that no later done or host commit names. A
+  refresh job meets these conditions, because a mode command aborts it and
+  ``ib_ctrl`` holds the effective freeze mask while it runs. That part is
+  read from the RTL and not proved.
+- ``JOB_COMMIT`` and ``JOB_RIDE`` wait for the ingress to stamp the commit
+  on an input frame and for the engine to see that frame. They remain
+  assumptions on the input traffic: a frame must reach the ingress, and a
+  stamped frame the engine, at least every 64 clocks while a commit waits.
+- The table access is bounded by ``a_tbl_bound`` of ``ib_ctrl_chk`` in
+  simulation.
+- The scan unit's done waits for every result of the scan and for the dump
+  writer, so it is bounded by the solver's scan and the writer together.
+  It remains an assumption, as do the held answer and the dump engine.
 
 .. list-table::
    :header-rows: 1
@@ -743,6 +778,85 @@ engine.
    * - ``sched_step_prove``
      - k-induction, 4
      - 1 second
+
+The neighbour rules are proved on the units themselves:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof (``make formal-ci``)
+     - Depth
+     - Run time at a load of about 7
+   * - ``stg_latency_prove``
+     - k-induction, 2
+     - 1 second
+   * - ``ctrl_set_prove``
+     - k-induction, 3
+     - 1 second
+   * - ``wst_bound_prove``
+     - k-induction, 20
+     - 1 second
+   * - ``sgr_take3_prove``
+     - k-induction, 12
+     - 1 second
+
+The neighbour harnesses run at the reduced size with every other input of
+the unit free: ``formal/ib_stg_fv.sv``, ``formal/ib_ctrl_set_fv.sv``,
+``formal/ib_wst_fv.sv`` and ``formal/ib_sgr_take_fv.sv``. The take proof
+ties the offer to forward rows of K = 16 at N = 2, gives PE 0 room and
+retires no row. Each passing proof was also run once on a scratch copy with
+a planted fault and failed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Planted fault
+     - Failed assertion
+   * - ``stg_latency_prove``
+     - Valid pipeline one stage longer
+     - ``a_answer`` at step 10 of a BMC
+   * - ``ctrl_set_prove``
+     - Take without the non-empty solve set check
+     - ``a_busy_set`` at step 3 of a BMC
+   * - ``wst_bound_prove``
+     - Ready granted only below two entries
+     - ``a_ready_gap`` at step 6 of a BMC
+   * - ``wst_bound_prove``
+     - Done flags never cleared
+     - ``a_busy_gap`` at step 19 of a BMC
+   * - ``wst_bound_prove``
+     - ``WST_RD_LAT`` of 3
+     - ``a_lock_fall`` at step 6 of a BMC
+   * - ``wst_bound_prove``
+     - No flip at a commit frame
+     - ``a_watch_ready`` at step 4 of a BMC
+   * - ``sgr_take3_prove``
+     - Admission refused while the next bin is eligible
+     - ``a_take_gap`` at step 5 of a BMC
+   * - ``sgr_take3_prove``
+     - Pace one clock longer
+     - ``a_pace`` at step 6 of a BMC
+
+Three rules of the solver harness fail on the real units. Each check states
+the rule exactly as the harness assumes it and runs under
+``make formal-known``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Counterexample
+   * - ``sgr_take_bmc8``
+     - An offer on one bin, steady while the chain is idle, is admitted in
+       its third clock
+   * - ``trn_drain_bmc12``
+     - A frame is picked, a scan hold rises with its mark while the frame
+       still arrives, and ``trn_slv_early`` stays high for more than 4
+       clocks
+   * - ``scn_credit_bmc16``
+     - One result comes after the start of a scan of one direction without
+       sums, and its credit is still held 4 clocks later
 
 The bounds that hold in every mode also run in simulation: ``a_setup_bound``
 (``SETUP_MAX``, 9 clocks) and ``a_values_bound`` (``VALUES_MAX``, 33 clocks)
