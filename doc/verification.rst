@@ -321,8 +321,11 @@ Refresh
    * - Solver progress
      - ``solve_retire_bmc72``, ``solve_cover64``, ``slv_gap_bmc48``,
        ``refresh_cover208``, ``slv_step_prove``, ``slv_scan_step_prove``,
-       ``sched_step_prove``, ``slv_n2_k16``; ``solve_order_bmc72`` and
-       ``slv_cover140`` are undecided (``doc/known_issues.rst``)
+       ``sched_step_prove``, ``slv_n2_k16``, and for the neighbours
+       ``stg_latency_prove``, ``wst_bound_prove``, ``ctrl_set_prove`` and
+       ``sgr_take3_prove``; ``solve_order_bmc72`` and ``slv_cover140`` are
+       undecided, and ``sgr_take_bmc8``, ``trn_drain_bmc12`` and
+       ``scn_credit_bmc16`` fail (``doc/known_issues.rst``)
      - None
 
 Training
