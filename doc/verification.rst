@@ -750,9 +750,10 @@ as follows:
   solver busy is low within 5 clocks of the solver's last write offer or
   done, and the solver gives its done only once its writes are idle.
 - ``JOB_FLIP`` is met by ``a_lock_fall`` of ``wst_bound_prove``. The locks
-  fall within 2 clocks of a frame that carries a commit while the store is
-  quiet and has no layout change prepared, for every beam that was not
-  frozen at that frame and that no later done or host commit names. A
+  are low from the second clock after ``wst_ctrl_commit_seen`` of a frame
+  that carries a commit while the store is quiet and has no layout change
+  prepared, for every beam that was not frozen at that frame and that no
+  later done or host commit names. A
   refresh job meets these conditions, because a mode command aborts it and
   ``ib_ctrl`` holds the effective freeze mask while it runs. That part is
   read from the RTL and not proved.
@@ -807,7 +808,7 @@ The neighbour harnesses run at the reduced size with every other input of
 the unit free: ``formal/ib_stg_fv.sv``, ``formal/ib_ctrl_set_fv.sv``,
 ``formal/ib_wst_fv.sv`` and ``formal/ib_sgr_take_fv.sv``. The take proof
 ties the offer to forward rows of K = 16 at N = 2, gives PE 0 room and
-retires no row. Each passing proof was also run once on a scratch copy with
+retires no row, so it covers the first eight takes after a reset. Each passing proof was also run once on a scratch copy with
 a planted fault and failed:
 
 .. list-table::
