@@ -75,7 +75,7 @@ PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
   commit_bank_bmc32 commit_write_bmc24 commit_lock_bmc32 commit_flip_bmc32 commit_cover24 \
   solve_retire_bmc72 solve_order_bmc72 solve_cover64 slv_gap_bmc48 refresh_cover208 \
   sched_step_prove slv_step_prove slv_scan_step_prove \
-  stg_latency_prove ctrl_set_prove wst_bound_prove sgr_take3_prove \
+  stg_latency_prove ctrl_set_prove wst_bound_prove sgr_take3_prove scn_idle_prove \
   mutant_m095_wr_prove mutant_m165_bmc1 mutant_m084_prove mutant_m205_sgr_prove \
   mutant_m058_prove mutant_m058_ctrl_prove mutant_m265_prove mutant_m212_prove mutant_m216_prove \
   mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove \
@@ -98,7 +98,7 @@ PROOFS_CI := refresh_cover208 slv_scan_step_prove mutant_m180_bmc12 solve_cover6
   commit_lock_bmc32 \
   commit_bank_bmc32 sgr_cover50 slv_gap_bmc48 commit_flip_bmc32 conserve_cover48 commit_cover24 \
   solve_retire_bmc72 sched_step_prove \
-  stg_latency_prove ctrl_set_prove wst_bound_prove sgr_take3_prove \
+  stg_latency_prove ctrl_set_prove wst_bound_prove sgr_take3_prove scn_idle_prove \
   mutant_m095_wr_prove mutant_m165_bmc1 mutant_m084_prove mutant_m205_sgr_prove \
   mutant_m058_prove mutant_m058_ctrl_prove mutant_m265_prove mutant_m212_prove mutant_m216_prove \
   mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove \

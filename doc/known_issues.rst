@@ -43,8 +43,14 @@ Features not built
        unit's done, the ingress's commit acknowledge, the engine's frames,
        the held answer and the dump engine are assumptions that no proof
        discharges. The steering latency, the store's ready, busy and lock
-       times and the solve set of a start are proved on their units
-       (``stg_latency_prove``, ``wst_bound_prove``, ``ctrl_set_prove``).
+       times, the solve set of a start and the scan unit's idle with every
+       credit back are proved on their units (``stg_latency_prove``,
+       ``wst_bound_prove``, ``ctrl_set_prove``, ``scn_idle_prove``). A scan
+       that a writer error ends drops the credits of the results still in
+       the scan unit's buffer (``scn_idle_prove`` with ``ERROR_FV`` set fails
+       at step 11). The solver reloads its credits at every scan start, so
+       this is harmless to the block, but the solver harness's start rule
+       does not hold after such an error.
        The solver proofs run at one size and tie off abort,
        scan stop, dump hold and clear. The cover of a finished scan
        (``slv_cover140``) is still undecided and runs under

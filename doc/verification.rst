@@ -322,9 +322,9 @@ Refresh
      - ``solve_retire_bmc72``, ``solve_cover64``, ``slv_gap_bmc48``,
        ``refresh_cover208``, ``slv_step_prove``, ``slv_scan_step_prove``,
        ``sched_step_prove``, ``slv_n2_k16``, and for the neighbours
-       ``stg_latency_prove``, ``wst_bound_prove``, ``ctrl_set_prove`` and
-       ``sgr_take3_prove``; ``solve_order_bmc72`` and ``slv_cover140`` are
-       undecided, and ``sgr_take_bmc8``, ``trn_drain_bmc12`` and
+       ``stg_latency_prove``, ``wst_bound_prove``, ``ctrl_set_prove``,
+       ``sgr_take3_prove`` and ``scn_idle_prove``; ``solve_order_bmc72`` and
+       ``slv_cover140`` are undecided, and ``sgr_take_bmc8``, ``trn_drain_bmc12`` and
        ``scn_credit_bmc16`` fail (``doc/known_issues.rst``)
      - None
 
@@ -587,8 +587,11 @@ neighbours obey these rules:
        a scan only once every credit is back
      - Refuted by ``scn_credit_bmc16``. A result waits in the buffer until
        its beat of four words is complete, so its credit depends on the
-       solver's next results and on the writer. The start rule is not
-       checked
+       solver's next results and on the writer. The start rule is met by
+       ``a_idle_owed`` of ``scn_idle_prove``, because control fires a scan
+       only while ``scn_ctrl_busy`` is low and the unit shows busy until
+       every result has its credit back. That proof ties off writer errors
+       and aborts
    * - Control
      - Every refresh solves the one beam (``a_start_set`` of ``ib_ctrl_chk``
        refuses an empty solve set in simulation)
@@ -803,10 +806,15 @@ The neighbour rules are proved on the units themselves:
    * - ``sgr_take3_prove``
      - k-induction, 12
      - 1 second
+   * - ``scn_idle_prove``
+     - k-induction, 4
+     - 38 seconds at a load of about 57
 
 The neighbour harnesses run at the reduced size with every other input of
 the unit free: ``formal/ib_stg_fv.sv``, ``formal/ib_ctrl_set_fv.sv``,
-``formal/ib_wst_fv.sv`` and ``formal/ib_sgr_take_fv.sv``. The take proof
+``formal/ib_wst_fv.sv``, ``formal/ib_sgr_take_fv.sv`` and
+``formal/ib_scn_idle_fv.sv``. The scan proof runs scans of K = 16 and one or
+two directions, each bin handed over at most once a scan. The take proof
 ties the offer to forward rows of K = 16 at N = 2, gives PE 0 room and
 retires no row, so it covers the first eight takes after a reset. Each passing proof was also run once on a scratch copy with
 a planted fault and failed:
@@ -841,6 +849,9 @@ a planted fault and failed:
    * - ``sgr_take3_prove``
      - Pace one clock longer
      - ``a_pace`` at step 6 of a BMC
+   * - ``scn_idle_prove``
+     - Busy without the credit in flight
+     - ``a_idle_owed`` at step 5 of a BMC
 
 Three rules of the solver harness fail on the real units. Each check states
 the rule exactly as the harness assumes it and runs under
