@@ -47,8 +47,8 @@ Features not built
        credit back are proved on their units (``stg_latency_prove``,
        ``wst_bound_prove``, ``ctrl_set_prove``, ``scn_idle_prove``). A scan
        that a writer error ends drops the credits of the results still in
-       the scan unit's buffer (``scn_idle_prove`` with ``ERROR_FV`` set fails
-       at step 11). The solver reloads its credits at every scan start, so
+       the scan unit's buffer (with ``ERROR_FV`` set, ``a_idle_owed`` of
+       ``formal/ib_scn_idle_fv.sv`` fails at step 16 of a BMC). The solver reloads its credits at every scan start, so
        this is harmless to the block, but the solver harness's start rule
        does not hold after such an error.
        The solver proofs run at one size and tie off abort,

@@ -160,26 +160,35 @@ module ib_scn_idle_fv
       .dmp_scn_error(ERROR_FV && free_error)
   );
 
-  // CREDITS AT IDLE
+  // IDLE WITH EVERY CREDIT BACK
+  always_ff @(posedge clk) begin
+    if (rst_n) begin
+      a_idle_owed : assert (scn_ctrl_busy || owed_q == '0);
+    end
+  end
+
+  // HELPER STATE
+  // Every full slot holds a result that was sent, and the result at the
+  // input of the unit was sent and has its slot free. The consume pointer
+  // has passed only slots that were sent and are empty.
   logic [OWED_W-1:0] held;
+  logic slots_sent;
+  logic passed_sent;
+  logic in_free;
+  logic in_ahead;
+  logic in_sent;
+  logic [5:0] sent_count;
+  logic [5:0] stored_count;
+
+  function automatic logic passed(input logic side, input logic [3:0] bin);
+    return u_scn.tx_end_q || side < u_scn.tx_side_q
+        || (side == u_scn.tx_side_q && bin < u_scn.tx_bin_q);
+  endfunction
 
   always_comb begin
     held = OWED_W'(u_scn.in_valid_q) + OWED_W'(u_scn.pending_q) + OWED_W'(u_scn.credit_q);
     for (int slot = 0; slot < SCN_CREDITS; slot++) held = held + OWED_W'(u_scn.full_q[slot]);
   end
-
-  // Every full slot holds a result that was sent, and the result at the
-  // input of the unit was sent and has its slot free. The consume pointer
-  // has passed only slots that were sent and are empty.
-  logic slots_sent;
-  logic passed_sent;
-  logic in_free;
-  logic in_ahead;
-
-  function automatic logic passed(input logic side, input logic [3:0] bin);
-    return u_scn.tx_end_q || side < u_scn.tx_side_q || (side == u_scn.tx_side_q
-        && bin < u_scn.tx_bin_q);
-  endfunction
 
   always_comb begin
     slots_sent  = 1'b1;
@@ -196,9 +205,6 @@ module ib_scn_idle_fv
     end
   end
 
-  logic [5:0] sent_count;
-  logic [5:0] stored_count;
-
   always_comb begin
     sent_count = '0;
     for (int bin = 0; bin < BINS; bin++) begin
@@ -208,29 +214,30 @@ module ib_scn_idle_fv
 
   assign stored_count = 6'(u_scn.rx_count_q) + 6'(u_scn.rx_flip_q) * 6'(BINS)
       + 6'(u_scn.in_valid_q);
-
-  assign in_free = !u_scn.in_valid_q || !u_scn.active_q || (sent_q[u_scn.in_res_q.dir_odd][u_scn.in_res_q.group_bin]
-      && !u_scn.full_q[u_scn.store_slot]);
+  assign in_sent = sent_q[u_scn.in_res_q.dir_odd][u_scn.in_res_q.group_bin];
+  assign in_free = !u_scn.in_valid_q || !u_scn.active_q
+      || (in_sent && !u_scn.full_q[u_scn.store_slot]);
   assign in_ahead = !u_scn.in_valid_q || !u_scn.active_q || !passed(
       u_scn.store_slot[4], u_scn.store_slot[3:0]
   );
 
+  // HELPER INVARIANTS
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      a_idle_owed : assert (scn_ctrl_busy || owed_q == '0);
       a_held : assert (owed_q == held);
       a_idle_empty : assert (u_scn.active_q || u_scn.full_q == '0);
       a_slots_sent : assert (slots_sent);
       a_in_free : assert (in_free);
+      a_in_ahead : assert (in_ahead);
+      a_passed_sent : assert (!u_scn.active_q || passed_sent);
+      a_end_empty : assert (!u_scn.tx_end_q || u_scn.full_q == '0);
       a_sum_job :
       assert (!u_scn.sum_q || u_scn.job_q == 2'd0 || u_scn.job_q == 2'd3 || u_scn.tx_end_q);
-      a_end_empty : assert (!u_scn.tx_end_q || u_scn.full_q == '0);
-      a_passed_sent : assert (!u_scn.active_q || passed_sent);
-      a_in_ahead : assert (in_ahead);
       a_side : assert (two_q || !u_scn.tx_side_q || u_scn.tx_end_q);
       a_pointer :
       assert (u_scn.tx_end_q || (u_scn.tx_group_q == '0
-          && u_scn.tx_dir_q == DIR_W'(u_scn.tx_side_q) && (u_scn.sum_q || u_scn.tx_bin_q[1:0] == '0)));
+          && u_scn.tx_dir_q == DIR_W'(u_scn.tx_side_q)
+          && (u_scn.sum_q || u_scn.tx_bin_q[1:0] == '0)));
       a_counts :
       assert (!u_scn.active_q || (two_q ? stored_count[4:0] == sent_count[4:0]
           : stored_count == sent_count));

@@ -2,9 +2,9 @@
 module ib_wst_fv
   import ib_pkg::*;
 #(
-    parameter int unsigned READY_GAP = 2,  // clocks ready may stay low, as the solver harness assumes
-    parameter int unsigned BUSY_MAX = 5,  // clocks of busy after the solver's last write or done
-    parameter int unsigned LOCK_MAX = 2  // clocks from a commit seen to the flipped beams' locks low
+    parameter int unsigned READY_GAP = 2,  // clocks ready may stay low in the solver harness
+    parameter int unsigned BUSY_MAX  = 5,  // clocks of busy after the solver's last write or done
+    parameter int unsigned LOCK_MAX  = 2   // clocks from a commit seen to the locks low
 ) (
     input logic clk,
 
