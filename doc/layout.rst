@@ -310,8 +310,17 @@ Units not laid out
      - Over about 60,000 cells.
    * - ``ib_slv``
      - 59,209
-     - Not started. A run of this size takes most of the host's memory for
-       about an hour of routing, and the host was needed for the CI run.
+     - First run (``e3d6386``) stopped after global routing, with no
+       overflow but setup short by 128 ps at WC (TNS -13,569 ps) on the
+       ``slv_sgr_avail`` outputs. The avail vector is decoded in the same
+       clock from ``offered_q`` of the fetch stage and the offer state, about
+       960 ps of logic and wire against the 833 ps that the port budget
+       leaves an output, and synthesis without wires had met it by 55 ps.
+       The fix belongs in the RTL (the avail bits from a flop, or the
+       decode moved ahead of the offer), which changes the admission
+       timing of the array and has not been done. Detailed routing was not
+       started, because at about 18 GB it could not share the host with
+       the session's other runs.
    * - ``ib_top``
      - about 5 million
      - The whole block, far over one run.
