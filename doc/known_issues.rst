@@ -147,7 +147,10 @@ Targets not measured or not met
      - ``ib_axw``, ``ib_ctrl``, ``ib_ingress``, ``ib_egress``, ``ib_scn``,
        ``ib_dmp``, ``ib_wst``, ``ib_stg``, ``ib_trn`` and ``ib_ctn`` close setup
        and hold after routing with no DRC or antenna violation
-       (``doc/layout.rst``). ``ib_slv`` has not been laid out, and the
+       (``doc/layout.rst``). The first run of ``ib_slv`` came out of global
+       routing 128 ps short of setup at WC on its ``slv_sgr_avail`` outputs,
+       which are decoded in the same clock as the offer, and needs an RTL
+       change before it is routed. The
        units over about 60,000 cells (the PE, the FFT, calibration, the state
        store, both filter banks and the engine) need a reduced size that has
        not been set up. The flow reports the worst slack over WC and BC

@@ -5,7 +5,7 @@ module ib_slv_step_fv
 #(
     parameter int unsigned N_ELEM = 2,
     parameter int unsigned BEAMS_FV = 1,  // beams of every solve set
-    parameter int unsigned TAKE_GAP = 2,  // clocks an offer may wait with pace and a row tag free
+    parameter int unsigned TAKE_GAP = 3,  // clocks an offer may wait with pace and a row tag free, as sgr_take3_prove shows
     parameter int unsigned RETIRE_GAP = 64,  // the retire gap of solve_retire_bmc72
     parameter int unsigned READY_GAP = 2,  // clocks the store may hold its ready low
     parameter int unsigned DRAIN_MAX = 4,  // clocks of training drain before the array is free
