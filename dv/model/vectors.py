@@ -29,6 +29,7 @@ GAIN_DB = 0.05  # w^H a = 1 within this
 A_OVER_N_LSB = 1.0  # weights of a swept bin against a/N
 JOB_CLOCKS = 400000  # longest wait for a scan or dump where a scenario gives none
 AXI_WAIT = 200000  # clocks to wait for a burst in flight
+SUM_ABORT_CLOCKS = 100  # START to the abort of a summed scan, well inside its first group
 SCAN_BUSY_BITS = im.IRQ_SCAN_DONE | im.IRQ_SCAN_ERROR | im.IRQ_AXI_ERROR
 JOB_IRQS = im.IRQ_SCAN_DONE | im.IRQ_SCAN_ERROR | im.IRQ_AXI_ERROR | im.IRQ_DUMP_DONE | im.IRQ_CFG_REJECT
 
@@ -1213,7 +1214,13 @@ class Scenario:
     def scan_abort(self, item, abort):
         host, model = self.host, self.model
         limit = item.get("limit", JOB_CLOCKS)
-        host.op(f"WAITAXI {AXI_WAIT}", AXI_WAIT)
+        # A summed scan writes nothing until its sum, which may end the scan
+        # before a reset lands, so it is aborted while the array computes.
+        in_burst = not item.get("sum", 0)
+        if in_burst:
+            host.op(f"WAITAXI {AXI_WAIT}", AXI_WAIT)
+        else:
+            host.idle(SUM_ABORT_CLOCKS)
         if abort == "prepare":
             host.w(im.MODE_CMD, 1)
             host.r(im.MODE_STATUS, 0xF)
@@ -1228,7 +1235,8 @@ class Scenario:
             host.op(f"SRSTWAIT {limit}", limit)
             host.r(im.JOB_STATUS, 0x1F)
         elif abort == "reset":
-            host.op(f"HARDRESET {limit}", limit)
+            reset_wait = limit if in_burst else 0
+            host.op(f"HARDRESET {reset_wait}", reset_wait)
             model.abort_jobs()
             for addr, mask in ((im.JOB_STATUS, 0x1F), (im.IRQ_STATUS, im.IRQ_BITS), (im.SCAN_CNT, 0xFFFFFFFF),
                                (im.SCAN_BASE, 0xFFFFFFFF), (im.CTRL, 0x7)):

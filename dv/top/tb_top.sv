@@ -1445,8 +1445,12 @@ module tb_top;
   task automatic hard_reset_in_burst(int max_cycles);
     logic [31:0] rdata;
     bit err;
-    wait_burst(max_cycles);
-    tb_log::note("rst_n asserted with the AXI4 port busy");
+    if (max_cycles > 0) begin
+      wait_burst(max_cycles);
+      tb_log::note("rst_n asserted with the AXI4 port busy");
+    end else begin
+      tb_log::note("rst_n asserted");
+    end
     assert_reset();
     repeat (3) begin
       @(negedge clk);

@@ -124,7 +124,7 @@ write.
 | `WAITAXI c` | Wait until a burst has sent some but not all of its beats, for at most c clocks |
 | `AXIIDLE c` | Wait until no burst is open |
 | `SRSTWAIT c` | Back-to-back STATUS reads until SRST_BUSY falls. No burst may be open then, and none may start in the next 200 clocks |
-| `HARDRESET c` | `WAITAXI c`, then rst_n in mid-burst. awvalid, wvalid and bready must stay low through reset and the two synchronizer clocks, bready must be high in the clock after the first, and an ID read starts in the first |
+| `HARDRESET c` | `WAITAXI c`, then rst_n in mid-burst (with c = 0, rst_n at once). awvalid, wvalid and bready must stay low through reset and the two synchronizer clocks, bready must be high in the clock after the first, and an ID read starts in the first |
 | `IRQPIN v` | irq must read v |
 | `ROWMARK` | Note TRAIN_ROW_CNT before a scan that runs under training |
 | `ROWBASE r` | Read TRAIN_ROW_CNT, which must then hold r rows of the mode in use, and take the rest as the rows of earlier modes. `SCANGROUPS` leaves them out |
