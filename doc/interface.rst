@@ -443,6 +443,19 @@ commit riding a frame that reaches the engine in the clock of the clear is
 dropped with the other pending requests. It flips nothing and does not set
 ``IRQ_STATUS.COMMIT_DONE``, and no later frame carries it.
 
+A refresh, scan or state dump started after a soft reset, or after rst_n,
+starts without new input. The exception is a soft reset that comes after
+ingress has taken a mode change and before the training state store has
+turned to the new mode. The store turns once the new mode's first frame has
+reached the training decimator and the old mode's rows in the array have
+retired, which can be shortly after ``STATUS.MODE_BUSY`` falls. After such a
+soft reset the store stays in the old mode until the first frame after the
+clear reaches the decimator, and a job waits for that frame. Meanwhile its
+bit of ``JOB_STATUS`` stays high and it writes nothing, and a mode command or
+another soft reset aborts it as usual. The host cannot see when the store
+turns, so after a soft reset close to a mode change it must send at least one
+frame before it waits for a job to end.
+
 Ingress takes no beat from the second clock after the access phase of the
 write. The beat an output lane offers in the clock after the access phase is
 the last of the old stream, and the clear waits until every such beat is

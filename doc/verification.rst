@@ -518,7 +518,8 @@ Registers, resets and interrupts
        ``top_jobs_wdump_srst`` (weight dump, state dump, committed mode
        change), ``top_rand_242`` (a refresh under traffic),
        ``top_scan_period_srst`` (at a pause, outputs and state after it
-       checked against the model),
+       checked against the model), ``top_rand_1248475971`` (a summed scan
+       aborted while it computes, then a scan with no input),
        ``ctrl_soft_reset``, ``ctrl_jobs_abort``
      - ``cg_soft_reset.*``
    * - Clearing ENABLE
@@ -528,7 +529,8 @@ Registers, resets and interrupts
        clock after reset
      - ``top_reset``, ``top_reset_n5``, ``top_refresh_reset``,
        ``top_axi_reset``, ``top_jobs_wdump_srst`` (during a state dump),
-       ``bwe_reset``, ``ctrl_first_clock``,
+       ``top_rand_1223733912`` (during a summed scan, after a reset in a
+       refresh), ``bwe_reset``, ``ctrl_first_clock``,
        ``ib_axi_port_chk``
      - None
 
@@ -891,12 +893,15 @@ and c7ac5c8, found these faults, which were fixed before the run of record:
 Seed 23915149 failed because the generator put state reads at the pause
 after an update boundary, where they come before the wait for its refresh
 and find the array held. Version 3 now leaves that frame out, and the seed,
-drawn again, passes. Seed 92485137 is ``top_rand_92485137``. The seeds of
-the run that hit features new in version 3 (PERIOD 2 with a scheduled scan,
-a grouped scan after a mode change, a soft reset and an ENABLE clear ahead
-of the pauses of runs with several modes, and the reduced build with
-refreshes under traffic) are in CI as fixed ``top_rand_<seed>`` entries.
-Their coverage was not measured.
+drawn again, passes. Seeds 1248475971 and 1223733912 failed because the
+testbench waited for a burst in flight before it aborted a summed scan, whose
+only write is its sum at the end. A summed scan is now aborted 100 clocks
+after its START, and both replays pass. Seed 92485137 is
+``top_rand_92485137``. The seeds of the run that hit features new in
+version 3 (PERIOD 2 with a scheduled scan, a grouped scan after a mode
+change, a soft reset and an ENABLE clear ahead of the pauses of runs with
+several modes, and the reduced build with refreshes under traffic) are in
+CI as fixed ``top_rand_<seed>`` entries. Their coverage was not measured.
 
 Mutants
 -------

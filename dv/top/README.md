@@ -142,7 +142,7 @@ write.
 
 A job step has a `do` kind and a `name` that names its memory image.
 
-- `scan`: `dirs` (D), `sum`, `base`, `limit` (clocks). `errors` (first, last, resp) puts an error range on beats relative to the base, and `expect` is then `error`. `checks` adds a refused base, a second START and a delay table write while the scan runs. `irq` enables the job interrupts and checks the pin. `abort` is `prepare`, `soft_reset` or `reset`, given once a burst is in flight. `wait: false` leaves the wait to a later `scan_wait` step. `groups` checks a scan under training with `SCANGROUPS`, and `peaks` the thesis peaks. `delay_probe` reads and writes a scan-direction row of the delay table while the scan runs, both answering PSLVERR, and writes and reads back a beam-set row.
+- `scan`: `dirs` (D), `sum`, `base`, `limit` (clocks). `errors` (first, last, resp) puts an error range on beats relative to the base, and `expect` is then `error`. `checks` adds a refused base, a second START and a delay table write while the scan runs. `irq` enables the job interrupts and checks the pin. `abort` is `prepare`, `soft_reset` or `reset`, given once a burst is in flight, or 100 clocks after START for a summed scan, whose only write ends it. `wait: false` leaves the wait to a later `scan_wait` step. `groups` checks a scan under training with `SCANGROUPS`, and `peaks` the thesis peaks. `delay_probe` reads and writes a scan-direction row of the delay table while the scan runs, both answering PSLVERR, and writes and reads back a beam-set row.
 - `sdump`: `base`, `errors`, `expect`, `checks` (a second request and a state read while it runs), `irq`.
 - `wdump_wait`: waits for the weight dump of the last refresh and checks it against the weights the engine reads after the commit. A host commit during the dump gives the beats it changes a second value, because the word at which its beams flip depends on timing.
 
