@@ -124,7 +124,7 @@ write.
 | `WAITAXI c` | Wait until a burst has sent some but not all of its beats, for at most c clocks |
 | `AXIIDLE c` | Wait until no burst is open |
 | `SRSTWAIT c` | Back-to-back STATUS reads until SRST_BUSY falls. No burst may be open then, and none may start in the next 200 clocks |
-| `HARDRESET c` | `WAITAXI c`, then rst_n in mid-burst. awvalid, wvalid and bready must stay low through reset and the two synchronizer clocks, bready must be high in the clock after the first, and an ID read starts in the first |
+| `HARDRESET c` | `WAITAXI c`, then rst_n in mid-burst (with c = 0, rst_n at once). awvalid, wvalid and bready must stay low through reset and the two synchronizer clocks, bready must be high in the clock after the first, and an ID read starts in the first |
 | `IRQPIN v` | irq must read v |
 | `ROWMARK` | Note TRAIN_ROW_CNT before a scan that runs under training |
 | `ROWBASE r` | Read TRAIN_ROW_CNT, which must then hold r rows of the mode in use, and take the rest as the rows of earlier modes. `SCANGROUPS` leaves them out |
@@ -142,7 +142,7 @@ write.
 
 A job step has a `do` kind and a `name` that names its memory image.
 
-- `scan`: `dirs` (D), `sum`, `base`, `limit` (clocks). `errors` (first, last, resp) puts an error range on beats relative to the base, and `expect` is then `error`. `checks` adds a refused base, a second START and a delay table write while the scan runs. `irq` enables the job interrupts and checks the pin. `abort` is `prepare`, `soft_reset` or `reset`, given once a burst is in flight. `wait: false` leaves the wait to a later `scan_wait` step. `groups` checks a scan under training with `SCANGROUPS`, and `peaks` the thesis peaks. `delay_probe` reads and writes a scan-direction row of the delay table while the scan runs, both answering PSLVERR, and writes and reads back a beam-set row.
+- `scan`: `dirs` (D), `sum`, `base`, `limit` (clocks). `errors` (first, last, resp) puts an error range on beats relative to the base, and `expect` is then `error`. `checks` adds a refused base, a second START and a delay table write while the scan runs. `irq` enables the job interrupts and checks the pin. `abort` is `prepare`, `soft_reset` or `reset`, given once a burst is in flight, or 100 clocks after START for a summed scan, whose only write ends it. `wait: false` leaves the wait to a later `scan_wait` step. `groups` checks a scan under training with `SCANGROUPS`, and `peaks` the thesis peaks. `delay_probe` reads and writes a scan-direction row of the delay table while the scan runs, both answering PSLVERR, and writes and reads back a beam-set row.
 - `sdump`: `base`, `errors`, `expect`, `checks` (a second request and a state read while it runs), `irq`.
 - `wdump_wait`: waits for the weight dump of the last refresh and checks it against the weights the engine reads after the commit. A host commit during the dump gives the beats it changes a second value, because the word at which its beams flip depends on timing.
 
