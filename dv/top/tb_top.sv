@@ -1483,9 +1483,13 @@ module tb_top;
     for (int lane = 0; lane < LANES; lane++) source[lane].pause_frame = frame;
   endfunction
 
+  // A paused source can leave up to a whole small frame (K = 16, N <= 4) in
+  // the alignment FIFOs at large P, and a command written before that frame's
+  // column 0 is released would ride it. Wait until ingress has released every
+  // beat it took, unless it is stopped and releases nothing.
   function automatic bit sources_paused();
     for (int lane = 0; lane < LANES; lane++) if (!source[lane].paused()) return 1'b0;
-    return 1'b1;
+    return !u_dut.u_ingress.lane_go || u_dut.u_ingress.fifo_count == '0;
   endfunction
 
   function automatic bit sources_done();

@@ -7,6 +7,12 @@ against the model. A few tests need no vectors and are selected with `+test=`
 of the main path and training are described in `dv/model/README.md`, and those
 of the weight refresh below.
 
+At an `AT f` pause the testbench runs the host operations only once the source
+has sent frame f - 1 and ingress has released every beat it took. At K = 16
+with N <= 4 a whole frame fits the alignment FIFOs, so a command written as
+soon as the source stops could still ride frame f - 1. Waiting for the FIFOs
+to drain makes a command at the pause apply to frame f, as the model assumes.
+
 ## Refresh operations
 
 Frames are numbered as in the `F` lines of the input files, over the whole run.
