@@ -46,7 +46,7 @@ Features not built
 Failing tests
 -------------
 
-Four seeds of the random regression fail and are kept as ``top_rand_<seed>``
+Two seeds of the random regression fail and are kept as ``top_rand_<seed>``
 replays marked ``known_issue``. Their causes have not been found.
 
 .. list-table::
@@ -60,18 +60,6 @@ replays marked ``known_issue``. Their causes have not been found.
        summed) writes no burst within 200,000 clocks. The specification does
        not make a scan wait for input after a soft reset. The block does, as
        listed under Weaknesses.
-   * - ``top_rand_188875556``
-     - Reduced build, three training modes with a scan under training in the
-       last. From output frame 49, in the second mode (N = 4, K = 16, M = 1,
-       P = 8, near-full-scale weights), lane 0 differs from the model by one
-       to a few LSB, and the run ends on the watchdog. The full-size build
-       fails the same way, and so does the run without its sync faults.
-   * - ``top_rand_92485137``
-     - Two modes without training. In the first (N = 4, K = 16, M = 6,
-       P = 8, near-full-scale weights) lanes 0 to 2 differ from the model by
-       one LSB in some samples from output frame 5 on, and the run ends on
-       the watchdog. Like ``top_rand_188875556`` it fails in a mode with
-       N = 4, K = 16, P = 8 and near-full-scale weights.
    * - ``top_rand_1223733912``
      - Reduced build, N = 8, K = 32, M = 3, P = 64, R = 6, refreshes under
        traffic. After rst_n during a refresh and the replay, the scan after
@@ -81,6 +69,18 @@ replays marked ``known_issue``. Their causes have not been found.
 ``top_rand_101`` and ``top_rand_1669517862`` failed earlier because the store
 kept the old N and K when the new mode trained no row. The store now sweeps
 into the active mode at every mode change, and both pass.
+
+``top_rand_92485137`` and ``top_rand_188875556`` failed earlier in a mode with
+N = 4, K = 16 and P = 8. At that size a whole frame fits the eight-beat
+alignment FIFOs, so when the source paused after the last frame of the mode,
+that frame could still wait in ingress. The testbench wrote the COMMIT at once,
+and the change took that frame as the first frame of the new mode, as the
+specification requires. The old mode's last 16 output blocks then lacked that
+frame's share (one LSB and up), every later frame was counted one frame off,
+and the runs stopped on the watchdog. In ``top_rand_92485137`` each lane put
+out 8 samples fewer than the model expects. The testbench now waits at every
+pause until ingress has released every beat it took, and both seeds pass. The
+near-full-scale weights of both modes are not involved.
 
 Targets not measured or not met
 -------------------------------
