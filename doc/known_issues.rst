@@ -69,26 +69,8 @@ Features not built
 Failing tests
 -------------
 
-Two seeds of the random regression fail and are kept as ``top_rand_<seed>``
-replays marked ``known_issue``. Their causes have not been found.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Failure
-   * - ``top_rand_188875556``
-     - Reduced build, three training modes with a scan under training in the
-       last. From output frame 49, in the second mode (N = 4, K = 16, M = 1,
-       P = 8, near-full-scale weights), lane 0 differs from the model by one
-       to a few LSB, and the run ends on the watchdog. The full-size build
-       fails the same way, and so does the run without its sync faults.
-   * - ``top_rand_92485137``
-     - Two modes without training. In the first (N = 4, K = 16, M = 6,
-       P = 8, near-full-scale weights) lanes 0 to 2 differ from the model by
-       one LSB in some samples from output frame 5 on, and the run ends on
-       the watchdog. Like ``top_rand_188875556`` it fails in a mode with
-       N = 4, K = 16, P = 8 and near-full-scale weights.
+No test fails. Four seeds of the random regression failed in the testbench
+and pass now.
 
 ``top_rand_1248475971`` and ``top_rand_1223733912`` failed in the testbench.
 Each aborts a summed scan after the traffic, by a soft reset and by rst_n.
@@ -99,14 +81,26 @@ the solver idle, the store in the active mode). The block did not wait for
 input in either run. A summed scan is now aborted 100 clocks after its START,
 while the array computes, and both seeds pass.
 
+``top_rand_92485137`` and ``top_rand_188875556`` failed earlier in a mode with
+N = 4, K = 16 and P = 8. At that size a whole frame fits the eight-beat
+alignment FIFOs, so when the source paused after the last frame of the mode,
+that frame could still wait in ingress. The testbench wrote the COMMIT at once,
+and the change took that frame as the first frame of the new mode, as the
+specification requires. The old mode's last 16 output blocks then lacked that
+frame's share (one LSB and up), every later frame was counted one frame off,
+and the runs stopped on the watchdog. In ``top_rand_92485137`` each lane put
+out 8 samples fewer than the model expects. The testbench now waits at every
+pause until ingress has released every beat it took, and both seeds pass. The
+near-full-scale weights of both modes are not involved.
+
 ``top_rand_101`` and ``top_rand_1669517862`` failed earlier because the store
 kept the old N and K when the new mode trained no row. The store now sweeps
 into the active mode at every mode change, and both pass.
 
-Three formal checks fail: ``sgr_take_bmc8``, ``trn_drain_bmc12`` and
-``scn_credit_bmc16``. Each states a rule of the solver harness on the real
-unit, and the counterexample is described with the progress proof above and
-in ``doc/verification.rst``. They run under ``make formal-known``.
+Two formal checks fail: ``trn_drain_bmc12`` and ``scn_credit_bmc16``. Each
+states a rule that the solver harness assumes, on the real unit, and the
+counterexample is described with the progress proof above and in
+``doc/verification.rst``. They run under ``make formal-known``.
 
 Targets not measured or not met
 -------------------------------
