@@ -93,7 +93,7 @@ PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
   mutant_m089_prove mutant_m090_prove mutant_m091_prove mutant_m162_prove mutant_m164_prove \
   mutant_m283_prove mutant_m44_prove mutant_m093_prove mutant_m292_prove mutant_m213_prove
 # Known failing proofs (undecided or refuted), listed in doc/known_issues.rst
-PROOFS_KNOWN := slv_cover140 scn_credit_bmc16 sgr_take_bmc8 trn_drain_bmc12
+PROOFS_KNOWN := slv_cover140 scn_credit_bmc16 trn_drain_bmc12
 
 # Proofs of PROOFS that finish within FORMAL_BUDGET seconds each on a loaded
 # host run in CI, three at a time, and a run over the budget fails.

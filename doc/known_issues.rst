@@ -24,12 +24,12 @@ Features not built
        bounded by k-induction (``slv_step_prove``, ``slv_scan_step_prove``,
        ``sched_step_prove``, in ``make formal-ci``), and the whole refresh
        and scan bounds are their sums (``doc/verification.rst``). These sums
-       are not a complete proof yet, for five reasons. Three rules that the
+       are not a complete proof yet, for five reasons. Two rules that the
        solver harness assumes do not hold for the real units, and their
-       checks fail under ``make formal-known``. The array admits a row
-       that is offered after its pace has ended in the third clock, not
-       within 2 (``sgr_take_bmc8``, while ``sgr_take3_prove`` proves 3
-       clocks for steady forward offers). The training drain lasts until
+       checks fail under ``make formal-known``. (A third, admission within
+       2 clocks, failed on ``ib_sgr_adm`` as well, and the harness now takes
+       the 3 clocks that ``sgr_take3_prove`` shows for steady forward
+       offers, with the step proofs run again.) The training drain lasts until
        the early frame has arrived and been trained, not 4 clocks
        (``trn_drain_bmc12``). The scan unit holds a result's credit until
        its beat is complete, not 4 clocks (``scn_credit_bmc16``). The

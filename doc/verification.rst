@@ -374,7 +374,7 @@ Refresh
        ``refresh_cover208``, ``slv_step_prove``, ``slv_scan_step_prove``,
        ``sched_step_prove``, ``slv_n2_k16``, and for the neighbours
        ``stg_latency_prove``, ``wst_bound_prove``, ``ctrl_set_prove``,
-       ``sgr_take3_prove`` and ``scn_idle_prove``; ``slv_cover140`` is undecided, and ``sgr_take_bmc8``, ``trn_drain_bmc12`` and
+       ``sgr_take3_prove`` and ``scn_idle_prove``; ``slv_cover140`` is undecided, and ``trn_drain_bmc12`` and
        ``scn_credit_bmc16`` fail (``doc/known_issues.rst``)
      - None
 
@@ -644,15 +644,15 @@ neighbours obey these rules:
      - ``a_retire_gap`` of ``solve_retire_bmc72`` (N <= 4, two PEs a chain),
        a bounded proof over the first 72 clocks
    * - Array, admission
-     - An offered row is taken within 2 clocks (``TAKE_GAP``) once the
+     - An offered row is taken within 3 clocks (``TAKE_GAP``) once the
        chain's pace of N + ``SOLVE_GAP`` clocks is over and a row tag is
        free, and its elements are read one a clock
-     - Refuted by ``sgr_take_bmc8``. ``ib_sgr_adm`` registers the eligible
-       bins and searches them a clock later, so an offer raised after the
-       pace has ended is admitted in its third clock.
-       ``sgr_take3_prove`` proves a take within 3 clocks for a steady
-       forward offer with room at PE 0. Busy bins, PE 0 room and the reads
-       are not covered
+     - ``sgr_take3_prove`` for a steady forward offer with room at PE 0.
+       ``ib_sgr_adm`` registers the eligible bins and searches them a clock
+       later, so an offer raised after the pace has ended is admitted in its
+       third clock. The harness took 2 clocks until a check of that rule
+       failed on ``ib_sgr_adm``. Busy bins, PE 0 room and the reads are not
+       covered
    * - Array, retire spacing (scan proof only)
      - Retires of one chain are at least 4 clocks apart
      - Not discharged. ``a_r_room`` of ``ib_slv_chk`` checks in simulation
@@ -715,11 +715,11 @@ within 8 x 64 = 512 clocks.
      - 1
      - 1
    * - ``ST_LOAD``, one take
-     - 72
+     - 73
      - 16
      - 16
    * - ``ST_FORWARD``, one take
-     - 92
+     - 93
      - 8
      - 0
    * - ``ST_FORWARD_WAIT``
@@ -727,7 +727,7 @@ within 8 x 64 = 512 clocks.
      - 1
      - 0
    * - ``ST_BACK``, one take
-     - 76
+     - 77
      - 8
      - 0
    * - ``ST_BACK_WAIT``
@@ -739,7 +739,7 @@ within 8 x 64 = 512 clocks.
      - 1
      - 0
    * - ``ST_SCAN``, one take
-     - 96
+     - 97
      - 0
      - 16
    * - ``ST_SCAN_WAIT``
@@ -747,23 +747,24 @@ within 8 x 64 = 512 clocks.
      - 0
      - 1
 
-Every bound rests on the rules above, and three of them do not hold for the
-real units (see below), so the sums are not yet bounds of the block.
+Every bound rests on the rules above, and two of them (the training drain
+and the scan credit) do not hold for the real units (see below), so the sums
+are not yet bounds of the block.
 ``slv_step_prove`` proves the refresh
 steps with refreshes started freely, and ``slv_scan_step_prove`` proves
 every step with scans of one or two directions and refreshes started freely,
 so it also covers a refresh that preempts a scan. The sums are:
 
-- A refresh gives ``slv_ctrl_done`` at most 1 + 8 + 10 + 35 + 16 x 72 +
-  8 x 92 + 535 + 8 x 76 + 514 + 74 = 3,673 clocks after ``ctrl_slv_start``
+- A refresh gives ``slv_ctrl_done`` at most 1 + 8 + 10 + 35 + 16 x 73 +
+  8 x 93 + 535 + 8 x 77 + 514 + 74 = 3,705 clocks after ``ctrl_slv_start``
   with the solver idle.
 - A scan of two directions gives ``slv_ctrl_scan_done`` at most 2 + 8 + 10 +
-  35 + 16 x 72 + 16 x 96 + 531 = 3,274 clocks after ``ctrl_slv_scan_start``
+  35 + 16 x 73 + 16 x 97 + 531 = 3,306 clocks after ``ctrl_slv_scan_start``
   when no refresh comes.
   A refresh latched during the scan waits for at most the scan step in
-  progress and ``ST_SCAN_WAIT`` (96 + 531 clocks), and the group is loaded
-  again after it (1 + 8 + 10 + 35 + 16 x 72 = 1,206 clocks), so every
-  preempting refresh adds at most 627 + 3,673 + 1,206 = 5,506 clocks to the
+  progress and ``ST_SCAN_WAIT`` (97 + 531 clocks), and the group is loaded
+  again after it (1 + 8 + 10 + 35 + 16 x 73 = 1,222 clocks), so every
+  preempting refresh adds at most 628 + 3,705 + 1,222 = 5,555 clocks to the
   scan.
 
 The refresh bound is far above what the block takes, because every retire
@@ -791,7 +792,7 @@ scan holds the table. The neighbours answer within these numbers of clocks:
      - 10
    * - ``JOB_SOLVE``
      - ``slv_ctrl_done``
-     - 4,096 from the start pulse, met by the 3,673 above at the proof's size
+     - 4,096 from the start pulse, met by the 3,705 above at the proof's size
      - 4,098
    * - ``JOB_LOAD``
      - The store's solver busy falling
@@ -862,13 +863,15 @@ as follows:
 
    * - Proof (``make formal-ci``)
      - Depth
-     - Run time at a load of about 28 on the 8-core host
+     - Run time on the 8-core host, with ``TAKE_GAP`` 3
    * - ``slv_step_prove``
      - k-induction, 10
-     - 1 minute 30 seconds
+     - 3 minutes 18 seconds (52 seconds of processor time) at a load of
+       about 30
    * - ``slv_scan_step_prove``
      - k-induction, 10
-     - 3 minutes 49 seconds
+     - 8 minutes 54 seconds (2 minutes 56 seconds of processor time) at a
+       load of about 30
    * - ``sched_step_prove``
      - k-induction, 4
      - 1 second
@@ -949,9 +952,6 @@ the rule exactly as the harness assumes it and runs under
 
    * - Check
      - Counterexample
-   * - ``sgr_take_bmc8``
-     - An offer on one bin, steady while the chain is idle, is admitted in
-       its third clock
    * - ``trn_drain_bmc12``
      - A frame is picked, a scan hold rises with its mark while the frame
        still arrives, and ``trn_slv_early`` stays high for more than 4

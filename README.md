@@ -124,7 +124,7 @@ NumPy, SciPy and pytest.
 | Solved weights against the bit-exact model | bit-exact | bit-exact at N = 5, 16 and an all-zero factor, and at the top level with fewer random training rows than N at N = 8 (3 rows) and N = 16 (5 rows) | `make test` (`slv_exact_*`, `top_refresh_random_rows_*`) |
 | Steering generator against float64 | stated bounds 1.27e-5 rad and 1.39e-5 | 1.19e-5 rad phase and 1.32e-5 magnitude error at worst | `make test` (`stg_accuracy`) |
 | Solver rows (loading, frozen, backward) progress on the array, N <= 4, two PEs a chain | proved | the order and flight checks and the PE phase rule are proved by k-induction at depth 7 with helper invariants; a retire at least every 64 clocks while rows are in flight passes as a bounded proof at depth 72 (`abc bmc3`) | `make formal-ci` (`solve_retire_bmc72`), `make formal` (`solve_order_prove`) |
-| Solver sequencer progress (refresh, scan, refresh preempting a scan), N = 2, K = 16, one beam, abstract array | every scheduled job finishes within a stated bound | partly met: every step of the sequencer and of the control schedulers is proved within its bound by k-induction, and the sums bound a refresh at 3,673 clocks from start to done and a two-direction scan at 3,274 (457 clocks measured for a refresh at this size); they rest on the array's 64-clock retire gap, which is proved over 72 clocks only, and on neighbour rules, of which the steering latency, the store's ready, busy and lock times, the solve set and the scan unit's idle with every credit back are proved on their units, three fail there (`sgr_take_bmc8`, `trn_drain_bmc12`, `scn_credit_bmc16`) and the rest are not discharged, and the cover of a finished scan (`slv_cover140`) is undecided | `make formal-ci` (`slv_step_prove`, `slv_scan_step_prove`, `sched_step_prove`, `stg_latency_prove`, `wst_bound_prove`, `ctrl_set_prove`, `sgr_take3_prove`, `scn_idle_prove`), `make test` (`slv_n2_k16`), `make formal-known` |
+| Solver sequencer progress (refresh, scan, refresh preempting a scan), N = 2, K = 16, one beam, abstract array | every scheduled job finishes within a stated bound | partly met: every step of the sequencer and of the control schedulers is proved within its bound by k-induction, and the sums bound a refresh at 3,705 clocks from start to done and a two-direction scan at 3,306 (457 clocks measured for a refresh at this size); they rest on the array's 64-clock retire gap, which is proved over 72 clocks only, and on neighbour rules, of which the steering latency, the store's ready, busy and lock times, the solve set and the scan unit's idle with every credit back are proved on their units, two fail there (`trn_drain_bmc12`, `scn_credit_bmc16`) and the rest are not discharged, and the cover of a finished scan (`slv_cover140`) is undecided | `make formal-ci` (`slv_step_prove`, `slv_scan_step_prove`, `sched_step_prove`, `stg_latency_prove`, `wst_bound_prove`, `ctrl_set_prove`, `sgr_take3_prove`, `scn_idle_prove`), `make test` (`slv_n2_k16`), `make formal-known` |
 | Atomic weight commit: one bank per beam and frame, no write into a bank a frame may read, locks, flips only at commit frames | proved | bounded proofs pass at depth 24 to 32 at reduced size, with two slots a RAM | `make formal-ci` (`commit_write_bmc24`, `commit_lock_bmc32`, `commit_flip_bmc32`, `commit_bank_bmc32`, `commit_cover24`) |
 | Capon peaks of the block's spectrum read from memory against the float64 spectrum of the same snapshots (four-element line array, sources at 60 and 120 degrees, 10 dB SNR, 120 snapshots, 181 directions) | within one grid step | 60 and 120 degrees against 60 and 120 (0 steps) | `make test` (`top_scan_thesis`) |
 | Scan results against the bit-exact model, N = 16 K = 64, 256 directions, per bin and summed | bit-exact | bit-exact; 187,376 clocks per bin and 187,685 summed (`SCAN_CYCLES`) | `make test` (`top_scan_bins_n16`, `top_scan_sum_n16`) |
