@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test regress sweep queue-bound elab model-test study study-sgr study-slv study-loop mutants formal formal-known coverage clean
+.PHONY: all ci venv lint test regress sweep sweep-coverage queue-bound elab model-test study study-sgr study-slv study-loop mutants formal formal-known coverage clean
 
 all: ci
 
@@ -37,6 +37,12 @@ regress: $(PYTHON)
 # Every legal mode at full rate apart from the slice in top_sweep_ci
 sweep: $(PYTHON)
 	$(PYTHON) dv/top/sweep.py run --python $(PYTHON) --build $(BUILD)/sweep -j 2
+
+# The sweep on the coverage build next to the CI suite, so the merge can check
+# every legal mode bin
+sweep-coverage: test
+	$(PYTHON) dv/top/sweep.py run --coverage --python $(PYTHON) --build $(BUILD)/tests -j 2
+	$(PYTHON) dv/coverage.py $(BUILD)/tests --sweep
 
 # Engine input queue: steady fill, every pair, the bound over every mode
 # sequence and a search of random chains, about 8 minutes
@@ -73,8 +79,9 @@ model-test: $(PYTHON)
 PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
   sgr_hazard_bmc64 sgr_retire_bmc72 sgr_cover50 \
   commit_bank_bmc32 commit_write_bmc24 commit_lock_bmc32 commit_flip_bmc32 commit_cover24 \
-  solve_retire_bmc72 solve_order_bmc72 solve_cover64 slv_gap_bmc48 refresh_cover208 \
+  solve_retire_bmc72 solve_order_prove solve_cover64 slv_gap_bmc48 refresh_cover208 \
   sched_step_prove slv_step_prove slv_scan_step_prove \
+  stg_latency_prove ctrl_set_prove wst_bound_prove sgr_take3_prove scn_idle_prove \
   mutant_m095_wr_prove mutant_m165_bmc1 mutant_m084_prove mutant_m205_sgr_prove \
   mutant_m058_prove mutant_m058_ctrl_prove mutant_m265_prove mutant_m212_prove mutant_m216_prove \
   mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove \
@@ -85,8 +92,8 @@ PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
   mutant_m261_prove mutant_m261_ctrl_prove mutant_m273_prove \
   mutant_m089_prove mutant_m090_prove mutant_m091_prove mutant_m162_prove mutant_m164_prove \
   mutant_m283_prove mutant_m44_prove mutant_m093_prove mutant_m292_prove mutant_m213_prove
-# Known failing (undecided) proofs, listed in doc/known_issues.rst
-PROOFS_KNOWN := slv_cover140
+# Known failing proofs (undecided or refuted), listed in doc/known_issues.rst
+PROOFS_KNOWN := slv_cover140 scn_credit_bmc16 trn_drain_bmc12
 
 # Proofs of PROOFS that finish within FORMAL_BUDGET seconds each on a loaded
 # host run in CI, three at a time, and a run over the budget fails.
@@ -97,6 +104,7 @@ PROOFS_CI := refresh_cover208 slv_scan_step_prove mutant_m180_bmc12 solve_cover6
   commit_lock_bmc32 \
   commit_bank_bmc32 sgr_cover50 slv_gap_bmc48 commit_flip_bmc32 conserve_cover48 commit_cover24 \
   solve_retire_bmc72 sched_step_prove \
+  stg_latency_prove ctrl_set_prove wst_bound_prove sgr_take3_prove scn_idle_prove \
   mutant_m095_wr_prove mutant_m165_bmc1 mutant_m084_prove mutant_m205_sgr_prove \
   mutant_m058_prove mutant_m058_ctrl_prove mutant_m265_prove mutant_m212_prove mutant_m216_prove \
   mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove \

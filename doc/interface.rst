@@ -222,7 +222,10 @@ command), then writes ``MODE_CMD``.
   go to the other bank.
 - ``COMMIT`` checks the shadow (again) and, if legal, requests the change. It
   applies to the first frame whose column 0 is released four or more clocks
-  after the write's access phase. Without a prior PREPARE it behaves as PREPARE
+  after the first clock of the write's access phase, and never to a frame
+  released earlier. Note that ingress can still hold a whole frame when the
+  source stops (K = 16 and N <= 4 at a P above one), so a COMMIT written then
+  can apply to that frame. Without a prior PREPARE it behaves as PREPARE
   followed by COMMIT, so no beam keeps weights into the new mode.
 - ``TABLE_SWAP``, written together with COMMIT, makes the new mode read the
   shadow banks of both prototypes and the calibration table.
@@ -442,6 +445,19 @@ frame after the clear is that mode's first frame and has the same effect. A
 commit riding a frame that reaches the engine in the clock of the clear is
 dropped with the other pending requests. It flips nothing and does not set
 ``IRQ_STATUS.COMMIT_DONE``, and no later frame carries it.
+
+A refresh, scan or state dump started after a soft reset, or after rst_n,
+starts without new input. The exception is a soft reset that comes after
+ingress has taken a mode change and before the training state store has
+turned to the new mode. The store turns once the new mode's first frame has
+reached the training decimator and the old mode's rows in the array have
+retired, which can be shortly after ``STATUS.MODE_BUSY`` falls. After such a
+soft reset the store stays in the old mode until the first frame after the
+clear reaches the decimator, and a job waits for that frame. Meanwhile its
+bit of ``JOB_STATUS`` stays high and it writes nothing, and a mode command or
+another soft reset aborts it as usual. The host cannot see when the store
+turns, so after a soft reset close to a mode change it must send at least one
+frame before it waits for a job to end.
 
 Ingress takes no beat from the second clock after the access phase of the
 write. The beat an output lane offers in the clock after the access phase is

@@ -24,15 +24,38 @@ Features not built
        bounded by k-induction (``slv_step_prove``, ``slv_scan_step_prove``,
        ``sched_step_prove``, in ``make formal-ci``), and the whole refresh
        and scan bounds are their sums (``doc/verification.rst``). These sums
-       are not a complete proof yet, for four reasons. The retire gap they assume is
-       proved only over the first 72 clocks (``solve_retire_bmc72``), and the
-       solver's order and flight checks (``solve_order_bmc72``) are
-       undecided: each alone reaches step 50 to 60 of 72 with ``abc bmc3``
-       and ``abc pdr`` proves none in 8 minutes. The array's admission time,
-       its retire spacing in the scan proof and the answer times of the
-       store, the decimator, the steering generator, the scan unit, the
-       ingress and the dump engine are assumptions that no proof
-       discharges. The solver proofs run at one size and tie off abort,
+       are not a complete proof yet, for five reasons. Two rules that the
+       solver harness assumes do not hold for the real units, and their
+       checks fail under ``make formal-known``. (A third, admission within
+       2 clocks, failed on ``ib_sgr_adm`` as well, and the harness now takes
+       the 3 clocks that ``sgr_take3_prove`` shows for steady forward
+       offers, with the step proofs run again.) The training drain lasts until
+       the early frame has arrived and been trained, not 4 clocks
+       (``trn_drain_bmc12``). The scan unit holds a result's credit until
+       its beat is complete, not 4 clocks (``scn_credit_bmc16``). The
+       harness must take rules that the units meet before the sums bound
+       the block. The retire gap they assume is
+       proved only over the first 72 clocks (``solve_retire_bmc72``). A
+       k-induction proof of the gap needs a bound on the clocks the oldest
+       row still needs at each place in the chain, which we have not
+       written, and ``abc pdr`` on it with an early set of the row
+       invariants decided 25 of 110 checks, not the gap, in 25 minutes. The
+       solver's order and flight checks and the PE phase rule are proved
+       without bound (``solve_order_prove``, k-induction at depth 7, 12
+       minutes, so under ``make formal`` only). The array's retire spacing
+       in the scan proof, the busy bins and PE 0 room at admission, the scan
+       unit's done, the ingress's commit acknowledge, the engine's frames,
+       the held answer and the dump engine are assumptions that no proof
+       discharges. The steering latency, the store's ready, busy and lock
+       times, the solve set of a start and the scan unit's idle with every
+       credit back are proved on their units (``stg_latency_prove``,
+       ``wst_bound_prove``, ``ctrl_set_prove``, ``scn_idle_prove``). A scan
+       that a writer error ends drops the credits of the results still in
+       the scan unit's buffer (with ``ERROR_FV`` set, ``a_idle_owed`` of
+       ``formal/ib_scn_idle_fv.sv`` fails at step 16 of a BMC). The solver reloads its credits at every scan start, so
+       this is harmless to the block, but the solver harness's start rule
+       does not hold after such an error.
+       The solver proofs run at one size and tie off abort,
        scan stop, dump hold and clear. The cover of a finished scan
        (``slv_cover140``) is still undecided and runs under
        ``make formal-known``. The same cover with every neighbour answering
@@ -46,9 +69,38 @@ Features not built
 Failing tests
 -------------
 
-None. ``top_rand_101`` and ``top_rand_1669517862`` failed because the store
+No test fails. Four seeds of the random regression failed in the testbench
+and pass now.
+
+``top_rand_1248475971`` and ``top_rand_1223733912`` failed in the testbench.
+Each aborts a summed scan after the traffic, by a soft reset and by rst_n.
+In both the scan writes only its sum, one job of one or two beats at its end.
+The testbench waited for a burst with some but not all of its beats sent
+before the abort and saw none, while the scan ended normally (SCAN_DONE set,
+the solver idle, the store in the active mode). The block did not wait for
+input in either run. A summed scan is now aborted 100 clocks after its START,
+while the array computes, and both seeds pass.
+
+``top_rand_92485137`` and ``top_rand_188875556`` failed earlier in a mode with
+N = 4, K = 16 and P = 8. At that size a whole frame fits the eight-beat
+alignment FIFOs, so when the source paused after the last frame of the mode,
+that frame could still wait in ingress. The testbench wrote the COMMIT at once,
+and the change took that frame as the first frame of the new mode, as the
+specification requires. The old mode's last 16 output blocks then lacked that
+frame's share (one LSB and up), every later frame was counted one frame off,
+and the runs stopped on the watchdog. In ``top_rand_92485137`` each lane put
+out 8 samples fewer than the model expects. The testbench now waits at every
+pause until ingress has released every beat it took, and both seeds pass. The
+near-full-scale weights of both modes are not involved.
+
+``top_rand_101`` and ``top_rand_1669517862`` failed earlier because the store
 kept the old N and K when the new mode trained no row. The store now sweeps
 into the active mode at every mode change, and both pass.
+
+Two formal checks fail: ``trn_drain_bmc12`` and ``scn_credit_bmc16``. Each
+states a rule that the solver harness assumes, on the real unit, and the
+counterexample is described with the progress proof above and in
+``doc/verification.rst``. They run under ``make formal-known``.
 
 Targets not measured or not met
 -------------------------------
@@ -85,16 +137,16 @@ Targets not measured or not met
        run on its own.
    * - Layout (``make pnr``)
      - ``ib_axw``, ``ib_ctrl``, ``ib_ingress``, ``ib_egress``, ``ib_scn``,
-       ``ib_dmp``, ``ib_wst``, ``ib_stg`` and ``ib_trn`` close setup and hold
-       after routing with no DRC or antenna violation (``doc/layout.rst``).
-       ``ib_ctn`` missed after two attempts: the second met timing after clock
-       tree synthesis (605 ps setup, 20 ps hold) but its detailed routing was
-       killed by the host's memory limit with 2,419 violations left. ``ib_slv``
-       has not been laid out. The units over about 60,000 cells (the PE, the
-       FFT, calibration, the state store, both filter banks and the engine) are
-       laid out by parts. Stages 0 and 1 of the FFT, the u update of a PE and
-       the reciprocal of lambda close. Their other parts have not been run, a
-       level with logic of its own around its parts has no layout of its own,
+       ``ib_dmp``, ``ib_wst``, ``ib_stg``, ``ib_trn`` and ``ib_ctn`` close
+       setup and hold after routing with no DRC or antenna violation
+       (``doc/layout.rst``). The first run of ``ib_slv`` came out of global
+       routing 128 ps short of setup at WC on its ``slv_sgr_avail`` outputs,
+       which are decoded in the same clock as the offer, and needs an RTL
+       change before it is routed. The units over about 60,000 cells (the PE,
+       the FFT, calibration, the state store, both filter banks and the engine)
+       are laid out by parts. Stages 0 and 1 of the FFT, the u update of a PE
+       and the reciprocal of lambda close. Their other parts have not been run,
+       a level with logic of its own around its parts has no layout of its own,
        and four parts are still over the limit (``ib_cal``, ``ib_bwe_sum`` and
        the own logic of ``ib_bwe`` and ``ib_sfb_engine``). Only these parts
        have budgets of their own in the SDC, so the other part boundaries would
@@ -132,12 +184,13 @@ a loaded host. These stay under ``make formal`` only:
      - passes, 20 minutes 36 seconds (``abc bmc3``)
    * - ``sgr_retire_bmc72``
      - passes, 18 minutes 31 seconds (``abc bmc3``)
+   * - ``solve_order_prove``
+     - passes, 11 minutes 52 seconds (Bitwuzla, k-induction at depth 7) on
+       the shared host, over the budget of 10 minutes
    * - ``conserve_data_bmc36``
      - passes, 6 minutes 30 seconds (Bitwuzla) at a load of about 28 on the
        8-core host, but over the budget of 10 minutes at a load of 50, so
        it stays out of ``formal-ci``
-   * - ``solve_order_bmc72``
-     - undecided (see above), so ``make formal`` fails
 
 ``refresh_cover208`` is reached at step 207 of 208, so one more clock of
 solver latency fails it.
@@ -195,10 +248,19 @@ Weaknesses
 - The soft-reset sweep of ``+test=srst_race`` waits while a frame-sync beat is
   on offer before it writes the reset, so some offsets of the window are
   never tried (one run wrote its passes 5 and 6 in the same clock).
-- After a soft reset, a refresh, scan or state dump waits until the first
-  frame after the reset reaches the training decimator, because the store
-  takes the active mode's generation from that frame. A scan started after a
-  soft reset with no input waits for input.
+- A soft reset that comes after ingress has taken a mode change and before
+  the state store has turned to the new mode leaves the store in the old
+  mode. A refresh, scan or state dump then waits until the first frame after
+  the reset reaches the training decimator, because the store takes its
+  generation only from the decimator, which names none after a clear. The
+  specification states this rule. Letting the store turn to control's active
+  generation after a clear would remove the wait, but it needs a new input on
+  ``ib_sgr`` and changes to its unit, solver and gate testbenches, and it was
+  not done. After any other soft reset, and after rst_n, a job starts without
+  input (the second scan of ``top_rand_1248475971`` does).
+- The testbench wait for a burst in flight did not see the two-beat sum
+  burst of the second scan of ``top_rand_1248475971``, which the block wrote.
+  The cause was not found. Summed scans no longer use that wait.
 - The weight dump keeps to one frame for every 32 weights only while the
   AXI4 writer sustains a beat a clock. At K = 16 and P = 1 a frame lasts 8
   clocks, and with random AWREADY and WREADY the dump of
@@ -220,9 +282,12 @@ Weaknesses
   so the array rows also list solver tests.
 - Two mutant proofs rest on an assumption or a build. The proof of M233
   assumes that a PE's phase changes only while the PE holds no visit, pop
-  or update read, which is the array's rule but is not proved on
-  ``ib_sgr``. The proofs of M58 cover the full-size build only, not the
-  reduced one. The equivalence check of ``make mutants`` pairs registers by
+  or update read. ``solve_order_prove`` proves this rule on a chain of two
+  PEs at N <= 4, given the solver's rule that the phase changes only with no
+  row in flight and none admitted, and ``ib_sgr_pe_chk`` checks it in
+  simulation. It is not proved on the full-size chain of eight PEs that the
+  M233 harness models. The proofs of M58 cover the full-size build only, not
+  the reduced one. The equivalence check of ``make mutants`` pairs registers by
   name and takes undefined values as zero in both versions.
 - Several unit testbenches set a flag or a unit input with a blocking
   assignment just after a rising edge, and a clocked block reads it in the
@@ -236,12 +301,9 @@ Weaknesses
   repeatable here, but another simulator may order them the other way. They
   were found by a search for blocking assignments after ``@(posedge clk)``
   and have not been changed.
-- ``bwe_store`` depends on the random initial state. It passes with the
-  default seed, but fails with ``+verilator+seed+6`` and ``+verilator+seed+9``
-  (zero or wrong weights for a few beams) and in a model built with ``-O0``.
-  The testbench before its first commit was changed fails the same way. The
-  cause has not been found, so it is not known whether it lies in ``ib_wst``
-  or in the testbench.
+- Only the ``bwe_*`` and ``wst_*`` unit tests have been run with seeds other
+  than the default one (``doc/verification.rst``). A test that depends on the
+  random initial state in a way the default seed hides would not be seen.
 - The array package's ``KX_W`` leaves a spare bit: its comment gives the kx
   parts a range of 2^PF_M_W, while the proof of M233 bounds them to
   2^18 - 1.
@@ -275,11 +337,14 @@ Weaknesses
   the array still idle. That no such read meets a training row rests on the
   decimator's offer rule and is checked only by ``a_dump_read_ok`` of
   ``ib_dmp_chk``. The read's data is dropped in any case.
-- The random regression (generator version 2, ``make regress``) does not yet
-  draw a soft or hard reset in runs with pauses or several modes, or the
-  reduced build. It draws ``SCAN_CTRL.PERIOD`` = 1 only, the one value its
-  scheduled-scan step handles, although the model counts any PERIOD, and
-  grouped scans under training only in runs of one mode.
+- The random generator (version 3, ``make regress``) places a reset in a run
+  with pauses only ahead of the first pause, in the first mode. After a soft
+  reset or ENABLE clear it draws no update boundaries, because the
+  specification does not say whether the boundary count restarts with the
+  replayed stream, and no sync faults, grouped scans or busy state reads,
+  because those read counters that the soft reset keeps. A PERIOD above 1 is
+  written only in the last mode, so no drawn run carries the PERIOD count
+  across a mode change.
 - The conservation proof is bounded (depth 48 for order, 36 for data), at
   K = 16 and N <= 8, with one generation change, no soft reset and no table
   traffic. The data proof checks lanes 0 and 3; lanes 1 and 2 are taken to
@@ -312,7 +377,12 @@ Weaknesses
 - Scan-direction rows of the delay table are refused while a refresh or scan
   runs. Beam-set rows go to a shadow that each refresh copies at its start.
 - In the reduced build the table address layout differs from the full-size
-  register map.
+  register map, and ``interface.rst`` does not give it. The model narrows
+  the element field of the weight, calibration and state addresses to 3 bits.
+  It now also narrows the delay table's element field and starts the
+  scan-direction rows at row 4, after the first reduced random runs failed
+  every scan and the steering of beam 1. Those two points follow the block,
+  because no document states them.
 - The analysis history is 1 Mbit (16 x 512 samples per lane), about twice the
   plan, needed for no loss across mode changes at full rate.
 - Round half up biases every forward FFT bin by about half an LSB, so a

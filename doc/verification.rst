@@ -36,6 +36,21 @@ falling edge whatever value rst_n started with. The other unit testbenches
 hold rst_n low from time zero, so their units take reset at the first rising
 edge, and their checkers are disabled while rst_n is low.
 
+A unit reset in this way can still act on its random state at that first
+edge. The write enables of the ``ib_wst`` weight RAMs come from flops that
+are reset there, so a whole word of either bank can be written at the edge.
+``tb_bwe`` therefore loads the weight store of ``bwe_store`` by back door at
+the falling edge after it, and compares both banks with the loaded words when
+rst_n rises. When the load was made at the first rising edge itself, that
+write overwrote it at ``-O2`` for seeds 6, 9 and 15 of the seeds 1 to 20, and
+at ``-O0`` for seeds 1, 12, 14 and 20 and the default seed.
+
+``dv/run.py`` passes no ``+verilator+seed+N``, so every test runs with the
+default seed. The 15 ``bwe_*`` and 12 ``wst_*`` unit tests were also run with
+``+verilator+seed+1`` to ``+verilator+seed+20`` on their ``dv/run.py`` models
+built at ``-O2`` and at ``-O0`` (``--vflag=-O0``), by adding the seed to the
+simulation command of each ``run.log``. All 1,080 runs passed.
+
 The flops behind a reset synchronizer (``ib_top`` and the one in ``tb_axw``)
 get no falling edge when the synchronizer output starts low. In hardware the
 level holds them in reset, but in simulation they keep their random values
@@ -355,10 +370,12 @@ Refresh
        (read and write during a scan)
      - ``cg_table.x_table_refused`` (delay, refused)
    * - Solver progress
-     - ``solve_retire_bmc72``, ``solve_cover64``, ``slv_gap_bmc48``,
+     - ``solve_order_prove``, ``solve_retire_bmc72``, ``solve_cover64``, ``slv_gap_bmc48``,
        ``refresh_cover208``, ``slv_step_prove``, ``slv_scan_step_prove``,
-       ``sched_step_prove``, ``slv_n2_k16``; ``solve_order_bmc72`` and
-       ``slv_cover140`` are undecided (``doc/known_issues.rst``)
+       ``sched_step_prove``, ``slv_n2_k16``, and for the neighbours
+       ``stg_latency_prove``, ``wst_bound_prove``, ``ctrl_set_prove``,
+       ``sgr_take3_prove`` and ``scn_idle_prove``; ``slv_cover140`` is undecided, and ``trn_drain_bmc12`` and
+       ``scn_credit_bmc16`` fail (``doc/known_issues.rst``)
      - None
 
 Training
@@ -434,7 +451,8 @@ Scan, dumps and AXI4 writer
        ``top_scan_period_srst`` (PERIOD 2 and 3, a PERIOD write with a count
        in progress, a write that keeps PERIOD, a soft reset with a count in
        progress), ``top_scan_period_change`` (a mode change with a count in
-       progress, a refused START that changes PERIOD)
+       progress, a refused START that changes PERIOD),
+       ``top_rand_1875433726`` (PERIOD 2 at the top level)
      - ``cg_jobs.cp_scan_start`` (scheduled)
    * - START refused (code 13), misaligned base (code 12)
      - ``top_scan_bins_n16``, ``top_sdump``, ``ctrl_scan``, ``ctrl_dump``
@@ -502,7 +520,8 @@ Registers, resets and interrupts
        ``top_jobs_wdump_srst`` (weight dump, state dump, committed mode
        change), ``top_rand_242`` (a refresh under traffic),
        ``top_scan_period_srst`` (at a pause, outputs and state after it
-       checked against the model),
+       checked against the model), ``top_rand_1248475971`` (a summed scan
+       aborted while it computes, then a scan with no input),
        ``ctrl_soft_reset``, ``ctrl_jobs_abort``
      - ``cg_soft_reset.*``
    * - Clearing ENABLE
@@ -512,9 +531,44 @@ Registers, resets and interrupts
        clock after reset
      - ``top_reset``, ``top_reset_n5``, ``top_refresh_reset``,
        ``top_axi_reset``, ``top_jobs_wdump_srst`` (during a state dump),
-       ``bwe_reset``, ``ctrl_first_clock``,
+       ``top_rand_1223733912`` (during a summed scan, after a reset in a
+       refresh), ``bwe_reset``, ``ctrl_first_clock``,
        ``ib_axi_port_chk``
      - None
+
+Array row proofs
+----------------
+
+``formal/ib_solve_fv.sv`` runs one chain of two PEs at N <= 4 with every bin
+on offer and the solver's hold, phase and row kinds chosen freely. The
+harness changes the hold and the phase only in a clock with no row in
+flight and admission off, which is the solver's rule.
+
+``solve_order_prove`` proves the order and flight checks of that harness and
+the PE phase rule (``a_phase_idle``: a PE takes a new phase only while it
+holds no visit in its scalar path, no pop and no u update read) by
+k-induction at depth 7 with Bitwuzla. The induction rests on helper invariants
+in the same file, switched on by ``INVARIANTS``:
+
+- Every row in flight has exactly one owner. The owner is a visit in a
+  queue, a picked visit whose announce has not reached the next queue, or
+  the row's final visit up to its retire.
+- Owners are ranked by visit and then by place in the queue or age. The
+  count of rows ahead of the watched row equals the rows of higher rank, and
+  the retiring row always has the highest rank.
+- Each queue's pointers and visit count agree, and its room is its depth
+  less the pops still due. Training visits never reserve the extra room
+  kept for the solver.
+- Every busy scalar stage, pop, issue stage and announce belongs to a row in
+  flight, and a row's final visit runs at least HOP stages behind its other
+  visits, so the row retires after their writes.
+- Picks are at least one visit length apart, a visit still popping sits in
+  the scalar stage of its pop index, and the u update reads only while its
+  visit is in the last two scalar stages.
+
+The retire gap of the same harness is still a bounded proof
+(``solve_retire_bmc72``). ``ib_sgr_pe_chk`` checks the phase rule in every
+simulation that contains the array.
 
 Bins no test hits
 -----------------
@@ -590,31 +644,48 @@ neighbours obey these rules:
      - ``a_retire_gap`` of ``solve_retire_bmc72`` (N <= 4, two PEs a chain),
        a bounded proof over the first 72 clocks
    * - Array, admission
-     - An offered row is taken within 2 clocks (``TAKE_GAP``) once the
+     - An offered row is taken within 3 clocks (``TAKE_GAP``) once the
        chain's pace of N + ``SOLVE_GAP`` clocks is over and a row tag is
        free, and its elements are read one a clock
-     - Not discharged
+     - ``sgr_take3_prove`` for a steady forward offer with room at PE 0.
+       ``ib_sgr_adm`` registers the eligible bins and searches them a clock
+       later, so an offer raised after the pace has ended is admitted in its
+       third clock. The harness took 2 clocks until a check of that rule
+       failed on ``ib_sgr_adm``. Busy bins, PE 0 room and the reads are not
+       covered
    * - Array, retire spacing (scan proof only)
      - Retires of one chain are at least 4 clocks apart
      - Not discharged. ``a_r_room`` of ``ib_slv_chk`` checks in simulation
        that the r queues never overflow
    * - Weight store
      - Ready is low for less than 2 clocks
-     - Not discharged
+     - ``a_ready_gap`` of ``wst_bound_prove``
    * - Training decimator
      - The drain ends within 4 clocks of the hold
-     - Not discharged
+     - Refuted by ``trn_drain_bmc12``. A buffer allocated before the mark
+       stays early until its frame has arrived and the array has taken
+       every bin of it, so the drain follows the input frames and the
+       training pace
    * - Steering generator
      - Every request is answered exactly ``STG_LAT`` (8) clocks later
-     - Not discharged
+     - ``a_answer`` of ``stg_latency_prove``
    * - Scan unit
      - Every result's credit comes back within 4 clocks, and control starts
        a scan only once every credit is back
-     - Not discharged
+     - Refuted by ``scn_credit_bmc16``. A result waits in the buffer until
+       its beat of four words is complete, so its credit depends on the
+       solver's next results and on the writer. The start rule is met by
+       ``a_idle_owed`` of ``scn_idle_prove``, because control fires a scan
+       only while ``scn_ctrl_busy`` is low and the unit shows busy until
+       every result has its credit back. That proof ties off writer errors
+       and aborts
    * - Control
      - Every refresh solves the one beam (``a_start_set`` of ``ib_ctrl_chk``
        refuses an empty solve set in simulation)
-     - Not discharged
+     - ``a_start_set`` and ``a_start_allowed`` of ``ctrl_set_prove``. A
+       start of ``ib_ctrl_job`` carries a non-empty set of beams below M
+       that were neither frozen nor overridden at the take, which at M = 1
+       is beam 0
 
 The bounds below are the longest a step may last, in clocks. ``TAKE_MAX``
 is 64 + 2 + N + ``SOLVE_GAP`` + 2 = 72, and a chain of eight rows empties
@@ -644,11 +715,11 @@ within 8 x 64 = 512 clocks.
      - 1
      - 1
    * - ``ST_LOAD``, one take
-     - 72
+     - 73
      - 16
      - 16
    * - ``ST_FORWARD``, one take
-     - 92
+     - 93
      - 8
      - 0
    * - ``ST_FORWARD_WAIT``
@@ -656,7 +727,7 @@ within 8 x 64 = 512 clocks.
      - 1
      - 0
    * - ``ST_BACK``, one take
-     - 76
+     - 77
      - 8
      - 0
    * - ``ST_BACK_WAIT``
@@ -668,7 +739,7 @@ within 8 x 64 = 512 clocks.
      - 1
      - 0
    * - ``ST_SCAN``, one take
-     - 96
+     - 97
      - 0
      - 16
    * - ``ST_SCAN_WAIT``
@@ -676,21 +747,24 @@ within 8 x 64 = 512 clocks.
      - 0
      - 1
 
-Every bound rests on the rules above. ``slv_step_prove`` proves the refresh
+Every bound rests on the rules above, and two of them (the training drain
+and the scan credit) do not hold for the real units (see below), so the sums
+are not yet bounds of the block.
+``slv_step_prove`` proves the refresh
 steps with refreshes started freely, and ``slv_scan_step_prove`` proves
 every step with scans of one or two directions and refreshes started freely,
 so it also covers a refresh that preempts a scan. The sums are:
 
-- A refresh gives ``slv_ctrl_done`` at most 1 + 8 + 10 + 35 + 16 x 72 +
-  8 x 92 + 535 + 8 x 76 + 514 + 74 = 3,673 clocks after ``ctrl_slv_start``
+- A refresh gives ``slv_ctrl_done`` at most 1 + 8 + 10 + 35 + 16 x 73 +
+  8 x 93 + 535 + 8 x 77 + 514 + 74 = 3,705 clocks after ``ctrl_slv_start``
   with the solver idle.
 - A scan of two directions gives ``slv_ctrl_scan_done`` at most 2 + 8 + 10 +
-  35 + 16 x 72 + 16 x 96 + 531 = 3,274 clocks after ``ctrl_slv_scan_start``
+  35 + 16 x 73 + 16 x 97 + 531 = 3,306 clocks after ``ctrl_slv_scan_start``
   when no refresh comes.
   A refresh latched during the scan waits for at most the scan step in
-  progress and ``ST_SCAN_WAIT`` (96 + 531 clocks), and the group is loaded
-  again after it (1 + 8 + 10 + 35 + 16 x 72 = 1,206 clocks), so every
-  preempting refresh adds at most 627 + 3,673 + 1,206 = 5,506 clocks to the
+  progress and ``ST_SCAN_WAIT`` (97 + 531 clocks), and the group is loaded
+  again after it (1 + 8 + 10 + 35 + 16 x 73 = 1,222 clocks), so every
+  preempting refresh adds at most 628 + 3,705 + 1,222 = 5,555 clocks to the
   scan.
 
 The refresh bound is far above what the block takes, because every retire
@@ -718,7 +792,7 @@ scan holds the table. The neighbours answer within these numbers of clocks:
      - 10
    * - ``JOB_SOLVE``
      - ``slv_ctrl_done``
-     - 4,096 from the start pulse, met by the 3,673 above at the proof's size
+     - 4,096 from the start pulse, met by the 3,705 above at the proof's size
      - 4,098
    * - ``JOB_LOAD``
      - The store's solver busy falling
@@ -758,33 +832,238 @@ scan holds the table. The neighbours answer within these numbers of clocks:
      - 3
 
 A refresh job thus reaches its commit effect at most 1 + 10 + 4,098 + 64 +
-129 + 192 + 64 = 4,558 clocks after its boundary. Only the solver's answer is
-discharged, by the solver proofs at their size. The table access is bounded
-by ``a_tbl_bound`` of ``ib_ctrl_chk`` in simulation, and the other answers
-are assumptions on the store, the ingress, the scan unit and the dump
-engine.
+129 + 192 + 64 = 4,558 clocks after its boundary. The answers are discharged
+as follows:
+
+- ``JOB_SOLVE`` is met by the solver proofs at their size, as far as their
+  own rules hold.
+- ``JOB_LOAD`` is met by ``a_busy_gap`` of ``wst_bound_prove``. The store's
+  solver busy is low within 5 clocks of the solver's last write offer or
+  done, and the solver gives its done only once its writes are idle.
+- ``JOB_FLIP`` is met by ``a_lock_fall`` of ``wst_bound_prove``. The locks
+  are low from the second clock after ``wst_ctrl_commit_seen`` of a frame
+  that carries a commit while the store is quiet and has no layout change
+  prepared, for every beam that was not frozen at that frame and that no
+  later done or host commit names. A
+  refresh job meets these conditions, because a mode command aborts it and
+  ``ib_ctrl`` holds the effective freeze mask while it runs. That part is
+  read from the RTL and not proved.
+- ``JOB_COMMIT`` and ``JOB_RIDE`` wait for the ingress to stamp the commit
+  on an input frame and for the engine to see that frame. They remain
+  assumptions on the input traffic: a frame must reach the ingress, and a
+  stamped frame the engine, at least every 64 clocks while a commit waits.
+- The table access is bounded by ``a_tbl_bound`` of ``ib_ctrl_chk`` in
+  simulation.
+- The scan unit's done waits for every result of the scan and for the dump
+  writer, so it is bounded by the solver's scan and the writer together.
+  It remains an assumption, as do the held answer and the dump engine.
 
 .. list-table::
    :header-rows: 1
 
    * - Proof (``make formal-ci``)
      - Depth
-     - Run time at a load of about 28 on the 8-core host
+     - Run time on the 8-core host, with ``TAKE_GAP`` 3
    * - ``slv_step_prove``
      - k-induction, 10
-     - 1 minute 30 seconds
+     - 3 minutes 18 seconds (52 seconds of processor time) at a load of
+       about 30
    * - ``slv_scan_step_prove``
      - k-induction, 10
-     - 3 minutes 49 seconds
+     - 8 minutes 54 seconds (2 minutes 56 seconds of processor time) at a
+       load of about 30
    * - ``sched_step_prove``
      - k-induction, 4
      - 1 second
+
+The neighbour rules are proved on the units themselves:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof (``make formal-ci``)
+     - Depth
+     - Run time at a load of about 7
+   * - ``stg_latency_prove``
+     - k-induction, 2
+     - 1 second
+   * - ``ctrl_set_prove``
+     - k-induction, 3
+     - 1 second
+   * - ``wst_bound_prove``
+     - k-induction, 20
+     - 1 second
+   * - ``sgr_take3_prove``
+     - k-induction, 12
+     - 1 second
+   * - ``scn_idle_prove``
+     - k-induction, 4
+     - 38 seconds at a load of about 57
+
+The neighbour harnesses run at the reduced size with every other input of
+the unit free: ``formal/ib_stg_fv.sv``, ``formal/ib_ctrl_set_fv.sv``,
+``formal/ib_wst_fv.sv``, ``formal/ib_sgr_take_fv.sv`` and
+``formal/ib_scn_idle_fv.sv``. The scan proof runs scans of K = 16 and one or
+two directions, each bin handed over at most once a scan. The take proof
+ties the offer to forward rows of K = 16 at N = 2, gives PE 0 room and
+retires no row, so it covers the first eight takes after a reset. Each passing proof was also run once on a scratch copy with
+a planted fault and failed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Planted fault
+     - Failed assertion
+   * - ``stg_latency_prove``
+     - Valid pipeline one stage longer
+     - ``a_answer`` at step 10 of a BMC
+   * - ``ctrl_set_prove``
+     - Take without the non-empty solve set check
+     - ``a_busy_set`` at step 3 of a BMC
+   * - ``wst_bound_prove``
+     - Ready granted only below two entries
+     - ``a_ready_gap`` at step 6 of a BMC
+   * - ``wst_bound_prove``
+     - Done flags never cleared
+     - ``a_busy_gap`` at step 19 of a BMC
+   * - ``wst_bound_prove``
+     - ``WST_RD_LAT`` of 3
+     - ``a_lock_fall`` at step 6 of a BMC
+   * - ``wst_bound_prove``
+     - No flip at a commit frame
+     - ``a_watch_ready`` at step 4 of a BMC
+   * - ``sgr_take3_prove``
+     - Admission refused while the next bin is eligible
+     - ``a_take_gap`` at step 5 of a BMC
+   * - ``sgr_take3_prove``
+     - Pace one clock longer
+     - ``a_pace`` at step 6 of a BMC
+   * - ``scn_idle_prove``
+     - Busy without the credit in flight
+     - ``a_idle_owed`` at step 5 of a BMC
+
+Three rules of the solver harness fail on the real units. Each check states
+the rule exactly as the harness assumes it and runs under
+``make formal-known``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Counterexample
+   * - ``trn_drain_bmc12``
+     - A frame is picked, a scan hold rises with its mark while the frame
+       still arrives, and ``trn_slv_early`` stays high for more than 4
+       clocks
+   * - ``scn_credit_bmc16``
+     - One result comes after the start of a scan of one direction without
+       sums, and its credit is still held 4 clocks later
 
 The bounds that hold in every mode also run in simulation: ``a_setup_bound``
 (``SETUP_MAX``, 9 clocks) and ``a_values_bound`` (``VALUES_MAX``, 33 clocks)
 in ``ib_slv_chk``, and ``a_arm_bound`` (``ARM_MAX``, 10 clocks) in
 ``ib_ctrl_chk``. The other steps wait on the array or on neighbours whose
 timing depends on the mode.
+
+Mode sweep coverage
+-------------------
+
+``make sweep-coverage`` runs ``make test``, then the eight runs of ``make
+sweep`` on the same coverage build into ``build/tests``, and then
+``dv/coverage.py --sweep``, which merges the sweep's data with the CI suite's.
+Besides the usual report it lists every legal bin of ``cg_mode`` that the
+merged data does not hit, and it fails if there is one. A bin counts as legal
+unless its waiver reason starts with "Illegal mode".
+
+We ran the eight sweep runs once, on the coverage build of commit bbc3711
+(whose RTL is that of 38f7492), and all eight passed. The CI suite was not
+run on the coverage build. The merge took the sweep and 29 top-level tests
+of the CI suite run on the same build (the 17 ``top_rand_*`` tests and the
+reset, soft reset, disable and overflow tests), so its line and branch
+figures are not those of the suite.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bins
+     - Count
+   * - Legal ``cg_mode`` bins
+     - 432
+   * - Not hit by the merge
+     - 63
+   * - Waived as "Mode combination not run by the CI suite"
+     - 189
+   * - Of those, hit by the merge
+     - 134
+
+Eight of the 63 are hit by CI tests that the merge left out (for example
+``top_sweep_ci`` and ``top_train_r4096``). The other 55 are waived bins that
+the sweep cannot reach, because it never trains, keeps R at 1 and runs P at
+its smallest legal value, which is at most 8:
+
+- P = 4096, and P from 17 to 4095 for every N and M that no random test
+  happened to draw;
+- the N and P pairs (N = 2, 3 and 4 with P = 3, N = 5 with P = 4, N = 6 to
+  8 with P from 5 to 16) and M = 4 with P from 5 to 16, which the smallest P
+  never gives;
+- training at N = 10, 14 and 15, and R above 1 with training off.
+
+The reason on those waiver lines is therefore wrong for these 55 bins, and
+the lines are unchanged.
+
+Random regression
+-----------------
+
+``make regress COUNT=n`` draws n seeds with the newest generator version and
+runs them two at a time. Seeds divisible by 4 run on the reduced build. A
+failing seed is replayed from its drawn scenario by a ``top_rand_<seed>``
+entry, so that generator changes leave it alone.
+
+The run of record drew 200 new seeds with generator version 3 on commit
+b104aa8 (the RTL of main with the specification branch merged), one at a
+time next to other work, and reran the seven seeds that had failed in the
+runs before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seeds
+     - Passed
+     - Failed
+   * - 200 new (48 on the reduced build)
+     - 198
+     - 2
+   * - 7 earlier failures
+     - 4
+     - 3
+
+The failing seeds of that run are kept as known-issue replays, except where
+the generator was at fault (see below), and are listed in
+``known_issues.rst``. The runs before it, on the commits between 6b66d27
+and c7ac5c8, found these faults, which were fixed before the run of record:
+
+- The model kept the full-size delay table address and first scan row in
+  the reduced build.
+- The testbench's row base for ``SCANGROUPS`` started unset.
+- A reset ahead of the first pause could come before the first output frame,
+  so the testbench waited for output that the paused source never gave.
+- The soft reset and ENABLE clear tests judged the held output beat before
+  the sinks had dropped tready, so a beat taken in that clock left nothing
+  held (``top_soft_reset`` and the other CI reset tests pass with the fix).
+
+Seed 23915149 failed because the generator put state reads at the pause
+after an update boundary, where they come before the wait for its refresh
+and find the array held. Version 3 now leaves that frame out, and the seed,
+drawn again, passes. Seeds 1248475971 and 1223733912 failed because the
+testbench waited for a burst in flight before it aborted a summed scan, whose
+only write is its sum at the end. A summed scan is now aborted 100 clocks
+after its START, and both replays pass. Seed 92485137 is
+``top_rand_92485137``. The seeds of the run that hit features new in
+version 3 (PERIOD 2 with a scheduled scan, a grouped scan after a mode
+change, a soft reset and an ENABLE clear ahead of the pauses of runs with
+several modes, and the reduced build with refreshes under traffic) are in
+CI as fixed ``top_rand_<seed>`` entries. Their coverage was not measured.
 
 Mutants
 -------

@@ -79,7 +79,7 @@ Yosys read the whole design and check it for latches, loops and bad drivers,
 `mutants` runs every deliberate fault of `dv/mutants.tsv` against its
 tests or its equivalence check and prints the count of each status, and
 `formal-ci` runs the SymbiYosys proofs that finish within 10 minutes. Outside CI, `make formal` runs every proof, `make
-formal-known` the undecided ones of `doc/known_issues.rst`, `make sweep` the mode sweep, `make queue-bound` the engine input queue's bound, `make regress COUNT=n` n new random
+formal-known` the undecided and failing ones of `doc/known_issues.rst`, `make sweep` the mode sweep, `make queue-bound` the engine input queue's bound, `make regress COUNT=n` n new random
 seeds, `make study`, `make study-sgr`, `make study-slv` and `make study-loop`
 the wordlength studies, `make synth` unit synthesis and `make pnr UNIT=<unit>`
 the layout of one unit. A reduced-size build for layout is selected with
@@ -123,8 +123,8 @@ NumPy, SciPy and pytest.
 | w^H a for every beam and bin of every refresh | 1 within 0.05 dB | 0.0012 dB at worst in the top-level refresh tests before the width change, 0.0021 dB over the model's grid after it | `make test` (`top_refresh_*`) |
 | Solved weights against the bit-exact model | bit-exact | bit-exact at N = 5, 16 and an all-zero factor, and at the top level with fewer random training rows than N at N = 8 (3 rows) and N = 16 (5 rows) | `make test` (`slv_exact_*`, `top_refresh_random_rows_*`) |
 | Steering generator against float64 | stated bounds 1.27e-5 rad and 1.39e-5 | 1.19e-5 rad phase and 1.32e-5 magnitude error at worst | `make test` (`stg_accuracy`) |
-| Solver rows (loading, frozen, backward) progress on the array, N <= 4, two PEs a chain | proved | a retire at least every 64 clocks while rows are in flight, depth 72 (`abc bmc3`); the order and flight checks of the same harness are undecided | `make formal-ci` (`solve_retire_bmc72`), `make formal` (`solve_order_bmc72`) |
-| Solver sequencer progress (refresh, scan, refresh preempting a scan), N = 2, K = 16, one beam, abstract array | every scheduled job finishes within a stated bound | partly met: every step of the sequencer and of the control schedulers is proved within its bound by k-induction, and the sums bound a refresh at 3,673 clocks from start to done and a two-direction scan at 3,274 (457 clocks measured for a refresh at this size); they rest on the array's 64-clock retire gap, which is proved over 72 clocks only, and on neighbour answer times that no proof discharges, and the cover of a finished scan (`slv_cover140`) is undecided | `make formal-ci` (`slv_step_prove`, `slv_scan_step_prove`, `sched_step_prove`), `make test` (`slv_n2_k16`), `make formal-known` |
+| Solver rows (loading, frozen, backward) progress on the array, N <= 4, two PEs a chain | proved | the order and flight checks and the PE phase rule are proved by k-induction at depth 7 with helper invariants; a retire at least every 64 clocks while rows are in flight passes as a bounded proof at depth 72 (`abc bmc3`) | `make formal-ci` (`solve_retire_bmc72`), `make formal` (`solve_order_prove`) |
+| Solver sequencer progress (refresh, scan, refresh preempting a scan), N = 2, K = 16, one beam, abstract array | every scheduled job finishes within a stated bound | partly met: every step of the sequencer and of the control schedulers is proved within its bound by k-induction, and the sums bound a refresh at 3,705 clocks from start to done and a two-direction scan at 3,306 (457 clocks measured for a refresh at this size); they rest on the array's 64-clock retire gap, which is proved over 72 clocks only, and on neighbour rules, of which the steering latency, the store's ready, busy and lock times, the solve set and the scan unit's idle with every credit back are proved on their units, two fail there (`trn_drain_bmc12`, `scn_credit_bmc16`) and the rest are not discharged, and the cover of a finished scan (`slv_cover140`) is undecided | `make formal-ci` (`slv_step_prove`, `slv_scan_step_prove`, `sched_step_prove`, `stg_latency_prove`, `wst_bound_prove`, `ctrl_set_prove`, `sgr_take3_prove`, `scn_idle_prove`), `make test` (`slv_n2_k16`), `make formal-known` |
 | Atomic weight commit: one bank per beam and frame, no write into a bank a frame may read, locks, flips only at commit frames | proved | bounded proofs pass at depth 24 to 32 at reduced size, with two slots a RAM | `make formal-ci` (`commit_write_bmc24`, `commit_lock_bmc32`, `commit_flip_bmc32`, `commit_bank_bmc32`, `commit_cover24`) |
 | Capon peaks of the block's spectrum read from memory against the float64 spectrum of the same snapshots (four-element line array, sources at 60 and 120 degrees, 10 dB SNR, 120 snapshots, 181 directions) | within one grid step | 60 and 120 degrees against 60 and 120 (0 steps) | `make test` (`top_scan_thesis`) |
 | Scan results against the bit-exact model, N = 16 K = 64, 256 directions, per bin and summed | bit-exact | bit-exact; 187,376 clocks per bin and 187,685 summed (`SCAN_CYCLES`) | `make test` (`top_scan_bins_n16`, `top_scan_sum_n16`) |
@@ -132,7 +132,7 @@ NumPy, SciPy and pytest.
 | AXI4 writer throughput | one beat a clock | 1.000 beats a clock at up to 40 clocks of response latency | `make test` (`axw_rate`) |
 | Timing at 480 MHz, slow corner, unit port budgets, before placement | no negative slack | every unit synthesized meets (this round `ib_sgr_pe` 140 ps, `ib_sgr` 382 ps, `ib_slv` 55 ps, `ib_scn` 596 ps, `ib_tst` 138 ps, `ib_bwe` 17 ps, `ib_stg` 590 ps, `ib_ctrl` 351 ps) | `make synth-<unit>` |
 | Training array area, 16 PEs and glue | 1.3 million cells | about 1.8 million (107,837 cells a PE at the 18-bit mantissa); not met | `make synth-ib_sgr_pe`, `make synth-ib_sgr` |
-| Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met where laid out | `ib_axw` 505 / 12 ps, `ib_ctrl` 298 / 21 ps, `ib_ingress` 275 / 27 ps, `ib_egress` 563 / 9 ps, `ib_scn` 437 / 7 ps, `ib_dmp` 311 / 20 ps, `ib_wst` 231 / 24 ps, `ib_stg` 326 / 31 ps, `ib_trn` 29 / 10 ps, 0 DRC and 0 antenna each; `ib_ctn` missed after two attempts (routing stopped by the host's memory). The nine units over about 60,000 cells are laid out by parts: FFT stage 0 329 / 27 ps and stage 1 89 / 24 ps the PE u update 53 / 24 ps and the reciprocal of `ib_sgr` 378 / 25 ps, 0 DRC and 0 antenna each; their other parts are not laid out, and four are still over the limit (`doc/layout.rst`) | `make pnr UNIT=<unit or part>` |
+| Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met where laid out | `ib_axw` 505 / 12 ps, `ib_ctrl` 298 / 21 ps, `ib_ingress` 275 / 27 ps, `ib_egress` 563 / 9 ps, `ib_scn` 437 / 7 ps, `ib_dmp` 311 / 20 ps, `ib_wst` 231 / 24 ps, `ib_stg` 326 / 31 ps, `ib_trn` 29 / 10 ps, `ib_ctn` 574 / 19 ps, 0 DRC and 0 antenna each. The nine units over about 60,000 cells are laid out by parts: FFT stage 0 329 / 27 ps and stage 1 89 / 24 ps, the PE u update 53 / 24 ps and the reciprocal of `ib_sgr` 378 / 25 ps, 0 DRC and 0 antenna each; their other parts are not laid out, and four are still over the limit. Other units not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit or part>` |
 | Synthesized netlist in a top-level test, and from X through reset | passes, every control output known | `ib_ctrl` netlist passes `top_axi_err`, `top_refresh_regs` and `top_train_regs`; the netlists of `ib_ctrl`, `ib_ingress`, `ib_axw`, `ib_egress`, `ib_scn`, `ib_dmp`, `ib_wst`, `ib_stg`, `ib_trn`, `ib_ctn` and `ib_slv` keep every control output known in Icarus from reset through traffic | `make gate-top`, `make gate-reset-<unit>` |
 | Line and branch coverage of the RTL over the CI suite | 90% each | 99.4% lines, 99.4% branches; 511 of 767 cover bins hit, every unhit bin listed with its reason | `make coverage` |
 | CI on a clean clone with an empty HOME, 8-core host | under 45 minutes | 28 minutes 12 seconds (249 tests, 275 model tests, all 307 mutant rows, 54 proofs) | `.ci/run` |
