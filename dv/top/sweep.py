@@ -62,23 +62,101 @@ def rest_parts(modes):
     return [rest[part::PARTS] for part in range(PARTS)]
 
 
+# Modes the smallest P never gives: long periods, R above 1 and training.
+# A segment keeps the full FRAMES, because a change stays in flight until the
+# new mode's first output sample and the next PREPARE waits for that. So a P
+# of 4096 costs 20 x K/2 x 4096 clocks and runs at K = 16 only.
+# Fields are N, K, M, P, R and TRAIN.
+EDGE_PARTS = {
+    "period_a": [
+        (2, 16, 1, 3, 2, 0),
+        (2, 16, 1, 4096, 2, 0),
+        (3, 16, 2, 3, 1, 0),
+        (3, 16, 2, 4096, 1, 0),
+        (4, 16, 3, 3, 4096, 0),
+        (4, 16, 3, 4096, 4096, 0),
+        (5, 16, 4, 4, 1, 0),
+        (5, 16, 4, 4096, 1, 0),
+        (6, 16, 4, 5, 1, 0),
+        (6, 16, 5, 4096, 1, 0),
+        (7, 16, 4, 8, 1, 0),
+        (7, 16, 6, 4096, 1, 0),
+        (8, 16, 2, 16, 1, 0),
+        (8, 16, 7, 4096, 1, 0),
+        (2, 16, 8, 5, 1, 0),
+        (9, 16, 8, 4096, 1, 0),
+    ],
+    "period_b": [
+        (13, 16, 1, 4, 1, 0),
+        (10, 16, 1, 4096, 1, 0),
+        (14, 16, 1, 4, 1, 0),
+        (11, 16, 2, 4096, 1, 0),
+        (15, 16, 1, 4, 1, 0),
+        (12, 16, 3, 4096, 1, 0),
+        (2, 32, 1, 17, 1, 0),
+        (13, 16, 4, 4096, 1, 0),
+        (3, 32, 4, 20, 3, 0),
+        (14, 16, 5, 4096, 1, 0),
+        (4, 64, 6, 33, 1, 0),
+        (15, 16, 6, 4096, 1, 0),
+        (5, 16, 7, 100, 1, 0),
+        (6, 32, 8, 17, 1, 0),
+        (7, 64, 1, 24, 1, 0),
+        (8, 16, 4, 40, 1, 0),
+        (9, 32, 6, 19, 1, 0),
+        (10, 16, 7, 25, 1, 0),
+        (11, 32, 8, 17, 1, 0),
+        (12, 16, 1, 64, 1, 0),
+        (13, 32, 4, 18, 1, 0),
+        (14, 16, 6, 30, 1, 0),
+        (15, 16, 7, 21, 1, 0),
+        (16, 16, 8, 17, 1, 0),
+        (16, 16, 8, 4096, 1, 0),
+    ],
+    "train": [
+        (10, 128, 3, 3, 6, 1),
+        (13, 32, 4, 4, 6, 1),
+        (14, 64, 2, 4, 6, 1),
+        (15, 64, 1, 4, 6, 1),
+        (4, 16, 2, 1, 4096, 1),
+        (10, 64, 1, 3, 6, 1),
+    ],
+}
+EDGE_FRAMES = 3  # frames of the last segment of an edge part
+
+
 def part_modes(name):
     modes = legal_modes()
     if name == "ci":
         return ci_slice(modes)
+    if name in EDGE_PARTS:
+        return EDGE_PARTS[name]
     return rest_parts(modes)[int(name) - 1]
+
+
+def part_seed(name):
+    if name == "ci":
+        return SEED
+    if name in EDGE_PARTS:
+        return SEED + PARTS + 1 + list(EDGE_PARTS).index(name)
+    return SEED + int(name)
 
 
 def scenario(order, seed):
     segments = []
     first = 0
-    for index, (n, k, m) in enumerate(order):
-        seg = {"n": n, "k": k, "m": m, "p": smallest_p(n, m), "frames": FRAMES,
+    for index, mode in enumerate(order):
+        n, k, m = mode[:3]
+        p, r, train = mode[3:] if len(mode) > 3 else (smallest_p(n, m), 1, 0)
+        frames = EDGE_FRAMES if len(mode) > 3 and index == len(order) - 1 else FRAMES
+        seg = {"n": n, "k": k, "m": m, "p": p, "frames": frames,
                "weights": "random", "cal": "random", "signal": {"kind": "noise", "rms": 0.12}}
+        if r != 1 or train:
+            seg.update(r=r, train=train)
         if index > 0:
             seg["prepare_at"] = first - FRAMES + PREPARE_AT
         segments.append(seg)
-        first += FRAMES
+        first += frames
     return {"seed": seed, "sink": "full", "segments": segments}
 
 
@@ -109,7 +187,7 @@ def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
     make = sub.add_parser("scenario")
-    make.add_argument("--part", required=True, help="ci, or 1 to the number of parts")
+    make.add_argument("--part", required=True, help="ci, 1 to the number of parts, or a name of EDGE_PARTS")
     make.add_argument("--out", required=True)
     runs = sub.add_parser("run")
     runs.add_argument("names", nargs="*")
@@ -121,7 +199,7 @@ def main():
     if args.command == "run":
         return run_parts(args)
     order = part_modes(args.part)
-    seed = SEED + (0 if args.part == "ci" else int(args.part))
+    seed = part_seed(args.part)
     os.makedirs(os.path.dirname(os.path.abspath(args.out)), exist_ok=True)
     with open(args.out, "w") as handle:
         json.dump(scenario(order, seed), handle, indent=1)
