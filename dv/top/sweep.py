@@ -157,7 +157,11 @@ def scenario(order, seed):
             seg["prepare_at"] = first - FRAMES + PREPARE_AT
         segments.append(seg)
         first += frames
-    return {"seed": seed, "sink": "full", "segments": segments}
+    spec = {"seed": seed, "sink": "full", "segments": segments}
+    if any(seg.get("train") for seg in segments):
+        bins = segments[-1]["k"]
+        spec["state_readback"] = {"bins": [0, bins // 2 - 1, bins - 1]}
+    return spec
 
 
 # RUNS OF MAKE SWEEP

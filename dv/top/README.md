@@ -305,6 +305,23 @@ the CI suite's data in `build/tests` and then `dv/coverage.py --sweep`, which
 merges both and fails when a mode bin of `cg_mode` is not hit. A bin counts
 as legal unless its waiver reason starts with "Illegal mode".
 
+The smallest P never reaches some legal bins of `cg_mode`, so three more runs
+of `dv/top/sweep.toml` take their modes from the list `EDGE_PARTS` in
+`dv/top/sweep.py`:
+
+- `top_sweep_period_a` and `top_sweep_period_b` run every N at P = 4096 and
+  at P from 17 to 4095, the N and P pairs that the smallest P skips (N = 2 to
+  4 at P = 3, N = 5 at P = 4, N = 2 and 6 to 8 at P from 5 to 16), the M = 1
+  modes with N = 13 to 15, and R above 1 with TRAIN clear.
+- `top_sweep_train` runs TRAIN set at N = 10 (K = 64 and 128), 13, 14 and
+  15, and at R = 4096.
+
+A P = 4096 mode runs at K = 16 only, because its 20 frames take 20 x K/2 x
+4096 clocks. The last mode of each of these runs stops after 3 frames, which
+still enter the covergroup. The outputs are checked bit-exactly against the
+model as in the other parts. No refresh is set up, so training changes no
+weight and only the beams and the training counters are checked.
+
 ## Races after reset
 
 | Test | Sequence |
