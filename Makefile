@@ -34,7 +34,8 @@ COUNT ?= 4
 regress: $(PYTHON)
 	$(PYTHON) dv/regress.py --count $(COUNT) --python $(PYTHON) --build $(BUILD)/tests
 
-# Every legal mode at full rate apart from the slice in top_sweep_ci
+# Every legal mode at full rate apart from the slice in top_sweep_ci, and the
+# long periods, R above 1 and training modes that the smallest P never gives
 sweep: $(PYTHON)
 	$(PYTHON) dv/top/sweep.py run --python $(PYTHON) --build $(BUILD)/sweep -j 2
 

@@ -805,7 +805,7 @@ timing depends on the mode.
 Mode sweep coverage
 -------------------
 
-``make sweep-coverage`` runs ``make test``, then the eight runs of ``make
+``make sweep-coverage`` runs ``make test``, then the eleven runs of ``make
 sweep`` on the same coverage build into ``build/tests``, and then
 ``dv/coverage.py --sweep``, which merges the sweep's data with the CI suite's.
 Besides the usual report it lists every legal bin of ``cg_mode`` that the
@@ -835,18 +835,55 @@ figures are not those of the suite.
 
 Eight of the 63 are hit by CI tests that the merge left out (for example
 ``top_sweep_ci`` and ``top_train_r4096``). The other 55 are waived bins that
-the sweep cannot reach, because it never trains, keeps R at 1 and runs P at
-its smallest legal value, which is at most 8:
+the eight runs cannot reach, because they never train, keep R at 1 and run P
+at its smallest legal value, which is at most 8.
 
-- P = 4096, and P from 17 to 4095 for every N and M that no random test
-  happened to draw;
-- the N and P pairs (N = 2, 3 and 4 with P = 3, N = 5 with P = 4, N = 6 to
-  8 with P from 5 to 16) and M = 4 with P from 5 to 16, which the smallest P
-  never gives;
-- training at N = 10, 14 and 15, and R above 1 with training off.
+Three runs were therefore added to ``make sweep`` for these modes
+(``top_sweep_period_a``, ``top_sweep_period_b`` and ``top_sweep_train``,
+listed in ``dv/top/README.md``). Between them they enter every one of the 63
+bins, the eight above included, so the claim does not rest on CI data. We
+ran them once on the coverage build of commit 6f41356, whose RTL and
+testbench are those of main at 0c8bb95, and merged their data with the 37
+files of the first run. The merge was made with ``dv/coverage.py --sweep``
+on a folder of links to those files, so its line and branch figures and its
+list of missing CI data do not describe the suite.
 
-The reason on those waiver lines is therefore wrong for these 55 bins, and
-the lines are unchanged.
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Wall time
+   * - ``top_sweep_period_a``
+     - Fails (listed in ``doc/known_issues.rst``)
+     - 1,084 s
+   * - ``top_sweep_period_b``
+     - Passes
+     - 1,029 s
+   * - ``top_sweep_train``
+     - Passes
+     - 31 s
+
+.. list-table::
+   :header-rows: 1
+
+   * - Merge
+     - Legal ``cg_mode`` bins not hit
+   * - First run alone
+     - 63
+   * - With the three new runs
+     - 0
+   * - With the two passing new runs only
+     - 19
+
+The 19 bins that only the failing run enters are the N and P pairs of N = 2
+to 9 at P = 4096, N = 2 to 4 at P = 3, N = 5 at P = 4 and N = 2 and 6 to 8
+at P from 5 to 16, with M = 4 at P from 5 to 16, M = 7 at P = 4096 and R =
+4096 with training off. We do not count a bin whose only hits come from a
+run that fails its checks, so these 19 stay unhit. The waiver lines keep
+their reason until ``top_sweep_period_a`` passes. The file now has 187 such
+lines, because two of the 189 bins are hit by CI tests and lost their
+waivers.
 
 Random regression
 -----------------

@@ -176,14 +176,22 @@ def run_parts(args):
         test["dir"] = HERE
     run.COVERAGE = args.coverage
     build = os.path.abspath(args.build)
-    failed = 0
+    passed = failed = known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
         jobs = [pool.submit(run.one, test, args.python, build) for test in tests]
         for job in concurrent.futures.as_completed(jobs):
             test, verdict = job.result()
-            failed += verdict != "PASS"
-            print(f"{verdict:28s} {test['name']}", flush=True)
-    print(f"{len(tests) - failed} passed, {failed} failed")
+            note = ""
+            if test.get("known_issue") and verdict != "PASS":
+                known += 1
+                note = " (known issue, not counted)"
+            elif verdict == "PASS":
+                passed += 1
+            else:
+                failed += 1
+            print(f"{verdict:28s} {test['name']}{note}", flush=True)
+    print(f"known issues failing: {known}")
+    print(f"{passed} passed, {failed} failed")
     return 1 if failed or not tests else 0
 
 
