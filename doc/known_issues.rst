@@ -94,10 +94,14 @@ we cannot yet say whether the block or the model is wrong.
        tx0 beat 201, in the P = 4096 mode's output, the beams differ from
        the model by one to a few LSB at first and by more later (beat 201
        expected ``0f171468``, seen ``0f171467``). The testbench counts
-       6,797 errors against 7,360 output beats. The same first two modes with a 26-frame second mode and no
-       third mode, from generator seed 2040, pass all 248 beats. Like
-       ``top_rand_188875556`` and ``top_rand_92485137`` it fails by a few
-       LSB at N = 4 or less, K = 16 and a P above 4.
+       6,797 errors against 7,360 output beats. The same first two modes
+       with a 26-frame second mode and no third mode, from generator seed
+       2040, pass all 248 beats. The run cut to its first three modes, with
+       R = 2 and with R = 1, had not ended after 11 minutes (about four
+       times its expected length) and was stopped, so it decided nothing.
+       Like ``top_rand_188875556`` and ``top_rand_92485137`` it fails by a
+       few LSB in a mode with small N, K = 16 and a P above 4, which may
+       be one cause.
 
 ``top_rand_101`` and ``top_rand_1669517862`` failed earlier because the store
 kept the old N and K when the new mode trained no row. The store now sweeps
