@@ -320,7 +320,8 @@ A P = 4096 mode runs at K = 16 only, because its 20 frames take 20 x K/2 x
 4096 clocks. The last mode of each of these runs stops after 3 frames, which
 still enter the covergroup. The outputs are checked bit-exactly against the
 model as in the other parts. No refresh is set up, so training changes no
-weight and only the beams and the training counters are checked.
+weight. The training run also checks the row count and reads back the state
+of three bins of its last mode.
 
 ## Races after reset
 
