@@ -193,8 +193,8 @@ cover bin that no test can hit. It holds no line or branch exclusion yet,
 because none can be judged before a whole-suite run.
 
 The latest whole-suite run on the coverage build (the CI suite of
-``make test``, 249 tests with data) gave 99.4% of lines (5,404 of 5,435) and
-99.4% of branches (6,579 of 6,621) against the gate of 90%
+``make test`` on ``9aa006a``, 275 tests with data) gave 99.5% of lines (5,411
+of 5,438) and 99.4% of branches (6,584 of 6,622) against the gate of 90%
 (``make coverage``). Three files carry no line or branch point at all,
 because they hold only instances and continuous assignments (``ib_afb``,
 ``ib_top`` and the generated ``ib_stg_table``), and are excluded for that
@@ -573,7 +573,7 @@ simulation that contains the array.
 Bins no test hits
 -----------------
 
-The same run hit 511 of the 767 cover bins. The bins below can never be
+The same run hit 583 of the 767 cover bins. The bins below can never be
 hit, and ``dv/coverage_waivers.tsv`` carries their reasons.
 
 - ``cg_mode.x_n_p``: every pair with P < ceil(N/4), which rule 6 refuses
