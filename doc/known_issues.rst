@@ -192,12 +192,14 @@ CI
 
 ``.ci/run`` runs lint, the tests on the coverage build, the coverage gate,
 the model tests, elaboration, the whole mutant table and, beside them, the
-proofs of ``make formal-ci``. On a clean clone of ``9941d47`` with an empty
-HOME it passed in 28 minutes 12 seconds on the 8-core build host, within the
-45 minutes it must keep (249 tests, 275 model tests, 253 mutants killed and
-13 proved by the equivalence check, 54 proofs, the longest
-``refresh_cover208`` at 3 minutes 56 seconds). The mutants took about 19 of
-those minutes. A proof joins ``formal-ci`` when it finishes within 10 minutes on
+proofs of ``make formal-ci``. On a clean clone of ``9aa006a`` with an empty
+HOME it passed in 26 minutes 34 seconds on the 8-core build host, within the
+45 minutes it must keep (275 tests, 308 model tests, 253 mutants killed and
+13 proved by the equivalence check, 62 proofs, the longest
+``slv_scan_step_prove`` at 6 minutes 49 seconds). A sweep run and other
+builds shared the host for part of that run. Later commits changed only
+documents, the sweep parts outside CI and the coverage waivers, and the
+coverage gate passed again on that run's data with the new waivers. A proof joins ``formal-ci`` when it finishes within 10 minutes on
 a loaded host. These stay under ``make formal`` only:
 
 .. list-table::

@@ -135,7 +135,7 @@ NumPy, SciPy and pytest.
 | Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met where laid out | `ib_axw` 505 / 12 ps, `ib_ctrl` 298 / 21 ps, `ib_ingress` 275 / 27 ps, `ib_egress` 563 / 9 ps, `ib_scn` 437 / 7 ps, `ib_dmp` 311 / 20 ps, `ib_wst` 231 / 24 ps, `ib_stg` 326 / 31 ps, `ib_trn` 29 / 10 ps, `ib_ctn` 574 / 19 ps, 0 DRC and 0 antenna each. The nine units over about 60,000 cells are laid out by parts: FFT stage 0 329 / 27 ps and stage 1 89 / 24 ps, the PE u update 53 / 24 ps and the reciprocal of `ib_sgr` 378 / 25 ps, 0 DRC and 0 antenna each; their other parts are not laid out, and four are still over the limit. Other units not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit or part>` |
 | Synthesized netlist in a top-level test, and from X through reset | passes, every control output known | `ib_ctrl` netlist passes `top_axi_err`, `top_refresh_regs` and `top_train_regs`; the netlists of `ib_ctrl`, `ib_ingress`, `ib_axw`, `ib_egress`, `ib_scn`, `ib_dmp`, `ib_wst`, `ib_stg`, `ib_trn`, `ib_ctn` and `ib_slv` keep every control output known in Icarus from reset through traffic | `make gate-top`, `make gate-reset-<unit>` |
 | Line and branch coverage of the RTL over the CI suite | 90% each | 99.5% lines, 99.4% branches; 583 of 767 cover bins hit, every unhit bin listed with its reason | `make coverage` |
-| CI on a clean clone with an empty HOME, 8-core host | under 45 minutes | 28 minutes 12 seconds (249 tests, 275 model tests, all 307 mutant rows, 54 proofs) | `.ci/run` |
+| CI on a clean clone with an empty HOME, 8-core host | under 45 minutes | 26 minutes 34 seconds on `9aa006a` (275 tests, 308 model tests, all 307 mutant rows, 62 proofs) | `.ci/run` |
 
 Synthesis and timing are reported in `doc/synthesis.rst`, layout in
 `doc/layout.rst`, the test plan and coverage in `doc/verification.rst`, and
