@@ -93,30 +93,11 @@ out 8 samples fewer than the model expects. The testbench now waits at every
 pause until ingress has released every beat it took, and both seeds pass. The
 near-full-scale weights of both modes are not involved.
 
-``top_sweep_period_a`` of ``make sweep`` fails too and is marked
-``known_issue`` in ``dv/top/sweep.toml``. Its cause has not been found, so
-we cannot yet say whether the block or the model is wrong.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - Failure
-   * - ``top_sweep_period_a``
-     - First modes N = 2, K = 16, M = 1, R = 2, TRAIN clear at P = 3, then
-       at P = 4096, then N = 3, M = 2, P = 3. Noise of 0.12 rms, random
-       weights and calibration, generator seed 2036, ``+seed=141``. From
-       tx0 beat 201, in the P = 4096 mode's output, the beams differ from
-       the model by one to a few LSB at first and by more later (beat 201
-       expected ``0f171468``, seen ``0f171467``). The testbench counts
-       6,797 errors against 7,360 output beats. The same first two modes
-       with a 26-frame second mode and no third mode, from generator seed
-       2040, pass all 248 beats. The run cut to its first three modes, with
-       R = 2 and with R = 1, had not ended after 11 minutes (about four
-       times its expected length) and was stopped, so it decided nothing.
-       Like ``top_rand_188875556`` and ``top_rand_92485137`` it fails by a
-       few LSB in a mode with small N, K = 16 and a P above 4, which may
-       be one cause.
+``top_sweep_period_a`` of ``make sweep`` failed on the testbench of
+``0c8bb95`` by one to a few LSB from its P = 4096 mode on (N = 2, K = 16).
+It is the same testbench fault: a mode change written at a pause while a
+whole K = 16 frame still waited in ingress. On ``2fc10cc``, with the
+testbench's wait for ingress, it passes.
 
 ``top_rand_101`` and ``top_rand_1669517862`` failed earlier because the store
 kept the old N and K when the new mode trained no row. The store now sweeps

@@ -1019,8 +1019,9 @@ list of missing CI data do not describe the suite.
      - Result
      - Wall time
    * - ``top_sweep_period_a``
-     - Fails (listed in ``doc/known_issues.rst``)
-     - 1,084 s
+     - Failed on 6f41356 (testbench of 0c8bb95) and passes on 2fc10cc, whose
+       testbench waits at a pause until ingress holds no beat
+     - 1,084 s, and 1,415 s on 2fc10cc
    * - ``top_sweep_period_b``
      - Passes
      - 1,029 s
@@ -1040,14 +1041,23 @@ list of missing CI data do not describe the suite.
    * - With the two passing new runs only
      - 19
 
-The 19 bins that only the failing run enters are the N and P pairs of N = 2
-to 9 at P = 4096, N = 2 to 4 at P = 3, N = 5 at P = 4 and N = 2 and 6 to 8
-at P from 5 to 16, with M = 4 at P from 5 to 16, M = 7 at P = 4096 and R =
-4096 with training off. We do not count a bin whose only hits come from a
-run that fails its checks, so these 19 stay unhit. The waiver lines keep
-their reason until ``top_sweep_period_a`` passes. The file now has 187 such
-lines, because two of the 189 bins are hit by CI tests and lost their
-waivers.
+The 19 bins that only ``top_sweep_period_a`` enters are the N and P pairs
+of N = 2 to 9 at P = 4096, N = 2 to 4 at P = 3, N = 5 at P = 4 and N = 2 and
+6 to 8 at P from 5 to 16, with M = 4 at P from 5 to 16, M = 7 at P = 4096
+and R = 4096 with training off. That run failed on 6f41356 by the testbench
+fault of the random seeds 92485137 and 188875556 (``doc/known_issues.rst``),
+and we ran it again on the coverage build of 2fc10cc, where it passes.
+
+The merge of record takes the eight runs of bbc3711, ``top_sweep_period_b``
+and ``top_sweep_train`` of 6f41356, ``top_sweep_period_a`` of 2fc10cc and the
+whole CI suite of the clean-clone CI run on 9aa006a (275 tests), every run
+passing. ``dv/coverage.py --sweep`` on that merge lists no legal ``cg_mode``
+bin unhit (0 of 432). The runs come from four trees, so the merge's line and
+branch figures (72.5% and 69.6%) only show that data of different RTL does
+not line up, and ``make sweep-coverage`` has not yet been run whole on one
+tree. The 147 waivers of mode combinations that the CI suite does not reach
+now name this measurement. The other 40 were dropped, because the CI suite
+hits them.
 
 Random regression
 -----------------
