@@ -107,7 +107,7 @@ NumPy, SciPy and pytest.
 |---|---|---|---|
 | Reconstruction with unity weights, N = 4, K = 64 | error 60 dB below the signal | 77.7 dB SNR, peak error 8 LSB | `make test` (`top_recon`) |
 | Dropped samples at full input rate | 0 | 0 in every top-level scenario that stays within the sink allowance, including N = 16 K = 64 M = 4 P = 4, N = 4 K = 128 M = 4 P = 1, N = 2 K = 16 M = 8 P = 1, N = 5 K = 32 M = 6 P = 2, N = 8 K = 64 M = 8 P = 4 and K changes under traffic | `make test` (`top_*`) |
-| Mode sweep at full input rate, every legal N, K and M with P at its smallest legal value, changed under traffic | 0 dropped, bit-exact | 0 dropped and bit-exact over all 396 legal modes: 28 modes and 27 changes (the M = 1 modes with N = 11 and 13 to 15, each followed by K = 16) in CI, and 368 modes and 360 changes in the eight parts of the rest | `make test` (`top_sweep_ci`), `make sweep` |
+| Mode sweep at full input rate, every legal N, K and M with P at its smallest legal value, changed under traffic | 0 dropped, bit-exact | 0 dropped and bit-exact over all 396 legal modes: 28 modes and 27 changes (the M = 1 modes with N = 11 and 13 to 15, each followed by K = 16) in CI, and 368 modes and 360 changes in the eight parts of the rest; three more parts for long periods, R above 1 and training pass, and with the CI suite every legal mode cover bin is hit (432 of 432) | `make test` (`top_sweep_ci`), `make sweep`, `make sweep-coverage` |
 | Engine input queue over every sequence of legal modes at full rate | within its 512 beats | bound 496 beats from the frame-level front model; 475 beats on the RTL for the worst chain found (476 in the cycle model); 339 at the top level for the worst pair, N = 16 K = 128 M = 2 P = 4 to N = 16 K = 16 M = 5 P = 5 | `make queue-bound`, `make test` (`bwe_change_chain_worst`, `top_change_big_small`) |
 | Output SINR loss of the fixed-point chain against float64, two interferers at 50 dB INR | within 0.5 dB | 0.16 dB | `make study` |
 | Reconstruction of the bit-exact model at the specified widths, K = 16 to 128 | 60 dB | 77.8 dB to 72.4 dB | `make study` |
