@@ -289,7 +289,7 @@ the table port, and then writes ``WCOMMIT`` with a beam mask.
 
 - A beam in the mask becomes ready and its pending bank is locked. The commit
   rides the first frame whose column 0 is released four or more clocks after the
-  write, and every ready beam that is not frozen flips at that frame, so each
+  setup phase of the write, and every ready beam that is not frozen flips at that frame, so each
   beam switches between two whole frames. A flipped beam becomes valid and its
   ready flag clears. ``IRQ_STATUS.COMMIT_DONE`` is set when a frame carrying a
   commit reaches the engine.
@@ -325,8 +325,9 @@ At a boundary control decides once:
   effect, or its weight dump has not ended, the boundary is skipped. ``REFRESH_SKIP_CNT`` counts it and
   ``IRQ_STATUS.REFRESH_SKIP`` is set. Boundaries are never queued.
 - Otherwise the solve set is sampled: the beams b < M that are neither frozen
-  nor overridden in the effective masks. An empty set starts nothing and is
-  not counted. Any other set starts a refresh.
+  nor overridden in the effective masks. An empty set starts nothing and counts
+  in neither ``REFRESH_CNT`` nor ``REFRESH_SKIP_CNT``, but the boundary still
+  counts for scheduled scans. Any other set starts a refresh.
 
 A refresh then runs as follows.
 
@@ -431,8 +432,10 @@ Soft reset and enable
 Clearing ``CTRL.ENABLE`` or writing ``CTRL.SOFT_RESET`` stops ingress (tready
 low) at once. Each egress lane keeps the beat it is offering until the sink
 takes it, then the datapath, its FIFOs and the pending mode and weight requests
-are cleared. Registers, tables, the active mode and generation, and the beams'
-generation and valid flags are kept. ``STATUS.SRST_BUSY`` is high until the
+are cleared. A COMMIT that ingress has not taken is a pending request, so the
+clear drops it and ``ACTIVE0``/``ACTIVE1`` show the mode in use again.
+Registers, tables, the active mode and generation, and the beams' generation
+and valid flags are kept. The training state is swept (section State table). ``STATUS.SRST_BUSY`` is high until the
 clear is done, then ``IRQ_STATUS.SRST_DONE`` is set; with ENABLE set ingress
 then searches for frame sync.
 
@@ -473,7 +476,8 @@ Register map
 ------------
 
 All registers are 32 bits. An access to an unlisted address returns PSLVERR.
-Writes to read-only registers are ignored. RW registers honour pstrb per byte;
+Bits outside the listed fields read 0 and ignore writes. Writes to read-only
+registers are ignored. RW registers honour pstrb per byte;
 ``MODE_CMD``, ``WCOMMIT`` and ``TBL_DATA`` need pstrb = 1111, otherwise PSLVERR.
 
 .. list-table::
@@ -558,7 +562,8 @@ Writes to read-only registers are ignored. RW registers honour pstrb per byte;
      - OVERRIDE
      - RW
      - 0xFF
-     - [7:0] shadow override mask.
+     - [7:0] shadow override mask. The reduced build keeps bits 3:0 of FREEZE
+       and OVERRIDE; OVERRIDE resets to 0x0F and EFFECTIVE to 0x0F00.
    * - 0x038
      - EFFECTIVE
      - RO
@@ -569,13 +574,15 @@ Writes to read-only registers are ignored. RW registers honour pstrb per byte;
      - RW
      - 0
      - [2:0] table: 0 analysis prototype, 1 synthesis prototype, 2 calibration,
-       3 weights, 4 delay, 5 training state.
+       3 weights, 4 delay, 5 training state. 6 and 7 select no table, and a
+       TBL_DATA access then returns PSLVERR.
    * - 0x044
      - TBL_ADDR
      - RW
      - 0
      - [3:0] ELEMENT, [10:4] BIN, [13:11] BEAM. Prototypes use [9:0] INDEX
-       and the state table [16:0].
+       and the state table [16:0]. The reduced build's fields are given under
+       Table port.
    * - 0x048
      - TBL_DATA
      - RW
@@ -730,6 +737,12 @@ ELEMENT carries into BIN and BIN into BEAM. For the state table all 17 bits
 count as one number. For every other ``TBL_SEL`` value only bits 13:0 count, so
 BEAM wraps to 0 and bits 16:14 are kept. An access waits (pready low) for at
 most 8 clocks.
+
+In the reduced build every field is as wide as its limit: ELEMENT [2:0], BIN
+[7:3] and BEAM [9:8], of which bits 9:0 count; INDEX [7:0]; delay row [11:3],
+with rows 0 to 3 the beam sets, 4 to 259 the scan directions and 260 to 511 out
+of range; and the state table has WORD [1:0], column [4:2], row [7:5] and bin
+[12:8].
 
 .. list-table::
    :header-rows: 1

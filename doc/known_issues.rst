@@ -175,7 +175,7 @@ CI
 the model tests, elaboration, the whole mutant table and, beside them, the
 proofs of ``make formal-ci``. On a clean clone of ``9aa006a`` with an empty
 HOME it passed in 26 minutes 34 seconds on the 8-core build host, within the
-45 minutes it must keep (275 tests, 308 model tests, 253 mutants killed and
+half hour it aims at (275 tests, 308 model tests, 253 mutants killed and
 13 proved by the equivalence check, 62 proofs, the longest
 ``slv_scan_step_prove`` at 6 minutes 49 seconds). A sweep run and other
 builds shared the host for part of that run. Later commits changed only
@@ -384,13 +384,6 @@ Weaknesses
   clear ``CTRL.TRAIN_EN`` and wait for ``STATUS.TRAIN_BUSY`` to fall.
 - Scan-direction rows of the delay table are refused while a refresh or scan
   runs. Beam-set rows go to a shadow that each refresh copies at its start.
-- In the reduced build the table address layout differs from the full-size
-  register map, and ``interface.rst`` does not give it. The model narrows
-  the element field of the weight, calibration and state addresses to 3 bits.
-  It now also narrows the delay table's element field and starts the
-  scan-direction rows at row 4, after the first reduced random runs failed
-  every scan and the steering of beam 1. Those two points follow the block,
-  because no document states them.
 - The analysis history is 1 Mbit (16 x 512 samples per lane), about twice the
   plan, needed for no loss across mode changes at full rate.
 - Round half up biases every forward FFT bin by about half an LSB, so a

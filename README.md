@@ -118,8 +118,8 @@ NumPy, SciPy and pytest.
 | Stream conservation, calibration through corner turn | proved | bounded proofs pass at depth 48 (order) and 36 (data, 6.5 minutes with Bitwuzla, over the CI budget on a loaded host) | `make formal-ci` (`conserve_order_bmc48`), `make formal` (`conserve_data_bmc36`) |
 | No row hazard in the bin interleave; every admitted row retires within 48 clocks (N <= 4, two PEs a chain) | proved | bounded proofs pass at depth 64 (hazard, 21 minutes) and 72 (retire bound, 19 minutes) with `abc bmc3` | `make formal` (`sgr_hazard_bmc64`, `sgr_retire_bmc72`) |
 | Weight refresh, N = 16 K = 64 M = 4, a training frame in progress at the boundary | last weight within 20,000 clocks of the update boundary | 19,067 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,785), also under traffic | `make test` (`top_refresh_target`, `top_refresh_target_traffic`) |
-| Output SINR with adapted weights against float64 MVDR weights from the same snapshots, two interferers at 50 dB INR | within 0.5 dB | 5.14 dB against 5.20 dB (0.06 dB) on the output samples, N = 8 K = 32; 0.13 dB at worst over the model's grid | `make test` (`top_refresh_sinr`), `make study-slv` |
-| Residual interference against float64 | within 1 dB | 0.06 dB at N/K = 16/16 on the output samples after the width change (2/128, 4/64 and 8/32 gave 0.00, 0.00 and 0.05 dB before it); 0.31 dB at worst over N in {2, 4, 8, 16} and every K in the model (N = 16, K = 128 is refused by rule 9) | `make test` (`top_refresh_residual_*`), `make study-slv` |
+| Output SINR with adapted weights against float64 MVDR weights from the same snapshots, two interferers at 50 dB INR (the look signal and the interference plus noise each pass alone through the adapted weights, and their powers are taken on the beam's output samples) | within 0.5 dB | 5.14 dB against 5.20 dB (0.06 dB) on the output samples, N = 8 K = 32; 0.13 dB at worst over the model's grid | `make test` (`top_refresh_sinr`), `make study-slv` |
+| Residual interference against float64, measured as the SINR row | within 1 dB | 0.06 dB at N/K = 16/16 on the output samples after the width change (2/128, 4/64 and 8/32 gave 0.00, 0.00 and 0.05 dB before it); 0.31 dB at worst over N in {2, 4, 8, 16} and every K in the model (N = 16, K = 128 is refused by rule 9) | `make test` (`top_refresh_residual_*`), `make study-slv` |
 | w^H a for every beam and bin of every refresh | 1 within 0.05 dB | 0.0012 dB at worst in the top-level refresh tests before the width change, 0.0021 dB over the model's grid after it | `make test` (`top_refresh_*`) |
 | Solved weights against the bit-exact model | bit-exact | bit-exact at N = 5, 16 and an all-zero factor, and at the top level with fewer random training rows than N at N = 8 (3 rows) and N = 16 (5 rows) | `make test` (`slv_exact_*`, `top_refresh_random_rows_*`) |
 | Steering generator against float64 | stated bounds 1.27e-5 rad and 1.39e-5 | 1.19e-5 rad phase and 1.32e-5 magnitude error at worst | `make test` (`stg_accuracy`) |
@@ -135,7 +135,7 @@ NumPy, SciPy and pytest.
 | Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met where laid out | `ib_axw` 505 / 12 ps, `ib_ctrl` 298 / 21 ps, `ib_ingress` 275 / 27 ps, `ib_egress` 563 / 9 ps, `ib_scn` 437 / 7 ps, `ib_dmp` 311 / 20 ps, `ib_wst` 231 / 24 ps, `ib_stg` 326 / 31 ps, `ib_trn` 29 / 10 ps, `ib_ctn` 574 / 19 ps, 0 DRC and 0 antenna each. The nine units over about 60,000 cells are laid out by parts: FFT stage 0 329 / 27 ps and stage 1 89 / 24 ps, the PE u update 53 / 24 ps and the reciprocal of `ib_sgr` 378 / 25 ps, 0 DRC and 0 antenna each; their other parts are not laid out, and four are still over the limit. Other units not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit or part>` |
 | Synthesized netlist in a top-level test, and from X through reset | passes, every control output known | `ib_ctrl` netlist passes `top_axi_err`, `top_refresh_regs` and `top_train_regs`; the netlists of `ib_ctrl`, `ib_ingress`, `ib_axw`, `ib_egress`, `ib_scn`, `ib_dmp`, `ib_wst`, `ib_stg`, `ib_trn`, `ib_ctn` and `ib_slv` keep every control output known in Icarus from reset through traffic | `make gate-top`, `make gate-reset-<unit>` |
 | Line and branch coverage of the RTL over the CI suite | 90% each | 99.5% lines, 99.4% branches; 583 of 767 cover bins hit, every unhit bin listed with its reason | `make coverage` |
-| CI on a clean clone with an empty HOME, 8-core host | under 45 minutes | 26 minutes 34 seconds on `9aa006a` (275 tests, 308 model tests, all 307 mutant rows, 62 proofs) | `.ci/run` |
+| CI on a clean clone with an empty HOME, 8-core host | half an hour | 26 minutes 34 seconds on `9aa006a` (275 tests, 308 model tests, all 307 mutant rows, 62 proofs) | `.ci/run` |
 
 Synthesis and timing are reported in `doc/synthesis.rst`, layout in
 `doc/layout.rst`, the test plan and coverage in `doc/verification.rst`, and
