@@ -78,6 +78,15 @@ module tb_ingress;
   int          snapshot_count = 0;
   int          gap_percent = 0;
   logic        source_pause = 1'b0;
+  int          source_limit        [LANES] = '{default: 1 << 30};  // first snapshot not offered
+  logic        source_flush = 1'b0;
+  logic        stall_all = 1'b0;
+  logic [LANES-1:0] stall_lanes = '0;
+  logic [LANES-1:0] source_valid;
+
+  // The lockstep source withholds every lane while any lane it drives is not
+  // ready, so its tvalid follows tready in the same clock.
+  assign rx_tvalid = stall_all ? source_valid & {LANES{&(rx_tready | ~stall_lanes)}} : source_valid;
 
   function automatic logic [31:0] beat_word(input int snapshot, input int element,
                                             input logic user);
@@ -120,7 +129,7 @@ module tb_ingress;
 
   function automatic bit source_idle();
     for (int lane = 0; lane < LANES; lane++) begin
-      if (lane_queue[lane].size() != 0 || rx_tvalid[lane]) begin
+      if (lane_queue[lane].size() != 0 || source_valid[lane]) begin
         return 0;
       end
     end
@@ -130,16 +139,20 @@ module tb_ingress;
   always @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic keep;
-      keep = rx_tvalid[lane] && !rx_tready[lane];
-      if (rx_tvalid[lane] && rx_tready[lane]) begin
+      logic taken;
+      taken = rx_tvalid[lane] && rx_tready[lane];
+      keep  = source_valid[lane] && !taken && !source_flush;
+      if (taken) begin
         void'(lane_queue[lane].pop_front());
       end
       if (!keep) begin
-        if (lane_queue[lane].size() != 0 && !source_pause && ($urandom % 100) >= gap_percent) begin
-          rx_tvalid[lane] <= 1'b1;
+        if (lane_queue[lane].size() != 0 && !source_pause
+            && int'(lane_queue[lane][0][31:16]) < source_limit[lane]
+            && ($urandom % 100) >= gap_percent) begin
+          source_valid[lane] <= 1'b1;
           {rx_tuser[lane], rx_tdata[lane]} <= lane_queue[lane][0];
         end else begin
-          rx_tvalid[lane] <= 1'b0;
+          source_valid[lane] <= 1'b0;
           rx_tdata[lane]  <= $urandom;
           rx_tuser[lane]  <= 1'($urandom);
         end
@@ -193,6 +206,7 @@ module tb_ingress;
   int sync_err_expected = 0;
   int sync_err_seen = 0;
   int locks = 0;
+  int lock_snapshot = -1;
   int min_spacing = 1 << 30;
   ib_mode_t mode_col;
 
@@ -263,7 +277,11 @@ module tb_ingress;
         if (ing_afb_col.lane_en[lane]) begin
           if (int'(ing_afb_data[lane].im) != snapshot) begin
             fail($sformatf(
-                 "lane %0d snapshot %0d, lane 0 has %0d", lane, ing_afb_data[lane].im, snapshot));
+                 "lane %0d snapshot %0d, lane 0 has %0d",
+                 lane,
+                 int'(ing_afb_data[lane].im),
+                 snapshot
+                 ));
           end
           if (int'(ing_afb_data[lane].re[15:12]) != 4 * exp_slot + lane) begin
             fail($sformatf(
@@ -285,6 +303,7 @@ module tb_ingress;
       end
       if (first_col) begin
         locks++;
+        lock_snapshot = snapshot;
         err_exp = 1'b0;
       end else if (exp_slot == 0 && snapshot != last_snapshot + 1) begin
         fail($sformatf("snapshot %0d follows %0d", snapshot, last_snapshot));
@@ -474,12 +493,180 @@ module tb_ingress;
     repeat (300) @(posedge clk);
   endtask
 
+  // SEARCH AFTER A CLEAR
+  // Lane 0 has taken the sync beat of snapshot 320 (frame 5 at K = 128) and
+  // lane 1 only snapshot 319 when ingress is cleared. The source runs on, so
+  // the lanes stay one beat apart and must both lock on snapshot 384.
+  task automatic search_after_clear(input string kind);
+    int waited;
+    set_mode(1'b0, 2, 7, 3);
+    stall_lanes = lanes_exp(2, 0);
+    stall_all = kind == "stall";
+    gap_percent = 0;
+    source_limit[0] = 321;
+    source_limit[1] = 320;
+    send_frames(8, 2, 7, 0);
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b1;
+
+    while (lane_queue[0].size() == 0 || lane_queue[1].size() == 0
+           || int'(lane_queue[0][0][31:16]) != 321 || int'(lane_queue[1][0][31:16]) != 320) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+    if (locks != 1 || !ing_ctrl_locked) begin
+      fail("not locked before the clear");
+    end
+
+    // clear with the source still offering
+    if (kind == "rst") begin
+      rst_n <= 1'b0;
+      source_limit = '{default: 1 << 30};
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+    end else begin
+      ctrl_dp_hold <= 1'b1;
+      source_limit = '{default: 1 << 30};
+      repeat (3) @(posedge clk);
+      ctrl_dp_clear <= 1'b1;
+      @(posedge clk);
+      ctrl_dp_clear <= 1'b0;
+      if (kind == "enable") begin
+        repeat (40) @(posedge clk);
+      end
+      ctrl_dp_hold <= 1'b0;
+    end
+
+    waited = 0;
+    while (locks < 2 && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (locks < 2) begin
+      fail($sformatf("no lock within %0d clocks of the %s clear", waited, kind));
+    end else begin
+      if (lock_snapshot != 384) begin
+        fail($sformatf("locked at snapshot %0d, expected 384", lock_snapshot));
+      end
+      waited = 0;
+      while (!source_idle() && waited < 20000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (!source_idle()) begin
+        fail("source still busy after the lock");
+      end
+      repeat (300) @(posedge clk);
+    end
+    $display("%s clear: %0d locks, last at snapshot %0d, %0d columns", kind, locks, lock_snapshot,
+             columns);
+  endtask
+
+  // Locks with one lane lead beats ahead of the others at the clear, at a
+  // random point of the stream, and checks the lock against the first frame
+  // whose sync the leading lane has not yet taken.
+  task automatic search_lead(input int n_elem, input int k_log2, input int lead, input int leader,
+                             input bit stall);
+    int half;
+    int frame_base;
+    int base;
+    int expected;
+    int waited;
+    half = 1 << (k_log2 - 1);
+    rst_n <= 1'b0;
+    set_mode(1'b0, n_elem, k_log2, (n_elem + 3) / 4 + 2);
+    stall_lanes = lanes_exp(n_elem, 0);
+    stall_all = stall;
+    gap_percent = 0;
+    frame_base = snapshot_count;
+    base = frame_base + half + 1 + int'($urandom % (2 * half));
+    source_limit = '{default: base};
+    source_limit[leader] = base + lead;
+    send_frames(6, n_elem, k_log2, 0);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    waited = 0;
+    while (waited < 20000) begin
+      bit placed;
+      placed = 1'b1;
+      for (int lane = 0; lane < LANES && lane < n_elem; lane++) begin
+        if (lane_queue[lane].size() == 0
+            || int'(lane_queue[lane][0][31:16]) != source_limit[lane]) begin
+          placed = 1'b0;
+        end
+      end
+      if (placed) begin
+        break;
+      end
+      @(posedge clk);
+      waited++;
+    end
+    repeat (4) @(posedge clk);
+
+    ctrl_dp_hold <= 1'b1;
+    source_limit = '{default: 1 << 30};
+    repeat (3) @(posedge clk);
+    ctrl_dp_clear <= 1'b1;
+    @(posedge clk);
+    ctrl_dp_clear <= 1'b0;
+    ctrl_dp_hold  <= 1'b0;
+
+    expected = frame_base + ((base + lead - frame_base + half - 1) / half) * half;
+    lock_snapshot = -1;
+    waited = 0;
+    while (lock_snapshot < 0 && waited < 8000) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("N %0d K %0d lane %0d leads by %0d%s: lock at %0d, frame %0d", n_elem, 1 << k_log2,
+             leader, lead, stall ? " (lockstep)" : "", lock_snapshot, expected);
+    if (lock_snapshot != expected) begin
+      fail($sformatf("lane %0d %0d ahead: locked at snapshot %0d, expected %0d", leader, lead,
+                     lock_snapshot, expected));
+    end
+
+    // drop what is left, in step or not
+    rst_n <= 1'b0;
+    source_flush = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_queue[lane].delete();
+    end
+    repeat (4) @(posedge clk);
+    source_flush = 1'b0;
+  endtask
+
+  // Leads of up to six beats and less than half a frame.
+  task automatic search_leads();
+    int modes[5][2] = '{'{2, 5}, '{4, 4}, '{5, 5}, '{7, 7}, '{16, 4}};
+    for (int mode = 0; mode < 5; mode++) begin
+      for (int stall = 0; stall < 2; stall++) begin
+        for (int lead = 0; lead <= 6; lead++) begin
+          int n_elem;
+          int leader;
+          int beats;
+          n_elem = modes[mode][0];
+          leader = int'($urandom % 4) % n_elem;
+          beats  = lead * ((n_elem - leader + 3) / 4);
+          if (stall && n_elem % 4 != 0 && n_elem > 4) begin
+            continue;
+          end
+          if (lead >= 1 << (modes[mode][1] - 2) || beats > 6) begin
+            continue;
+          end
+          search_lead(n_elem, modes[mode][1], lead, leader, stall[0]);
+        end
+      end
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     int errors_before;
     int throttled_before;
     int base;
-    rx_tvalid           = '0;
+    string search_kind;
+    source_valid        = '0;
     rx_tdata            = '0;
     rx_tuser            = '0;
     ctrl_mode           = '0;
@@ -487,6 +674,20 @@ module tb_ingress;
     ctrl_dp_clear       = 1'b0;
     ctrl_ing_mode_req   = 1'b0;
     ctrl_ing_commit_req = 1'b0;
+
+    if ($value$plusargs("search=%s", search_kind)) begin
+      if (search_kind == "lead") begin
+        search_leads();
+      end else begin
+        search_after_clear(search_kind);
+      end
+      if (errors == 0) begin
+        $display("TEST PASSED");
+      end else begin
+        $display("TEST FAILED: %0d errors", errors);
+      end
+      $finish;
+    end
 
     // reset with a source that offers beats from the start
     set_mode(1'b0, 5, 4, 3);
