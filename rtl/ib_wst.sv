@@ -366,7 +366,7 @@ module ib_wst
   // SOLVER PORT
   // A write is taken when valid and ready, and ready is granted only while
   // the queue has room for every write still in the pipeline. Writes are
-  // dropped during a mode change, after an abort until the soft reset clears,
+  // dropped from an abort until a prepare or the clear, during a mode change,
   // and for beams the host overrides or whose free bank is still locked.
   typedef struct packed {
     logic [BEAM_W-1:0] beam;
@@ -375,7 +375,7 @@ module ib_wst
   } slv_write_t;
 
   logic slv_ready_q;
-  logic slv_block_q;  // aborted by a soft reset that has not cleared yet
+  logic slv_block_q;  // aborted, no prepare or clear since
   logic slv_s1_q;
   logic slv_s2_q;
   logic [BEAM_W-1:0] slv_beam_s1_q;
@@ -420,13 +420,15 @@ module ib_wst
   assign slv_occupancy_next = (SLV_OCC_W + 1)'(slv_count) + (SLV_OCC_W + 1)'(slv_push)
       - (SLV_OCC_W + 1)'(slv_head_go) + (SLV_OCC_W + 1)'(slv_take) + (SLV_OCC_W + 1)'(slv_s1_q);
 
-  // A mode change blocks through prep_q, so only a soft reset sets the block.
+  // Control holds a prepare back while frames carrying a commit are on their
+  // way, so it can come many clocks after its abort. The prepare therefore
+  // ends the block and the mode change blocks through prep_q from then on.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slv_block_q <= 1'b0;
-    end else if (ctrl_dp_clear) begin
+    end else if (ctrl_dp_clear || ctrl_wst_prepare) begin
       slv_block_q <= 1'b0;
-    end else if (ctrl_wst_abort && !ctrl_wst_prepare) begin
+    end else if (ctrl_wst_abort) begin
       slv_block_q <= 1'b1;
     end
   end

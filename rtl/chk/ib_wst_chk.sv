@@ -89,6 +89,10 @@ module ib_wst_chk
   assert property (ctrl_wst_abort |=> (ready_q & $past(owned_q)) == '0 && owned_q == '0);
   a_block_no_write :
   assert property (slv_block_q |-> !slv_push && !slv_head_we);
+  a_abort_blocks :
+  assert property (ctrl_wst_abort && !ctrl_wst_prepare |=> slv_block_q);
+  a_prepare_unblocks :
+  assert property (ctrl_wst_prepare |=> !slv_block_q);
 
   // GATHER ONLY WITH READS
   a_gather_read :
