@@ -101,7 +101,7 @@ module tb_wst;
   int m_gather = 0;  // 0 none, 1 waiting for a frame, 2 copying, 3 copied
   logic [BEAM_MAX-1:0] m_slv_pending = '0;  // done mask waiting for the solver writes to land
   logic [BEAM_MAX-1:0] m_owned = '0;  // ready flags set by the solver
-  logic m_block = 1'b0;  // soft reset abort not yet cleared
+  logic m_block = 1'b0;  // aborted, no prepare or clear since
   logic m_seen = 1'b0;  // the engine has started a frame
   logic [BEAM_MAX-1:0] m_flip_age[2] = '{default: '0};
   int slv_flight_bank[$];  // accepted solver writes that may not have landed
@@ -151,7 +151,8 @@ module tb_wst;
 
   // READ CHECK
   // Every slot of a valid beam must return that beam's weight from the bank
-  // its generation names, two clocks after the read.
+  // its generation names, two clocks after the read. A read in the clock of
+  // the clear is not checked, because the clear empties the engine as well.
   logic [MACS-1:0][31:0] exp_word[$];
   logic [MACS-1:0] exp_mask[$];
   logic [WORD_AW-1:0] exp_addr[$];
@@ -200,7 +201,7 @@ module tb_wst;
             if (beam != beam_of(index, read_n, read_m)) begin
               fail($sformatf("slot %0d of word %0d names beam %0d", j, bwe_wst_rd_addr, beam));
             end
-            mask[j] = m_valid[beam];
+            mask[j] = m_valid[beam] && !ctrl_dp_clear;
           end
           if (m_gather == 2) begin
             mirror[m_target][index] = mirror[m_gen[beam]][index];
@@ -291,7 +292,7 @@ module tb_wst;
       if (ctrl_wst_commit && !(m_prepared && !m_layout_ready)) begin
         m_ready = m_ready | (ctrl_wst_commit_mask & ctrl_wst_override);
       end
-      if (ctrl_wst_prepare) begin
+      if (ctrl_wst_prepare && !ctrl_dp_clear) begin
         logic in0;
         logic in1;
         m_ready = '0;
@@ -317,13 +318,15 @@ module tb_wst;
         slv_flight_index.delete();
         m_slv_pending = '0;
       end
-      if (ctrl_wst_prepare) begin
-        m_owned = '0;
-      end
       if (ctrl_wst_abort) begin
         m_ready = m_ready & ~m_owned;
         m_owned = '0;
-        m_block = m_block || !ctrl_wst_prepare;
+        m_block = 1'b1;
+      end
+      // a prepare ends its abort's block however late control sends it
+      if (ctrl_wst_prepare) begin
+        m_owned = '0;
+        m_block = 1'b0;
       end
       if (ctrl_dp_clear) begin
         m_ready = '0;
@@ -980,6 +983,144 @@ module tb_wst;
     end
   endtask
 
+  // HELD PREPARE
+  // Control holds a prepare back until every frame carrying a commit has
+  // reached the store, so it comes some clocks after its abort.
+  task automatic refresh(logic [BEAM_MAX-1:0] beams, int seed);
+    for (int beam = 0; beam < BEAM_MAX; beam++) begin
+      if (beams[beam]) begin
+        solver_stream(beam, read_n, read_k, seed + beam);
+      end
+    end
+    repeat (8) @(negedge clk);
+    solver_done(beams);
+  endtask
+
+  task automatic prepare_after_commit_seen();
+    @(posedge wst_ctrl_commit_seen);
+    @(negedge clk);
+    prepare();
+  endtask
+
+  task automatic check_refresh(logic [BEAM_MAX-1:0] beams, string when);
+    if (wst_ctrl_ready != beams) begin
+      fail($sformatf("ready %02h after the refresh %s, expected %02h", wst_ctrl_ready, when, beams));
+    end
+    frames(2, 1'b1, 1'b0);
+    if ((wst_ctrl_valid & beams) != beams) begin
+      fail($sformatf("valid %02h after the commit %s", wst_ctrl_valid, when));
+    end
+  endtask
+
+  task automatic held_setup();
+    set_layout(3, 4, 2);
+    read_n = 3;
+    read_k = 16;
+    read_m = 2;
+    ctrl_wst_override <= '0;
+    @(negedge clk);
+    frames(1, 1'b0, 1'b1);
+  endtask
+
+  task automatic run_prepare_held();
+    held_setup();
+    refresh(8'b0000_0011, 70);
+    check_refresh(8'b0000_0011, "before the change");
+
+    // the abort drops the refresh whose commit rides a frame
+    refresh(8'b0000_0011, 72);
+    abort();
+    if (wst_ctrl_ready != '0) begin
+      fail("the abort must drop the ready flags of the refresh");
+    end
+
+    // a refresh before the prepare arrives is still dropped
+    refresh(8'b0000_0001, 74);
+    fork
+      frames(4, 1'b1, 1'b0);
+      prepare_after_commit_seen();
+    join
+    if (wst_ctrl_ready != '0 || wst_ctrl_valid[1:0] != 2'b11) begin
+      fail("no beam may flip between the abort and the change");
+    end
+
+    // same mode again, then two refreshes in it
+    frames(2, 1'b0, 1'b1);
+    refresh(8'b0000_0011, 76);
+    check_refresh(8'b0000_0011, "of the new mode");
+    refresh(8'b0000_0011, 78);
+    check_refresh(8'b0000_0011, "after the new mode's first");
+
+    // host beam 1 keeps its ready flag to the commit frame, and the change
+    // follows the prepare at the next frame
+    ctrl_wst_override <= 8'b0000_0010;
+    @(negedge clk);
+    fill_beam(1, 80);
+    commit(8'b0000_0010);
+    refresh(8'b0000_0001, 81);
+    abort();
+    if (wst_ctrl_ready != 8'b0000_0010) begin
+      fail("the abort must keep the host beam ready");
+    end
+    fork
+      begin
+        frames(1, 1'b1, 1'b0);
+        frames(2, 1'b0, 1'b1);
+      end
+      prepare_after_commit_seen();
+    join
+    if (wst_ctrl_valid[1:0] != 2'b00) begin
+      fail("no beam may stay valid after the change");
+    end
+    refresh(8'b0000_0001, 82);
+    check_refresh(8'b0000_0001, "of the second new mode");
+  endtask
+
+  // A soft reset that aborts before the held prepare arrives, and a prepare
+  // in the clock of the clear.
+  task automatic run_prepare_held_clear();
+    held_setup();
+    refresh(8'b0000_0011, 90);
+    check_refresh(8'b0000_0011, "before the change");
+
+    // mode change abort, then the soft reset's
+    refresh(8'b0000_0011, 92);
+    abort();
+    abort();
+    fork
+      frames(2, 1'b1, 1'b0);
+      prepare_after_commit_seen();
+    join
+    refresh(8'b0000_0011, 94);
+    if (wst_ctrl_ready != '0) begin
+      fail("a refresh between the prepare and the clear must be dropped");
+    end
+    soft_reset();
+    refresh(8'b0000_0011, 96);
+    check_refresh(8'b0000_0011, "after the clear");
+
+    // prepare and clear in one clock
+    refresh(8'b0000_0011, 98);
+    abort();
+    fork
+      frames(2, 1'b1, 1'b0);
+      begin
+        @(posedge wst_ctrl_commit_seen);
+        @(negedge clk);
+        ctrl_wst_prepare <= 1'b1;
+        ctrl_dp_clear <= 1'b1;
+        @(negedge clk);
+        ctrl_wst_prepare <= 1'b0;
+        ctrl_dp_clear <= 1'b0;
+      end
+    join
+    if (wst_ctrl_layout_ready) begin
+      fail("a prepare in the clock of the clear must be dropped");
+    end
+    refresh(8'b0000_0011, 100);
+    check_refresh(8'b0000_0011, "after a prepare with the clear");
+  endtask
+
   string test_name;
 
   initial begin
@@ -1008,6 +1149,8 @@ module tb_wst;
       "solver": run_solver();
       "solver_flow": run_solver_flow();
       "abort": run_abort();
+      "prepare_held": run_prepare_held();
+      "prepare_held_clear": run_prepare_held_clear();
       "beam_last": run_beam_last();
       "k128": run_k128();
       default: fail({"unknown test ", test_name});
