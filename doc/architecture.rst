@@ -563,6 +563,12 @@ Control handshakes
   commit; control tracks up to 255 in flight. A frame that reaches the engine
   in the clock of a soft reset's clear flips nothing and gives no pulse, and
   control clears its count in that clock.
+- ``ctrl_wst_abort`` comes one clock after control accepts a command that
+  prepares, or after a soft reset starts. ``ctrl_wst_prepare`` comes in the
+  same clock, or later when frames carrying a commit are still on their way
+  to the engine. The store drops solver writes and done masks from the abort
+  until the prepare or the clear, and from the prepare until the new mode's
+  first frame or the clear. A prepare in the clock of the clear is ignored.
 
 Weight layout
 -------------

@@ -363,7 +363,10 @@ because the beam is not ready. Ready flags set by the solver that have not
 flipped are cleared. Beams committed by the host keep theirs until the prepare
 or the clear drops them, as before. A done reported after the abort is not
 counted, and ``REFRESH_CYCLES`` keeps the count it had at the abort.
-Adaptation restarts in the new mode from the swept state.
+This also holds when the weight store takes the PREPARE only after frames
+carrying a commit have reached the engine (section Mode change). Adaptation
+restarts in the new mode from the swept state, and its first refresh is
+committed as usual.
 
 Training
 --------
