@@ -229,11 +229,18 @@ module ib_trn
   logic alloc_buf;
   logic frame_done;
   logic frame_done_buf;
+  logic take_any;
+
+  // A take arrives the clock after the offer it was chosen from, and a frame
+  // of another generation can clear that offer in between. The buffer on
+  // offer is kept through a clock with a take, so the row's reads reach
+  // owed_q before the buffer can be released.
+  assign take_any = sgr_trn_take != '0;
 
   for (genvar buffer = 0; buffer < BUFFERS; buffer++) begin : g_free
     assign copying[buffer] = copy_q && copy_buf_q == 1'(buffer);
     assign release_now[buffer] = state_q[buffer] == BUF_FULL && avail_q[buffer] == '0
-        && owed_q[buffer] == '0;
+        && owed_q[buffer] == '0 && !(take_any && older_q == 1'(buffer));
     assign drop_now[buffer] = state_q[buffer] == BUF_FILL && frame_s1_q
         && (copying[buffer] || buf_mode_q[buffer].gen != sel_gen_q
         || buf_mode_q[buffer].gen != frame_gen_q);

@@ -56,7 +56,7 @@ module ib_trn_chk
   logic [       1:0]                           read_count;
 
   assign head_full = state_q[older_q] == FULL;
-  assign head_release = head_full && owed_q[older_q] == '0 && older_avail == '0;
+  assign head_release = head_full && owed_q[older_q] == '0 && older_avail == '0 && take == '0;
   assign read_count = 2'(rd_en[0]) + 2'(rd_en[1]);
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -78,9 +78,23 @@ module ib_trn_chk
     end
   end
 
+  // The array registers its take, so a take names a bin offered in the
+  // clock before. That offer can be gone by the time the take arrives.
+  logic [CHAINS-1:0][CBIN_MAX-1:0] offer_avail_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_avail_q <= '0;
+    end else begin
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        offer_avail_q[chain] <= offer[chain].avail;
+      end
+    end
+  end
+
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_chain
     a_take_offered :
-    assert property (take[chain] |-> offer[chain].avail[take_bin[chain]]);
+    assert property (take[chain] |-> offer_avail_q[chain][take_bin[chain]]);
     a_take_once :
     assert property (take[chain] |-> !taken_q[chain][take_bin[chain]]);
     a_read_taken :

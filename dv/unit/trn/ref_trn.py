@@ -65,6 +65,15 @@ CASES = {
         dict(n=2, k_log2=4, p=1, r=1, train=1, frames=2, pace=(0.05, 0.3), clear=(1, 3)),
         dict(n=5, k_log2=4, p=2, r=1, train=0, frames=4, pace=(0.5, 0.9)),
     ],
+    "drop": [
+        dict(n=4, k_log2=4, p=12, r=1, train=1, frames=3, pace=(0.05, 0.3)),
+        dict(n=6, k_log2=4, p=14, r=1, train=1, frames=2, pace=(0.05, 0.3)),
+        dict(n=5, k_log2=4, p=12, r=1, train=1, frames=3, pace=(0.1, 0.5)),
+        dict(n=4, k_log2=4, p=14, r=1, train=1, frames=2, pace=(0.05, 0.3)),
+        dict(n=6, k_log2=4, p=12, r=1, train=1, frames=3, pace=(0.02, 0.2)),
+        dict(n=5, k_log2=4, p=14, r=1, train=1, frames=2, pace=(0.05, 0.3)),
+        dict(n=4, k_log2=4, p=12, r=1, train=1, frames=3, pace=(0.1, 0.4)),
+    ],
     "hold": [
         dict(n=4, k_log2=4, p=2, r=1, train=1, frames=60, pace=(0.5, 0.9)),
         dict(n=8, k_log2=5, p=2, r=2, train=1, frames=40, pace=(0.6, 1.0)),

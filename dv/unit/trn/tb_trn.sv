@@ -258,7 +258,8 @@ module tb_trn;
   // A selected frame of another generation drops the old rows first. Then it
   // needs a buffer that is free after this clock's takes and reads. A buffer
   // freeing in the next clock keeps its release time, because the older full
-  // buffer goes on offer then whether or not a frame starts.
+  // buffer goes on offer then whether or not a frame starts, unless a take
+  // chosen in this clock arrives there first.
   task automatic frame_start(input int frame, input bit gen, input int n_elem, input int k_log2);
     int held = 0;
     frames_selected++;
@@ -272,7 +273,7 @@ module tb_trn;
     sel_gen = gen;
     update_release();
     foreach (buffers[i]) begin
-      if (buffers[i].free_at == 0 || buffers[i].free_at > now + 2) begin
+      if (buffers[i].free_at == 0 || buffers[i].free_at > now + 2 || claimed(buffers[i].frame)) begin
         held++;
       end
     end
@@ -307,7 +308,8 @@ module tb_trn;
 
   // ARRAY MODEL
   // Each chain takes offered rows and reads their elements in random order,
-  // at a pace set by the stimulus.
+  // at a pace set by the stimulus. A take is chosen from the offer of one
+  // clock and driven in the next, as the array registers it.
   typedef struct {
     int frame;
     int bin;
@@ -324,46 +326,104 @@ module tb_trn;
     int elem;
   } read_t;
 
+  typedef struct {
+    bit valid;
+    int frame;
+    int pick;
+  } choice_t;
+
   row_t rows[CHAINS][$];
   read_t reads[$];
+  choice_t chosen[CHAINS];
   real take_rate = 0.5;
   real read_rate = 1.0;
+  bit take_at_change = 1'b0;
+  int takes_at_change = 0;  // rows taken from a buffer already dropped
 
   function automatic bit chance(input real rate);
     return real'($urandom_range(0, 999_999)) < rate * 1_000_000.0;
   endfunction
 
-  task automatic array_step(input logic [CHAINS-1:0][CBIN_MAX-1:0] avail);
+  function automatic bit claimed(input int frame);
+    for (int chain = 0; chain < CHAINS; chain++) begin
+      if (chosen[chain].valid && chosen[chain].frame == frame) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // With +take_at_change, every chain with a row on offer chooses one in the
+  // clock a frame of another generation starts.
+  function automatic bit change_starts(input string line);
+    int frame, first, sof, gen, index;
+    if (line.substr(0, 0) != "B") return 1'b0;
+    void'($sscanf(line, "B %d %d %d %d", frame, first, sof, gen));
+    index = head();
+    return first != 0 && sof != 0 && index >= 0 && buffers[index].gen != 1'(gen);
+  endfunction
+
+  task automatic take_chosen(input int chain);
+    int index;
+    row_t row;
+    index = -1;
+    foreach (buffers[i]) begin
+      if (buffers[i].frame == chosen[chain].frame) index = i;
+    end
+    chosen[chain].valid = 1'b0;
+    if (index < 0 || index != head()) begin
+      fail($sformatf("chain %0d: frame %0d left the offer before its take", chain,
+                     chosen[chain].frame));
+      return;
+    end
+    sgr_trn_take[chain] = 1'b1;
+    sgr_trn_take_bin[chain] = CBIN_W'(chosen[chain].pick);
+    row.frame = buffers[index].frame;
+    row.bin = 2 * chosen[chain].pick + chain;
+    row.n_elem = buffers[index].n_elem;
+    row.taken_at = now;
+    row.left.delete();
+    for (int elem = 0; elem < row.n_elem; elem++) begin
+      row.left.push_back(elem);
+    end
+    row.left.shuffle();
+    rows[chain].push_back(row);
+    buffers[index].taken[row.bin] = 1'b1;
+    buffers[index].reads_due += row.n_elem;
+    // A release due in the next clock waits for this row's reads.
+    buffers[index].free_at = 0;
+    rows_taken++;
+    if (buffers[index].dropped) takes_at_change++;
+  endtask
+
+  task automatic array_step(input logic [CHAINS-1:0][CBIN_MAX-1:0] avail, input bit change);
     int index;
     index = head();
     sgr_trn_take = '0;
     sgr_trn_rd_en = '0;
     for (int chain = 0; chain < CHAINS; chain++) begin
+      logic [CBIN_MAX-1:0] open;
       sgr_trn_take_bin[chain] = CBIN_W'($urandom);
       sgr_trn_rd_bin[chain]   = CBIN_W'($urandom);
       sgr_trn_rd_elem[chain]  = ELEM_W'($urandom);
-      if (avail[chain] != '0 && rows[chain].size() < ROWS_IN_FLIGHT && chance(take_rate)) begin
-        int   pick;
-        row_t row;
+      if (chosen[chain].valid) begin
+        take_chosen(chain);
+      end
+
+      // rows still on offer that no take has claimed
+      open = '0;
+      if (index >= 0) begin
+        for (int pick = 0; pick < CBIN_MAX; pick++) begin
+          open[pick] = avail[chain][pick] && !buffers[index].taken[2*pick+chain];
+        end
+      end
+      if (open != '0 && rows[chain].size() < ROWS_IN_FLIGHT
+          && (chance(take_rate) || (take_at_change && change))) begin
+        int pick;
         do begin
           pick = $urandom_range(0, CBIN_MAX - 1);
-        end while (!avail[chain][pick]);
-        sgr_trn_take[chain] = 1'b1;
-        sgr_trn_take_bin[chain] = CBIN_W'(pick);
-        row.frame = buffers[index].frame;
-        row.bin = 2 * pick + chain;
-        row.n_elem = buffers[index].n_elem;
-        row.taken_at = now;
-        row.left.delete();
-        for (int elem = 0; elem < row.n_elem; elem++) begin
-          row.left.push_back(elem);
-        end
-        row.left.shuffle();
-        rows[chain].push_back(row);
-        buffers[index].taken[row.bin] = 1'b1;
-        buffers[index].reads_due += row.n_elem;
-        rows_taken++;
+        end while (!open[pick]);
+        chosen[chain] = '{valid: 1'b1, frame: buffers[index].frame, pick: pick};
       end
+
       if (chance(read_rate)) begin
         int ready[$];
         foreach (rows[chain][r]) begin
@@ -545,7 +605,8 @@ module tb_trn;
   endfunction
 
   function automatic bit rows_in_flight();
-    return rows[0].size() != 0 || rows[1].size() != 0 || reads.size() != 0;
+    return rows[0].size() != 0 || rows[1].size() != 0 || reads.size() != 0
+        || chosen[0].valid || chosen[1].valid;
   endfunction
 
   function automatic bit head_late_full();
@@ -711,6 +772,7 @@ module tb_trn;
       reads.delete();
       for (int chain = 0; chain < CHAINS; chain++) begin
         rows[chain].delete();
+        chosen[chain].valid = 1'b0;
       end
       sgr_trn_take = '0;
       sgr_trn_rd_en = '0;
@@ -805,6 +867,7 @@ module tb_trn;
       if ($value$plusargs("period=%d", period)) ctrl_trn_period = UPD_W'(period);
       if ($test$plusargs("hold")) hold_on = 1'b1;
       if ($test$plusargs("mark")) mark_on = 1'b1;
+      if ($test$plusargs("take_at_change")) take_at_change = 1'b1;
     end
     load_rows();
     stim_fd = $fopen({build, "/stim.txt"}, "r");
@@ -848,7 +911,7 @@ module tb_trn;
         end
       end
       if (line.substr(0, 0) != "X" && !array_held) begin
-        array_step(avail);
+        array_step(avail, change_starts(line));
       end
       if (hold_on) solver_step();
       if (mark_on) scan_step();
@@ -863,7 +926,9 @@ module tb_trn;
     $display("%0d frames selected: %0d copied, %0d skipped (%0d pulses), %0d dropped, %0d read out",
              frames_selected, frames_copied, frames_skipped, skips_seen, frames_dropped,
              frames_finished);
-    $display("%0d rows taken, %0d elements checked", rows_taken, reads_checked);
+    $display("%0d rows taken, %0d elements checked, %0d rows taken after their frame was dropped",
+             rows_taken, reads_checked, takes_at_change);
+    if (take_at_change && takes_at_change == 0) fail("no row was taken as its frame was dropped");
     $display("%0d update boundaries seen, %0d due", boundaries_seen, boundaries_due);
     $display("%0d generation changes at the input, %0d of the array's generation", gen_changes_in,
              gen_changes_out);
