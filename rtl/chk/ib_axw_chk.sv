@@ -77,6 +77,7 @@ module ib_axw_chk
   logic [AXI_LEN_W-1:0] len_q[SEQ_SPAN];
   logic w_take;
   logic b_take;
+  logic b_count;
   logic [SEQ_W-1:0] in_flight;
   logic [SEQ_W-1:0] w_open;
   logic [SEQ_W-1:0] b_due;
@@ -87,6 +88,9 @@ module ib_axw_chk
   assign in_flight = offer_seq_q + SEQ_W'(aw_new) - b_seq_q;
   assign w_open = offer_seq_q + SEQ_W'(aw_new) - w_seq_q;
   assign b_due = w_seq_q - b_seq_q;
+  // The writer drops a response with no burst outstanding, so it is not
+  // counted here either.
+  assign b_count = b_take && in_flight != '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,7 +110,7 @@ module ib_axw_chk
           w_seq_q <= w_seq_q + SEQ_W'(1);
         end
       end
-      if (b_take) begin
+      if (b_count) begin
         b_seq_q <= b_seq_q + SEQ_W'(1);
       end
     end

@@ -237,6 +237,7 @@ module tb_axw;
   int jobs_dropped = 0;
   int error_resps = 0;
   int irq_pulses = 0;
+  int strays = 0;
   longint take_cycle = 0;
   longint done_cycle = -10;
   bit aw_wait = 1'b0;
@@ -372,7 +373,7 @@ module tb_axw;
         req_at_reset_end = job_axw_req_valid;
       end
       aw_new  = axi_awvalid && !aw_wait;
-      b_take  = axi_bvalid && axi_bready;
+      b_take  = axi_bvalid && axi_bready && !u_mem.stray_on;
       b_error = b_take && axi_bresp[1];
 
       // status and interrupt, as of the previous clock
@@ -928,6 +929,69 @@ module tb_axw;
     end
   endtask
 
+  // A response with no burst outstanding breaks AXI4, so the assertions are
+  // off for the clock it is taken. Verilator switches every assertion, not
+  // only those of the port.
+  task automatic stray_response();
+    if (!axw_ctrl_idle || offers_total != resps_total) begin
+      fail("stray response sent with the writer busy");
+    end
+    @(negedge clk);
+    u_mem.stray = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+    if (!axi_bvalid || !axi_bready) begin
+      fail("stray response not on the port");
+    end
+    $assertoff;
+    @(negedge clk);
+    $asserton;
+    strays++;
+  endtask
+
+  task automatic test_stray();
+    int expect_done;
+
+    // a stray response at idle, then traffic up to the outstanding limit
+    clocks(5);
+    stray_response();
+    knobs(100, 100, 20, 40);
+    src_q.push_back(make_job(random_page() + 9, 300, 0));
+    src_q.push_back(make_job(random_page(), 64, 20));
+    expect_done = 2;
+    wait_done(expect_done);
+
+    // a soft reset with every outstanding response held
+    knobs(100, 100, 1, 5);
+    u_mem.b_stall = 1'b1;
+    src_q.push_back(make_job(random_page(), 300, 0));
+    clocks(120);
+    fork
+      begin
+        clocks(30);
+        u_mem.b_stall = 1'b0;
+      end
+      clear_until_idle(1, make_job(random_page() + 100, 40, 0));
+    join
+    expect_done++;
+    wait_done(expect_done);
+
+    // another stray after the soft reset, then random traffic
+    clocks(5);
+    stray_response();
+    for (int round = 0; round < 6; round++) begin
+      knobs($urandom_range(100, 30), $urandom_range(100, 30), $urandom_range(3), $urandom_range(
+            60, 3));
+      src_q.push_back(
+          make_job(random_page() + $urandom_range(255), $urandom_range(400, 1), $urandom_range(3) * 20));
+      expect_done++;
+      wait_done(expect_done);
+    end
+    if (strays != 2) begin
+      fail($sformatf("%0d stray responses sent, expected 2", strays));
+    end
+  endtask
+
   // Beats per clock over one long job, with a fixed response latency.
   task automatic measure_rate(int latency, longint addr, int beats);
     real rate;
@@ -977,6 +1041,7 @@ module tb_axw;
       "clear":  test_clear();
       "reset":  test_reset();
       "rate":   test_rate();
+      "stray":  test_stray();
       default:  fail($sformatf("unknown test %s", test));
     endcase
     clocks(50);

@@ -34,6 +34,7 @@ module tb_axw_mem
   bit aw_stall = 1'b0;  // hold the port, whatever the percentages say
   bit w_stall = 1'b0;
   bit b_stall = 1'b0;
+  bit stray = 1'b0;  // send one response that no burst asked for
   logic [1:0] inject[longint];  // response for the burst that starts at this beat address
 
   // STATE
@@ -64,6 +65,7 @@ module tb_axw_mem
   int errors = 0;
   int aw_count = 0;
   int b_count = 0;
+  logic stray_on = 1'b0;  // the response on the port is the stray one
 
   function automatic void fail(string text);
     if (errors < 10) begin
@@ -89,6 +91,7 @@ module tb_axw_mem
       axi_bvalid <= 1'b0;
       axi_bresp <= RESP_OKAY;
       axi_bid <= '0;
+      stray_on <= 1'b0;
     end else begin
       logic bvalid_now;
       cycle++;
@@ -161,13 +164,23 @@ module tb_axw_mem
       // RESPONSE
       bvalid_now = axi_bvalid;
       if (axi_bvalid && axi_bready) begin
-        void'(b_q.pop_front());
-        b_count++;
+        if (!stray_on) begin
+          void'(b_q.pop_front());
+          b_count++;
+        end
         bvalid_now = 1'b0;
       end
-      if (!bvalid_now && b_q.size() > 0 && b_q[0].due <= cycle && !b_stall) begin
+      if (!bvalid_now && stray) begin
+        bvalid_now = 1'b1;
+        axi_bresp <= RESP_OKAY;
+        stray = 1'b0;
+        stray_on <= 1'b1;
+      end else if (!bvalid_now && b_q.size() > 0 && b_q[0].due <= cycle && !b_stall) begin
         bvalid_now = 1'b1;
         axi_bresp <= b_q[0].resp;
+        stray_on <= 1'b0;
+      end else if (!bvalid_now) begin
+        stray_on <= 1'b0;
       end
       axi_bvalid <= bvalid_now;
       axi_bid <= AXW_ID;
