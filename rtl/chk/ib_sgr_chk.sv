@@ -161,8 +161,9 @@ module ib_sgr_chk
         (32'(sgr_trn_take_bin[chain]) >> (k_log2_q - KLOG_W'(1))) == 0);
     a_retire_busy :
     assert property (sgr_tst_retire[chain] |-> busy_q[chain][sgr_tst_retire_bin[chain]]);
+    // A clear in the clock of the take drops the row before its first read.
     a_reads_after_take :
-    assert property (sgr_trn_take[chain] |=> sgr_trn_rd_en[chain]);
+    assert property (sgr_trn_take[chain] && !ctrl_dp_clear |=> sgr_trn_rd_en[chain]);
     a_admission_due :
     assert property (admission_due_q[chain][ADM_AT-1] && !ctrl_dp_clear |-> sgr_tst_adm_valid[chain]);
     a_admission_expected :

@@ -83,6 +83,12 @@ class Script:
         self.adm.write("Z\n")
         self.state.sweep()
 
+    def clear_at_take(self, wait=CLEAR_WAIT):
+        """A soft reset in the clock the array takes a training row."""
+        self.stim.write(f"K\nW {wait}\n")
+        self.adm.write("Z\n")
+        self.state.sweep()
+
     def reset(self):
         self.stim.write(f"X\nW {CLEAR_WAIT}\n")
         self.adm.write("Z\n")
@@ -290,12 +296,22 @@ def case_idle(script):
     script.check()
 
 
+def case_clear_take(script):
+    """Soft resets that meet a take, then training from a swept state."""
+    for n in (2, 3, 4):
+        script.mode(n, 4)
+        script.noise_frames(3)
+        script.clear_at_take()
+        script.noise_frames(2)
+        script.check()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--case", choices=["low", "mid", "high", "rate", "corner", "idle", "bottom"],
-                        required=True)
+    parser.add_argument("--case", required=True,
+                        choices=["low", "mid", "high", "rate", "corner", "idle", "bottom", "clear_take"])
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     script = Script(args.out, args.seed)
@@ -311,6 +327,8 @@ def main():
         case_idle(script)
     elif args.case == "bottom":
         case_bottom(script)
+    elif args.case == "clear_take":
+        case_clear_take(script)
     else:
         case_corner(script)
     script.close()

@@ -190,6 +190,7 @@ module tb_sgr;
   int retire_max = 0;
   int in_flight = 0;
   int rows_taken = 0;
+  int clears_at_take = 0;  // soft resets in the clock of a training take
   int rows_retired[CHAINS];
   int rows_counted[CHAINS];
   int sweeps = 0;
@@ -704,6 +705,26 @@ module tb_sgr;
           @(posedge clk);
           ctrl_dp_clear <= 1'b0;
         end
+        "K": begin
+          int waited = 0;
+          // The take follows its admission by one clock, so the clear is
+          // driven for the clock after an admission of chain 0.
+          do begin
+            @(negedge clk);
+            waited++;
+          end while (!u_sgr.g_chain[0].u_chain.u_adm.admit && waited <= DRAIN_LIMIT);
+          @(posedge clk);
+          ctrl_dp_clear <= 1'b1;
+          $display("soft reset at cycle %0d, in the clock of a take", cycle + 1);
+          @(negedge clk);
+          if (sgr_trn_take[0]) begin
+            clears_at_take++;
+          end else begin
+            fail("no take in the clock of the soft reset");
+          end
+          @(posedge clk);
+          ctrl_dp_clear <= 1'b0;
+        end
         "X": begin
           $display("reset at cycle %0d", cycle + 1);
           rst_n <= 1'b0;
@@ -780,6 +801,9 @@ module tb_sgr;
 
     $display("%0d rows taken, %0d retired, %0d sweeps, largest retire latency %0d clocks",
              rows_taken, rows_retired[0] + rows_retired[1], sweeps, retire_max);
+    if (clears_at_take != 0) begin
+      $display("%0d soft resets in the clock of a take", clears_at_take);
+    end
     $display("%0d state words checked, %0d admissions checked, %0d busy probes, %0d write probes",
              words_checked, adm_checked, busy_probes, write_probes);
     foreach (adm_expect[key]) begin
