@@ -273,7 +273,8 @@ module tb_trn;
     sel_gen = gen;
     update_release();
     foreach (buffers[i]) begin
-      if (buffers[i].free_at == 0 || buffers[i].free_at > now + 2 || claimed(buffers[i].frame)) begin
+      if (buffers[i].free_at == 0 || buffers[i].free_at > now + 2
+          || claimed(buffers[i].frame)) begin
         held++;
       end
     end
