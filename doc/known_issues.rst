@@ -206,6 +206,21 @@ solver latency fails it.
 Weaknesses
 ----------
 
+- The frame search pairs the lanes' sync beats correctly only while no lane
+  leads another by more than six of its own beats (and by less than half a
+  frame), although locked lanes may be eight beats apart. A held sync beat is
+  dropped when six beats wait behind it, so that no lane fills its 8-beat FIFO
+  while it searches and a source that stalls every lane together cannot hang
+  the search. Guaranteeing eight beats during the search needs a deeper FIFO.
+  At K = 16 with N < 8 half a frame is four snapshots, so a lead of four or
+  more beats can lock a frame apart.
+- The weight store cannot tell a soft reset's abort from a mode command's by
+  its ports alone. When a COMMIT's prepare is held back, a soft reset follows,
+  and both the held prepare and the new mode's first frame reach the store
+  before the clear, the solver port opens between that frame and the clear.
+  The solver has been aborted and control clears jobs during the drain, so no
+  write is expected there, but closing the window needs a control output that
+  names the kind of abort.
 - The engine's input queue of 512 beats is sized from a bound of 496 beats
   over every sequence of legal modes. The bound comes from a frame-level
   model of the front end that takes the latencies of the unit notes in
