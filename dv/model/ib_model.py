@@ -340,6 +340,7 @@ class IbModel:
         self.switch_window = 1  # frames in which a refresh's commit may ride, from the one after its boundary
         self.last_refresh = None  # input frame count at the boundary of the newest refresh not aborted
         self.running = None  # refresh started and not yet done: (segment, Refresh)
+        self.refresh_outlasts = False  # the running refresh is still busy when the next frame enters
         self.last_weights = None
         self.last_segment = None
         self.counts_known = True  # False once a boundary's outcome depends on timing
@@ -923,7 +924,9 @@ class IbModel:
 
     def frame(self, samples, tuser=None):
         """One input frame: samples (K/2, N, 2) Q1.15 in the grid's mode; tuser (K/2, S, 4) as sent."""
-        self.finish_refresh()
+        if not self.refresh_outlasts:
+            self.finish_refresh()
+        self.refresh_outlasts = False
         if not self.layout_ready:
             self.layout_frames += 1
             self.layout_ready = self.layout_frames > LAYOUT_COPY_FRAMES

@@ -477,6 +477,74 @@ class Scenario:
         host.r(im.STATUS, 0x13)
         self.deferred.add(id(seg))
 
+    # COMMANDS UNDER TRAFFIC
+    def live_prepare(self, item):
+        """The source runs on from this pause, and the host writes PREPARE a given number of clocks
+        after REFRESH_DONE, while the refresh's commit may still ride a frame. The model takes the
+        PREPARE at the next pause, because it changes no output in between."""
+        host = self.host
+        done = f"{im.IRQ_REFRESH_DONE:08X}"
+        host.op("RESUME")
+        host.op(f"POLL {im.IRQ_STATUS:04X} {done} {done} {REFRESH_CLOCKS}", REFRESH_CLOCKS)
+        host.idle(item["delay"])
+        host.op(f"SHOW {im.WSTATUS:04X}")
+        host.op(f"W {im.MODE_CMD:04X} 00000001")
+        host.op(f"W {im.IRQ_STATUS:04X} {done}")
+        host.writes += 3
+
+    def same_mode_command(self, mode, seg):
+        model = self.model
+        words = (mode.mode0(), mode.mode1())
+        if words != (model.mode0, model.mode1) or words != (model.active.mode0(), model.active.mode1()) \
+                or seg.get("swap", True) or seg.get("commit", []):
+            raise ValueError("a command under traffic re-enters the mode in use, without a table swap or weights")
+
+    def live_commit(self, mode, seg):
+        """COMMIT at the first frame of the segment, after the PREPARE written under traffic."""
+        host, model = self.host, self.model
+        self.same_mode_command(mode, seg)
+        at = seg["prepare_live"]["at"]
+        segment = model.last_segment
+        if segment is not model.segments[-1] or self.first_frame(segment) + segment.refreshes[-1].frame != at:
+            raise ValueError(f"no refresh of the mode in use starts at frame {at}")
+        if model.running is not None or model.frames_in - at < self.window:
+            raise ValueError(f"the refresh of frame {at} may not have committed by the next mode")
+        model.write(im.MODE_CMD, 1)
+        if model.reason or model.prepared is None:
+            raise ValueError("the PREPARE under traffic is refused")
+        model.write(im.IRQ_STATUS, im.IRQ_REFRESH_DONE)
+        host.poll(im.STATUS, 0x10, 0x10, self.poll_bound(mode))
+        # The refresh's beams flip only when its commit frame reached the engine ahead of the
+        # PREPARE, so only READY is known here.
+        host.r(im.WSTATUS, 0xFF)
+        host.w(im.MODE_CMD, 2)
+        host.r(im.MODE_STATUS, 0xF)
+
+    def commit_follows(self, index, local):
+        """The last frame of a segment that a COMMIT near the end of a refresh closes, when that
+        refresh started at the frame before. The refresh is still running then."""
+        if index + 1 >= len(self.segments) or "commit_near_end" not in self.segments[index + 1][2]:
+            return False
+        running = self.model.running
+        return local == self.segments[index][2]["frames"] - 1 and running is not None \
+            and running[0] is self.model.segments[-1] and running[1].frame == local - 1
+
+    def commit_near_end(self, mode, seg):
+        """COMMIT without PREPARE while a refresh of one of the two frames before the pause runs, a
+        given number of clocks before the last timed refresh would end, then the source resumes."""
+        host, model = self.host, self.model
+        self.same_mode_command(mode, seg)
+        item = seg["commit_near_end"]
+        if model.running is None:
+            raise ValueError("no refresh runs at the COMMIT")
+        boundary = self.first_frame(model.running[0]) + model.running[1].frame
+        if model.frames_in - boundary > 2:
+            raise ValueError(f"the refresh of frame {boundary} started more than two frames before the pause")
+        host.op(f"NEAREND {boundary} {item['before']}")
+        host.w(im.MODE_CMD, 2)
+        host.idle(item["resume"])
+        host.op("RESUME")
+
     def sdump_start(self, item):
         """A state dump that the PREPARE after it aborts, with in_burst once a burst is in flight."""
         host, model = self.host, self.model
@@ -1087,6 +1155,13 @@ class Scenario:
                 self.scan_idle()
             elif kind == "scan_refused":
                 self.scan_refused(item)
+            elif kind == "wdump_on":
+                self.host.w(im.WDUMP_BASE, item["base"])
+                self.host.w(im.DUMP_CTRL, im.DUMP_WEIGHTS)
+            elif kind == "wdump_off":
+                self.host.w(im.DUMP_CTRL, 0)
+            elif kind == "wstatus":
+                self.host.r(im.WSTATUS, 0xFFFF)
             else:
                 raise ValueError(f"job step {kind}")
 
@@ -1526,6 +1601,8 @@ class Scenario:
             paused |= self.refresh_pauses()
         paused |= {item["at"] for item in self.jobs if item.get("at", "end") != "end"}
         paused |= set(self.spec.get("table_probes", []))
+        lives = {seg["prepare_live"]["at"]: seg for _, _, seg in self.segments if "prepare_live" in seg}
+        paused |= set(lives)
         frame = 0
         for index, (first, mode, seg) in enumerate(self.segments):
             if seg.get("signal", {}).get("kind") == "thesis":
@@ -1553,12 +1630,19 @@ class Scenario:
                     self.train_steps(frame, self.segments[index - 1 if local == 0 else index][1])
                     self.refresh_steps(frame, local, seg, mode)
                     self.job_steps(frame, local)
+                    if frame in lives:
+                        self.live_prepare(lives[frame]["prepare_live"])
                 if local == 0 and index > 0:
                     self.model.set_skips(self.segments[index - 1][2].get("skips", 0))
-                    if self.refreshing and not seg.get("during_refresh"):
+                    near_end = "commit_near_end" in seg
+                    if self.refreshing and not seg.get("during_refresh") and not near_end:
                         host.idle(DRAIN_CLOCKS)
                     if seg.get("soft_reset"):
                         self.restart(mode, index)
+                    elif "prepare_live" in seg:
+                        self.live_commit(mode, seg)
+                    elif near_end:
+                        self.commit_near_end(mode, seg)
                     elif "prepare_at" in seg:
                         self.commit_mode(seg)
                     else:
@@ -1579,6 +1663,7 @@ class Scenario:
 
                 block = samples[local * mode.hop:(local + 1) * mode.hop]
                 tuser = self.tuser_of(frame, mode)
+                self.model.refresh_outlasts = self.commit_follows(index, local)
                 self.model.frame(block, tuser)
                 if local == 0 and self.refreshing:
                     self.model.segments[-1].skips = seg.get("skips", 0)

@@ -129,6 +129,9 @@ package ib_top_tb_pkg;
     OP_IRQPIN,
     OP_AXIIDLE,
     OP_PEAKS,
+    OP_RESUME,
+    OP_SHOW,
+    OP_NEAREND,
     OP_AT,
     OP_IDLE,
     OP_END

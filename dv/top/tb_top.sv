@@ -184,6 +184,7 @@ module tb_top;
   int watch_frame;  // boundary frame of the first refresh, or -1
   int free_from_frame;
   int axi_bdelay;
+  longint refresh_span = -1;  // clocks from boundary frame to REFRESH_DONE, last timed
 
   // SCAN AND MEMORY CHECKS
   longint scan_started = -1;  // clock of the last SCAN_CTRL write with START
@@ -433,6 +434,15 @@ module tb_top;
           op.kind = OP_IRQPIN;
           void'($sscanf(line, "%s %d", word, op.count));
         end
+        "RESUME": op.kind = OP_RESUME;
+        "SHOW": begin
+          op.kind = OP_SHOW;
+          void'($sscanf(line, "%s %h", word, op.addr));
+        end
+        "NEAREND": begin
+          op.kind = OP_NEAREND;
+          void'($sscanf(line, "%s %d %d", word, op.first, op.count));
+        end
         "AT": begin
           op.kind = OP_AT;
           void'($sscanf(line, "%s %d", word, op.count));
@@ -551,6 +561,13 @@ module tb_top;
             tb_log::error($sformatf("irq %b, expected %0d %s", bus.irq, op.count, where));
           @(posedge clk);
         end
+        OP_RESUME: set_pause(pause_ahead());
+        OP_SHOW: begin
+          logic [31:0] rdata;
+          host.read(op.addr, rdata);
+          $display("SHOW %04h %08h at clock %0d %s", op.addr, rdata, cycles, where);
+        end
+        OP_NEAREND: near_refresh_end(op.first, op.count);
         OP_IDLE: repeat (op.count) @(posedge clk);
         default: ;
       endcase
@@ -961,6 +978,7 @@ module tb_top;
       end
     end while (!status[IRQ_REFRESH_DONE]);
     elapsed = ($time - source[0].frame_time[frame]) / PERIOD;
+    refresh_span = elapsed;
     host.read(REG_REFRESH_CYCLES, counted);
     $display(
         "REFRESH TIME boundary frame %0d: done %0d clocks after its first input beat, REFRESH_CYCLES %0d, limit %0d",
@@ -975,6 +993,30 @@ module tb_top;
                     limit,
                     elapsed
                     ));
+  endtask
+
+  // A refresh of the same mode and state size takes as long as the last timed
+  // one, so its end is predicted from that span.
+  task automatic near_refresh_end(int frame, int lead);
+    longint target;
+    if (refresh_span < 0) begin
+      tb_log::error("NEAREND before any refresh was timed");
+      return;
+    end
+    if (!source[0].frame_time.exists(frame)) begin
+      tb_log::error($sformatf("boundary frame %0d never entered", frame));
+      return;
+    end
+    target = source[0].frame_time[frame] + (refresh_span - lead) * PERIOD;
+    if ($time > target)
+      tb_log::error($sformatf(
+                    "NEAREND %0d clocks before the end of the refresh of frame %0d comes too late",
+                    lead,
+                    frame
+                    ));
+    while ($time < target) @(posedge clk);
+    $display("NEAREND boundary frame %0d: %0d clocks before the predicted end, clock %0d",
+             frame, lead, cycles);
   endtask
 
   task automatic refresh_counts(int boundaries, int min_refreshes, int min_skips);
@@ -1481,6 +1523,14 @@ module tb_top;
 
   function automatic int next_pause();
     return next_op < ops.size() && ops[next_op].kind == OP_AT ? ops[next_op].count : NEVER;
+  endfunction
+
+  // The pause that the next AT operation asks for, for a host program that
+  // lets the source run while it goes on.
+  function automatic int pause_ahead();
+    for (int index = next_op; index < ops.size(); index++)
+    if (ops[index].kind == OP_AT) return ops[index].count;
+    return NEVER;
   endfunction
 
   function automatic void set_pause(int frame);

@@ -98,6 +98,51 @@ refresh time under traffic and leaves the outputs to the paused variant.
 JOB_STATUS.REFRESH_BUSY reads 1 instead of a third of the way through the
 output, and after a soft reset REFRESH_BUSY must read 0 once the clear is done.
 
+## Commands under traffic
+
+A few host operations run while the source is sending, so that a command can
+be timed against a refresh rather than against a frame.
+
+| Operation | Meaning |
+| --- | --- |
+| `RESUME` | Let the source run on to the next `AT` pause at once, while the operations that follow go on |
+| `SHOW a` | Read register a and print it on a line starting `SHOW`, without a check |
+| `NEAREND f c` | Wait until c clocks before the end of a refresh whose boundary frame is f, predicted from the span that the last `REFRESH` timed. It fails when that point has already passed |
+
+`NEAREND` assumes that a refresh of the same mode with the same frames waiting
+takes as long as the one timed, which holds at a fixed mode and solve set.
+
+| Key | Meaning |
+| --- | --- |
+| segment `prepare_live` | `at`, `delay`: at the pause of frame `at`, whose boundary starts a refresh, the source resumes, the host polls REFRESH_DONE, waits `delay` clocks, prints WSTATUS and writes PREPARE. At the first frame of the segment it polls LAYOUT_READY and writes COMMIT. The segment must keep the mode in use, without table swap or weights |
+| segment `commit_near_end` | `before`, `resume`: at the first frame of the segment a refresh of the segment before runs (its boundary one or two frames back). The host writes COMMIT without PREPARE `before` clocks ahead of the predicted end and resumes the source `resume` clocks later. The same restrictions apply |
+| job `wdump_on`, `wdump_off` | WDUMP_BASE `base` and DUMP_CTRL.WEIGHTS written at a pause, and DUMP_CTRL cleared |
+| job `wstatus` | WSTATUS.READY and VALID read at a pause |
+
+The model takes the PREPARE of `prepare_live` at the following pause, because
+it changes no output in between. A refresh's beams flip only when its commit
+frame reached the engine before the PREPARE, so the window of candidate
+commit frames reaches past the end of the segment, and WSTATUS is read for
+READY only after the PREPARE and without the generation bits later on.
+
+`top_refresh_prepare_live` runs N = 3, K = 16, M = 2, P = 3, R = 4 with
+UPDATE_PERIOD = 40. Every segment has a refresh at frame 40 that the host
+waits for, whose weight dump and WSTATUS are checked, and then a refresh at
+frame 80 under traffic that a PREPARE meets 27, 70, 117, 170 or 214 clocks
+after REFRESH_DONE. TRAIN_EN is cleared from frame 80 to the COMMIT, so no
+frame is skipped behind that refresh. `top_refresh_prepare_live_reduced` is
+the same on the reduced build with delays of 27, 50, 70, 100 and 214 clocks.
+In both, the commit has reached the engine before the last PREPARE, so the
+sweep covers a refresh that flips and one that does not.
+
+The `top_commit_near_end_*` tests run K = 16, M = 2, R = 1 with
+UPDATE_PERIOD = 24 at N = 4 P = 12, N = 5 P = 14 and N = 6 P = 14. The first
+segment times a refresh with the boundary frame waiting, and each later
+segment is entered by a COMMIT 90 to 140 clocks before its refresh would end,
+with the boundary frame and the one after it waiting in the training buffers
+and the source resumed 2 to 33 clocks after the COMMIT. The last segment
+waits for its refresh and reads back the state.
+
 ## AXI4 memory and port checks
 
 `ib_axi_mem` is the write slave behind the block's AXI4 master. It keeps every
