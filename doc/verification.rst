@@ -290,6 +290,16 @@ Mode change
      - ``top_refresh_kchange``, ``ctrl_jobs_abort``, ``wst_abort``,
        ``slv_abort``
      - ``cg_mode_change.cp_refresh``, ``cg_mode_cmd.cp_refresh``
+   * - PREPARE under traffic while a refresh's commit rides a frame, then
+       COMMIT of the same mode and the first refresh of the new mode
+     - ``top_refresh_prepare_live``, ``top_refresh_prepare_live_reduced``
+     - ``cg_mode_cmd.cp_refresh``
+   * - COMMIT without PREPARE shortly before a refresh ends, with selected
+       frames waiting in both training buffers and the source resumed just
+       after it
+     - ``top_commit_near_end_n4_p12``, ``top_commit_near_end_n5_p14``,
+       ``top_commit_near_end_n6_p14``, ``ib_trn_chk``
+     - ``cg_mode_cmd.cp_refresh``, ``cg_mode_cmd.cp_train``
    * - Change during a scan
      - ``top_scan_mode_change``, ``ctrl_jobs_abort``
      - ``cg_mode_change.cp_scan``, ``cg_mode_cmd.cp_scan``
