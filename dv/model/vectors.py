@@ -342,6 +342,10 @@ class Scenario:
         # direct mode commands and table probes
         self.deferred = set()  # segments whose weights wait for LAYOUT_READY at their COMMIT
 
+        # realignment after a reset under traffic
+        self.realign = spec.get("realign")
+        self.fresh = None  # the model as configured, fed the frames after the realignment
+
     def poll_bound(self, mode):
         return 16 * mode.k * max(mode.p, mode.columns) + 4000
 
@@ -1526,6 +1530,8 @@ class Scenario:
             paused |= self.refresh_pauses()
         paused |= {item["at"] for item in self.jobs if item.get("at", "end") != "end"}
         paused |= set(self.spec.get("table_probes", []))
+        if self.realign:
+            self.check_realign(paused)
         frame = 0
         for index, (first, mode, seg) in enumerate(self.segments):
             if seg.get("signal", {}).get("kind") == "thesis":
@@ -1547,6 +1553,8 @@ class Scenario:
                     host.w(im.CTRL, self.ctrl_value())
                     if self.rates:
                         host.time(0)
+                    if self.realign:
+                        self.fresh = copy.deepcopy(self.model)
                 if frame in paused:
                     host.at(frame)
                 if frame > 0:
@@ -1580,6 +1588,8 @@ class Scenario:
                 block = samples[local * mode.hop:(local + 1) * mode.hop]
                 tuser = self.tuser_of(frame, mode)
                 self.model.frame(block, tuser)
+                if self.realign and frame > self.realign["frame"]:
+                    self.fresh.frame(block, tuser)
                 if local == 0 and self.refreshing:
                     self.model.segments[-1].skips = seg.get("skips", 0)
                 if self.refreshing:
@@ -1601,6 +1611,11 @@ class Scenario:
             for lane in range(min(im.LANES, mode.m)):
                 tx[lane] += tx_lines(y, lane, mode)
         self.switched = self.switches() if self.refreshing else []
+        self.realigned = [[] for _ in range(im.LANES)]
+        if self.realign:
+            for mode, y in self.fresh.outputs():
+                for lane in range(min(im.LANES, mode.m)):
+                    self.realigned[lane] += tx_lines(y, lane, mode)
 
         # final checks
         host.end()
@@ -1646,6 +1661,17 @@ class Scenario:
         if self.model.expect:
             raise ValueError("the scenario leaves expected memory beats unchecked")
         self.rx, self.tx = rx, tx
+
+    def check_realign(self, paused):
+        """The source runs on through the reset and ingress locks again at the frame after
+        realign.frame, so the block starts over there with the settings it had at ENABLE."""
+        frame = self.realign["frame"]
+        if len(self.segments) != 1 or self.training or self.refreshing or self.jobs:
+            raise ValueError("a realignment scenario has one mode without training, refreshes or jobs")
+        if paused or self.faults or "lead" in self.spec or self.spec.get("commits"):
+            raise ValueError("a realignment scenario has no pauses, commits, sync faults or lead beats")
+        if frame < im.SYN_FRAMES or frame + 1 + im.SYN_FRAMES > self.frames:
+            raise ValueError(f"realignment at frame {frame} leaves no output before or after it")
 
     def closing_train_reads(self, skip_range):
         host = self.host
@@ -1705,6 +1731,9 @@ class Scenario:
                 handle.write("\n".join(self.rx[lane]) + ("\n" if self.rx[lane] else ""))
             with open(os.path.join(out, f"tx{lane}.txt"), "w") as handle:
                 handle.write("\n".join(self.tx[lane]) + ("\n" if self.tx[lane] else ""))
+            if self.realign:
+                with open(os.path.join(out, f"rtx{lane}.txt"), "w") as handle:
+                    handle.write("\n".join(self.realigned[lane]) + ("\n" if self.realigned[lane] else ""))
         if self.floats:
             with open(os.path.join(out, "float.txt"), "w") as handle:
                 for bin_index, n, bound, want in self.floats:
@@ -1734,6 +1763,12 @@ class Scenario:
             handle.write(f"segments {len(self.segments)}\n")
             for index, (first, mode, seg) in enumerate(self.segments):
                 handle.write(f"segment{index} {first} {mode.n} {mode.k} {mode.m} {mode.p}\n")
+            if self.realign:
+                handle.write(f"realign_frame {self.realign['frame']}\n")
+                for lane in range(im.LANES):
+                    handle.write(f"rtx{lane}_count {len(self.realigned[lane])}\n")
+                handle.write(f"realign_in_frames {self.fresh.read(im.IN_FRAME_CNT)[0]}\n")
+                handle.write(f"realign_out_frames {self.fresh.read(im.OUT_FRAME_CNT)[0]}\n")
             if self.refreshing:
                 handle.write(f"switch_window {self.window}\n")
                 refreshes = list(self.refreshes())

@@ -59,8 +59,9 @@ A scenario is a JSON file in `dv/tests/cases`. Every mode starts with its tables
 | `train_skips` | `min` and `max`: the skip count of the last segment is read from TRAIN_SKIP_CNT at the end |
 | `float_check` | `bins` (also in `state_readback`) whose factor is compared with the float64 weighted factor |
 | `table_probes` | Paused frames at which tables 6 and 7 are written and read, and the shadow tables read and written while a change is in flight. Every access answers PSLVERR |
+| `realign` | `frame`: the testbench resets the block while lane 0 holds the sync beat of this frame and the other lanes do not, and the source runs on. The model also computes the output of a block configured as at ENABLE that starts at the next frame (`rtx<l>.txt`). Only one mode without training, refreshes, jobs, pauses, commits, sync faults or lead beats, with at least 16 frames on each side |
 
-Every lane file has an `F <frame>` line for every frame, also where the lane carries no element in that frame's mode. `meta.txt` also gives `rx<l>_count`, `sink`, `segments` and one `segment<i> <first frame> <N> <K> <M> <P>` line per mode.
+Every lane file has an `F <frame>` line for every frame, also where the lane carries no element in that frame's mode. `meta.txt` also gives `rx<l>_count`, `sink`, `segments` and one `segment<i> <first frame> <N> <K> <M> <P>` line per mode. With `realign` it adds `realign_frame`, `rtx<l>_count`, and the IN_FRAME_CNT and OUT_FRAME_CNT of the restarted block as `realign_in_frames` and `realign_out_frames`.
 
 A segment with `soft_reset` keeps the mode of the segment before it. At the pause before its first frame the host waits 2,000 clocks, writes CTRL.SOFT_RESET and waits for SRST_BUSY to fall, and the source then sends the segment from a frame sync. The model starts a new segment of the same mode and tables with zero filter history, a swept store, and frame, selection and boundary counts from 0. The last 15 output frames of the segment before it are lost with the datapath. No refresh, scan or dump may run at the reset.
 
