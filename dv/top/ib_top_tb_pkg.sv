@@ -282,6 +282,9 @@ package ib_top_tb_pkg;
     int pause_frame;  // beats of this frame and later wait
     bit hold_sync;  // do not offer the first beat of a frame
     bit rewind;  // after the current frame, restart at frame 0
+    int hold_before = NEVER;  // beats from this index on wait
+    bit allowed = 1'b1;  // cleared by the lane coupling of tb_top
+    int lead[$];  // lane 0 beat in the same snapshot and column, for the coupling
     int accepted;
     longint frame_time[int];  // $time at which each frame's first beat was taken
 
@@ -359,7 +362,7 @@ package ib_top_tb_pkg;
         end
 
         if (!offering && pos < beat_data.size() && beat_frame[pos] < pause_frame &&
-            !(hold_sync && frame_start(
+            allowed && pos < hold_before && !(hold_sync && frame_start(
                 pos
             )) && $urandom_range(
                 99
@@ -432,6 +435,24 @@ package ib_top_tb_pkg;
     logic [63:0] data;
   } tx_beat_t;
 
+  function automatic bit read_beats(string path, ref tx_beat_t beats[$]);
+    int fd;
+    string line;
+    int user;
+    logic [7:0] keep;
+    logic [63:0] data;
+    fd = $fopen(path, "r");
+    if (fd == 0) return 1'b0;
+    while ($fgets(
+        line, fd
+    )) begin
+      if ($sscanf(line, "%d %h %h", user, keep, data) == 3)
+        beats.push_back('{user: user[0], keep: keep, data: data});
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
   class lane_scoreboard;
     virtual ib_top_if vif;
     int lane;
@@ -451,21 +472,7 @@ package ib_top_tb_pkg;
     endfunction
 
     function bit load(string path);
-      int fd;
-      string line;
-      int user;
-      logic [7:0] keep;
-      logic [63:0] data;
-      fd = $fopen(path, "r");
-      if (fd == 0) return 1'b0;
-      while ($fgets(
-          line, fd
-      )) begin
-        if ($sscanf(line, "%d %h %h", user, keep, data) == 3)
-          expected.push_back('{user: user[0], keep: keep, data: data});
-      end
-      $fclose(fd);
-      return 1'b1;
+      return read_beats(path, expected);
     endfunction
 
     function void restart();

@@ -160,6 +160,17 @@ module tb_top;
   bit hold_commit;  // a COMMIT waits until the frames ahead of the scenario have entered
   bit preroll_late;  // the frames ahead of the scenario start at the COMMIT
 
+  // REALIGNMENT
+  int lane_lag;  // lanes 1 to 3 trail lane 0 by this many beats
+  bit lockstep;  // the source stalls every lane while one lane waits
+  int realign_frame = -1;  // the reset comes as lane 0 takes this frame's sync beat
+  tx_beat_t realigned[LANES][$];  // output from the frame after realign_frame on
+
+  // SOFT RESET SWEEP
+  int refreshes_before;  // refreshes completed in passes ahead of the last
+  longint irq_rise = -1;  // $time of the newest rising edge of irq
+  logic irq_last;
+
   // REFRESH CHECKS
   typedef struct {
     int refresh;
@@ -466,6 +477,15 @@ module tb_top;
       return 1'b0;
     end
     if (!load_switches()) return 1'b0;
+    if (meta.exists("realign_frame")) begin
+      realign_frame = int'(meta["realign_frame"]);
+      for (int lane = 0; lane < LANES; lane++)
+      if (!read_beats($sformatf("%s/rtx%0d.txt", build_dir, lane), realigned[lane])) begin
+        tb_log::error($sformatf("rtx%0d.txt missing in %s", lane, build_dir));
+        return 1'b0;
+      end
+    end
+    if (lane_lag > 0 || lockstep) link_lanes();
     for (int lane = 0; lane < LANES; lane++) begin
       string key = $sformatf("tx%0d_count", lane);
       if (!meta.exists(key) || meta[key] != board[lane].expected.size())
@@ -501,8 +521,8 @@ module tb_top;
         end
         OP_R:
         if (!skipped_count(op.addr))
-          check_read(op.addr, op.data, op.addr == REG_STATUS ? op.mask & ~status_ignore : op.mask,
-                     where);
+          check_read(op.addr, op.addr == REG_REFRESH_CNT ? op.data + refreshes_before : op.data,
+                     op.addr == REG_STATUS ? op.mask & ~status_ignore : op.mask, where);
         OP_RE: check_error_read(op.addr, where);
         OP_RR: if (!skipped_count(op.addr)) check_range(op.addr, op.data, op.high, where);
         OP_RV: if (!skipped_count(op.addr)) check_variant(op, where);
@@ -1512,6 +1532,106 @@ module tb_top;
     return 1'b0;
   endfunction
 
+  // LANE COUPLING
+  // Lane 0 carries every column that another lane carries, so each beat has a
+  // lane 0 beat in the same snapshot and column. A beat's step is the index of
+  // that beat, plus the lag on lanes 1 to 3.
+  function automatic int frame_columns(int frame, int lane);
+    int n = 0;
+    foreach (segments[index]) if (segments[index].first <= frame) n = segments[index].n;
+    return lane < n ? (n - lane + 3) / 4 : 0;
+  endfunction
+
+  function automatic void link_lanes();
+    int lead_start[int];
+    int start = 0;
+    int offset;
+    int columns;
+    for (int beat = 0; beat < source[0].beat_data.size(); beat++)
+    if (source[0].frame_start(beat)) lead_start[source[0].beat_frame[beat]] = beat;
+    for (int lane = 0; lane < LANES; lane++) begin
+      source[lane].lead.delete();
+      for (int beat = 0; beat < source[lane].beat_data.size(); beat++) begin
+        int frame = source[lane].beat_frame[beat];
+        if (source[lane].frame_start(beat)) start = beat;
+        if (frame < 0 || !lead_start.exists(frame)) begin
+          source[lane].lead.push_back(beat);
+          continue;
+        end
+        offset  = beat - start;
+        columns = frame_columns(frame, lane);
+        source[lane].lead.push_back(lead_start[frame] + (offset / columns) * frame_columns(frame, 0)
+                                    + offset % columns);
+      end
+    end
+  endfunction
+
+  // Evaluated on the falling edge from the handshakes of that edge, so every
+  // source sees the same decision at the next rising edge.
+  function automatic void couple_lanes();
+    int after[LANES];
+    int step[LANES];
+    int current = NEVER;
+    for (int lane = 0; lane < LANES; lane++) begin
+      after[lane] = source[lane].pos + int'(source[lane].offering && bus.rx_tready[lane]);
+      step[lane]  = NEVER;
+      if (after[lane] < source[lane].lead.size())
+        step[lane] = source[lane].lead[after[lane]] + (lane == 0 ? 0 : lane_lag);
+      if (step[lane] < current) current = step[lane];
+    end
+    for (int lane = 0; lane < LANES; lane++)
+    source[lane].allowed = lockstep ? step[lane] == current : lane == 0 || after[0] >= step[lane];
+  endfunction
+
+  always @(negedge clk) if (lane_lag > 0 || lockstep) couple_lanes();
+
+  // Stops lane 0 just after the sync beat of realign_frame and every other lane
+  // just before its own, so the reset meets the lanes one frame apart.
+  task automatic approach_realign();
+    for (int lane = 0; lane < LANES; lane++)
+    for (int beat = 0; beat < source[lane].beat_data.size(); beat++)
+    if (source[lane].beat_frame[beat] == realign_frame) begin
+      source[lane].hold_before = beat + int'(lane == 0);
+      break;
+    end
+    for (int lane = 0; lane < LANES; lane++)
+    while (source[lane].offering || source[lane].pos < source[lane].hold_before &&
+           source[lane].pos < source[lane].beat_data.size())
+      @(posedge clk);
+    if (board[0].index == 0) tb_log::error("no output before the reset");
+    tb_log::note($sformatf("lane 0 holds the sync beat of frame %0d, the other lanes do not",
+                           realign_frame));
+  endtask
+
+  function automatic void release_lanes();
+    for (int lane = 0; lane < LANES; lane++) source[lane].hold_before = NEVER;
+  endfunction
+
+  function automatic void expect_realigned();
+    for (int lane = 0; lane < LANES; lane++) begin
+      board[lane].expected = realigned[lane];
+      board[lane].restart();
+    end
+  endfunction
+
+  // The search must end at the next frame sync of every lane. Lanes locked on
+  // different frames leave beats that never enter, so the rest of the run gets
+  // a watchdog of four times its frames.
+  task automatic wait_locked();
+    logic [31:0] status;
+    longint start = cycles;
+    int columns = (segments[0].n + 3) / 4;
+    int frame_clocks = segments[0].k / 2 * (segments[0].p > columns ? segments[0].p : columns);
+    int limit = 4 * frame_clocks + 2000;
+    do host.read(REG_STATUS, status); while (!status[STATUS_LOCKED] && cycles - start < limit);
+    if (!status[STATUS_LOCKED])
+      tb_log::error($sformatf("ingress still searching for frame sync %0d clocks after the reset",
+                              limit));
+    else tb_log::note($sformatf("ingress locked %0d clocks after the reset", cycles - start));
+    watchdog_cycles = cycles + 4 * (meta["frames"] - realign_frame) * frame_clocks +
+        40 * (ops.size() - next_op) + 20000;
+  endtask
+
   // RESET
   // rst_n is asserted a quarter period after a rising edge and released on a
   // falling edge, so the two synchronizer edges follow at known times. The
@@ -1626,11 +1746,17 @@ module tb_top;
 
   task automatic hard_reset_mid_traffic();
     int rerun_end;
-    approach_mid_traffic();
+    if (realign_frame >= 0) approach_realign();
+    else approach_mid_traffic();
     tb_log::note("rst_n asserted in mid-traffic");
     assert_reset();
-    restart_stream();
-    for (int lane = 0; lane < LANES; lane++) board[lane].restart();
+    if (realign_frame >= 0) begin
+      release_lanes();
+      expect_realigned();
+    end else begin
+      restart_stream();
+      for (int lane = 0; lane < LANES; lane++) board[lane].restart();
+    end
     reset_cycle($urandom_range(2, 9));
 
     // Registers are back at reset values, so the start-up operations run again.
@@ -1639,6 +1765,10 @@ module tb_top;
     run_ops();
     if (next_op != rerun_end) tb_log::error("host.txt start-up sequence differs on the rerun");
     set_pause(next_pause());
+    if (realign_frame >= 0) begin
+      skip_frame_counts = 1'b1;
+      wait_locked();
+    end
   endtask
 
   // Clearing ENABLE clears the datapath as a soft reset does.
@@ -1649,23 +1779,27 @@ module tb_top;
     int taken_at_write[LANES];
     logic [31:0] rdata;
     bit any_held;
+    bit window_closed;
+    longint busy_seen;
     int busy_clocks;
 
     // A beat held on an output lane keeps the clear busy until the sink takes it.
-    approach_mid_traffic();
+    if (realign_frame >= 0) approach_realign();
+    else approach_mid_traffic();
     for (int lane = 0; lane < LANES; lane++) sink[lane].force_low = 1'b1;
 
     // The sinks drop tready only after the next edge, and a beat taken at that
     // edge may leave its lane empty, so tvalid is judged from the edge after.
+    // The output can be idle at the input frame that a realignment needs.
     repeat (2) @(posedge clk);
-    while (bus.tx_tvalid == '0) @(posedge clk);
+    while (bus.tx_tvalid == '0 && realign_frame < 0) @(posedge clk);
     repeat ($urandom_range(1, 4)) @(posedge clk);
     tb_log::note(
         via_enable ? "ENABLE cleared in mid-traffic" : "soft reset written in mid-traffic");
     host.write(REG_CTRL, via_enable ? ctrl_shadow & ~32'h1 : ctrl_shadow | 32'h3);
     write_time = $time;
     quiet_from = write_time + 2 * PERIOD;
-    restart_stream();
+    if (realign_frame < 0) restart_stream();
     if (prepare_clear) for (int lane = 0; lane < LANES; lane++) source[lane].hold_sync = 1'b1;
 
     // Ingress stops one clock after the access phase at the latest.
@@ -1684,26 +1818,37 @@ module tb_top;
     tb_log::note($sformatf("output lanes holding a beat: %b", bus.tx_tvalid));
     @(posedge clk);
 
-    // The clear waits for every held beat.
-    repeat (16) @(posedge clk);
-    if (!any_held) tb_log::error("no output beat held at the soft reset");
-    host.check(REG_STATUS, 32'h1 << STATUS_SRST_BUSY, 32'h1 << STATUS_SRST_BUSY,
-               "SRST_BUSY while output beats are held");
-    if (!via_enable) host.check(REG_CTRL, 32'h3, 32'h3, "SOFT_RESET while output beats are held");
-    quiet_until = $time;
+    // The source runs on from the second clock after the access phase.
+    if (realign_frame >= 0) release_lanes();
+
+    // The clear waits for every held beat. With none held it can end at once,
+    // and the quiet window then closes a clock before the last read that still
+    // saw the clear busy.
+    if (any_held || realign_frame < 0) begin
+      repeat (16) @(posedge clk);
+      if (!any_held) tb_log::error("no output beat held at the soft reset");
+      host.check(REG_STATUS, 32'h1 << STATUS_SRST_BUSY, 32'h1 << STATUS_SRST_BUSY,
+                 "SRST_BUSY while output beats are held");
+      if (!via_enable) host.check(REG_CTRL, 32'h3, 32'h3, "SOFT_RESET while output beats are held");
+      quiet_until = $time;
+      window_closed = 1'b1;
+    end
     for (int lane = 0; lane < LANES; lane++) sink[lane].force_low = 1'b0;
 
     // Back-to-back polls put an APB access in the first clock after the clear,
     // while the sources keep offering beats and the sinks are ready.
     busy_clocks = 0;
+    busy_seen = write_time;
     do begin
       host.read(via_enable ? REG_STATUS : REG_CTRL, rdata);
       busy_clocks += 2;
+      if (rdata[via_enable?STATUS_SRST_BUSY : CTRL_SOFT_RESET]) busy_seen = $time - PERIOD;
     end while (rdata[via_enable?STATUS_SRST_BUSY : CTRL_SOFT_RESET] && busy_clocks < 4000);
     if (busy_clocks >= 4000) tb_log::error("datapath clear never finished");
+    if (!window_closed) quiet_until = busy_seen;
     if (via_enable) host.write(REG_CTRL, ctrl_shadow | 32'h1);
     host.check(REG_STATUS, 32'h0, 32'h1 << STATUS_SRST_BUSY, "SRST_BUSY after the clear");
-    if (quiet_breach != 0)
+    if (quiet_breach != 0 && quiet_breach < quiet_until)
       tb_log::error(
           $sformatf(
           "input beat accepted at %0t, after the soft reset write at %0t", quiet_breach, write_time
@@ -1724,10 +1869,12 @@ module tb_top;
             ));
       board[lane].restart();
     end
+    if (realign_frame >= 0) expect_realigned();
 
     host.check(REG_IRQ_STATUS, 32'h1 << IRQ_SRST_DONE, 32'h1 << IRQ_SRST_DONE, "SRST_DONE");
     host.write(REG_IRQ_STATUS, 32'h1 << IRQ_SRST_DONE);
     if (prepare_clear) prepare_after_clear();
+    if (realign_frame >= 0) wait_locked();
 
     // Refresh aborted by the reset
     if (refresh_busy)
@@ -1979,6 +2126,110 @@ module tb_top;
     set_pause(next_pause());
   endtask
 
+  always @(posedge clk) begin
+    if (bus.irq === 1'b1 && irq_last !== 1'b1) irq_rise = $time;
+    irq_last = bus.irq;
+  end
+
+  // The run pauses at its first AT frame, the frame after a refresh's
+  // boundary, so the commit of that refresh waits for a frame while the array
+  // trains the boundary frame. Each pass writes a soft reset at one offset from
+  // the clock in which REFRESH_DONE shows on irq and then replays the stream
+  // from frame 0 into the next pass. The first pass only measures where
+  // REFRESH_DONE falls and takes the last offset. The final replay runs the
+  // scenario to its end.
+  task automatic srst_sweep();
+    int first;
+    int last;
+    int fine;
+    int step;
+    int boundary = next_pause() - 1;
+    int offsets[$];
+    int offset;
+    int waited;
+    longint arrival = -1;
+    longint entered;
+    longint started;
+    longint target;
+    logic [31:0] status;
+    logic [31:0] gen;
+    int beams = (1 << segments[0].m) - 1;
+    if (!$value$plusargs("srst_first=%d", first)) first = 0;
+    if (!$value$plusargs("srst_last=%d", last)) last = 200;
+    if (!$value$plusargs("srst_fine=%d", fine)) fine = last;
+    if (!$value$plusargs("srst_step=%d", step)) step = 1;
+    if (next_pause() == NEVER) begin
+      tb_log::error("srst_sweep needs an AT operation at the frame after a refresh boundary");
+      return;
+    end
+    offsets.push_back(last);
+    for (offset = first; offset < last; offset += offset < fine ? 1 : step) offsets.push_back(offset);
+    skip_frame_counts = 1'b1;
+    watchdog_cycles += longint'(offsets.size()) * meta["cycles_max"];
+    host.write(REG_IRQ_ENABLE, 32'h1 << IRQ_REFRESH_DONE);
+
+    foreach (offsets[pass]) begin
+      offset  = offsets[pass];
+      started = $time;
+      while (!sources_paused()) @(posedge clk);
+      entered = source[0].frame_time[boundary];
+
+      // Soft reset at the offset
+      if (arrival < 0) begin
+        waited = 0;
+        while (irq_rise < started && waited < 400000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (irq_rise < started) begin
+          tb_log::error($sformatf("no REFRESH_DONE for the boundary of frame %0d", boundary));
+          return;
+        end
+        arrival = (irq_rise - entered) / PERIOD;
+      end
+      target = entered + (arrival + offset) * PERIOD;
+      while ($time < target) @(posedge clk);
+      if (irq_rise >= started)
+        tb_log::note($sformatf(
+                     "pass %0d: soft reset written %0d clocks after REFRESH_DONE showed on irq",
+                     pass,
+                     ($time - irq_rise) / PERIOD
+                     ));
+      else
+        tb_log::note($sformatf("pass %0d: soft reset written ahead of REFRESH_DONE", pass));
+      host.write(REG_CTRL, ctrl_shadow | 32'h3);
+      soft_reset_drain(4000);
+
+      // State after the clear
+      host.read(REG_IRQ_STATUS, status);
+      if (!status[IRQ_SRST_DONE]) tb_log::error($sformatf("pass %0d: SRST_DONE not set", pass));
+      refreshes_before += int'(status[IRQ_REFRESH_DONE]);
+      host.write(REG_IRQ_STATUS, 32'h1 << IRQ_SRST_DONE | 32'h1 << IRQ_REFRESH_DONE);
+      host.check(REG_STATUS, 32'h0, 32'h0F, $sformatf("pass %0d: STATUS after the clear", pass));
+      host.check(REG_JOB_STATUS, 32'h0, 32'h1F,
+                 $sformatf("pass %0d: JOB_STATUS after the clear", pass));
+      host.read(REG_WSTATUS, status);
+      if (pass == 0) gen = status & 32'hFF_0000;
+      if (status != (gen | beams << 8))
+        tb_log::error($sformatf(
+                      "pass %0d: WSTATUS %08h after the clear, expected %08h",
+                      pass,
+                      status,
+                      gen | beams << 8
+                      ));
+
+      // Replay from frame 0
+      for (int lane = 0; lane < LANES; lane++) begin
+        source[lane].pos = 0;
+        source[lane].frame_time.delete();
+        board[lane].restart();
+      end
+    end
+    host.write(REG_IRQ_ENABLE, 32'h0);
+    tb_log::note($sformatf("%0d soft resets, %0d after REFRESH_DONE", offsets.size(),
+                           refreshes_before));
+  endtask
+
   // VECTOR RUN
   task automatic run_vectors();
     logic [31:0] rdata;
@@ -1999,8 +2250,10 @@ module tb_top;
     set_pause(next_pause());
     start_watch();
     if (test_name == "srst_race") srst_race();
+    if (test_name == "srst_sweep") srst_sweep();
 
-    if (test_name != "vectors" && test_name != "prepare_first" && test_name != "srst_race") begin
+    if (test_name != "vectors" && test_name != "prepare_first" && test_name != "srst_race" &&
+        test_name != "srst_sweep") begin
       // A drawn reset may come ahead of the first pause, and the replay then
       // reaches it as the first run would have.
       for (int index = next_op; index < ops.size(); index++)
@@ -2055,6 +2308,11 @@ module tb_top;
     if (prepare_clear)
       host.check(REG_STATUS, 32'h12, 32'h12, "PREPARED and LAYOUT_READY after the replay");
     if (test_name != "overflow") run_ops();
+    if (realign_frame >= 0 && test_name == "reset") begin
+      host.check(REG_IN_FRAME_CNT, meta["realign_in_frames"], '1, "IN_FRAME_CNT after the reset");
+      host.check(REG_OUT_FRAME_CNT, meta["realign_out_frames"], '1,
+                 "OUT_FRAME_CNT after the reset");
+    end
     repeat (4 * FIFO_BEATS + 200) @(posedge clk);
 
     // COUNTS AND DROPS
@@ -2573,6 +2831,8 @@ module tb_top;
     train_busy = $test$plusargs("train_busy");
     refresh_busy = $test$plusargs("refresh_busy");
     prepare_clear = $test$plusargs("prepare_clear");
+    if (!$value$plusargs("lane_lag=%d", lane_lag)) lane_lag = 0;
+    lockstep = $test$plusargs("lockstep");
     if (!$value$plusargs("free_from_frame=%d", free_from_frame)) free_from_frame = -1;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 0;
     if (!$value$plusargs("stall_window=%d", stall_window)) stall_window = 4000;

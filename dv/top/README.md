@@ -340,6 +340,63 @@ of three bins of its last mode.
 Frame and row counters are not compared in either test, because the frames
 ahead of the scenario count too.
 
+## Realignment after a reset
+
+A scenario with the `realign` key (see `dv/model/README.md`) runs with
+`+test=soft_reset`, `+test=disable` or `+test=reset` as a source that is not
+reset. The source stops lane 0 just after the sync beat of frame
+`realign_frame` and every other lane just before its own, so the lanes sit one
+beat apart across a frame sync. The reset is written there, and the source
+then goes on from where it stopped instead of starting over at frame 0. From
+the reset on the scoreboard compares the output with `rtx<e>.txt`, which the
+model computes for a block that starts at the next frame. After the clear
+(after the rerun of the start-up program for rst_n) STATUS.LOCKED must rise
+within four frames. With rst_n, IN_FRAME_CNT and OUT_FRAME_CNT must equal
+`realign_in_frames` and `realign_out_frames` of `meta.txt`. After a soft reset
+they also hold frames from before it, so they are not compared.
+
+When no output beat is held at the soft reset, the clear can end within a few
+clocks. Input beats are then counted as taken during the clear up to one clock
+before the last poll that still saw SRST_BUSY (or CTRL.SOFT_RESET) high.
+
+Two plusargs tie the lanes of the source together:
+
+| Plusarg | Meaning |
+| --- | --- |
+| `+lane_lag=d` | Lanes 1 to 3 offer a beat only once lane 0 has taken its beat of the same snapshot and column and d - 1 beats after it |
+| `+lockstep` | Beats are offered in steps, and no lane offers the next step until every lane has had its beat taken, so one lane that is not ready stalls them all. With `+lane_lag=d`, lanes 1 to 3 offer each beat d steps after lane 0 |
+
+Both are evaluated on the falling edge, so every lane sees one decision.
+The `top_realign_*` tests use `+lane_lag=1`, and the `top_realign_lockstep_*`
+tests add `+lockstep`.
+
+## Soft reset sweep after a refresh
+
+`+test=srst_sweep` takes a scenario whose first pause is the `wait` frame of a
+refresh, so the commit of that refresh waits for a frame while the array
+trains the boundary frame. REFRESH_DONE is enabled on irq. The first pass finds
+the clock in which irq rises, counted from the first beat of the boundary
+frame, and every later pass writes CTRL.SOFT_RESET at one offset from that
+clock. The offsets run from `+srst_first` to `+srst_last` (0 and 200 by
+default) in steps of one clock up to `+srst_fine` and of `+srst_step` clocks
+from there on. By default every offset is taken.
+
+After each clear the testbench checks with back-to-back polls that SRST_BUSY
+falls, and then checks SRST_DONE, STATUS (MODE_BUSY, PREPARED, SRST_BUSY and
+LOCKED all 0), JOB_STATUS (0) and WSTATUS (no beam ready, every committed beam
+valid and its generation unchanged). The stream then replays from frame 0 into
+the next pass, and the output of every replay must match `tx<e>.txt`. After
+the last pass the scenario runs to its end with its own pauses. Refreshes that
+completed before a clear are added to the expected REFRESH_CNT.
+
+`top_srst_take_n4` and `top_srst_take_n2` run at N = 4 and N = 2, with K = 16,
+P = 16, R = 1 and the boundary at frame 20. They take every offset from -4 to
+39 and then every eighth up to 200. irq rises a clock after REFRESH_DONE is
+set, and the clear follows its write by a few clocks, so every clock from
+REFRESH_DONE to about 40 clocks after it holds a clear. The array takes the
+rows of the boundary frame every ceil((N + 8)/2) clocks from about
+REFRESH_DONE on, so several takes fall in that range.
+
 ## Further scenario keys
 
 | Key | Meaning |
