@@ -232,7 +232,10 @@ Modes and data path
      - ``top_n5_k32_m6_p2_gaps``, ``ingress_lanes``, ``ib_ingress_chk``
      - ``cg_streams.cp_rx_stall``
    * - Frame sync search, lock and sync errors
-     - ``top_sync_errors``, ``top_reset``, ``top_soft_reset``
+     - ``top_sync_errors``, ``top_reset``, ``top_soft_reset``, the
+       ``top_realign_*`` tests (a source that is not reset, its lanes one beat
+       apart across a frame sync, with independent lanes and with lanes that
+       stall together)
      - ``cg_irq.cp_sync_err``
    * - Filter bank reconstruction below -60 dB
      - ``top_recon``, ``afb_*``, ``sfb_*``, ``fft_*``
@@ -522,14 +525,18 @@ Registers, resets and interrupts
        ``top_scan_period_srst`` (at a pause, outputs and state after it
        checked against the model), ``top_rand_1248475971`` (a summed scan
        aborted while it computes, then a scan with no input),
-       ``ctrl_soft_reset``, ``ctrl_jobs_abort``
+       ``top_srst_take_n4`` and ``top_srst_take_n2`` (every clock of the
+       training drain after REFRESH_DONE), ``ctrl_soft_reset``,
+       ``ctrl_jobs_abort``
      - ``cg_soft_reset.*``
    * - Clearing ENABLE
-     - ``top_disable``
+     - ``top_disable``, ``top_realign_disable_*``,
+       ``top_realign_lockstep_disable_*``
      - ``cg_soft_reset.cp_traffic``
    * - rst_n in mid-traffic, mid-refresh and mid-burst, access in the first
        clock after reset
      - ``top_reset``, ``top_reset_n5``, ``top_refresh_reset``,
+       ``top_realign_reset_*``, ``top_realign_lockstep_reset_*``,
        ``top_axi_reset``, ``top_jobs_wdump_srst`` (during a state dump),
        ``top_rand_1223733912`` (during a summed scan, after a reset in a
        refresh), ``bwe_reset``, ``ctrl_first_clock``,
