@@ -235,7 +235,8 @@ Modes and data path
      - ``top_sync_errors``, ``top_reset``, ``top_soft_reset``, the
        ``top_realign_*`` tests (a source that is not reset, its lanes one beat
        apart across a frame sync, with independent lanes and with lanes that
-       stall together)
+       stall together), ``ingress_search_*`` (the same at unit level, and a
+       lead of up to six beats at N = 2, 4, 5, 7 and 16)
      - ``cg_irq.cp_sync_err``
    * - Filter bank reconstruction below -60 dB
      - ``top_recon``, ``afb_*``, ``sfb_*``, ``fft_*``
@@ -295,13 +296,14 @@ Mode change
      - ``cg_mode_change.cp_refresh``, ``cg_mode_cmd.cp_refresh``
    * - PREPARE under traffic while a refresh's commit rides a frame, then
        COMMIT of the same mode and the first refresh of the new mode
-     - ``top_refresh_prepare_live``, ``top_refresh_prepare_live_reduced``
+     - ``top_refresh_prepare_live``, ``top_refresh_prepare_live_reduced``,
+       ``wst_prepare_held``, ``wst_prepare_held_clear``
      - ``cg_mode_cmd.cp_refresh``
    * - COMMIT without PREPARE shortly before a refresh ends, with selected
        frames waiting in both training buffers and the source resumed just
        after it
      - ``top_commit_near_end_n4_p12``, ``top_commit_near_end_n5_p14``,
-       ``top_commit_near_end_n6_p14``, ``ib_trn_chk``
+       ``top_commit_near_end_n6_p14``, ``trn_take_at_drop``, ``ib_trn_chk``
      - ``cg_mode_cmd.cp_refresh``, ``cg_mode_cmd.cp_train``
    * - Change during a scan
      - ``top_scan_mode_change``, ``ctrl_jobs_abort``
@@ -486,7 +488,8 @@ Scan, dumps and AXI4 writer
        ``cg_jobs.cp_sdump_start_scan``
    * - SLVERR and DECERR, sticky AXI_ERROR, failed job, SCAN_ERROR
      - ``top_axi_err``, ``top_jobs_k128`` (SLVERR with bursts outstanding),
-       ``axw_errors``, ``scn_error``
+       ``axw_errors``, ``scn_error``, ``axw_stray_response`` (a response
+       with no burst outstanding)
      - ``cg_axi_resp.cp_resp``, ``cg_irq.cp_axi_error``,
        ``cg_irq.cp_scan_error``
    * - AW and W backpressure, four bursts outstanding, 4 KB rule
@@ -535,8 +538,9 @@ Registers, resets and interrupts
        ``top_scan_period_srst`` (at a pause, outputs and state after it
        checked against the model), ``top_rand_1248475971`` (a summed scan
        aborted while it computes, then a scan with no input),
-       ``top_srst_take_n4`` and ``top_srst_take_n2`` (every clock of the
-       training drain after REFRESH_DONE), ``ctrl_soft_reset``,
+       ``top_srst_take_n4`` and ``top_srst_take_n2`` (the clear every clock
+       from 4 before to 39 after REFRESH_DONE and every 8th clock to 200),
+       ``sgr_clear_at_take``, ``ctrl_soft_reset``,
        ``ctrl_jobs_abort``
      - ``cg_soft_reset.*``
    * - Clearing ENABLE
