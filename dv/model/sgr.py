@@ -29,40 +29,57 @@ ZERO = (0, 0)
 X_LOAD_LOG = 16  # loading row element 2^16 in LSBs of 2^-18
 SLV_V_W = 24
 SLV_V_FRAC = 20
+WGT_W = 16
+WGT_FRAC = 14
 
 
 @dataclass(frozen=True)
 class Widths:
-    """Widths of the adaptive loop. A narrowed word keeps its range, so its LSB moves up.
+    """Widths of the adaptive loop.
 
-    rcp, norm, s and p narrow one PE float word below the mantissa by truncation.
+    A word given as a width and a fraction has the range 2^(width - frac - 1). The training
+    stream keeps its range of +-32 when narrowed. The solve stream and v cannot have a finer LSB
+    than in the package. rcp, norm, s and p narrow one PE float word below the mantissa by
+    truncation.
     """
 
-    x: int = SGR_X_W        # training stream parts, range +-32
-    u: int = SGR_U_W        # u parts, range +-8
+    x: int = SGR_X_W                 # training stream parts, range +-32
+    u: int = SGR_U_W                 # stored u parts
     u_frac: int = SGR_U_FRAC
-    d: int = SGR_D_W        # d and trace
-    head: int = SGR_HEAD    # renormalization target bit length
-    man: int = PF_M_W       # PE float mantissa
-    rcp: int = PF_M_W       # correct bits of the reciprocal
-    load: int = X_LOAD_LOG  # loading row element 2^load
-    solve: int = SGR_X_W    # loading and forward solve stream parts, range +-32
-    v: int = SLV_V_W        # backward solve parts, range +-8
-    norm: int = PF_M_W      # 1/s and q_j/s of the backward solve
-    s: int = PF_M_W         # s of the forward solve
-    p: int = PF_M_W         # scan result 1/s
+    d: int = SGR_D_W                 # d and trace
+    head: int = SGR_HEAD             # renormalization target bit length
+    man: int = PF_M_W                # PE float mantissa
+    rcp: int = PF_M_W                # correct bits of the reciprocal
+    load: int = X_LOAD_LOG           # loading row element 2^load
+    copy_u: int = SGR_U_W            # u parts of the working copy
+    copy_u_frac: int = SGR_U_FRAC
+    solve: int = SGR_X_W             # loading and forward solve stream parts
+    solve_frac: int = DP_FRAC
+    v: int = SLV_V_W                 # backward solve parts
+    v_frac: int = SLV_V_FRAC
+    weight: int = WGT_W              # weight parts
+    weight_frac: int = WGT_FRAC
+    norm: int = PF_M_W               # 1/s and q_j/s of the backward solve
+    s: int = PF_M_W                  # s of the forward solve
+    p: int = PF_M_W                  # scan result 1/s
+
+    def __post_init__(self):
+        if self.solve_drop < 0 or self.v_drop < 0:
+            raise ValueError("solve stream and v take no finer LSB than the package")
 
     @property
     def x_frac(self):
         return DP_FRAC + self.x - SGR_X_W
 
+    # Both words are modelled in the package LSB on a coarser grid, so a drop of b bits
+    # leaves a saturation width of width + b in package LSBs.
     @property
     def solve_drop(self):
-        return SGR_X_W - self.solve
+        return DP_FRAC - self.solve_frac
 
     @property
     def v_drop(self):
-        return SLV_V_W - self.v
+        return SLV_V_FRAC - self.v_frac
 
 
 SPEC = Widths()

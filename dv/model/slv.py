@@ -1,6 +1,6 @@
 from dataclasses import dataclass
 
-from sgr import (PF_W_INF, SGR_X_W, SLV_V_FRAC, SLV_V_W, SPEC, ZERO, Widths, cmul, pf_add, pf_int,
+from sgr import (PF_W_INF, SLV_V_FRAC, SLV_V_W, SPEC, WGT_FRAC, WGT_W, ZERO, Widths, cmul, pf_add, pf_int,
                  pf_mul, pf_narrow, pf_of, pf_sh, rcp, rnd, sat)
 
 # SOLVER CONSTANTS
@@ -10,8 +10,6 @@ LOAD_LAMBDA = 1 << 16
 EPS_FRAC = 16
 Y_SHIFT = SLV_V_FRAC + 18  # v LSB and one stream LSB over the d LSB
 STEER_SCALE = 4  # 2^-16 steering LSB to the 2^-18 stream LSB
-WGT_W = 16
-WGT_FRAC = 14
 
 
 @dataclass
@@ -51,7 +49,8 @@ def sgr_row(copy, stream, weight):
     man, drop = wd.man, wd.solve_drop
     n = len(stream)
     d_max = (1 << wd.d) - 1
-    u_top = 1 << wd.u
+    u_top = 1 << wd.copy_u
+    top = wd.solve + drop
     linv = (1 << (man - 1), 1 - man)
     stream = list(stream)
     for j in range(n):
@@ -79,20 +78,20 @@ def sgr_row(copy, stream, weight):
         # stream and u
         bits = max(abs(head[0]), abs(head[1])).bit_length()
         kx = (rnd(head[0] * kap[0], bits), rnd(-head[1] * kap[0], bits))
-        scale = kap[1] + bits + wd.u_frac
+        scale = kap[1] + bits + wd.copy_u_frac
         row = copy.u[j]
         for i in range(j + 1, n):
             u = row[i]
             product = cmul(head, u)
             x = stream[i]
-            x_new = (sat(x[0] - grid(product[0], wd.u_frac, drop), SGR_X_W),
-                     sat(x[1] - grid(product[1], wd.u_frac, drop), SGR_X_W))
+            x_new = (sat(x[0] - grid(product[0], wd.copy_u_frac, drop), top),
+                     sat(x[1] - grid(product[1], wd.copy_u_frac, drop), top))
             stream[i] = x_new
             if kx[0] or kx[1]:
                 step = cmul(kx, x_new)
                 du_re = max(-u_top, min(u_top, rnd(step[0], -scale)))
                 du_im = max(-u_top, min(u_top, rnd(step[1], -scale)))
-                row[i] = (sat(u[0] + du_re, wd.u), sat(u[1] + du_im, wd.u))
+                row[i] = (sat(u[0] + du_re, wd.copy_u), sat(u[1] + du_im, wd.copy_u))
 
         copy.d[j] = d_new
         copy.q[j] = rcp(pf_of(d_new, man), wd) if d_new else ZERO
@@ -104,7 +103,13 @@ def load(state, k, eps, floor, widths=None):
     wd = state.widths if widths is None else widths
     n = state.n
     s_k = loading(state.t[k], state.e[k], eps, floor, n, wd)
-    copy = WorkingCopy(list(state.d[k]), list(state.q[k]), [list(row) for row in state.u[k]], s_k, wd)
+    shift = state.widths.u_frac - wd.copy_u_frac
+    if shift or wd.copy_u != state.widths.u:
+        u = [[(sat(rnd(re, shift), wd.copy_u), sat(rnd(im, shift), wd.copy_u)) for re, im in row]
+             for row in state.u[k]]
+    else:
+        u = [list(row) for row in state.u[k]]
+    copy = WorkingCopy(list(state.d[k]), list(state.q[k]), u, s_k, wd)
 
     # Rows run from the last pivot down, so a loading row can only be absorbed at its own
     # pivot. In the other order a later zero pivot sets u = x'_i / x'_j and saturates u.
@@ -121,6 +126,7 @@ def forward(copy, steering):
     """z with U^T z = a and s = sum |z_j|^2 q_j; steering a list (N) of (re, im), LSB 2^-16."""
     wd = copy.widths
     man, drop = wd.man, wd.solve_drop
+    top = wd.solve + drop
     n = len(steering)
     stream = [(grid(STEER_SCALE * re, 0, drop), grid(STEER_SCALE * im, 0, drop)) for re, im in steering]
     z = []
@@ -132,8 +138,8 @@ def forward(copy, steering):
         for i in range(j + 1, n):
             product = cmul(head, row[i])
             x = stream[i]
-            stream[i] = (sat(x[0] - grid(product[0], wd.u_frac, drop), SGR_X_W),
-                         sat(x[1] - grid(product[1], wd.u_frac, drop), SGR_X_W))
+            stream[i] = (sat(x[0] - grid(product[0], wd.copy_u_frac, drop), top),
+                         sat(x[1] - grid(product[1], wd.copy_u_frac, drop), top))
         power = head[0] * head[0] + head[1] * head[1]
         term = pf_mul(pf_of(power, man), copy.q[j], man) if power and copy.q[j][0] else ZERO
         s = pf_narrow(pf_add(s, term, man), man, wd.s)
@@ -141,43 +147,44 @@ def forward(copy, steering):
 
 
 # BACKWARD SOLVE AND NORMALIZATION
-def scale_part(part, qr, drop=0):
+def scale_part(part, qr, drop, top):
     if qr[0] == 0:
         return 0
-    return sat(grid(part * qr[0], -(qr[1] + Y_SHIFT), drop), SLV_V_W)
+    return sat(grid(part * qr[0], -(qr[1] + Y_SHIFT), drop), top)
 
 
 def backward(copy, z, s):
     """v with conj(U) v = D^-1 z 2^38 / s, LSB 2^-20."""
     wd = copy.widths
     man, drop = wd.man, wd.v_drop
+    top = wd.v + drop
     n = len(z)
     r = pf_narrow(rcp(s, wd), man, wd.norm) if s[0] else ZERO
     v = [ZERO] * n
     for j in range(n - 1, -1, -1):
         qr = pf_narrow(pf_mul(copy.q[j], r, man), man, wd.norm)
-        acc_re, acc_im = scale_part(z[j][0], qr, drop), scale_part(z[j][1], qr, drop)
+        acc_re, acc_im = scale_part(z[j][0], qr, drop, top), scale_part(z[j][1], qr, drop, top)
 
         # The stream multiplier rounds each product before the sum.
         row = copy.u[j]
         for i in range(j + 1, n):
             u_re, u_im = row[i]
             v_re, v_im = v[i]
-            acc_re -= grid(u_re * v_re + u_im * v_im, wd.u_frac, drop)
-            acc_im -= grid(u_re * v_im - u_im * v_re, wd.u_frac, drop)
-        v[j] = (sat(acc_re, SLV_V_W), sat(acc_im, SLV_V_W))
+            acc_re -= grid(u_re * v_re + u_im * v_im, wd.copy_u_frac, drop)
+            acc_im -= grid(u_re * v_im - u_im * v_re, wd.copy_u_frac, drop)
+        v[j] = (sat(acc_re, top), sat(acc_im, top))
     return v
 
 
-def weights_of(v):
-    shift = SLV_V_FRAC - WGT_FRAC
-    return [(sat(rnd(re, shift), WGT_W), sat(rnd(im, shift), WGT_W)) for re, im in v]
+def weights_of(v, widths=SPEC):
+    shift = SLV_V_FRAC - widths.weight_frac
+    return [(sat(rnd(re, shift), widths.weight), sat(rnd(im, shift), widths.weight)) for re, im in v]
 
 
 def solve(copy, steering):
-    """Weights (N) of one beam of a loaded bin, as Q2.14 (re, im)."""
+    """Weights (N) of one beam of a loaded bin, as (re, im) with LSB 2^-weight_frac."""
     z, s = forward(copy, steering)
-    return weights_of(backward(copy, z, s))
+    return weights_of(backward(copy, z, s), copy.widths)
 
 
 # REFRESH

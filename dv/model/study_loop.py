@@ -42,7 +42,11 @@ WEIGHT_ERROR_LSB = 1.0
 
 def widths_of(block, width, base):
     if block == "u":
-        return replace(base, u=width, u_frac=width - U_INT)
+        return replace(base, u=width, u_frac=width - U_INT, copy_u=width, copy_u_frac=width - U_INT)
+    if block == "solve":
+        return replace(base, solve=width, solve_frac=width - (sgr.SGR_X_W - sgr.DP_FRAC))
+    if block == "v":
+        return replace(base, v=width, v_frac=width - (sgr.SLV_V_W - sgr.SLV_V_FRAC))
     if block == "d":
         return replace(base, d=width, head=width - 2)
     return replace(base, **{block: width})
