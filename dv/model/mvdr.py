@@ -44,17 +44,30 @@ def wideband(rng, length, delays, fc_fs, rms):
     return np.fft.ifft(spectrum[:, None] * phase, axis=0)
 
 
+def tone_signal(rng, length, delays, fc_fs, freqs, amplitude):
+    """Sum of complex tones of the given amplitude and random phase at freqs (cycles per sample),
+    arriving with the given delays, shape (length, N)."""
+    t = np.arange(length)
+    out = np.zeros((length, len(delays)), dtype=complex)
+    for freq in np.atleast_1d(freqs):
+        start = np.exp(2j * np.pi * rng.uniform())
+        phase = np.exp(-2j * np.pi * (fc_fs + freq) * np.asarray(delays, dtype=float))
+        out += amplitude * start * np.exp(2j * np.pi * freq * t)[:, None] * phase[None, :]
+    return out
+
+
 # SCENARIO
 class Scene:
     """Look source, two interferers and element noise, through the bit-exact front end.
 
     Geometry is given by per-element delays in sample periods, so any array can be used.
     Powers are per element relative to the noise: snr_db for the look source and inr_db for
-    each interferer.
+    each interferer. With tones set, the look source is one tone on every bin centre and each
+    interferer one tone in every bin at a random offset within the bin.
     """
 
     def __init__(self, elements=8, bins=64, frames=200, settle=16, seed=2, fc_fs=4.0,
-                 look=None, interferers=None, snr_db=0.0, inr_db=50.0, peak_rms=0.2):
+                 look=None, interferers=None, snr_db=0.0, inr_db=50.0, peak_rms=0.2, tones=False):
         self.elements, self.bins, self.fc_fs = elements, bins, fc_fs
         self.look = line_delays(elements, 10.0, fc_fs=fc_fs) if look is None else np.asarray(look)
         if interferers is None:
@@ -66,10 +79,19 @@ class Scene:
         # sources, scaled so the sum stays well inside the input range
         total = 1.0 + 10 ** (snr_db / 10) + len(self.interferers) * 10 ** (inr_db / 10)
         noise_rms = peak_rms / np.sqrt(total)
-        desired = wideband(rng, length, self.look, fc_fs, noise_rms * 10 ** (snr_db / 20))
-        interference = np.zeros((length, elements), dtype=complex)
-        for delays in self.interferers:
-            interference += wideband(rng, length, delays, fc_fs, noise_rms * 10 ** (inr_db / 20))
+        if tones:
+            centres = signed_bins(bins) / bins
+            tone_rms = noise_rms * np.sqrt(2.0 / bins)
+            desired = tone_signal(rng, length, self.look, fc_fs, centres, tone_rms * 10 ** (snr_db / 20))
+            interference = np.zeros((length, elements), dtype=complex)
+            for delays in self.interferers:
+                offsets = centres + rng.uniform(-0.5, 0.5, bins) / bins
+                interference += tone_signal(rng, length, delays, fc_fs, offsets, tone_rms * 10 ** (inr_db / 20))
+        else:
+            desired = wideband(rng, length, self.look, fc_fs, noise_rms * 10 ** (snr_db / 20))
+            interference = np.zeros((length, elements), dtype=complex)
+            for delays in self.interferers:
+                interference += wideband(rng, length, delays, fc_fs, noise_rms * 10 ** (inr_db / 20))
         noise = noise_rms * (rng.standard_normal((length, elements))
                              + 1j * rng.standard_normal((length, elements)))
 
