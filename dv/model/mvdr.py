@@ -63,11 +63,13 @@ class Scene:
     Geometry is given by per-element delays in sample periods, so any array can be used.
     Powers are per element relative to the noise: snr_db for the look source and inr_db for
     each interferer. With tones set, the look source is one tone on every bin centre and each
-    interferer one tone in every bin at a random offset within the bin.
+    interferer one tone in every bin at a random offset within the bin. The interferers start at
+    frame onset.
     """
 
     def __init__(self, elements=8, bins=64, frames=200, settle=16, seed=2, fc_fs=4.0,
-                 look=None, interferers=None, snr_db=0.0, inr_db=50.0, peak_rms=0.2, tones=False):
+                 look=None, interferers=None, snr_db=0.0, inr_db=50.0, peak_rms=0.2, tones=False,
+                 onset=0):
         self.elements, self.bins, self.fc_fs = elements, bins, fc_fs
         self.look = line_delays(elements, 10.0, fc_fs=fc_fs) if look is None else np.asarray(look)
         if interferers is None:
@@ -92,6 +94,7 @@ class Scene:
             interference = np.zeros((length, elements), dtype=complex)
             for delays in self.interferers:
                 interference += wideband(rng, length, delays, fc_fs, noise_rms * 10 ** (inr_db / 20))
+        interference[:onset * bins // 2] = 0
         noise = noise_rms * (rng.standard_normal((length, elements))
                              + 1j * rng.standard_normal((length, elements)))
 

@@ -54,14 +54,14 @@ def largest_u(state):
 
 
 # INTERFERER NEAR THE LOOK DIRECTION
-def near_look_state(seed, frames=60):
+def near_look_state(seed, frames=60, widths=sgr.SPEC):
     """N = 2, K = 16: tones of 0.2 in bins 1, 2, 14 and 15, 0.15 samples apart, noise 56 dB down."""
     elements, bins = 2, 16
     rng = np.random.default_rng(seed)
     length = frames * bins // 2
     signal = mvdr.tone_signal(rng, length, [0.0, 0.15], 0.0, np.array([1, 2, -2, -1]) / bins, 0.2)
     signal += 0.0003 * (rng.standard_normal((length, elements)) + 1j * rng.standard_normal((length, elements)))
-    return train(calibrated(signal, frames, bins), 0xF000)
+    return train(calibrated(signal, frames, bins), 0xF000, widths)
 
 
 @pytest.mark.xfail(strict=True, reason="weights clamp at the +-2 of Q2.14 when the interferer is near the look")
@@ -75,8 +75,9 @@ def test_interferer_near_the_look_direction():
 
 
 # FEWER TRAINING ROWS THAN N
-def few_rows_state(seed, elements, rows, bins=16, settle=8):
-    """rows settled frames of noise rising from 0.05 to 0.6 rms across the elements, random calibration."""
+def few_rows_state(seed, elements, rows, bins=16, settle=8, widths=sgr.SPEC):
+    """rows settled frames of noise rising from 0.05 to 0.6 rms across the elements, random calibration,
+    and the angles of two beams."""
     rng = np.random.default_rng(seed)
     frames = settle + rows
     length = frames * bins // 2
@@ -85,15 +86,15 @@ def few_rows_state(seed, elements, rows, bins=16, settle=8):
     value = (1 << 14) * (1 + 0.1 * rng.uniform(-1, 1, (elements, bins))) \
         * np.exp(1j * np.radians(30) * rng.uniform(-1, 1, (elements, bins)))
     cal = np.stack([np.round(value.real), np.round(value.imag)], axis=-1).astype(np.int64)
-    return train(calibrated(signal, frames, bins, cal)[settle:], 0xFF00), rng
+    return train(calibrated(signal, frames, bins, cal)[settle:], 0xFF00, widths), rng.uniform(-60, 60, 2)
 
 
 @pytest.mark.xfail(strict=True, reason="loading and forward solve stream clip in a bin with fewer rows than N")
 def test_fewer_rows_than_elements_with_large_inverse():
-    state, rng = few_rows_state(1, 16, 12)
+    state, angles = few_rows_state(1, 16, 12)
     errors, gains = [], []
-    for _ in range(2):
-        steering = line_steering(16, 16, 0.5, rng.uniform(-60, 60))
+    for angle in angles:
+        steering = line_steering(16, 16, 0.5, angle)
         want = float_weights(state, steering, EPS, FLOOR)
         got = solved(state, steering)
         errors.append(np.max(np.abs(got - want)))
@@ -116,14 +117,16 @@ def interferer_scene(seed, elements=16, bins=32, frames=96):
                       inr_db=49.8, tones=True)
 
 
-def interferer_figures(scene, lam, widths=sgr.SPEC):
-    """SINR loss and residual difference in dB against float64 of the same rows, and largest |w^H a|."""
+def interferer_figures(scene, lam, widths=sgr.SPEC, states=None):
+    """SINR loss and residual difference in dB against float64 of the same rows, and largest |w^H a|.
+    states caches the trained state by training widths."""
     rows = [scene.bin_rows(k) for k in range(scene.bins)]
     reference = mvdr.weights(rows, lam / 65536, scene.steering, EPS, FLOOR)
-    state = sgr.TrainState(scene.elements, scene.bins, widths)
-    for frame in range(scene.ints.shape[0]):
-        for k in range(scene.bins):
-            state.train_row(k, scene.bin_ints(k, frame), lam)
+    states = {} if states is None else states
+    key = (widths.x, widths.u, widths.u_frac, widths.d, widths.head, widths.man, widths.rcp)
+    if key not in states:
+        states[key] = train(scene.ints, lam, widths)
+    state = states[key]
     delays = [int(round(tau * (1 << stg.DELAY_FRAC))) for tau in scene.look]
     got = solved(state, stg.steering_table(delays, 0, scene.bins), widths)
     loss = mvdr.sinr_db(reference, scene) - mvdr.sinr_db(got, scene)
