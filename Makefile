@@ -6,7 +6,7 @@ TOP_F := rtl/ib_top.f
 CHK_F := rtl/ib_chk.f
 export TMPDIR := /tmp
 
-.PHONY: all ci venv lint test regress sweep sweep-coverage queue-bound elab model-test study study-sgr study-slv study-loop mutants formal formal-known coverage clean
+.PHONY: all ci venv lint test regress sweep sweep-coverage queue-bound elab model-test study study-sgr study-slv study-loop study-range mutants formal formal-known coverage clean
 
 all: ci
 
@@ -71,6 +71,10 @@ study-slv: $(PYTHON)
 
 study-loop: $(PYTHON)
 	$(PYTHON) dv/model/study_loop.py
+
+# Ranges of the adaptive core over the required scenes, about 50 minutes
+study-range: $(PYTHON)
+	$(PYTHON) dv/model/study_range.py --jobs 3
 
 model-test: $(PYTHON)
 	$(PYTHON) -m pytest -q -p no:cacheprovider dv/model

@@ -1,0 +1,452 @@
+#!/usr/bin/env python3
+import argparse
+import multiprocessing
+import os
+import sys
+import time
+from contextlib import contextmanager
+from dataclasses import replace
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import mvdr  # noqa: E402
+import sgr  # noqa: E402
+import slv  # noqa: E402
+import stg  # noqa: E402
+from study_slv import GAIN_DB, RESIDUAL_DB, SINR_LOSS_DB, trains  # noqa: E402
+from test_range import (EPS, FLOOR, few_rows_state, interferer_figures, line_steering,  # noqa: E402
+                        near_look_state, solved)
+from test_slv import as_complex, float_weights  # noqa: E402
+
+WEIGHT_ERROR = 2.0 ** -14  # one LSB of Q2.14, per part
+ERROR_LSB = 2.0  # the final rounding, and one LSB for stored u beyond +-8
+FRAMES = 96
+
+# Proposed widths: stored and working copy u 8.20, solve stream 8.18, v 7.20 and weights 7.14.
+PROPOSED = replace(sgr.SPEC, u=28, copy_u=28, solve=26, v=27, weight=21)
+
+# Every word has the package LSB and a range far beyond any value seen. The saturation
+# widths differ from word to word, so that the recorder can tell the words apart.
+WIDE = replace(sgr.SPEC, u=44, copy_u=45, solve=46, v=48, weight=50)
+
+# BLOCKS
+# Integer bits count the sign.
+BLOCKS = {
+    "u": ("u", "u_frac"),
+    "copy_u": ("copy_u", "copy_u_frac"),
+    "solve": ("solve", "solve_frac"),
+    "v": ("v", "v_frac"),
+    "weight": ("weight", "weight_frac"),
+}
+WORDS = {"u": ("stored u",), "copy_u": ("working copy u",), "solve": ("loading stream", "forward stream"),
+         "v": ("v",), "weight": ("weights",)}
+FINEST = {"u": sgr.SGR_U_FRAC, "copy_u": sgr.SGR_U_FRAC, "solve": sgr.DP_FRAC, "v": sgr.SLV_V_FRAC,
+          "weight": sgr.WGT_FRAC + 2}
+
+
+def integer_bits(widths, block):
+    width, frac = BLOCKS[block]
+    return getattr(widths, width) - getattr(widths, frac)
+
+
+def fraction_bits(widths, block):
+    return getattr(widths, BLOCKS[block][1])
+
+
+def with_block(base, block, integer, fraction):
+    width, frac = BLOCKS[block]
+    return replace(base, **{width: integer + fraction, frac: fraction})
+
+
+def training_key(widths):
+    return tuple(getattr(widths, name) for name in ("x", "u", "u_frac", "d", "head", "man", "rcp"))
+
+
+# SCENES
+SPREADS = {"apart": (35.0, 60.0), "near": (8.0, 15.0), "inside": (1.0, 3.0)}
+LAMBDAS = (0xF000, 0xFF00)
+MODES = [(n, k) for n in (2, 4, 8, 16) for k in (16, 32, 64, 128) if trains(n, k)]
+FEW_ROWS = [(8, 1), (8, 3), (8, 7), (10, 5), (15, 3), (16, 3), (16, 9), (16, 12), (16, 15)]
+
+
+def scene_list():
+    scenes = []
+    for n, k in MODES:
+        for lam in LAMBDAS:
+            for spread in SPREADS if k == 32 else ("apart",):
+                scenes.append(("interferers", dict(elements=n, bins=k, lam=lam, spread=spread, seed=n + k)))
+    for n, k in ((16, 16), (4, 64)):
+        scenes.append(("interferers", dict(elements=n, bins=k, lam=0xFF00, spread="apart", seed=3, zero_bin=5)))
+    for n, k in ((16, 32), (8, 64), (2, 128)):
+        for lam in LAMBDAS:
+            scenes.append(("interferers", dict(elements=n, bins=k, lam=lam, spread="apart", seed=4, onset=64,
+                                               peak_rms=0.25)))
+    for seed in (1, 2, 3, 4):
+        scenes.append(("near_look", dict(seed=seed)))
+    for n, rows in FEW_ROWS:
+        for seed in (1, 2):
+            scenes.append(("few_rows", dict(elements=n, rows=rows, seed=seed)))
+    return scenes
+
+
+def label(kind, params):
+    if kind == "interferers":
+        text = f"N{params['elements']} K{params['bins']} {params['lam']:#06x} {params['spread']}"
+        if "zero_bin" in params:
+            text += " zero bin"
+        if "onset" in params:
+            text += " jammer"
+        return text
+    if kind == "near_look":
+        return f"near look {params['seed']}"
+    return f"N{params['elements']} {params['rows']} rows {params['seed']}"
+
+
+class Interferers:
+    def __init__(self, elements, bins, lam, spread, seed, zero_bin=None, onset=0, peak_rms=0.2):
+        rng = np.random.default_rng(seed)
+        look = rng.uniform(-30, 30)
+        sides = rng.uniform(*SPREADS[spread], 2) * np.array([1, -1])
+        line = np.arange(elements)
+        self.lam = lam
+        self.scene = mvdr.Scene(elements, bins, frames=FRAMES + 16, seed=seed, fc_fs=0.0,
+                                look=line * np.sin(np.radians(look)),
+                                interferers=[line * np.sin(np.radians(look + side)) for side in sides],
+                                inr_db=50.0, tones=True, onset=onset, peak_rms=peak_rms)
+        if zero_bin is not None:
+            scene = self.scene
+            for array in (scene.ints, scene.rows, scene.desired, scene.interference, scene.noise):
+                array[:, :, zero_bin] = 0
+        self.states = {}
+
+    def measure(self, widths):
+        loss, residual, gain, state = interferer_figures(self.scene, self.lam, widths, self.states)
+        return {"loss": loss, "residual": residual, "gain": gain}
+
+
+class NearLook:
+    def __init__(self, seed):
+        self.seed = seed
+        self.steering = line_steering(2, 16, 1.0, 0.0)
+        self.states = {}
+
+    def measure(self, widths):
+        key = training_key(widths)
+        if key not in self.states:
+            self.states[key] = near_look_state(self.seed, widths=widths)
+        state = self.states[key]
+        got = solved(state, self.steering, widths)
+        want = float_weights(state, self.steering, EPS, FLOOR)
+        gain = np.max(np.abs(mvdr.gain_db(got, as_complex(self.steering, stg.STG_FRAC))))
+        return {"gain": float(gain), "weight": float(np.max(np.abs(np.stack([want.real, want.imag]))))}
+
+
+class FewRows:
+    def __init__(self, elements, rows, seed):
+        self.elements, self.rows, self.seed = elements, rows, seed
+        self.states = {}
+
+    def measure(self, widths):
+        key = training_key(widths)
+        if key not in self.states:
+            self.states[key] = few_rows_state(self.seed, self.elements, self.rows, widths=widths)
+        state, angles = self.states[key]
+        gain = error = 0.0
+        for angle in angles:
+            steering = line_steering(self.elements, 16, 0.5, angle)
+            got = solved(state, steering, widths)
+            want = float_weights(state, steering, EPS, FLOOR)
+            gain = max(gain, float(np.max(np.abs(mvdr.gain_db(got, as_complex(steering, stg.STG_FRAC))))))
+            error = max(error, float(np.max(np.abs(got - want)) / WEIGHT_ERROR))
+        return {"gain": gain, "error": error}
+
+
+KINDS = {"interferers": Interferers, "near_look": NearLook, "few_rows": FewRows}
+
+
+def passes(result):
+    return (result.get("loss", 0.0) <= SINR_LOSS_DB and abs(result.get("residual", 0.0)) <= RESIDUAL_DB
+            and result["gain"] <= GAIN_DB and result.get("error", 0.0) <= ERROR_LSB)
+
+
+# LARGEST VALUES
+QUANTITIES = {("load", WIDE.copy_u): "working copy u",
+              ("load", WIDE.solve): "loading stream", ("forward", WIDE.solve): "forward stream",
+              ("backward", WIDE.v): "v", ("weights", WIDE.weight): "weights"}
+
+
+@contextmanager
+def recorder(peaks):
+    """Record the largest magnitude offered to each saturation, by step and width.
+
+    The model saturates every word in one helper, so wrapping it in both modules and noting
+    which solver step runs sees every value before it clips. In training only the stream and
+    u saturate, and the stream keeps the package width.
+    """
+    step = ["train"]
+    saved_sat, saved = sgr.sat, {name: getattr(slv, name) for name in ("load", "forward", "backward", "weights_of")}
+
+    def sat(value, width):
+        if step[0] == "train":
+            key = "training stream" if width == sgr.SGR_X_W else "stored u"
+        else:
+            key = QUANTITIES.get((step[0], width))
+        if key:
+            peaks[key] = max(peaks.get(key, 0), abs(value))
+        return saved_sat(value, width)
+
+    def during(name, function):
+        def wrapped(*args, **kwargs):
+            outer, step[0] = step[0], name
+            try:
+                return function(*args, **kwargs)
+            finally:
+                step[0] = outer
+        return wrapped
+
+    sgr.sat = slv.sat = sat
+    for name, step_name in (("load", "load"), ("forward", "forward"), ("backward", "backward"),
+                            ("weights_of", "weights")):
+        setattr(slv, name, during(step_name, saved[name]))
+    try:
+        yield
+    finally:
+        sgr.sat = slv.sat = saved_sat
+        for name, function in saved.items():
+            setattr(slv, name, function)
+
+
+UNITS = {"training stream": sgr.DP_FRAC, "stored u": WIDE.u_frac, "working copy u": WIDE.copy_u_frac,
+         "loading stream": sgr.DP_FRAC, "forward stream": sgr.DP_FRAC, "v": sgr.SLV_V_FRAC,
+         "weights": WIDE.weight_frac}
+
+
+# SHARED EXPONENT
+def exponent_weights(mantissa):
+    """Weights of one beam and bin as mantissa parts of the given width with LSB 2^-(mantissa - 2),
+    times 2^e for the smallest e >= 0 that holds every part, returned in LSBs of 2^-(mantissa - 2)."""
+    top = 1 << (mantissa - 1)
+
+    def weights_of(v, widths=sgr.SPEC):
+        shift = sgr.SLV_V_FRAC - (mantissa - 2)
+        largest = max(max(abs(re), abs(im)) for re, im in v)
+        exp = 0
+        while sgr.rnd(largest, shift + exp) >= top:
+            exp += 1
+        return [(sgr.sat(sgr.rnd(re, shift + exp), mantissa) << exp,
+                 sgr.sat(sgr.rnd(im, shift + exp), mantissa) << exp) for re, im in v]
+    return weights_of
+
+
+@contextmanager
+def shared_exponent(mantissa):
+    saved = slv.weights_of
+    if mantissa:
+        slv.weights_of = exponent_weights(mantissa)
+    try:
+        yield
+    finally:
+        slv.weights_of = saved
+
+
+# WORKERS
+# Each worker keeps its own share of the scenes for the whole run, so trained states are reused.
+def worker(indices, connection):
+    scenes = {}
+    catalogue = scene_list()
+    while True:
+        request = connection.recv()
+        if request is None:
+            return
+        widths, record, mantissa = request
+        out = {}
+        for index in indices:
+            if index not in scenes:
+                kind, params = catalogue[index]
+                scenes[index] = KINDS[kind](**params)
+            peaks = {}
+            if record:
+                with recorder(peaks):
+                    scenes[index].states.clear()
+                    result = scenes[index].measure(widths)
+                scenes[index].states.clear()
+            else:
+                with shared_exponent(mantissa):
+                    result = scenes[index].measure(widths)
+            out[index] = (result, {key: value / 2.0 ** UNITS[key] for key, value in peaks.items()})
+        connection.send(out)
+
+
+class Pool:
+    def __init__(self, jobs, count):
+        self.links = []
+        for job in range(jobs):
+            mine, theirs = multiprocessing.Pipe()
+            process = multiprocessing.Process(target=worker, args=(list(range(job, count, jobs)), theirs))
+            process.start()
+            self.links.append((mine, process))
+
+    def run(self, widths, record=False, mantissa=None):
+        for link, _ in self.links:
+            link.send((widths, record, mantissa))
+        out = {}
+        for link, _ in self.links:
+            out.update(link.recv())
+        return out
+
+    def close(self):
+        for link, process in self.links:
+            link.send(None)
+            process.join()
+
+
+# SEARCH
+def verdict(results):
+    failed = [index for index, (result, _) in results.items() if not passes(result)]
+    return not failed, failed
+
+
+def narrowest(pool, base, block, values, make, mantissa=None):
+    """Results from the first value down, stopping two failures past the last pass."""
+    found = []
+    failures = 0
+    for value in values:
+        ok, failed = verdict(pool.run(make(value), mantissa=mantissa if mantissa is None else value))
+        found.append((value, ok, len(failed)))
+        print(f"  {block:7s} {value:3d}  {'pass' if ok else f'FAIL ({len(failed)} scenes)'}", flush=True)
+        failures = 0 if ok else failures + 1
+        if failures == 2:
+            break
+    best = None
+    for value, ok, _ in found:
+        if not ok:
+            break
+        best = value
+    return best
+
+
+def show_scenes(scenes, results):
+    print(f"{'scene':32s} {'loss':>7s} {'resid':>7s} {'|w^H a|':>8s} {'error':>7s}  "
+          + " ".join(f"{name[:10]:>10s}" for name in UNITS))
+    for index, (kind, params) in enumerate(scenes):
+        result, peaks = results[index]
+        cells = [f"{result[key]:7.2f}" if key in result else f"{'':7s}" for key in ("loss", "residual")]
+        cells.append(f"{result['gain']:8.3f}")
+        cells.append(f"{result['error']:7.2f}" if "error" in result else f"{'':7s}")
+        print(f"{label(kind, params):32s} " + " ".join(cells) + "  "
+              + " ".join(f"{peaks.get(name, 0.0):10.2f}" for name in UNITS), flush=True)
+
+
+def sweep_ranges(pool, base, blocks, peaks, scenes):
+    ranges = {}
+    for block in blocks:
+        needed = max(int(np.ceil(np.log2(peaks[name]))) + 1 for name in WORDS[block])
+        top = max(needed, integer_bits(sgr.SPEC, block)) + 1
+        fraction = fraction_bits(sgr.SPEC, block)
+        ranges[block] = narrowest(pool, base, block, range(top, 0, -1),
+                                  lambda value: with_block(base, block, value, fraction)) or top
+        print(f"  {block}: values need {needed}, narrowest passing {ranges[block]}", flush=True)
+    return ranges
+
+
+def largest(results, scenes, skip=()):
+    return {name: max(peaks.get(name, 0.0) for index, (_, peaks) in results.items() if scenes[index][0] not in skip)
+            for name in UNITS}
+
+
+def check(pool, scenes):
+    print("\nproposed widths: " + ", ".join(
+        f"{block} {integer_bits(PROPOSED, block)}.{fraction_bits(PROPOSED, block)}" for block in BLOCKS))
+    for title, widths, mantissa in (("weights 7.14", PROPOSED, None),
+                                    ("16-bit weight mantissa and shared exponent", replace(PROPOSED, weight=40), 16)):
+        results = pool.run(widths, mantissa=mantissa)
+        ok, failed = verdict(results)
+        print(f"  {title}: {'pass' if ok else 'FAIL ' + ', '.join(label(*scenes[index]) for index in failed)}")
+        worst = {key: max(result.get(key, 0.0) for result, _ in results.values())
+                 for key in ("loss", "gain", "error")}
+        worst["residual"] = max(abs(result.get("residual", 0.0)) for result, _ in results.values())
+        print("  worst: " + ", ".join(f"{key} {value:.3f}" for key, value in worst.items()), flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--margin", type=int, default=1, help="bits added above the narrowest passing width")
+    parser.add_argument("--check-only", action="store_true",
+                        help="only the package and proposed widths, and the largest values")
+    args = parser.parse_args()
+    started = time.time()
+    scenes = scene_list()
+    pool = Pool(args.jobs, len(scenes))
+    print(f"EPS {EPS:#06x}, S_FLOOR {FLOOR:#06x}, {FRAMES} frames a bin, {len(scenes)} scenes")
+    print(f"limits: SINR loss {SINR_LOSS_DB} dB, residual {RESIDUAL_DB} dB, |w^H a| {GAIN_DB} dB, "
+          f"weights of the few-row bins within {ERROR_LSB} LSB of 2^-14 of float64")
+
+    # package widths, and every range open
+    spec = pool.run(sgr.SPEC)
+    print(f"first pass {time.time() - started:.0f} s", flush=True)
+    wide = pool.run(WIDE, record=True)
+    print("\npackage widths (figures), every range open (largest values)")
+    show_scenes(scenes, {index: (spec[index][0], wide[index][1]) for index in spec})
+    print("\nevery range open")
+    show_scenes(scenes, wide)
+    if args.check_only:
+        check(pool, scenes)
+        pool.close()
+        print(f"run time {time.time() - started:.0f} s")
+        return 0
+
+    # The stored u of a bin with fewer rows than N holds ratios of single samples and is
+    # allowed to saturate, so only the full-rank scenes set its range.
+    print("\nstored u integer bits, every other word open")
+    peaks = largest(wide, scenes, skip=("few_rows",))
+    stored = sweep_ranges(pool, WIDE, ["u"], peaks, scenes)["u"] + args.margin
+    base = with_block(WIDE, "u", stored, sgr.SGR_U_FRAC)
+
+    print(f"\nstored u at {stored} integer bits, largest values")
+    settled = pool.run(base, record=True)
+    show_scenes(scenes, settled)
+    peaks = largest(settled, scenes)
+    print("largest:", {name: round(value, 2) for name, value in peaks.items()})
+
+    print("\ninteger bits, one word at a time")
+    ranges = {"u": stored - args.margin}
+    ranges.update(sweep_ranges(pool, base, ["copy_u", "solve", "v", "weight"], peaks, scenes))
+
+    print("\nfraction bits at the narrowest range plus margin, one word at a time")
+    fractions = {}
+    for block in BLOCKS:
+        integer = ranges[block] + args.margin
+        fractions[block] = narrowest(pool, base, block, range(FINEST[block], 0, -1),
+                                     lambda value: with_block(base, block, integer, value)) or FINEST[block]
+
+    print("\ncombination")
+    for extra in (0, 1, 2):
+        chosen = sgr.SPEC
+        for block in BLOCKS:
+            chosen = with_block(chosen, block, ranges[block] + args.margin, min(fractions[block] + extra,
+                                                                               FINEST[block]))
+        ok, failed = verdict(pool.run(chosen))
+        print(f"  fractions + {extra}: " + ", ".join(
+            f"{block} {integer_bits(chosen, block)}.{fraction_bits(chosen, block)}" for block in BLOCKS)
+            + f"  {'pass' if ok else 'FAIL ' + ', '.join(label(*scenes[index]) for index in failed)}", flush=True)
+
+    # Weights as 16-bit or narrower mantissas with one exponent per beam and bin, the other words
+    # as chosen. The weight fraction is then set by the mantissa.
+    print("\nweights with a shared exponent per beam and bin, mantissa width")
+    chosen = sgr.SPEC
+    for block in BLOCKS:
+        fraction = min(fractions[block] + args.margin, FINEST[block])
+        chosen = with_block(chosen, block, ranges[block] + args.margin, fraction)
+    narrowest(pool, chosen, "mantissa", range(18, 8, -1), lambda value: replace(
+        chosen, weight=40, weight_frac=value - 2), mantissa=True)
+    check(pool, scenes)
+    pool.close()
+    print(f"run time {time.time() - started:.0f} s")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
