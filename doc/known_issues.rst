@@ -74,14 +74,14 @@ the adaptive core is too narrow. The widths that pass them are given in
 ``doc/wordlength.rst`` (section Ranges of the adaptive core).
 
 - ``test_interferer_near_the_look_direction`` (N = 2, K = 16, tones 0.15
-  samples off broadside): the float64 weights reach 15, the Q2.14 weights
-  clamp at 2, and ``|w^H a|`` misses by up to 84 dB.
+  samples off broadside): the float64 weights reach 15, v clamps at 8 and the
+  Q2.14 weights at 2, and ``|w^H a|`` misses by up to 84 dB.
 - ``test_fewer_rows_than_elements_with_large_inverse`` (N = 16, 12 rows):
-  the loading and forward solve stream leaves its +-32, and one bin misses the
+  the forward solve stream reaches 36 and clips at 32, and one bin misses the
   float64 weights by 0.12 (2.6 dB on ``|w^H a|``).
 - ``test_two_interferers_at_sixteen_elements`` (N = 16, K = 32, two
-  interferers at 49.8 dB INR): u saturates at +-8, and the SINR is 12.8 dB
-  short of float64 with 14.3 dB more residual interference.
+  interferers at 49.8 dB INR): u saturates at +-8, and the SINR is 12.6 dB
+  short of float64 with 14.1 dB more residual interference.
 
 Four seeds of the random regression failed in the testbench and pass now.
 

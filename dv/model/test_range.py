@@ -64,7 +64,7 @@ def near_look_state(seed, frames=60, widths=sgr.SPEC):
     return train(calibrated(signal, frames, bins), 0xF000, widths)
 
 
-@pytest.mark.xfail(strict=True, reason="weights clamp at the +-2 of Q2.14 when the interferer is near the look")
+@pytest.mark.xfail(strict=True, reason="v and the Q2.14 weights clamp when the interferer is near the look")
 def test_interferer_near_the_look_direction():
     state = near_look_state(2)
     steering = line_steering(2, 16, 1.0, 0.0)
@@ -89,7 +89,7 @@ def few_rows_state(seed, elements, rows, bins=16, settle=8, widths=sgr.SPEC):
     return train(calibrated(signal, frames, bins, cal)[settle:], 0xFF00, widths), rng.uniform(-60, 60, 2)
 
 
-@pytest.mark.xfail(strict=True, reason="loading and forward solve stream clip in a bin with fewer rows than N")
+@pytest.mark.xfail(strict=True, reason="the forward solve stream clips in a bin with fewer rows than N")
 def test_fewer_rows_than_elements_with_large_inverse():
     state, angles = few_rows_state(1, 16, 12)
     errors, gains = [], []
@@ -136,5 +136,5 @@ def interferer_figures(scene, lam, widths=sgr.SPEC, states=None):
 
 @pytest.mark.xfail(strict=True, reason="u saturates at +-8 with two interferers at 50 dB INR and N = 16")
 def test_two_interferers_at_sixteen_elements():
-    loss, residual, gain, state = interferer_figures(interferer_scene(2), 0xFF00)
+    loss, residual, gain, state = interferer_figures(interferer_scene(5), 0xFF00)
     assert loss <= SINR_LOSS_DB and abs(residual) <= RESIDUAL_DB, (loss, residual, largest_u(state))
