@@ -72,7 +72,7 @@ study-slv: $(PYTHON)
 study-loop: $(PYTHON)
 	$(PYTHON) dv/model/study_loop.py
 
-# Ranges of the adaptive core over the required scenes, about 50 minutes
+# Ranges of the adaptive core over the required scenes, about 25 minutes
 study-range: $(PYTHON)
 	$(PYTHON) dv/model/study_range.py --jobs 3
 

@@ -1,10 +1,11 @@
 Wordlength study
 ================
 
-The widths in ``ib_pkg`` hold. We checked them block by block against a float64
-model of the same chain, in the way of Edman, Part III, chapter 4: one block is
-narrowed while every other block stays at its specified width, and the chain
-must still meet both targets. Every datapath word keeps its range of +-2 when it
+The widths of the main path in ``ib_pkg`` hold, and the ranges of the adaptive
+core do not (section Ranges of the adaptive core). We checked the main path
+block by block against a float64 model of the same chain, in the way of Edman,
+Part III, chapter 4: one block is narrowed while every other block stays at its
+specified width, and the chain must still meet both targets. Every datapath word keeps its range of +-2 when it
 is narrowed, so each bit removed moves the LSB up by one.
 
 .. list-table:: Chosen widths
@@ -500,6 +501,388 @@ narrowest widths above combine two runs: the four targets were swept with d at
 EPS values) at the package widths of this section. The check table is one run
 of ``make study-loop`` with ``--check-only`` at the package widths, with the
 18-bit mantissa. The sweeps were run while the package still had 24 bits.
+
+Ranges of the adaptive core
+---------------------------
+
+The adaptive loop above keeps the range of every word and was set on one
+scene. Over the scenes that the requirements name, four words of the adaptive
+core need more range: u (stored and in the working copy), the loading and
+forward solve stream, v and the weights. We measured the largest value of
+every word that can clip over those scenes, and then set the integer bits and
+the fraction bits of each word separately, with every other word open.
+
+Scenes
+~~~~~~
+
+Every scene runs with EPS = 0x0010 and S_FLOOR = 1. The scenes with two
+interferers (the first four groups) use a line array with one sample of delay
+between elements (``tau_n = n sin theta``), FC_FS = 0 and unit calibration.
+Their look direction lies within 30 degrees of broadside and carries one tone
+on every bin centre at 0 dB SNR. Each interferer is one tone per bin at a
+random offset within the bin, with 50 dB INR, and the two lie on opposite
+sides of the look. Every bin trains on 96 frames after the filter bank has
+settled.
+
+.. list-table:: Scenes of ``make study-range``
+   :header-rows: 1
+
+   * - Group
+     - Modes (N, K)
+     - Variants
+     - Count
+   * - Interferers apart
+     - Every mode the state store trains, N in {2, 4, 8, 16}, K from 16 to 128
+     - 35 to 60 degrees from the look, LAMBDA 0xF000 and 0xFF00
+     - 30
+   * - Interferers near and inside
+     - K = 32, N in {2, 4, 8, 16}
+     - 8 to 15 degrees and 1 to 3 degrees from the look, both LAMBDA values
+     - 16
+   * - All-zero bin
+     - (16, 16), (4, 64)
+     - Bin 5 is zero on every element, LAMBDA 0xFF00
+     - 2
+   * - Full-scale jammer
+     - (16, 32), (8, 64), (2, 128)
+     - The interferers start after 48 frames at 0.25 rms per part in all, so
+       the exponent of every bin moves up, both LAMBDA values
+     - 6
+   * - Interferer near the look
+     - (2, 16)
+     - Tones of 0.2 in bins 1, 2, 14 and 15 arriving 0.15 samples apart at
+       broadside, noise 56 dB down, LAMBDA 0xF000, 60 frames from reset, four
+       seeds
+     - 4
+   * - Fewer rows than N
+     - (8, 16) with 1, 3 and 7 rows, (10, 16) with 5, (15, 16) with 3, (16, 16)
+       with 3, 9, 12 and 15
+     - Noise rising from 0.05 to 0.6 rms across the elements, random
+       calibration, two beams steered to random angles of a half-sample line,
+       two seeds
+     - 18
+
+A scene passes when its output SINR is within 0.5 dB of float64 MVDR weights
+of the same snapshots with the same forgetting and loading, its residual
+interference within 1 dB of theirs, and ``|w^H a|`` within 0.05 dB in every
+bin. The scenes with fewer rows than N have no SINR figure. Their weights must
+instead lie within two LSB of Q2.14 of the float64 weights of the loaded stored
+state (one LSB for the final rounding and one more, because one bin reaches
+1.05 LSB once the stored u is no longer clipped at +-8). The scenes of an
+interferer near the look are judged on ``|w^H a|`` alone.
+
+At the package widths 62 of the 76 scenes fail:
+
+.. list-table:: Package widths
+   :header-rows: 1
+
+   * - Group
+     - Failing
+     - Worst SINR loss (dB)
+     - Worst residual difference (dB)
+     - Worst ``|w^H a|`` (dB)
+   * - N = 2
+     - 10 of 12
+     - 0.7
+     - 1.4
+     - 32.2
+   * - N = 4
+     - 12 of 12
+     - 8.4
+     - 11.1
+     - 77.3
+   * - N = 8
+     - 12 of 12
+     - 11.9
+     - 15.6
+     - 22.3
+   * - N = 16
+     - 10 of 10
+     - 17.6
+     - 21.5
+     - 20.8
+   * - All-zero bin
+     - 2 of 2
+     - 20.8
+     - 23.8
+     - 21.9
+   * - Full-scale jammer
+     - 6 of 6
+     - 15.2
+     - 16.4
+     - 24.1
+   * - Interferer near the look
+     - 4 of 4
+     -
+     -
+     - 84.3
+   * - Fewer rows than N
+     - 6 of 18
+     -
+     -
+     - 2.6
+
+The six failing scenes with fewer rows than N miss the float64 weights by up
+to 7,899 LSB. With every range open and the package LSBs every scene passes,
+with at most 0.005 dB of SINR loss, residual difference or ``|w^H a|``.
+
+Largest values
+~~~~~~~~~~~~~~
+
+The study wraps the saturation of the model, so it sees every value before it
+could clip. The table gives the largest part in units of 1 (so +-8 is the
+range of u today), with every range open.
+
+.. list-table:: Largest part with every range open
+   :header-rows: 1
+
+   * - Group
+     - Training stream
+     - Stored u
+     - Working copy u
+     - Loading stream
+     - Forward stream
+     - v and weights
+   * - N = 2
+     - 0.2
+     - 60.0
+     - 1.7
+     - 0.4
+     - 2.7
+     - 21.6
+   * - N = 4
+     - 1.0
+     - 22.6
+     - 3.0
+     - 0.8
+     - 4.8
+     - 15.7
+   * - N = 8
+     - 2.0
+     - 72.9
+     - 14.9
+     - 4.0
+     - 9.3
+     - 16.8
+   * - N = 16
+     - 0.2
+     - 178.1
+     - 24.2
+     - 7.8
+     - 24.9
+     - 13.1
+   * - All-zero bin
+     - 0.4
+     - 60.2
+     - 30.6
+     - 7.7
+     - 10.4
+     - 16.0
+   * - Full-scale jammer
+     - 0.1
+     - 37.0
+     - 20.3
+     - 7.4
+     - 15.5
+     - 13.8
+   * - Interferer near the look
+     - 0.1
+     - 2.0
+     - 1.2
+     - 0.3
+     - 0.2
+     - 14.9
+   * - Fewer rows than N
+     - 5.5
+     - 278.2
+     - 106.4
+     - 37.4
+     - 47.1
+     - 1.2
+
+Note the following:
+
+- The stored u of a full-rank bin is a ratio of residuals near the noise
+  level, so it grows with N and with the power of the interferers. It reached
+  178 at N = 16, K = 64, LAMBDA = 0xF000.
+- The weights reach 22, far beyond the +-2 of Q2.14. With FC_FS = 0 the
+  bins near DC see every direction close to broadside, so every interferer
+  scene has bins with an interferer near the look, where the weights grow.
+- The training stream stays below 6, far inside its +-32, because a trained
+  row leaves the stream as a residual.
+- In a bin with fewer rows than N the stored u holds ratios of single
+  samples and is allowed to saturate, as before. Its range is therefore set
+  by the full-rank scenes alone. The other words of these bins were measured
+  with the stored u open, which is the harder case.
+
+Integer and fraction bits
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each word was narrowed alone, first in its integer bits at the package
+fraction and then in its fraction bits at the narrowest passing range plus
+one bit, with every other word open. The stored u was set first, and the
+other words were then swept with the stored u at 7 integer bits. Integer bits
+count the sign, so 4 integer bits give +-8.
+
+.. list-table:: Ranges and LSBs of the adaptive core
+   :header-rows: 1
+
+   * - Word
+     - Name in ib_pkg
+     - Package (integer.fraction)
+     - Largest part
+     - Narrowest integer
+     - Narrowest fraction
+     - Proposed
+   * - Stored u
+     - ``SGR_U_W``, ``SGR_U_FRAC``
+     - 4.20
+     - 178
+     - 6
+     - 10
+     - 8.20
+   * - Working copy u
+     - ``SGR_U_W``, ``SGR_U_FRAC``
+     - 4.20
+     - 106
+     - 7
+     - 15
+     - 8.20
+   * - Loading and forward solve stream
+     - ``SGR_X_W``
+     - 6.18
+     - 47
+     - 7
+     - 15
+     - 8.18
+   * - v
+     - ``SLV_V_W``, ``SLV_V_FRAC``
+     - 4.20
+     - 21.6
+     - 6
+     - 19
+     - 7.20
+   * - Weights
+     - ``WGT_W``
+     - 2.14
+     - 21.6
+     - 6
+     - 13
+     - 7.14
+
+The stored u passes at +-32, although 24 of the 58 full-rank scenes go beyond
+it (up to 178 at N = 16). The clipped entries are few, and the targets still
+hold. The proposal keeps one type for the stored u and the working copy, two
+bits above the narrowest stored range and one above the working copy, because
+the working copy must hold the stored values it loads. At 9.20 the stored u
+would hold every value seen, at no cost in macros.
+
+The fractions narrow well below the package values on these scenes (the
+stored u to 10 bits). We keep the package fractions, which the solver accuracy
+cases of the previous section set. All words at their narrowest fraction together fail eight of the
+scenes with fewer rows than N. One bit more on every fraction (u 7.11, working
+copy 8.16, stream 8.16, v 7.20, weights 7.14) passes every scene.
+
+At the proposed widths (u 8.20, stream 8.18, v 7.20, weights 7.14) every
+scene passes, with at most 0.003 dB of SINR loss, 0.003 dB of residual
+difference and 0.004 dB on ``|w^H a|``. The few-row weights stay within 1.05
+LSB of float64.
+
+Cost in the RTL and at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+None of these widths has been changed in the RTL. The cost of the proposal is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Today
+     - Proposed
+     - Cost
+   * - PE stream multiplier (x times u, and conj(u) times v in the backward
+       solve)
+     - 24 x 24 bits, as eight 24 x 12 partial products per PE
+     - 27 x 28 bits (the x operand carries v)
+     - About 30 % more multiplier area in each of the 16 PEs. The product
+       split of ``ib_sgr_pe_stream`` assumes ``SGR_U_W = SGR_X_W`` and must
+       be reworked.
+   * - PE u update (kx times x', and u + du)
+     - kx times a 24-bit x', 24-bit u adder and clamp
+     - 26-bit x', 28-bit u adder and clamp
+     - About 8 % more product area and a wider adder in each PE
+   * - Stream queues and z words of the working copy
+     - 48 bits an element
+     - 54 bits in the queues, which carry v, and 52 bits for z
+     - The queue flops grow by an eighth. The z words stay within one 64-bit
+       macro column.
+   * - State store u word (``ib_u_t``)
+     - 48 bits in a 64-bit column, 80 macros for u
+     - 56 bits
+     - None. The word fits the same column, so the 96 macros of ``ib_tst``
+       stay.
+   * - Working copy u word
+     - 48 bits
+     - 56 bits
+     - None beyond the wider word in the same macros
+   * - State table and state dump
+     - u sign-extended into a 32-bit word
+     - The same, 28 bits sign-extended
+     - None. Software must accept u up to +-128.
+   * - Weight store (``ib_wst``)
+     - 32-bit ``ib_wgt_t``, two to a 64-bit column, 32 macros
+     - 42-bit ``ib_wgt_t``, one to a column
+     - 64 macros instead of 32
+   * - Beam weighting multipliers (32 MACs of three real products)
+     - 16 x 20 and 17 x 20 bits
+     - 21 x 20 and 22 x 20 bits
+     - About 30 % more multiplier area in ``ib_bwe``
+   * - Host weight table (TBL_DATA)
+     - I in 15:0, Q in 31:16
+     - Does not fit
+     - A new format is needed (below)
+   * - Weight dump
+     - 32 bits a weight
+     - Does not fit
+     - A new format is needed (below)
+
+Weight format at the ports
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Weights of 7.14 do not fit a 32-bit host word. We considered two formats:
+
+- Two words per weight, I and Q each in its own 32-bit word. The table port
+  takes two accesses per weight, and the weight dump doubles to K N M / 2
+  beats. The weight store doubles and the beam weighting multipliers widen
+  as in the table above.
+- One exponent e per beam and bin, with the weights held as 16-bit
+  mantissas in Q2.14 and scaled by 2^e. The beam weighting keeps its
+  multipliers and rounds the sum by ``14 - e`` bits instead of 14. The
+  weight store keeps its 32 macros and adds 3 bits per beam and bin (1,024
+  entries a bank, 6,144 bits in flops or one small macro). The solver must
+  know the largest part of a beam and bin before it rounds, so it holds the N
+  values of v until the last is formed. The host writes and reads the
+  exponents through a new table of TBL_SEL, and the weight dump appends one
+  byte per beam and bin (K M / 16 beats).
+
+We modelled the second format with the exponent chosen per beam and bin as
+the smallest that holds every part, and the other words as proposed. The
+mantissa passes every scene down to 15 bits. At 16 bits the worst figures are
+0.004 dB of SINR loss, 0.006 dB of residual difference and 0.011 dB on
+``|w^H a|``. The largest weight seen (21.6) takes e = 4, and 3 bits of e
+cover the +-64 of the proposed range.
+
+We recommend the shared exponent. It keeps the host and dump weight words,
+the weight store macros and the 32 beam weighting multipliers as they are,
+and the exponent costs a table of 3 bits per beam and bin.
+
+``make study-range`` (``dv/model/study_range.py``) prints the figures and
+largest values of every scene, from which the tables of this section are
+drawn, then the sweeps and the check of the proposal. With ``--check-only`` it
+prints only the scenes and the check. The full run took 22 minutes with three
+jobs on a shared 8-core host, and the check alone about 2 minutes. The three
+model tests of ``dv/model/test_range.py`` reproduce the reported failures at
+the package widths.
 
 Reproducing
 -----------
