@@ -1121,7 +1121,9 @@ visit j:
 
 ``SLV_V_W = 24`` and ``SLV_V_FRAC = 20``, so v has LSB 2^-20 and a range of
 +-8. The weight of element n is ``w_n = sat(rnd(v_n, SLV_V_FRAC - 14),
-WGT_W)`` per part, the ``ib_wgt_t`` of Q2.14.
+WGT_W)`` per part, the ``ib_wgt_t`` of Q2.14. MVDR weights beyond +-2, which
+an interferer near the look direction can need, clamp there, so ``w^H a = 1``
+below holds only for weights within the format (``doc/known_issues.rst``).
 
 In exact arithmetic ``y = D^-1 z 2^38 / s`` in LSBs of 2^-20, v solves
 ``conj(U) v = y``, and w is ``R^-1 a / (a^H R^-1 a)``, so ``w^H a = 1``. The
@@ -1136,8 +1138,10 @@ Special bins
   so ``w = a/N`` up to rounding as long as ``s_k >= 1``.
 - A bin with fewer rows than N has zero pivots in the stored factor. The
   loading row meets them as in training (d = 0 absorbs the row), so the
-  working copy is full rank whenever ``s_k >= 1`` and the weights are those of
-  the loaded covariance.
+  working copy is full rank whenever ``s_k >= 1``. Its weights are those of
+  the loaded covariance only while no word of the solve clips. With a large
+  inverse factor the forward solve stream can pass its +-32, and the weights
+  then differ (``doc/known_issues.rst``).
 - When ``s_k < 1/2`` the loaded pivots can stay zero. A zero q_j drops its
   term from s and gives ``y_j = 0``, and s = 0 gives ``w = 0`` for the beam.
 

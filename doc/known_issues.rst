@@ -129,6 +129,19 @@ Targets not measured or not met
 
    * - Target
      - Status
+   * - Output SINR within 0.5 dB of float64 MVDR, residual interference
+       within 1 dB and ``w^H a`` within 0.05 dB, over the required scenes
+     - Not met. Over the 76 scenes of ``make study-range`` (N from 2 to 16,
+       two interferers at 50 dB INR from well apart to inside the look
+       direction, fewer rows than N, an all-zero bin, a full-scale jammer) the
+       package widths fail 62, with a worst SINR loss of 20.8 dB and a worst
+       ``w^H a`` miss of 84 dB. The stored u clips at +-8, the forward solve
+       stream at +-32, v at +-8 and the Q2.14 weights at +-2. The widths that
+       pass every scene, and a weight format with one exponent per beam and
+       bin, are given in ``doc/wordlength.rst`` (Ranges of the adaptive core)
+       and are not yet in the RTL. The figures of the grid of
+       ``make study-slv`` and the top-level refresh tests, which meet the
+       targets, are from scenes that reach none of these limits.
    * - Training row interval at N = 16 and K = 128
      - Not measurable. K = 128 at N = 16 needs 17,408 state entries and rule 9
        refuses it, so the row interval is measured at K = 16 and K = 64.

@@ -80,7 +80,7 @@ Yosys read the whole design and check it for latches, loops and bad drivers,
 tests or its equivalence check and prints the count of each status, and
 `formal-ci` runs the SymbiYosys proofs that finish within 10 minutes. Outside CI, `make formal` runs every proof, `make
 formal-known` the undecided and failing ones of `doc/known_issues.rst`, `make sweep` the mode sweep, `make queue-bound` the engine input queue's bound, `make regress COUNT=n` n new random
-seeds, `make study`, `make study-sgr`, `make study-slv` and `make study-loop`
+seeds, `make study`, `make study-sgr`, `make study-slv`, `make study-loop` and `make study-range`
 the wordlength studies, `make synth` unit synthesis and `make pnr UNIT=<unit>`
 the layout of one unit. A reduced-size build for layout is selected with
 `+define+IB_REDUCED` (8 elements, 32 bins, 4 beams); the product build is the
@@ -118,9 +118,9 @@ NumPy, SciPy and pytest.
 | Stream conservation, calibration through corner turn | proved | bounded proofs pass at depth 48 (order) and 36 (data, 6.5 minutes with Bitwuzla, over the CI budget on a loaded host) | `make formal-ci` (`conserve_order_bmc48`), `make formal` (`conserve_data_bmc36`) |
 | No row hazard in the bin interleave; every admitted row retires within 48 clocks (N <= 4, two PEs a chain) | proved | bounded proofs pass at depth 64 (hazard, 21 minutes) and 72 (retire bound, 19 minutes) with `abc bmc3` | `make formal` (`sgr_hazard_bmc64`, `sgr_retire_bmc72`) |
 | Weight refresh, N = 16 K = 64 M = 4, a training frame in progress at the boundary | last weight within 20,000 clocks of the update boundary | 19,067 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,785), also under traffic | `make test` (`top_refresh_target`, `top_refresh_target_traffic`) |
-| Output SINR with adapted weights against float64 MVDR weights from the same snapshots, two interferers at 50 dB INR (the look signal and the interference plus noise each pass alone through the adapted weights, and their powers are taken on the beam's output samples) | within 0.5 dB | 5.14 dB against 5.20 dB (0.06 dB) on the output samples, N = 8 K = 32; 0.13 dB at worst over the model's grid | `make test` (`top_refresh_sinr`), `make study-slv` |
-| Residual interference against float64, measured as the SINR row | within 1 dB | 0.06 dB at N/K = 16/16 on the output samples after the width change (2/128, 4/64 and 8/32 gave 0.00, 0.00 and 0.05 dB before it); 0.31 dB at worst over N in {2, 4, 8, 16} and every K in the model (N = 16, K = 128 is refused by rule 9) | `make test` (`top_refresh_residual_*`), `make study-slv` |
-| w^H a for every beam and bin of every refresh | 1 within 0.05 dB | 0.0012 dB at worst in the top-level refresh tests before the width change, 0.0021 dB over the model's grid after it | `make test` (`top_refresh_*`) |
+| Output SINR with adapted weights against float64 MVDR weights from the same snapshots, two interferers at 50 dB INR (the look signal and the interference plus noise each pass alone through the adapted weights, and their powers are taken on the beam's output samples) | within 0.5 dB | 5.14 dB against 5.20 dB (0.06 dB) on the output samples, N = 8 K = 32; 0.13 dB at worst over the model's grid; not met over the required scenes: 20.8 dB at worst over the 76 scenes of the range study at the package widths | `make test` (`top_refresh_sinr`), `make study-slv`, `make study-range` |
+| Residual interference against float64, measured as the SINR row | within 1 dB | 0.06 dB at N/K = 16/16 on the output samples after the width change (2/128, 4/64 and 8/32 gave 0.00, 0.00 and 0.05 dB before it); 0.31 dB at worst over N in {2, 4, 8, 16} and every K in the model (N = 16, K = 128 is refused by rule 9); not met over the required scenes of the range study, where u clips at N = 16 with two interferers at 50 dB INR | `make test` (`top_refresh_residual_*`), `make study-slv`, `make study-range` |
+| w^H a for every beam and bin of every refresh | 1 within 0.05 dB | 0.0012 dB at worst in the top-level refresh tests before the width change, 0.0021 dB over the model's grid after it; not met with an interferer near the look direction or a large inverse factor, 84 dB at worst in the range study, where the weights clamp at the +-2 of Q2.14 | `make test` (`top_refresh_*`), `make study-range` |
 | Solved weights against the bit-exact model | bit-exact | bit-exact at N = 5, 16 and an all-zero factor, and at the top level with fewer random training rows than N at N = 8 (3 rows) and N = 16 (5 rows) | `make test` (`slv_exact_*`, `top_refresh_random_rows_*`) |
 | Steering generator against float64 | stated bounds 1.27e-5 rad and 1.39e-5 | 1.19e-5 rad phase and 1.32e-5 magnitude error at worst | `make test` (`stg_accuracy`) |
 | Solver rows (loading, frozen, backward) progress on the array, N <= 4, two PEs a chain | proved | the order and flight checks and the PE phase rule are proved by k-induction at depth 7 with helper invariants; a retire at least every 64 clocks while rows are in flight passes as a bounded proof at depth 72 (`abc bmc3`) | `make formal-ci` (`solve_retire_bmc72`), `make formal` (`solve_order_prove`) |
