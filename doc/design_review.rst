@@ -18,6 +18,14 @@ specification's 172 beats for its listed pair. That round added R7 to R14.
 R15 was found later by a top-level run of a mode pair that the queue bound's
 construction did not cover.
 
+A third round reviewed the proposal of ``doc/wordlength.rst`` (Ranges of the
+adaptive core): wider ranges for u, the solve stream, v and the weights, and
+one weight exponent per beam and bin. Two reviewers, one on the weight side
+and one on the adaptive core, worked cases through the proposal and
+recomputed its costs, partly with a float64 sketch of the recurrences. That
+round added R16 to R29. The proposal has not been revised or built yet, so
+every one of these rows is planned.
+
 .. list-table::
    :header-rows: 1
    :widths: 6 40 8 30 16
@@ -350,3 +358,132 @@ construction did not cover.
      - ``top_change_big_small`` (the pair at the top level, 339 beats),
        ``bwe_change_chain_worst`` (the worst chain found on the engine, 475
        beats against the model's 476)
+   * - R16
+     - Valid beams sit in both banks and the host writes PREPARE. The store
+       copies the next frame's words into bank 0 and moves beam 0 there, but
+       the proposal copies no exponents, so beam 0 reads the new mantissas
+       with an older exponent (w^H a = 1/8 in a bin whose exponent went from
+       3 to 0) until the new mode starts.
+     - high
+     - The copy writes each run's exponent in the frame of its word, and
+       LAYOUT_READY rises only after both are copied.
+     - planned
+   * - R17
+     - N = 2, K = 128, M = 8, P = 1. A 32-weight word holds 16 (beam, bin)
+       runs and the engine reads a word a clock, so it needs 16 exponents a
+       clock from each bank. One small macro gives one, the engine cannot
+       stall, and samples are dropped.
+     - high
+     - Exponents are banked by run index mod 16, the two aligned groups of a
+       word are read with it and carried WST_RD_LAT clocks with the data, and
+       each run end gets a shift by 14 - e. The cost table takes the arrays,
+       multiplexers and 32 shifters.
+     - planned
+   * - R18
+     - N = 2, EPS = 0x0001, an interferer 0.019 samples from broadside. The
+       weight peak grows as 1/sqrt(eps), about 90 here, so v saturates at +-64
+       and w^H a misses by 1.24 dB. Every scene of the study ran at EPS =
+       0x0010.
+     - high
+     - State the lowest EPS the widths hold, have the checker refuse lower
+       values, and run the study at that EPS.
+     - planned
+   * - R19
+     - A weight dump runs while a host commit flips an overridden beam between
+       two captured words. Exponents appended after the last word come from
+       the new bank, so runs captured before the flip dump old mantissas with
+       new exponents, which were never in use.
+     - medium
+     - Each word's beats are followed by an exponent beat captured from the same
+       engine read, with 0 for a beam that is not valid.
+     - planned
+   * - R20
+     - A beam adaptive earlier is overridden, and the host writes its Q2.14
+       weights as today and commits. Its pending bank still holds a solver
+       exponent of 4, so the host weights act 16 times larger. Exponents also
+       have no value after rst_n.
+     - medium
+     - Exponents reset to 0, a host write of element 0 of a (beam, bin) clears
+       the run's pending exponent, and exponent writes follow the weight-write
+       rules (override, lock, PREPARE to LAYOUT_READY, new-mode K and M).
+     - planned
+   * - R21
+     - The exponent table has no address layout. With the weights' fields and
+       the add-one rule, 16 writes at N = 4 walk elements 4 to 15 of bin 0 and
+       never reach bins 1 to 15.
+     - medium
+     - TBL_SEL 6 with BIN in TBL_ADDR[6:0] and BEAM in [9:7] (reduced build
+       [4:0] and [6:5]), e in TBL_DATA[2:0].
+     - planned
+   * - R22
+     - A v part of 2 - 2^-20 fits e = 0 before rounding but rounds to 2^15,
+       which the 16-bit mantissa cannot hold. A saturated v needs e = 6.
+     - low
+     - e is the smallest value for which every rounded part fits, 0 to 6, and the
+       specification states the range and the rounding.
+     - planned
+   * - R23
+     - N = 16, K = 64, LAMBDA = 0xF000, two interferers at 50 dB INR: the study
+       reports a stored u of 178, beyond the +-128 of 8.20, so rows that meet
+       the clamp break energy preservation within rounding.
+     - medium
+     - Take 9.20 for the stored and working-copy u, which fits the same 64-bit
+       column, or make the clip a stated exception with its own test.
+     - planned
+   * - R24
+     - N = 3, two rows, element 0 about 50 dB down. The stored u reaches 244
+       and clips at +-128, the loading stream then loses its cancellation and
+       reaches 650, and the weights miss the float64 weights of the loaded
+       stored state by about 1,000 LSB. The study measured the other words
+       with u open.
+     - medium
+     - Measure the other words with the stored u clamped at its range, add
+       few-row scenes with a weak element, and widen the loading stream or
+       state how such bins deviate.
+     - planned
+   * - R25
+     - With u up to +-128 and X' up to +-2, x_j u_ji reaches 512 per part
+       against the +-128 of the 8.18 training stream. A full-scale jammer from
+       a new direction after a large-u state saturates the stream. The study's
+       onset scenes stayed 9 dB below full scale.
+     - medium
+     - Run a full-scale onset after a large-u state, and size the training
+       stream from the largest x times the largest u, or state its
+       saturation with a test.
+     - planned
+   * - R26
+     - The 27 x 28 stream multiplier needs a deeper partial-product tree than
+       the two-stage 24 x 12 split of today. A third stage adds about 15
+       clocks to a row at N = 16 and about 150 to a refresh, against 517
+       clocks of margin on the 20,000-clock target.
+     - medium
+     - State the split and stage count, re-derive the PE delay constants, and
+       rerun the row interval and refresh time measurements.
+     - planned
+   * - R27
+     - The study's few-row threshold of 2 LSB was set after one bin reached
+       1.05 LSB, and its float64 reference is built from the stored state, so
+       a clipped stored u never counts against it.
+     - medium
+     - Derive the bound from the rounding analysis before the run, find the
+       cause of the 1.05 LSB, and add a reference built from the training
+       rows.
+     - planned
+   * - R28
+     - Every scene runs EPS 0x0010, FC_FS = 0 and looks within 30 degrees of
+       broadside, and no scan direction is run. Scan delays of +-8 samples
+       took the forward stream to 51 in the sketch, against 31 for the beams
+       on the same state.
+     - medium
+     - Add scan rows over the delay table, lower LAMBDA, a nonzero FC_FS and
+       the spectrum scan scene of the requirements, and state which register
+       ranges the widths cover.
+     - planned
+   * - R29
+     - Rounding by a run's exponent needs the run whole, so the solver output
+       queue must hold wider parts and the solver port needs an e field. The
+       cost table also leaves out the wider PE delay line, backward sum
+       slots, v hold, exponent multiplexers and shifters.
+     - low
+     - Carry e with every weight write and cost each wider word.
+     - planned

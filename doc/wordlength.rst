@@ -876,6 +876,11 @@ We recommend the shared exponent. It keeps the host and dump weight words,
 the weight store macros and the 32 beam weighting multipliers as they are,
 and the exponent costs a table of 3 bits per beam and bin.
 
+A review of this proposal found the faults R16 to R29 of
+``doc/design_review.rst``, among them the exponent read rate of the engine,
+the PREPARE copy, the weight dump and EPS values below 0x0010. They must be
+fixed in the proposal before it is built.
+
 ``make study-range`` (``dv/model/study_range.py``) prints the figures and
 largest values of every scene, from which the tables of this section are
 drawn, then the sweeps and the check of the proposal. With ``--check-only`` it
