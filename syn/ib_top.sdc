@@ -24,33 +24,80 @@ if {$clock_reference ne ""} {
 }
 
 # UNIT BOUNDARY
-# A unit run sees the nets between units as ports. The output and input
-# budgets add up to one period, so units that meet them also meet on the
-# path between them. The driving unit gets 833 ps (40%) from its last flop
-# to the output, enough for a flop, a little logic and the route to the next
-# unit, and the receiving unit gets the other 1,250 ps (60%) from its input
-# to its first flop.
-set_input_delay -max 833 -clock clk {*}$port_reference $data_inputs
-set_output_delay -max 1250 -clock clk {*}$port_reference $data_outputs
+# A unit run sees the nets between units as ports. Each net is split into the
+# driving unit's budget from its last flop to the output pin, a wire allowance
+# for the route and repeaters between the units, and the receiving unit's
+# budget from its input pin to its first flop. The three add up to one period.
+# The route is taken as 300 um of repeated wire, and its derivation is in
+# doc/synthesis.rst.
+set driver_budget 733
+set route_allowance 250
+set receiver_budget [expr {$clk_period - $driver_budget - $route_allowance}]
 
+set_input_delay -max [expr {$driver_budget + $route_allowance}] -clock clk {*}$port_reference $data_inputs
+set_output_delay -max [expr {$route_allowance + $receiver_budget}] -clock clk {*}$port_reference $data_outputs
+
+# Every route ends in a repeater in front of the receiving pin, which the
+# driving cell stands for, with the slew that 100 um of wire leaves at its
+# input. The tools add only the part of its delay that the load causes, so
+# its delay at zero load is in the allowance. An output drives the first
+# 100 um segment and the next repeater.
+set repeater_cell BUFx6f_ASAP7_75t_R
+set repeater_slew 100
+set segment_load 18.5
+set_driving_cell -lib_cell $repeater_cell -pin Y \
+  -input_transition_rise $repeater_slew -input_transition_fall $repeater_slew $data_inputs
+set_load $segment_load $data_outputs
+
+# HOLD
 # The earliest input change is the clock to output of a driving flop, 34 ps
-# for DFFHQNx1 at the fast corner, taken as 30 ps.
-set_input_delay -min 30 -clock clk {*}$port_reference $data_inputs
+# for DFFHQNx1 at the fast corner, taken as 30 ps. A unit output must not
+# change earlier than that either, because the route between two abutting
+# units can be as short as its last repeater.
+set earliest_change 30
+set_input_delay -min $earliest_change -clock clk {*}$port_reference $data_inputs
+set_output_delay -min [expr {-$earliest_change}] -clock clk {*}$port_reference $data_outputs
 
-# The receiving flop needs up to about 10 ps of hold at the fast corner.
-set_output_delay -min -10 -clock clk {*}$port_reference $data_outputs
+# BLOCK-WIDE NETS
+# The synchronized reset and the mode, hold and clear registers of ib_ctrl
+# reach units all over the block through one buffer tree, up to 1,400 um of
+# route from the centre, which takes 1,250 ps at WC. Their driver is a flop
+# with no logic behind it, so it gets 200 ps and the receiving unit the rest.
+# ib_axw names the job clear ctrl_axw_clear, and the FFT and PE parts name
+# the datapath clear clear. Other submodules use clear for local clears, so
+# the name is taken only where it is known to be the datapath clear.
+set broadcast_ports {ctrl_mode* ctrl_dp_hold ctrl_dp_clear ctrl_job_clear ctrl_axw_clear}
+if {$::env(IB_UNIT) ne "ib_top"} {
+  lappend broadcast_ports rst_n
+}
+if {[string match ib_fft* $::env(IB_UNIT)] || [string match ib_part_fft_* $::env(IB_UNIT)]
+    || [string match ib_sgr_pe* $::env(IB_UNIT)]} {
+  lappend broadcast_ports clear
+}
+set broadcast_driver 200
+set broadcast_allowance 1250
+set broadcast_receiver [expr {$clk_period - $broadcast_driver - $broadcast_allowance}]
+set broadcast_inputs [get_ports -quiet -filter "direction == input" $broadcast_ports]
+set broadcast_outputs [get_ports -quiet -filter "direction == output" $broadcast_ports]
+if {[llength $broadcast_inputs] > 0} {
+  set_input_delay -max [expr {$broadcast_driver + $broadcast_allowance}] -clock clk {*}$port_reference $broadcast_inputs
+}
+if {[llength $broadcast_outputs] > 0} {
+  set_output_delay -max [expr {$broadcast_allowance + $broadcast_receiver}] -clock clk {*}$port_reference $broadcast_outputs
+}
 
 # CHIP PORTS
 # APB, the stream lanes, the AXI4 master and irq meet the SoC fabric. Its
 # register slices and the route to the block edge are allowed 625 ps (30%)
-# on either side. The minimum values are the same flop and hold figures as
-# above. These override the unit budget on the ports that carry these names.
+# on either side. The receiving flop in the SoC needs up to about 10 ps of
+# hold at the fast corner. These override the unit budget on the ports that
+# carry these names, and keep the repeater load and driving cell above.
 set chip_ports {apb_* rx_* tx_* axi_* irq}
 set chip_inputs [get_ports -quiet -filter "direction == input" $chip_ports]
 set chip_outputs [get_ports -quiet -filter "direction == output" $chip_ports]
 if {[llength $chip_inputs] > 0} {
   set_input_delay -max 625 -clock clk {*}$port_reference $chip_inputs
-  set_input_delay -min 30 -clock clk {*}$port_reference $chip_inputs
+  set_input_delay -min $earliest_change -clock clk {*}$port_reference $chip_inputs
 }
 if {[llength $chip_outputs] > 0} {
   set_output_delay -max 625 -clock clk {*}$port_reference $chip_outputs
@@ -61,8 +108,13 @@ if {[llength $chip_outputs] > 0} {
 # A unit too large for one layout is laid out part by part, and a part run
 # sees the nets to its sibling parts as ports. These get the unit budgets
 # above unless a path crosses the boundary without a register, or reaches its
-# first flop only through deep logic. Such ports get their own delays here,
-# and the two sides of every such net still add up to one period.
+# first flop only through deep logic. Such ports get their own delays here.
+# Parts of one unit are placed side by side, so their route is one 100 um
+# segment into the receiving repeater, 74 ps at WC with that repeater at
+# zero load, taken as 75 ps.
+# The two sides of every such net and this allowance add up to one period.
+set part_allowance 75
+
 proc part_inputs {ports delay} {
   upvar port_reference port_reference
   set inputs [get_ports -quiet -filter "direction == input" $ports]
@@ -83,40 +135,41 @@ switch -glob $::env(IB_UNIT) {
   ib_part_fft_stage* {
     # Stages of the FFT pipeline. Every output is a flop, an AND of two
     # flops (out_first) or the read mux of the small size FIFO (out_k_log2),
-    # so it is given 500 ps for the clock to output, that logic and the
-    # route to the next stage. An input then has 1,583 ps, because in_first
-    # and in_k_log2 set the commutator swap, which selects the operand of the
-    # 21-bit butterfly add, and in stage 0 they also address the twiddle
-    # table.
-    part_inputs {in_*} 500
-    part_outputs {out_*} 1583
+    # so it is given 470 ps for the clock to output and that logic. An input
+    # then has 1,538 ps, because in_first and in_k_log2 set the commutator
+    # swap, which selects the operand of the 21-bit butterfly add, and in
+    # stage 0 they also address the twiddle table.
+    set stage_output 470
+    part_inputs {in_*} [expr {$stage_output + $part_allowance}]
+    part_outputs {out_*} [expr {$clk_period - $stage_output}]
   }
   ib_sgr_pe_update {
     # kx_re, kx_im and kx_scale are flops of the scalar path that feed only
-    # the 20 x 13 partial products, so they arrive at 400 ps and the
-    # products get the remaining 1,683 ps.
-    part_inputs {kx_*} 400
+    # the 20 x 13 partial products. The scalar path is given 300 ps to drive
+    # them, and the products get the remaining 1,708 ps.
+    part_inputs {kx_*} [expr {300 + $part_allowance}]
     # The PE forms start_addr from the row table, a mux over the rows and an
     # add, start_target from the row kind and start_len from the side of the
-    # visit. These arrive at 1,250 ps, leaving 833 ps for the length test and
-    # the address mux.
-    part_inputs {start*} 1250
+    # visit. The PE level is given 1,175 ps for this, leaving 833 ps for the
+    # length test and the address mux.
+    part_inputs {start*} [expr {1175 + $part_allowance}]
   }
   ib_sgr_pe_scalar {
     # The other side of the kx nets above.
-    part_outputs {kx_*} 1683
+    part_outputs {kx_*} [expr {$clk_period - 300}]
   }
   ib_sgr_rcp {
     # In ib_sgr the operand of the lambda reciprocal passes the hold select
-    # from a unit input (slv_sgr_rcp_value, at 833 ps), so it arrives at
-    # 950 ps and the seed table gets the remaining 1,133 ps.
-    part_inputs {in_*} 950
+    # from a unit input (slv_sgr_rcp_value, at 983 ps), which takes about
+    # 117 ps, so with the part route it arrives at 1,175 ps and the seed table
+    # gets the remaining 908 ps.
+    part_inputs {in_*} 1175
   }
 }
 
 # RESET
 # A unit's rst_n comes from the synchronizer flop in ib_top, so it carries
-# the unit budgets above like any data input, and recovery and removal are
+# the block-wide budgets above like a data input, and recovery and removal are
 # checked on every asynchronous flop pin. Only a layout run does this. The
 # flow buffers the reset nets when it repairs the placed design, ahead of the
 # timing repair after clock tree synthesis, so the checks then see a real

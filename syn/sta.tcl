@@ -69,9 +69,9 @@ if {[llength $wide_nets] > 0} {
 report_timing_summary "high-fanout nets cut"
 
 # PORT PATHS
-# Each unit's port budgets add up to one period, so the slack of a path
-# between two units is the sum of its two halves. List the worst path from
-# every input and to every output to allow that sum.
+# The two port budgets of a net between units and its route allowance add up
+# to one period, so the slack of that path is the sum of its two halves. List
+# the worst path from every input and to every output to allow that sum.
 puts "== ports"
 set clock_port [get_ports clk]
 foreach port [all_inputs] {
