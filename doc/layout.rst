@@ -70,9 +70,9 @@ assumes that the SoC balances its register slices with our tree.
 Reset
 ~~~~~
 
-``rst_n`` of a unit is driven by the reset synchronizer in ``ib_top``, so
-it is a flop output like any other input between units and gets the same
-budgets. A layout run sets ``IB_TIME_RESET``, and the SDC then times
+``rst_n`` of a unit is driven by the reset synchronizer in ``ib_top`` through
+a buffer tree across the block, so it gets the block-wide budgets of
+``doc/synthesis.rst`` (1,450 ps input maximum). A layout run sets ``IB_TIME_RESET``, and the SDC then times
 recovery and removal at every asynchronous set and reset pin. The flow
 buffers the reset nets in ``repair_design`` after global placement, before
 the first timing repair after clock tree synthesis, so those checks see a
@@ -126,17 +126,17 @@ at the commit given. Slack and TNS are in ps, WNS first.
      - 0
      - 2026-12-21, ``f40589a``
    * - ``ib_ctrl``
-     - 10,065
+     - 10,283
      - 0
-     - 1,255
-     - 45.7%
-     - 300 / 0 (WC)
+     - 1,276
+     - 46.4%
+     - -670 / -674 (WC)
      - 27 / 0 (BC)
-     - 298 / 0 (WC)
-     - 21 / 0 (WC)
+     - -666 / -670 (WC)
+     - 34 / 0 (BC)
      - 0
      - 0
-     - 2026-12-21, ``7b1d0aa``
+     - 2026-12-23, ``0aa5a50``
    * - ``ib_ingress``
      - 7,065
      - 0
@@ -364,13 +364,53 @@ untouched. ``ib_part_fft_stage0`` and ``ib_part_fft_stage1`` are stages 0 and
 Part boundaries
 ~~~~~~~~~~~~~~~
 
-A part boundary gets the unit budgets: 833 ps from the last flop to an
-output and 1,250 ps from an input to the first flop. A net that crosses the
-boundary with no register, or that reaches its first flop only through deep
-logic, gets delays of its own in the ``PART BOUNDARIES`` section of
+A part boundary gets the unit budgets of ``doc/synthesis.rst``: 733 ps from
+the last flop to an output, 250 ps for the route and 1,100 ps from an input
+to the first flop. The datapath clear and ``rst_n`` of a part get the
+block-wide budgets, like those of a unit. A net that crosses the boundary
+with no register, or that reaches its first flop only through deep logic,
+gets delays of its own in the ``PART BOUNDARIES`` section of
 ``syn/ib_top.sdc``, selected by ``IB_UNIT``, with the reason beside each
-number. The two sides of every such net add up to one period. So far this
-covers:
+number. The parts of one unit are placed side by side, so such a net is
+given one route segment of 100 um and its receiving repeater, 75 ps at WC.
+The two sides of every such net and this allowance add up to one period. So
+far this covers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Ports
+     - Driver
+     - Receiver
+     - Input max
+     - Output max
+   * - ``ib_part_fft_stage0``, ``ib_part_fft_stage1``
+     - ``in_*``, ``out_*``
+     - 470 ps
+     - 1,538 ps
+     - 545 ps
+     - 1,613 ps
+   * - ``ib_sgr_pe_update``, ``ib_sgr_pe_scalar``
+     - ``kx_*``
+     - 300 ps
+     - 1,708 ps
+     - 375 ps
+     - 1,783 ps
+   * - ``ib_sgr_pe_update``
+     - ``start*``
+     - 1,175 ps
+     - 833 ps
+     - 1,250 ps
+     - none
+   * - ``ib_sgr_rcp``
+     - ``in_*``
+     - 1,100 ps
+     - 908 ps
+     - 1,175 ps
+     - none
+
+The reasons are:
 
 - The FFT stages. Every stage output is a flop or a few gates past one,
   while the next stage sends its inputs through the commutator swap into
@@ -383,8 +423,9 @@ covers:
   other side of the kx nets. The PE level, which drives the start nets, is
   laid out only with its parts, so their driving side is not timed by a part
   run.
-- The reciprocal of lambda in ``ib_sgr``, whose operand passes a select
-  from a unit input and so arrives later than the unit budget.
+- The reciprocal of lambda in ``ib_sgr``, whose operand passes the hold
+  select of ``ib_sgr`` (about 117 ps) from a unit input at 983 ps, and so
+  arrives later than the unit budget.
 
 The boundaries of the other parts have not been worked through yet. A part
 run with none of its ports listed uses the unit budgets, which is correct

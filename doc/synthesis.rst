@@ -20,9 +20,10 @@ Each netlist is timed three times in one OpenROAD session:
   listed in the log.
 
 The log then lists the worst path from every input and to every output of the
-last report. The port budgets of a unit add up to one period, so the slack of
-a path between two units is the sum of its output slack in the driving unit
-and its input slack in the receiving one.
+last report. The two port budgets of a net between units and its route
+allowance add up to one period, so the slack of a path between two units is
+the sum of its output slack in the driving unit and its input slack in the
+receiving one.
 
 We synthesize unit by unit. The whole block is about 5.6 million cells and
 Yosys takes about 3 minutes per 90,000 cells on a build host, so one run of
@@ -68,35 +69,97 @@ Constraints
 -----------
 
 Every input except ``clk`` and every output carries a delay. A unit run sees
-the nets between units as ports, and the budgets of those ports add up to one
-period, so two units that each meet their budgets also meet on the path
-between them. Ports that reach the SoC fabric keep 70% of the period inside
-the block.
+the nets between units as ports. Each such net is split into the driving
+unit's budget from its last flop to its output, an allowance for the route
+and repeaters between the two units, and the receiving unit's budget from
+its input to its first flop. The three add up to one period. Ports that reach
+the SoC fabric keep 70% of the period inside the block.
 
 .. list-table::
    :header-rows: 1
 
    * - Ports
+     - Driver
+     - Route
+     - Receiver
      - Input max
      - Input min
      - Output max
      - Output min
    * - Between units
-     - 833 ps
+     - 733 ps
+     - 250 ps
+     - 1,100 ps
+     - 983 ps
      - 30 ps
+     - 1,350 ps
+     - -30 ps
+   * - Reset, mode, hold and clear
+     - 200 ps
      - 1,250 ps
-     - -10 ps
+     - 633 ps
+     - 1,450 ps
+     - 30 ps
+     - 1,883 ps
+     - -30 ps
    * - APB, AXI4-Stream, AXI4, ``irq``
+     -
+     -
+     -
      - 625 ps
      - 30 ps
      - 625 ps
      - -10 ps
 
-A unit may therefore spend 1,250 ps from an input to its first flop and
-833 ps from its last flop to an output. The minimum input delay is the
-clock-to-output time of a driving flop at the fast corner, and the minimum
-output delay is the hold time of a receiving flop. The reasons are written
-next to each number in the SDC.
+The second row covers ``rst_n`` of every unit, which the reset synchronizer
+in ``ib_top`` drives, and the ``ctrl_mode``, ``ctrl_dp_hold``,
+``ctrl_dp_clear`` and ``ctrl_job_clear`` registers of ``ib_ctrl``, under
+whatever name the receiving unit gives them (``ctrl_axw_clear`` in
+``ib_axw``, ``clear`` in the FFT and the PE). Each of these nets reaches
+units all over the block through one buffer tree rather than a neighbour,
+so it gets a larger allowance on both sides. Its driver is a flop with
+nothing behind it.
+
+Every input is driven by a ``BUFx6f_ASAP7_75t_R`` with an input transition
+of 100 ps, and every output drives a load of 18.5 fF. The buffer stands for
+the last repeater of the route, in front of the receiving pin, and the load
+for the first segment of the route and the next repeater.
+
+The minimum input delay is the clock-to-output time of a driving flop at
+the fast corner (34 ps for ``DFFHQNx1``, taken as 30 ps). The minimum
+output delay of a unit asks the same 30 ps of the driving unit, because two
+units may abut and the route then adds no more than its last repeater. The
+two sides of every net between units therefore agree on hold as well. At the
+chip ports the output minimum is the hold time of the receiving flop in the
+SoC.
+
+Route allowance
+~~~~~~~~~~~~~~~
+
+The route is a wire with a ``BUFx6f_ASAP7_75t_R`` repeater every 100 um,
+with the signal wire of the platform's ``setRC.tcl`` (32.3 ohm and 0.173 fF
+per um). We timed chains of such segments in OpenSTA with the RVT libraries
+and the wire as a distributed RC. One segment takes 84 ps at WC (29 ps of
+wire and 55 ps of repeater) and 52 ps at BC, and it leaves a slew of 99 ps at
+the next repeater. Its wire is 17.3 fF and the repeater input 1.1 fF.
+
+- Between neighbouring units the worst route is taken as 300 um, a little
+  over the side of the largest unit laid out whole (``ib_trn``, about
+  190 um). Its three segments take 196 ps at WC from the driving pin to the
+  input of the last repeater. OpenSTA adds only the part of a driving cell's
+  delay that the load causes, so the repeater's own 45 ps at zero load is
+  counted here as well, which gives 241 ps. We allow 250 ps.
+- The block is about 4.7 million cells and 590 macros, about 0.8 mm2 of
+  instances, and at 40% utilization about 1.4 mm on a side. With
+  ``ib_ctrl`` and the reset synchronizer near its centre, the farthest unit
+  pin is up to 1,400 um of route away. Fourteen segments, four of whose
+  repeaters also drive a branch of the tree, take 1,186 ps, or 1,231 ps with
+  the last repeater at zero load. We allow 1,250 ps.
+
+Two units that meet their budgets meet on the path between them only while
+the route stays within its allowance, so units that exchange data must be
+placed within 300 um of route of each other. No top-level layout checks
+this. Parts of one unit use a smaller allowance (``doc/layout.rst``).
 
 Two exceptions are set, both because the reset nets are not buffered before
 placement:
@@ -163,6 +226,12 @@ number ``make synth`` checks. "Internal" is the worst path from a register to a
 register, free of the port budgets. Hold is taken from the last report. Cell
 counts include the macros.
 
+The rows of ``ib_ctrl``, ``ib_axw``, ``ib_egress``, ``ib_dmp`` and ``ib_scn``
+were run with the present budgets at ``0aa5a50``. The other rows are from the
+earlier budgets (833 ps input and 1,250 ps output maximum, -10 ps output
+minimum, no route allowance, driving cell or load) and have not been run
+again.
+
 .. list-table::
    :header-rows: 1
 
@@ -174,12 +243,12 @@ counts include the macros.
      - Internal (ps)
      - Hold (ps)
    * - ``ib_ctrl``
-     - 7,514
+     - 7,609
      - none
-     - 351
-     - 351
-     - 1,074
-     - 22
+     - -746
+     - -746
+     - 1,077
+     - 26
    * - ``ib_ingress``
      - 6,432
      - none
@@ -244,12 +313,12 @@ counts include the macros.
      - 489
      - -20
    * - ``ib_egress``
-     - 8,750
+     - 8,866
      - 4 ``fakeregfile_64x64``
-     - 693
-     - 693
-     - 1,477
-     - -20
+     - 220
+     - 220
+     - 1,565
+     - -13
    * - ``ib_trn`` (see below)
      - 53,997
      - 20 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``
@@ -295,24 +364,24 @@ counts include the macros.
    * - ``ib_axw``
      - 2,055
      - 3 ``fakeregfile_32x46``
-     - 570
-     - 570
-     - 1,391
-     - -20
+     - 159
+     - 159
+     - 1,126
+     - -13
    * - ``ib_scn``
      - 7,775
      - 2 ``fakeregfile_128x64``
-     - 596
-     - 596
+     - 4
+     - 4
      - 858
-     - 11
+     - 19
    * - ``ib_dmp``
      - 9,403
      - none
-     - 451
-     - 451
+     - 291
+     - 291
      - 1,412
-     - 11
+     - 15
 
 ``ib_slv``, ``ib_stg``, ``ib_axw``, ``ib_scn`` and ``ib_dmp`` are in the
 default unit list, so ``make synth`` covers every unit. ``ib_stg`` runs with
@@ -325,7 +394,9 @@ bursts of 16 beats, so one burst fills while the other drains. The scan
 unit's running sums (256 x 32 bits) take two macros at half their width, and
 its 32 results are held in 1,024 flops, the credit window the solver is
 given. Its worst register-to-register path runs from the sums' macros
-through the adder's alignment, and its worst port path is the busy output. The dump unit
+through the adder's alignment, and its worst port path runs from the two
+clears (``ctrl_dp_clear``, ``ctrl_job_clear``) to the direction register
+``tx_dir_q``. The dump unit
 keeps its weight word (1,024 bits), the state beat, the copied job request
 and the two-beat scan queue in flops, and no path runs from one of its inputs
 to an output. The solver sequencer keeps its two weight queues of 256
@@ -1105,6 +1176,26 @@ unless the row says so.
        value at 757 ps. With the 18-bit mantissa the unit is 52,156 cells,
        and its worst path runs from the fetch's offer flags to
        ``slv_sgr_avail`` at 55 ps.
+   * - ``ib_ctrl``
+     - ``trn_ctrl_boundary``, ``dmp_ctrl_sdump_busy``,
+       ``dmp_ctrl_wdump_busy``, ``slv_ctrl_busy``, ``slv_ctrl_scan_busy``
+       and the APB inputs through the take of ``ib_ctrl_job`` to
+       ``ctrl_trn_take``
+     - -746 ps, open
+     - A combinational feedthrough. ``ctrl_trn_take`` is the scheduler's
+       ``take``, which is decided in the clock that the boundary and the
+       busy flags arrive, and ``ib_trn`` acts on it in the same clock, so the
+       path runs from a flop in ``ib_trn`` through ``ib_ctrl`` back into
+       ``ib_trn``. The unit budgets leave such a path no time, and the earlier
+       budgets would have left it about 500 ps short as well. The fix belongs
+       in the RTL of both units: the take leaves ``ib_ctrl`` from a register,
+       and ``ib_trn`` marks the boundary (``mark_now``) a clock later.
+   * - ``ib_scn``
+     - ``ctrl_dp_clear`` and ``ctrl_job_clear`` to ``tx_dir_q``
+     - +4 ps
+     - Both clears are block-wide nets with 633 ps for the receiving unit,
+       and they pass the direction logic before the register. It meets
+       without wires.
 
 Not run
 -------
