@@ -96,7 +96,11 @@ Area is the instance area including the macros, and utilization is that area
 over the core area.
 
 Every row was run with ``make pnr UNIT=<unit>`` on a clean copy of the tree
-at the commit given. Slack and TNS are in ps, WNS first.
+at the commit given. Slack and TNS are in ps, WNS first. Rows at ``0aa5a50``
+were run with the present port budgets, route allowances, driving cells and
+loads (``doc/synthesis.rst``). The other rows are from the earlier
+constraints, which had no route allowance, driving cell or load and held a
+unit output only to 10 ps, and have not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -114,17 +118,17 @@ at the commit given. Slack and TNS are in ps, WNS first.
      - Antenna
      - Tree
    * - ``ib_axw``
-     - 3,084
+     - 3,013
      - 3
-     - 668
-     - 44.5%
-     - 498 / 0 (WC)
-     - 20 / 0 (BC)
-     - 505 / 0 (WC)
-     - 12 / 0 (BC)
+     - 662
+     - 44.1%
+     - 103 / 0 (WC)
+     - 23 / 0 (BC)
+     - 102 / 0 (WC)
+     - 16 / 0 (BC)
      - 0
      - 0
-     - 2026-12-21, ``f40589a``
+     - 2026-12-23, ``0aa5a50``
    * - ``ib_ctrl``
      - 10,283
      - 0
@@ -235,18 +239,27 @@ at the commit given. Slack and TNS are in ps, WNS first.
      - 0
      - 2026-12-22, ``3631842``
 
-``ib_axw`` took three runs. In the first (``5e61653``) the port delays were
-still counted from the clock port, every input into the register file and
-most inputs into flops missed hold by up to 150 ps after clock tree
-synthesis, and the hold repair stopped at its buffer limit after 587
-buffers. The second (``7b1d0aa``) measured the port delays from a flop and
-met hold after clock tree synthesis, but came out of routing 1.8 ps short
-(TNS -19 ps over 33 endpoints), on inputs into the register file, whose
-Liberty view asks for 50 ps of hold. The third added the hold margin of
-20 ps. ``ib_ctrl`` ran once and met hold without the margin. Its copy of
-the tree moved to ``f40589a`` during detailed routing, which changed only the
-margin of repair steps already behind it and the report script. ``ib_dmp`` closed on its second run, after the
-first was stopped in routing to free the host. ``ib_stg`` closed on its
+``ib_ctrl`` routes with no DRC or antenna violation and meets hold, but
+misses setup on three outputs:
+
+- ``ctrl_trn_take`` at -666 ps, from ``dmp_ctrl_sdump_busy`` through the job
+  take. This is the combinational feedthrough listed under Findings in
+  ``doc/synthesis.rst``, and it needs the RTL fix given there.
+- ``ctrl_job_clear`` at -2.1 ps and ``ctrl_dp_hold`` at -1.9 ps. Each leaves
+  through a NAND2 after ``srst_busy_q`` and a buffer for the output load,
+  which is more than the 200 ps that the block-wide budget gives a flop.
+  Each needs a register at the output in the RTL. A larger driver budget for
+  these two ports would come out of the receiving units, where the clears of
+  ``ib_scn`` meet by only 4 ps before wires.
+
+The run took 52 minutes on a loaded host, with the detailed router at
+4.1 GB. ``ib_axw`` closes in 11 minutes with 102 ps of setup, down from
+505 ps under the earlier constraints, because its worst path now runs from
+``ctrl_axw_clear`` at the block-wide budget into the credit counter
+(``credit_q``). Its worst hold paths are the reset removal of
+``plan_addr_q`` and the inputs of the register file.
+
+``ib_dmp`` closed on its second run, after the first was stopped in routing to free the host. ``ib_stg`` closed on its
 second run, after the first was stopped in synthesis. It took 1 hour 14
 minutes, and the detailed router peaked at about 17.8 GB. ``ib_trn`` closed on
 its first run in 1 hour 9 minutes, with the detailed router at about 19.5 GB.
