@@ -154,17 +154,17 @@ unit output only to 10 ps, and have not been run again.
      - 0
      - 2026-12-21, ``f40589a``
    * - ``ib_egress``
-     - 10,802
+     - 11,045
      - 4
-     - 2,321
-     - 42.7%
-     - 546 / 0 (WC)
-     - 20 / 0 (BC)
-     - 563 / 0 (WC)
-     - 9 / 0 (BC)
+     - 2,338
+     - 43.0%
+     - 51 / 0 (WC)
+     - 21 / 0 (BC)
+     - 50 / 0 (WC)
+     - 8 / 0 (BC)
      - 0
      - 0
-     - 2026-12-21, ``ca16897``
+     - 2026-12-23, ``0aa5a50``
    * - ``ib_scn``
      - 8,613
      - 2
@@ -257,7 +257,11 @@ The run took 52 minutes on a loaded host, with the detailed router at
 505 ps under the earlier constraints, because its worst path now runs from
 ``ctrl_axw_clear`` at the block-wide budget into the credit counter
 (``credit_q``). Its worst hold paths are the reset removal of
-``plan_addr_q`` and the inputs of the register file.
+``plan_addr_q`` and the inputs of the register file. ``ib_egress`` closes in
+34 minutes with the router at 6.3 GB. Its setup slack fell from 563 to
+50 ps, because ``ctrl_mode`` now arrives at the block-wide 1,450 ps, and
+its worst path runs from ``ctrl_mode`` into the flag RAM of lane 0, which
+is built from flops. Its worst hold paths are the inputs of the lane macros.
 
 ``ib_dmp`` closed on its second run, after the first was stopped in routing to free the host. ``ib_stg`` closed on its
 second run, after the first was stopped in synthesis. It took 1 hour 14
