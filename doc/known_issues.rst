@@ -133,35 +133,46 @@ Targets not measured or not met
        delay lines of x_j and of the u update.
    * - Timing at 480 MHz, slow corner, before placement (``make synth``,
        unit by unit)
-     - Every unit synthesized meets. This round: ``ib_sgr_pe`` 140 ps
-       (107,837 cells, worst path the forward queue pop index into the stream
-       products), ``ib_sgr`` 382 ps, ``ib_slv`` 55 ps, ``ib_scn`` 596 ps,
-       ``ib_tst`` 138 ps with 96 macros, ``ib_bwe`` 17 ps with its 512-beat
-       input queue (459,116 cells, 24 macros), ``ib_stg`` 590 ps with its beam-set
-       shadow (54,885 cells), ``ib_ctrl`` 351 ps (7,514 cells). A full
-       ``make synth`` over every unit in one run was not done; each unit was
-       run on its own.
+     - Not met. With the present budgets and route allowances (``0aa5a50``)
+       ``ib_ctrl`` fails at -746 ps (7,609 cells) on a combinational path
+       from the busy and boundary inputs through the job take to
+       ``ctrl_trn_take``, which ``ib_trn`` uses in the same clock. The fix
+       is a register on the take in the RTL (``doc/synthesis.rst``,
+       Findings). ``ib_axw`` meets with 159 ps, ``ib_egress`` 220 ps,
+       ``ib_dmp`` 291 ps and ``ib_scn`` 4 ps, on its clears at the block-wide
+       budget. The other units were last run with the earlier budgets, which
+       had no route allowance: ``ib_sgr_pe`` 140 ps (107,837 cells),
+       ``ib_sgr`` 382 ps, ``ib_slv`` 55 ps, ``ib_tst`` 138 ps, ``ib_bwe``
+       17 ps (459,116 cells, 24 macros) and ``ib_stg`` 590 ps. A full
+       ``make synth`` over every unit in one run was not done.
    * - Layout (``make pnr``)
-     - ``ib_axw``, ``ib_ctrl``, ``ib_ingress``, ``ib_egress``, ``ib_scn``,
-       ``ib_dmp``, ``ib_wst``, ``ib_stg``, ``ib_trn`` and ``ib_ctn`` close
-       setup and hold after routing with no DRC or antenna violation
-       (``doc/layout.rst``). The first run of ``ib_slv`` came out of global
-       routing 128 ps short of setup at WC on its ``slv_sgr_avail`` outputs,
-       which are decoded in the same clock as the offer, and needs an RTL
-       change before it is routed. The units over about 60,000 cells (the PE,
-       the FFT, calibration, the state store, both filter banks and the engine)
-       are laid out by parts. Stages 0 and 1 of the FFT, the u update of a PE
-       and the reciprocal of lambda close. Their other parts have not been run,
-       a level with logic of its own around its parts has no layout of its own,
-       and four parts are still over the limit (``ib_cal``, ``ib_bwe_sum`` and
-       the own logic of ``ib_bwe`` and ``ib_sfb_engine``). Only these parts
-       have budgets of their own in the SDC, so the other part boundaries would
-       use the unit budgets until they are worked through. The flow reports the
-       worst slack over WC and BC together, so the setup figures are bounds on
-       the slow corner and the hold figures on the fast corner, not per-corner
+     - Not met. Under the present budgets (``0aa5a50``) ``ib_axw`` and
+       ``ib_egress`` close setup and hold after routing with no DRC or
+       antenna violation. DMP_SENTENCE ``ib_ctrl`` routes with no DRC and
+       meets hold but misses setup on ``ctrl_trn_take`` (-666 ps, the
+       feedthrough above) and on ``ctrl_job_clear`` and ``ctrl_dp_hold``
+       (about -2 ps each), which leave through a gate after their flop and
+       need a register at the output. ``ib_ingress``, ``ib_scn``,
+       ``ib_wst``, ``ib_stg``, ``ib_trn`` and ``ib_ctn`` closed under the
+       earlier constraints and have not been laid out again. The first run of
+       ``ib_slv`` came out of global routing 128 ps short of setup on its
+       ``slv_sgr_avail`` outputs and needs an RTL change. The units over
+       about 60,000 cells are laid out by parts. Stages 0 and 1 of the FFT,
+       the u update of a PE and the reciprocal of lambda closed under the
+       earlier constraints. Their other parts have not been run, a level with
+       logic of its own around its parts has no layout of its own, and four
+       parts are still over the limit (``ib_cal``, ``ib_bwe_sum`` and the own
+       logic of ``ib_bwe`` and ``ib_sfb_engine``). Only these parts have
+       budgets of their own in the SDC, so the other part boundaries would
+       use the unit budgets until they are worked through. The route
+       allowances assume that units which exchange data are within 300 um of
+       route of each other and that the block-wide nets run at most 1,400 um,
+       and no top-level layout checks either. The flow reports the worst
+       slack over WC and BC together, so the setup figures are bounds on the
+       slow corner and the hold figures on the fast corner, not per-corner
        values. ``make gate`` runs the ``ib_ctrl`` netlist in ``top_axi_err``,
        ``top_refresh_regs`` and ``top_train_regs``. It also starts the Yosys
-       netlists of the nine laid-out units, ``ib_ctn`` and ``ib_slv`` from X in
+       netlists of the laid-out units, ``ib_ctn`` and ``ib_slv`` from X in
        Icarus and runs them through traffic, and every control output stays
        known. All pass. No placed or routed netlist has been simulated.
    * - Whole-block synthesis

@@ -330,8 +330,8 @@ Units not laid out
        overflow but setup short by 128 ps at WC (TNS -13,569 ps) on the
        ``slv_sgr_avail`` outputs. The avail vector is decoded in the same
        clock from ``offered_q`` of the fetch stage and the offer state, about
-       960 ps of logic and wire against the 833 ps that the port budget
-       leaves an output, and synthesis without wires had met it by 55 ps.
+       960 ps of logic and wire against the 833 ps that the earlier port
+       budget left an output (733 ps now), and synthesis without wires had met it by 55 ps.
        The fix belongs in the RTL (the avail bits from a flop, or the
        decode moved ahead of the offer), which changes the admission
        timing of the array and has not been done. Detailed routing was not
@@ -667,7 +667,9 @@ Results of the parts
 ~~~~~~~~~~~~~~~~~~~~
 
 The figures are read as for the units above, with ``make pnr UNIT=<part>``
-on a clean copy of the tree at the commit given.
+on a clean copy of the tree at the commit given. Every row is from the
+earlier constraints and has not been run again with the present part
+budgets.
 
 .. list-table::
    :header-rows: 1
@@ -738,9 +740,9 @@ the detailed router peaked at 6.2 GB on a core of 6,366 um2. Its worst
 routed path runs from the read pointer of the size FIFO to ``out_k_log2``,
 within the early output budget of the stage. The u update took 30 minutes,
 with the router at 7.8 GB on a core of 8,147 um2. Its worst routed path
-runs from ``kx_im`` into a partial product. With the unit input budget of
-833 ps that path would miss by about 380 ps, which is why kx has a budget of
-its own. Stage 0 took 20 minutes, with the router at 4.7 GB on a core of
+runs from ``kx_im`` into a partial product. With the earlier unit input
+delay of 833 ps that path would have missed by about 380 ps, which is why kx
+has a budget of its own. Stage 0 took 20 minutes, with the router at 4.7 GB on a core of
 3,937 um2. Its inputs reach the twiddle table with over 300 ps to spare,
 and its worst routed path is ``out_first``, again within the early output
 budget. The reciprocal took 6 minutes, with the router at 3.3 GB on a core
@@ -827,7 +829,8 @@ primitives correctly, so the runs from X use the library models unchanged.
 ``make gate-top`` passed on 2026-12-21, and again once the two register tests
 were added. It was not run again for the runs from X below. Each run from X
 passed with its own ``make gate-reset-<unit>`` on 2026-12-22, one unit at a
-time. Cells are standard cells without the macros. Flops with an
+time, and those of ``ib_ctrl``, ``ib_axw`` and ``ib_egress`` passed again at
+``0aa5a50``. Cells are standard cells without the macros. Flops with an
 asynchronous reset are ``DFFASRHQNx1`` and the others ``DFFHQx4``. Each
 result gives the simulated time and the wall time of a separate ``vvp``
 run on the shared build host, where ``ib_slv`` is the slowest at 30 s.
