@@ -146,9 +146,9 @@ Targets not measured or not met
        17 ps (459,116 cells, 24 macros) and ``ib_stg`` 590 ps. A full
        ``make synth`` over every unit in one run was not done.
    * - Layout (``make pnr``)
-     - Not met. Under the present budgets (``0aa5a50``) ``ib_axw`` and
-       ``ib_egress`` close setup and hold after routing with no DRC or
-       antenna violation. DMP_SENTENCE ``ib_ctrl`` routes with no DRC and
+     - Not met. Under the present budgets (``0aa5a50``) ``ib_axw``,
+       ``ib_egress`` and ``ib_dmp`` close setup and hold after routing with no DRC or
+       antenna violation. ``ib_ctrl`` routes with no DRC and
        meets hold but misses setup on ``ctrl_trn_take`` (-666 ps, the
        feedthrough above) and on ``ctrl_job_clear`` and ``ctrl_dp_hold``
        (about -2 ps each), which leave through a gate after their flop and

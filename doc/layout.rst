@@ -178,17 +178,17 @@ unit output only to 10 ps, and have not been run again.
      - 0
      - 2026-12-21, ``14b1382``
    * - ``ib_dmp``
-     - 11,474
+     - 11,436
      - 0
-     - 1,495
+     - 1,496
      - 45.2%
-     - 338 / 0 (WC)
-     - 24 / 0 (WC)
-     - 311 / 0 (WC)
+     - 182 / 0 (WC)
      - 20 / 0 (WC)
+     - 175 / 0 (WC)
+     - 21 / 0 (WC)
      - 0
      - 0
-     - 2026-12-21, ``11f4c77``
+     - 2026-12-23, ``0aa5a50``
    * - ``ib_wst``
      - 21,639
      - 32
@@ -262,8 +262,12 @@ The run took 52 minutes on a loaded host, with the detailed router at
 50 ps, because ``ctrl_mode`` now arrives at the block-wide 1,450 ps, and
 its worst path runs from ``ctrl_mode`` into the flag RAM of lane 0, which
 is built from flops. Its worst hold paths are the inputs of the lane macros.
+``ib_dmp`` closes in 30 minutes with the router at 4.3 GB. Its setup slack
+fell from 311 to 175 ps, and its worst path now runs from the read pointer
+of the scan queue to ``job_axw_data``, an output under the 733 ps driver
+budget.
 
-``ib_dmp`` closed on its second run, after the first was stopped in routing to free the host. ``ib_stg`` closed on its
+``ib_stg`` closed on its
 second run, after the first was stopped in synthesis. It took 1 hour 14
 minutes, and the detailed router peaked at about 17.8 GB. ``ib_trn`` closed on
 its first run in 1 hour 9 minutes, with the detailed router at about 19.5 GB.
@@ -829,7 +833,7 @@ primitives correctly, so the runs from X use the library models unchanged.
 ``make gate-top`` passed on 2026-12-21, and again once the two register tests
 were added. It was not run again for the runs from X below. Each run from X
 passed with its own ``make gate-reset-<unit>`` on 2026-12-22, one unit at a
-time, and those of ``ib_ctrl``, ``ib_axw`` and ``ib_egress`` passed again at
+time, and those of ``ib_ctrl``, ``ib_axw``, ``ib_egress`` and ``ib_dmp`` passed again at
 ``0aa5a50``. Cells are standard cells without the macros. Flops with an
 asynchronous reset are ``DFFASRHQNx1`` and the others ``DFFHQx4``. Each
 result gives the simulated time and the wall time of a separate ``vvp``
