@@ -70,9 +70,9 @@ assumes that the SoC balances its register slices with our tree.
 Reset
 ~~~~~
 
-``rst_n`` of a unit is driven by the reset synchronizer in ``ib_top``, so
-it is a flop output like any other input between units and gets the same
-budgets. A layout run sets ``IB_TIME_RESET``, and the SDC then times
+``rst_n`` of a unit is driven by the reset synchronizer in ``ib_top`` through
+a buffer tree across the block, so it gets the block-wide budgets of
+``doc/synthesis.rst`` (1,450 ps input maximum). A layout run sets ``IB_TIME_RESET``, and the SDC then times
 recovery and removal at every asynchronous set and reset pin. The flow
 buffers the reset nets in ``repair_design`` after global placement, before
 the first timing repair after clock tree synthesis, so those checks see a
@@ -96,7 +96,11 @@ Area is the instance area including the macros, and utilization is that area
 over the core area.
 
 Every row was run with ``make pnr UNIT=<unit>`` on a clean copy of the tree
-at the commit given. Slack and TNS are in ps, WNS first.
+at the commit given. Slack and TNS are in ps, WNS first. Rows at ``0aa5a50``
+were run with the present port budgets, route allowances, driving cells and
+loads (``doc/synthesis.rst``). The other rows are from the earlier
+constraints, which had no route allowance, driving cell or load and held a
+unit output only to 10 ps, and have not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -114,29 +118,29 @@ at the commit given. Slack and TNS are in ps, WNS first.
      - Antenna
      - Tree
    * - ``ib_axw``
-     - 3,084
+     - 3,013
      - 3
-     - 668
-     - 44.5%
-     - 498 / 0 (WC)
-     - 20 / 0 (BC)
-     - 505 / 0 (WC)
-     - 12 / 0 (BC)
+     - 662
+     - 44.1%
+     - 103 / 0 (WC)
+     - 23 / 0 (BC)
+     - 102 / 0 (WC)
+     - 16 / 0 (BC)
      - 0
      - 0
-     - 2026-12-21, ``f40589a``
+     - 2026-12-23, ``0aa5a50``
    * - ``ib_ctrl``
-     - 10,065
+     - 10,283
      - 0
-     - 1,255
-     - 45.7%
-     - 300 / 0 (WC)
+     - 1,276
+     - 46.4%
+     - -670 / -674 (WC)
      - 27 / 0 (BC)
-     - 298 / 0 (WC)
-     - 21 / 0 (WC)
+     - -666 / -670 (WC)
+     - 34 / 0 (BC)
      - 0
      - 0
-     - 2026-12-21, ``7b1d0aa``
+     - 2026-12-23, ``0aa5a50``
    * - ``ib_ingress``
      - 7,065
      - 0
@@ -150,17 +154,17 @@ at the commit given. Slack and TNS are in ps, WNS first.
      - 0
      - 2026-12-21, ``f40589a``
    * - ``ib_egress``
-     - 10,802
+     - 11,045
      - 4
-     - 2,321
-     - 42.7%
-     - 546 / 0 (WC)
-     - 20 / 0 (BC)
-     - 563 / 0 (WC)
-     - 9 / 0 (BC)
+     - 2,338
+     - 43.0%
+     - 51 / 0 (WC)
+     - 21 / 0 (BC)
+     - 50 / 0 (WC)
+     - 8 / 0 (BC)
      - 0
      - 0
-     - 2026-12-21, ``ca16897``
+     - 2026-12-23, ``0aa5a50``
    * - ``ib_scn``
      - 8,613
      - 2
@@ -174,17 +178,17 @@ at the commit given. Slack and TNS are in ps, WNS first.
      - 0
      - 2026-12-21, ``14b1382``
    * - ``ib_dmp``
-     - 11,474
+     - 11,436
      - 0
-     - 1,495
+     - 1,496
      - 45.2%
-     - 338 / 0 (WC)
-     - 24 / 0 (WC)
-     - 311 / 0 (WC)
+     - 182 / 0 (WC)
      - 20 / 0 (WC)
+     - 175 / 0 (WC)
+     - 21 / 0 (WC)
      - 0
      - 0
-     - 2026-12-21, ``11f4c77``
+     - 2026-12-23, ``0aa5a50``
    * - ``ib_wst``
      - 21,639
      - 32
@@ -235,18 +239,35 @@ at the commit given. Slack and TNS are in ps, WNS first.
      - 0
      - 2026-12-22, ``3631842``
 
-``ib_axw`` took three runs. In the first (``5e61653``) the port delays were
-still counted from the clock port, every input into the register file and
-most inputs into flops missed hold by up to 150 ps after clock tree
-synthesis, and the hold repair stopped at its buffer limit after 587
-buffers. The second (``7b1d0aa``) measured the port delays from a flop and
-met hold after clock tree synthesis, but came out of routing 1.8 ps short
-(TNS -19 ps over 33 endpoints), on inputs into the register file, whose
-Liberty view asks for 50 ps of hold. The third added the hold margin of
-20 ps. ``ib_ctrl`` ran once and met hold without the margin. Its copy of
-the tree moved to ``f40589a`` during detailed routing, which changed only the
-margin of repair steps already behind it and the report script. ``ib_dmp`` closed on its second run, after the
-first was stopped in routing to free the host. ``ib_stg`` closed on its
+``ib_ctrl`` routes with no DRC or antenna violation and meets hold, but
+misses setup on three outputs:
+
+- ``ctrl_trn_take`` at -666 ps, from ``dmp_ctrl_sdump_busy`` through the job
+  take. This is the combinational feedthrough listed under Findings in
+  ``doc/synthesis.rst``, and it needs the RTL fix given there.
+- ``ctrl_job_clear`` at -2.1 ps and ``ctrl_dp_hold`` at -1.9 ps. Each leaves
+  through a NAND2 after ``srst_busy_q`` and a buffer for the output load,
+  which is more than the 200 ps that the block-wide budget gives a flop.
+  Each needs a register at the output in the RTL. A larger driver budget for
+  these two ports would come out of the receiving units, where the clears of
+  ``ib_scn`` meet by only 4 ps before wires.
+
+The run took 52 minutes on a loaded host, with the detailed router at
+4.1 GB. ``ib_axw`` closes in 11 minutes with 102 ps of setup, down from
+505 ps under the earlier constraints, because its worst path now runs from
+``ctrl_axw_clear`` at the block-wide budget into the credit counter
+(``credit_q``). Its worst hold paths are the reset removal of
+``plan_addr_q`` and the inputs of the register file. ``ib_egress`` closes in
+34 minutes with the router at 6.3 GB. Its setup slack fell from 563 to
+50 ps, because ``ctrl_mode`` now arrives at the block-wide 1,450 ps, and
+its worst path runs from ``ctrl_mode`` into the flag RAM of lane 0, which
+is built from flops. Its worst hold paths are the inputs of the lane macros.
+``ib_dmp`` closes in 30 minutes with the router at 4.3 GB. Its setup slack
+fell from 311 to 175 ps, and its worst path now runs from the read pointer
+of the scan queue to ``job_axw_data``, an output under the 733 ps driver
+budget.
+
+``ib_stg`` closed on its
 second run, after the first was stopped in synthesis. It took 1 hour 14
 minutes, and the detailed router peaked at about 17.8 GB. ``ib_trn`` closed on
 its first run in 1 hour 9 minutes, with the detailed router at about 19.5 GB.
@@ -313,8 +334,8 @@ Units not laid out
        overflow but setup short by 128 ps at WC (TNS -13,569 ps) on the
        ``slv_sgr_avail`` outputs. The avail vector is decoded in the same
        clock from ``offered_q`` of the fetch stage and the offer state, about
-       960 ps of logic and wire against the 833 ps that the port budget
-       leaves an output, and synthesis without wires had met it by 55 ps.
+       960 ps of logic and wire against the 833 ps that the earlier port
+       budget left an output (733 ps now), and synthesis without wires had met it by 55 ps.
        The fix belongs in the RTL (the avail bits from a flop, or the
        decode moved ahead of the offer), which changes the admission
        timing of the array and has not been done. Detailed routing was not
@@ -364,13 +385,53 @@ untouched. ``ib_part_fft_stage0`` and ``ib_part_fft_stage1`` are stages 0 and
 Part boundaries
 ~~~~~~~~~~~~~~~
 
-A part boundary gets the unit budgets: 833 ps from the last flop to an
-output and 1,250 ps from an input to the first flop. A net that crosses the
-boundary with no register, or that reaches its first flop only through deep
-logic, gets delays of its own in the ``PART BOUNDARIES`` section of
+A part boundary gets the unit budgets of ``doc/synthesis.rst``: 733 ps from
+the last flop to an output, 250 ps for the route and 1,100 ps from an input
+to the first flop. The datapath clear and ``rst_n`` of a part get the
+block-wide budgets, like those of a unit. A net that crosses the boundary
+with no register, or that reaches its first flop only through deep logic,
+gets delays of its own in the ``PART BOUNDARIES`` section of
 ``syn/ib_top.sdc``, selected by ``IB_UNIT``, with the reason beside each
-number. The two sides of every such net add up to one period. So far this
-covers:
+number. The parts of one unit are placed side by side, so such a net is
+given one route segment of 100 um and its receiving repeater, 75 ps at WC.
+The two sides of every such net and this allowance add up to one period. So
+far this covers:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Ports
+     - Driver
+     - Receiver
+     - Input max
+     - Output max
+   * - ``ib_part_fft_stage0``, ``ib_part_fft_stage1``
+     - ``in_*``, ``out_*``
+     - 470 ps
+     - 1,538 ps
+     - 545 ps
+     - 1,613 ps
+   * - ``ib_sgr_pe_update``, ``ib_sgr_pe_scalar``
+     - ``kx_*``
+     - 300 ps
+     - 1,708 ps
+     - 375 ps
+     - 1,783 ps
+   * - ``ib_sgr_pe_update``
+     - ``start*``
+     - 1,175 ps
+     - 833 ps
+     - 1,250 ps
+     - none
+   * - ``ib_sgr_rcp``
+     - ``in_*``
+     - 1,100 ps
+     - 908 ps
+     - 1,175 ps
+     - none
+
+The reasons are:
 
 - The FFT stages. Every stage output is a flop or a few gates past one,
   while the next stage sends its inputs through the commutator swap into
@@ -383,8 +444,9 @@ covers:
   other side of the kx nets. The PE level, which drives the start nets, is
   laid out only with its parts, so their driving side is not timed by a part
   run.
-- The reciprocal of lambda in ``ib_sgr``, whose operand passes a select
-  from a unit input and so arrives later than the unit budget.
+- The reciprocal of lambda in ``ib_sgr``, whose operand passes the hold
+  select of ``ib_sgr`` (about 117 ps) from a unit input at 983 ps, and so
+  arrives later than the unit budget.
 
 The boundaries of the other parts have not been worked through yet. A part
 run with none of its ports listed uses the unit budgets, which is correct
@@ -609,7 +671,9 @@ Results of the parts
 ~~~~~~~~~~~~~~~~~~~~
 
 The figures are read as for the units above, with ``make pnr UNIT=<part>``
-on a clean copy of the tree at the commit given.
+on a clean copy of the tree at the commit given. Every row is from the
+earlier constraints and has not been run again with the present part
+budgets.
 
 .. list-table::
    :header-rows: 1
@@ -680,9 +744,9 @@ the detailed router peaked at 6.2 GB on a core of 6,366 um2. Its worst
 routed path runs from the read pointer of the size FIFO to ``out_k_log2``,
 within the early output budget of the stage. The u update took 30 minutes,
 with the router at 7.8 GB on a core of 8,147 um2. Its worst routed path
-runs from ``kx_im`` into a partial product. With the unit input budget of
-833 ps that path would miss by about 380 ps, which is why kx has a budget of
-its own. Stage 0 took 20 minutes, with the router at 4.7 GB on a core of
+runs from ``kx_im`` into a partial product. With the earlier unit input
+delay of 833 ps that path would have missed by about 380 ps, which is why kx
+has a budget of its own. Stage 0 took 20 minutes, with the router at 4.7 GB on a core of
 3,937 um2. Its inputs reach the twiddle table with over 300 ps to spare,
 and its worst routed path is ``out_first``, again within the early output
 budget. The reciprocal took 6 minutes, with the router at 3.3 GB on a core
@@ -769,7 +833,8 @@ primitives correctly, so the runs from X use the library models unchanged.
 ``make gate-top`` passed on 2026-12-21, and again once the two register tests
 were added. It was not run again for the runs from X below. Each run from X
 passed with its own ``make gate-reset-<unit>`` on 2026-12-22, one unit at a
-time. Cells are standard cells without the macros. Flops with an
+time, and those of ``ib_ctrl``, ``ib_axw``, ``ib_egress`` and ``ib_dmp`` passed again at
+``0aa5a50``. Cells are standard cells without the macros. Flops with an
 asynchronous reset are ``DFFASRHQNx1`` and the others ``DFFHQx4``. Each
 result gives the simulated time and the wall time of a separate ``vvp``
 run on the shared build host, where ``ib_slv`` is the slowest at 30 s.
