@@ -195,12 +195,6 @@ These figures come from each unit's own test runs (``make test``).
    * - Unit
      - Storage
      - Latency and bounds
-   * - Ingress
-     - Per lane an alignment FIFO of 8 x 33 bits. For the frame search, per
-       lane a half-frame count and per pair of lanes a discard count, all of
-       8 bits
-     - A column leaves 2 clocks after its last beat is taken. While the lanes
-       search, a FIFO holds at most 7 beats.
    * - Analysis filter bank
      - History per lane 16 x 256 x 64 bits (two samples a word); prototype
        2 x 16 x 64 x 16 bits; block queue of 40

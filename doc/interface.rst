@@ -181,40 +181,15 @@ Each lane has an alignment FIFO of 8 beats. A column is released when every lane
 it needs has its beat; column 0 of a snapshot is released no sooner than P
 clocks after column 0 of the previous snapshot. A lane whose FIFO is full holds
 tready low, so a source that runs ahead of P or of its sibling lanes is
-throttled and nothing is dropped. Once ingress is locked, lanes may therefore
-be up to eight beats apart.
+throttled and nothing is dropped. The permitted skew between lanes is therefore
+eight beats.
 
-Ingress searches for frame sync after rst_n and after the datapath clear of a
-soft reset or of clearing ``CTRL.ENABLE`` (with ENABLE clear, once it is set
-again). ``STATUS.LOCKED`` is low during the search. The active lanes are lanes
-l < min(N, 4) of the mode that frame 0 will carry, and lane l carries
-c(l) = ceil((N - l)/4) beats of each snapshot. The search works as follows:
-
-- Ingress steps through the S columns of a snapshot, one a clock, and each
-  active lane takes and inspects beats only in the clocks of its own columns.
-- A lane discards the beat at the head of its FIFO when it has tuser = 0. A
-  beat with tuser = 1 stays at the head and is held, and the lane goes on
-  taking beats behind it.
-- A held beat is dropped when six beats wait behind it, or when another active
-  lane m has discarded c(m) K/4 beats (half a frame of its own) since the hold
-  began. The lane then discards the held beat, every beat behind it and the
-  beat it takes in that clock, all at once, and searches on. A drop does not
-  hold tready low.
-- Ingress locks in the first clock in which every active lane holds a beat,
-  even if a drop would also be due in that clock. The held beats form column
-  0 of the first snapshot of frame 0.
-
-No ``SYNC_ERR_CNT`` increment comes from the search. Discarded and dropped
-beats are not counted, and the grid checks below start with the column after
-the lock column.
-
-A lane never fills its FIFO while it searches, so a source that stalls every
-lane whenever one is not ready cannot stop the search. The lanes lock on the
-same frame whenever no lane leads another by more than six of its own beats,
-nor by half a frame or more. A source that was not reset therefore realigns at
-the first frame sync that every lane has still to send, and never shifts
-elements between slots. Lanes that are further apart can lock a frame late,
-lock on different frames, or not lock while the skew lasts.
+After rst_n, a soft reset, or ENABLE going from 0 to 1, ingress searches for
+frame sync: every active lane accepts and discards beats until the beat at its
+head has tuser = 1. When every active lane holds such a beat, ingress locks and
+that column is column 0 of the first snapshot of frame 0. ``STATUS.LOCKED``
+shows the state. A source that was not reset therefore realigns at its next
+frame sync and never shifts elements between slots.
 
 A mode or weight commit request that control raises three or more clocks
 before a frame's column 0 is released rides that frame. A mode request pending

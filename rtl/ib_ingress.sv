@@ -29,7 +29,6 @@ module ib_ingress
 );
 
   localparam int unsigned ALIGN_DEPTH = 8;
-  localparam int unsigned COUNT_W = $clog2(ALIGN_DEPTH + 1);
   localparam int unsigned WAIT_W = PERIOD_W - 1;  // P - 1, 0..4095
 
   typedef struct packed {
@@ -96,22 +95,20 @@ module ib_ingress
   // ALIGNMENT FIFOS
   logic                                              lane_go;
   logic       [LANES-1:0]                            lane_accept;
-  logic       [LANES-1:0]                            lane_take;
-  logic       [LANES-1:0]                            search_lanes;
-  logic       [LANES-1:0]                            lane_drop;
   logic       [LANES-1:0]                            fifo_in_ready;
   logic       [LANES-1:0]                            head_valid;
   lane_beat_t [LANES-1:0]                            head;
   logic       [LANES-1:0]                            head_user;
   logic       [LANES-1:0]                            lane_pop;
-  logic       [LANES-1:0][$clog2(ALIGN_DEPTH+1)-1:0] fifo_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       [LANES-1:0][$clog2(ALIGN_DEPTH+1)-1:0] fifo_count;  // for the bound checker
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign lane_go = run_q && !ctrl_dp_hold && !ctrl_dp_clear;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assign lane_accept[lane] = lane_go && lane_active[lane];
-    assign lane_take[lane]   = lane_accept[lane] && (locked_q || search_lanes[lane]);
-    assign rx_tready[lane]   = lane_take[lane] && fifo_in_ready[lane];
+    assign rx_tready[lane]   = lane_accept[lane] && fifo_in_ready[lane];
     assign head_user[lane]   = head[lane].user;
 
     ib_fifo #(
@@ -120,11 +117,8 @@ module ib_ingress
     ) u_align (
         .clk(clk),
         .rst_n(rst_n),
-        // A dropped sync is cleared with tready still high. The beat taken in
-        // that clock is lost with the rest, so a drop never moves the lanes
-        // against each other.
-        .clear(ctrl_dp_clear || lane_drop[lane]),
-        .in_valid(rx_tvalid[lane] && lane_take[lane]),
+        .clear(ctrl_dp_clear),
+        .in_valid(rx_tvalid[lane] && lane_accept[lane]),
         .in_ready(fifo_in_ready[lane]),
         .in_data({rx_tuser[lane], rx_tdata[lane]}),
         .out_valid(head_valid[lane]),
@@ -138,107 +132,22 @@ module ib_ingress
   // While unlocked the grid sits at a frame start, and lanes whose head is not
   // a frame sync discard it. Lanes outside the mode drain, so a narrower mode
   // leaves nothing behind for a later wider one.
-  logic              lanes_ready;
-  logic              sync_all;
-  logic              pace_ok;
-  logic              release_col;
-  logic [ LANES-1:0] lane_discard;
-  logic [ LANES-1:0] lane_drain;
-  logic [SLOT_W-1:0] search_slot_q;  // column whose lanes take and discard
-  logic              sync_err;
+  logic             lanes_ready;
+  logic             sync_all;
+  logic             pace_ok;
+  logic             release_col;
+  logic [LANES-1:0] lane_discard;
+  logic [LANES-1:0] lane_drain;
+  logic             sync_err;
 
   assign lanes_ready  = &(head_valid | ~lane_need);
   assign sync_all     = &(head_user | ~lane_need);
   assign pace_ok      = slot_q != '0 || wait_q == '0;
   assign release_col  = lane_go && lanes_ready && pace_ok && (locked_q || sync_all);
-  assign search_lanes = lanes_of(sel_n_elem, search_slot_q);
-  assign lane_discard = {LANES{lane_go && !locked_q}} & search_lanes & head_valid & ~head_user;
+  assign lane_discard = {LANES{lane_go && !locked_q}} & lane_active & head_valid & ~head_user;
   assign lane_drain   = {LANES{lane_go}} & ~lane_active & head_valid;
   assign lane_pop     = ({LANES{release_col}} & lane_need) | lane_discard | lane_drain;
   assign sync_err     = locked_q && |((head_user ^{LANES{at_frame_start}}) & lane_need);
-
-  // SYNC SEARCH
-  // A held sync is dropped once six beats wait behind it, or once a sibling
-  // has discarded half a frame of its own beats, because that sibling is then
-  // nearer its next sync than the one pairing with the held beat.
-  localparam int unsigned SEEN_W = $clog2(SLOTS * K_MAX / 4 + 1);
-
-  logic                                    searching;
-  logic [LANES-1:0]                        lane_hold;
-  logic [LANES-1:0]                        lane_due;
-  logic [LANES-1:0][  SEEN_W-1:0]          window_q;  // half a frame of the lane's beats
-  logic [LANES-1:0][LANES-1:0][SEEN_W-1:0] seen_q;  // discards of each sibling while held
-  logic [LANES-1:0][LANES-1:0]             seen_step;
-  logic [LANES-1:0][LANES-1:0]             seen_full;
-  logic [LANES-1:0][LANES-1:0]             seen_near;
-
-  assign searching = lane_go && !locked_q;
-  assign lane_hold = {LANES{searching}} & lane_active & head_valid & head_user;
-
-  // The window compares use only flops, so they settle beside the FIFO heads.
-  always_comb begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_due[lane] = fifo_count[lane] == COUNT_W'(ALIGN_DEPTH - 1);
-      for (int other = 0; other < LANES; other++) begin
-        seen_step[lane][other] = other != lane && lane_hold[lane] && lane_discard[other];
-        seen_full[lane][other] = seen_q[lane][other] >= window_q[other];
-        seen_near[lane][other] = seen_q[lane][other] + SEEN_W'(1) >= window_q[other];
-        if (seen_full[lane][other] || (seen_near[lane][other] && seen_step[lane][other])) begin
-          lane_due[lane] = 1'b1;
-        end
-      end
-    end
-    lane_due = lane_due & lane_hold;
-  end
-
-  assign lane_drop = lane_due & {LANES{!release_col}};
-
-  // Half a frame of each lane's beats, and the largest count for a lane
-  // outside the mode, so that a window late by a clock after a mode change
-  // never drops a held sync early.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      window_q <= '1;
-    end else begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        window_q[lane] <= lane_active[lane] ?
-            SEEN_W'(NCNT_W'(sel_n_elem - NCNT_W'(lane) + NCNT_W'(3)) >> 2)
-            << (sel_k_log2 - KLOG_W'(2)) : '1;
-      end
-    end
-  end
-
-  // Lanes take and discard only in their own columns while searching, so a
-  // lane with fewer elements does not run ahead of its siblings in snapshots.
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      search_slot_q <= '0;
-    end else if (ctrl_dp_clear || locked_q) begin
-      search_slot_q <= '0;
-    end else if (searching) begin
-      search_slot_q <= NCNT_W'(search_slot_q) >= slots_of(sel_n_elem) - NCNT_W'(1) ?
-          '0 : search_slot_q + SLOT_W'(1);
-    end
-  end
-
-  // discard counts
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seen_q <= '0;
-    end else if (ctrl_dp_clear) begin
-      seen_q <= '0;
-    end else begin
-      for (int lane = 0; lane < LANES; lane++) begin
-        for (int other = 0; other < LANES; other++) begin
-          if (!lane_hold[lane]) begin
-            seen_q[lane][other] <= '0;
-          end else if (seen_step[lane][other] && seen_q[lane][other] < window_q[other]) begin
-            seen_q[lane][other] <= seen_q[lane][other] + SEEN_W'(1);
-          end
-        end
-      end
-    end
-  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

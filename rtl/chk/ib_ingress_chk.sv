@@ -10,7 +10,6 @@ module ib_ingress_chk
     input logic     [LANES-1:0]      head_valid,
     input logic     [LANES-1:0]      lane_pop,
     input logic     [LANES-1:0][3:0] fifo_count,
-    input logic     [LANES-1:0]      lane_drop,
     input ib_mode_t [      1:0]      ctrl_mode,
     input logic                      ctrl_dp_hold,
     input logic                      ctrl_dp_clear,
@@ -18,7 +17,6 @@ module ib_ingress_chk
     input logic                      ing_ctrl_commit_ack,
     input logic                      ing_ctrl_frame,
     input logic                      ing_ctrl_sync_err,
-    input logic                      ing_ctrl_locked,
     input logic                      ing_afb_valid,
     input ib_col_t                   ing_afb_col,
     input ib_in_t   [LANES-1:0]      ing_afb_data
@@ -39,15 +37,7 @@ module ib_ingress_chk
   for (genvar lane = 0; lane < LANES; lane++) begin : g_room
     a_ready_room :
     assert property (rx_tready[lane] |-> fifo_count[lane] < 4'd8);
-    a_search_room :
-    assert property (!ing_ctrl_locked |-> fifo_count[lane] < 4'd8);
   end
-
-  // SYNC SEARCH
-  a_drop_search :
-  assert property (lane_drop != '0 |-> !ing_ctrl_locked);
-  a_drop_no_lock :
-  assert property (lane_drop != '0 |=> !ing_afb_valid);
 
   // COLUMN ORDER
   logic                col_seen_q;
@@ -129,7 +119,6 @@ bind ib_ingress ib_ingress_chk u_ib_ingress_chk (
     .head_valid(head_valid),
     .lane_pop(lane_pop),
     .fifo_count(fifo_count),
-    .lane_drop(lane_drop),
     .ctrl_mode(ctrl_mode),
     .ctrl_dp_hold(ctrl_dp_hold),
     .ctrl_dp_clear(ctrl_dp_clear),
@@ -137,7 +126,6 @@ bind ib_ingress ib_ingress_chk u_ib_ingress_chk (
     .ing_ctrl_commit_ack(ing_ctrl_commit_ack),
     .ing_ctrl_frame(ing_ctrl_frame),
     .ing_ctrl_sync_err(ing_ctrl_sync_err),
-    .ing_ctrl_locked(ing_ctrl_locked),
     .ing_afb_valid(ing_afb_valid),
     .ing_afb_col(ing_afb_col),
     .ing_afb_data(ing_afb_data)
