@@ -1078,8 +1078,8 @@ passing. ``dv/coverage.py --sweep`` on that merge lists no legal ``cg_mode``
 bin unhit (0 of 432). The runs come from four trees, so the merge's line and
 branch figures (72.5% and 69.6%) only show that data of different RTL does
 not line up, and ``make sweep-coverage`` has not yet been run whole on one
-tree. The 147 waivers of mode combinations that the CI suite does not reach
-now name this measurement. The other 40 were dropped, because the CI suite
+tree. The 142 waivers of mode combinations that the CI suite does not reach
+now name this measurement. The other 45 were dropped, because the CI suite
 hits them.
 
 Random regression
