@@ -158,6 +158,9 @@ Targets not measured or not met
        and are not yet in the RTL. The figures of the grid of
        ``make study-slv`` and the top-level refresh tests, which meet the
        targets, are from scenes that reach none of these limits.
+   * - CI within half an hour
+     - Not met. The clean-clone run of ``90e19ad`` took 60 minutes 42 seconds
+       (section CI).
    * - Training row interval at N = 16 and K = 128
      - Not measurable. K = 128 at N = 16 needs 17,408 state entries and rule 9
        refuses it, so the row interval is measured at K = 16 and K = 64.
@@ -226,14 +229,17 @@ CI
 
 ``.ci/run`` runs lint, the tests on the coverage build, the coverage gate,
 the model tests, elaboration, the whole mutant table and, beside them, the
-proofs of ``make formal-ci``. On a clean clone of ``9aa006a`` with an empty
-HOME it passed in 26 minutes 34 seconds on the 8-core build host, within the
-half hour it aims at (275 tests, 308 model tests, 253 mutants killed and
-13 proved by the equivalence check, 62 proofs, the longest
-``slv_scan_step_prove`` at 6 minutes 49 seconds). A sweep run and other
-builds shared the host for part of that run. Later commits changed only
-documents, the sweep parts outside CI and the coverage waivers, and the
-coverage gate passed again on that run's data with the new waivers. A proof joins ``formal-ci`` when it finishes within 10 minutes on
+proofs of ``make formal-ci``. The simulations run at a lower priority than
+the proofs. On a clean clone of ``90e19ad`` with an empty HOME it passed in
+60 minutes 42 seconds on the 8-core build host, which misses the half hour
+it aims at (304 tests of which the 17 known issues fail, 320 model tests of
+which 3 xfail, 253 mutants killed, 13 proved by the equivalence check and 39
+in ``formal-ci``, 62 proofs, the longest ``slv_scan_step_prove`` at 6
+minutes 39 seconds). The tests took about 30 minutes and the mutant table
+about 30. The earlier run of ``9aa006a`` took 26 minutes 34 seconds with 275
+tests. Two runs of this round without the lower priority failed when
+``slv_scan_step_prove`` and ``refresh_cover208`` passed their 10-minute
+budget on the loaded host. Later commits changed only documents. A proof joins ``formal-ci`` when it finishes within 10 minutes on
 a loaded host. These stay under ``make formal`` only:
 
 .. list-table::

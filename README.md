@@ -134,8 +134,8 @@ NumPy, SciPy and pytest.
 | Training array area, 16 PEs and glue | 1.3 million cells | about 1.8 million (107,837 cells a PE at the 18-bit mantissa); not met | `make synth-ib_sgr_pe`, `make synth-ib_sgr` |
 | Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met where laid out | not met. Under the present budgets (`0aa5a50`): `ib_axw` 102 / 16 ps, `ib_egress` 50 / 8 ps, `ib_dmp` 175 / 21 ps, `ib_ctrl` -666 / 34 ps (setup fails on `ctrl_trn_take`, `ctrl_job_clear` and `ctrl_dp_hold`), 0 DRC and 0 antenna each. Under the earlier constraints, not laid out again: `ib_ingress` 275 / 27 ps, `ib_scn` 437 / 7 ps, `ib_wst` 231 / 24 ps, `ib_stg` 326 / 31 ps, `ib_trn` 29 / 10 ps, `ib_ctn` 574 / 19 ps, and of the parts of the nine units over about 60,000 cells FFT stage 0 329 / 27 ps and stage 1 89 / 24 ps, the PE u update 53 / 24 ps and the reciprocal of `ib_sgr` 378 / 25 ps, 0 DRC and 0 antenna each; their other parts are not laid out, and four are still over the limit. Other units not laid out (`doc/layout.rst`) | `make pnr UNIT=<unit or part>` |
 | Synthesized netlist in a top-level test, and from X through reset | passes, every control output known | `ib_ctrl` netlist passes `top_axi_err`, `top_refresh_regs` and `top_train_regs`; the netlists of `ib_ctrl`, `ib_ingress`, `ib_axw`, `ib_egress`, `ib_scn`, `ib_dmp`, `ib_wst`, `ib_stg`, `ib_trn`, `ib_ctn` and `ib_slv` keep every control output known in Icarus from reset through traffic | `make gate-top`, `make gate-reset-<unit>` |
-| Line and branch coverage of the RTL over the CI suite | 90% each | 99.5% lines, 99.4% branches; 583 of 767 cover bins hit, every unhit bin listed with its reason | `make coverage` |
-| CI on a clean clone with an empty HOME, 8-core host | half an hour | 26 minutes 34 seconds on `9aa006a` (275 tests, 308 model tests, all 307 mutant rows, 62 proofs) | `.ci/run` |
+| Line and branch coverage of the RTL over the CI suite | 90% each | 99.5% lines, 99.4% branches; 588 of 767 cover bins hit, every unhit bin listed with its reason | `make coverage` |
+| CI on a clean clone with an empty HOME, 8-core host | half an hour | not met: 60 minutes 42 seconds on `90e19ad` (304 tests of which 17 known issues, 320 model tests, all 307 mutant rows, 62 proofs) | `.ci/run` |
 
 Synthesis and timing are reported in `doc/synthesis.rst`, layout in
 `doc/layout.rst`, the test plan and coverage in `doc/verification.rst`, and
