@@ -20,9 +20,9 @@ construction did not cover.
 
 A third round reviewed the proposal of ``doc/wordlength.rst`` (Ranges of the
 adaptive core): wider ranges for u, the solve stream, v and the weights, and
-one weight exponent per beam and bin. Two reviewers, one on the weight side
-and one on the adaptive core, worked cases through the proposal and
-recomputed its costs, partly with a float64 sketch of the recurrences. That
+one weight exponent per beam and bin. The round worked cases through the
+proposal on the weight side and on the adaptive core, and recomputed its
+costs, partly with a float64 sketch of the recurrences. That
 round added R16 to R29. The proposal has not been revised or built yet, so
 every one of these rows is planned.
 
