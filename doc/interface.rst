@@ -185,11 +185,31 @@ throttled and nothing is dropped. The permitted skew between lanes is therefore
 eight beats.
 
 After rst_n, a soft reset, or ENABLE going from 0 to 1, ingress searches for
-frame sync: every active lane accepts and discards beats until the beat at its
-head has tuser = 1. When every active lane holds such a beat, ingress locks and
-that column is column 0 of the first snapshot of frame 0. ``STATUS.LOCKED``
-shows the state. A source that was not reset therefore realigns at its next
-frame sync and never shifts elements between slots.
+frame sync. The search runs in steps of one snapshot. In each step every active
+lane takes the S_l beats it carries in a snapshot (S_l is the number of
+columns c with 4c + l < N), and a lane that has taken them holds tready low
+until every other active lane has taken its own. The step then ends.
+
+- A lane discards every beat at its head with tuser = 0.
+- A lane whose head beat has tuser = 1 holds that beat and keeps taking its
+  beats of each step into its FIFO behind it.
+- When every active lane holds such a beat, ingress locks, and that column is
+  column 0 of the first snapshot of frame 0. This can happen in any clock of
+  a step.
+- At the end of a step, while some active lane holds no sync beat, a lane that
+  holds one and has more than T_l - S_l beats in its FIFO empties the FIFO and
+  searches on. T_l is 4 when K = 16 and S_l = 1, 6 when S_l = 3, and 8
+  otherwise.
+
+A held sync beat therefore waits through D_l = T_l / S_l - 1 steps after the
+step in which it was taken (3 at K = 16 with S_l = 1, 1 at S_l = 3 or 4, 3 at
+S_l = 2, 7 otherwise). Lanes lock on the same frame when, counted in these
+steps, every active lane takes the sync beat of a frame within D_l steps of
+each lane that took its own earlier. ``STATUS.LOCKED`` shows the state. A
+source that was not reset and keeps its lanes within that skew realigns at a
+frame sync, never shifts elements between slots and never pairs two frames.
+This also holds for a source that stalls all its lanes while one is not ready,
+where N < 4 or 4 divides N. SYNC_ERR is not counted during the search.
 
 A mode or weight commit request that control raises three or more clocks
 before a frame's column 0 is released rides that frame. A mode request pending

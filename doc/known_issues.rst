@@ -83,22 +83,6 @@ the adaptive core is too narrow. The widths that pass them are given in
   interferers at 49.8 dB INR): u saturates at +-8, and the SINR is 12.6 dB
   short of float64 with 14.1 dB more residual interference.
 
-The frame search after a clear under traffic fails 17 tests, which are
-marked known issues: ``ingress_search_srst``, ``ingress_search_enable``,
-``ingress_search_rst``, ``ingress_search_stall``, ``ingress_search_lead`` and
-the twelve ``top_realign_*`` tests. A lane that holds a sync beat waits
-however long its siblings discard, and ingress locks once every lane holds
-one. When the clear falls after one lane has taken a frame's sync beat and
-before another has, the lanes lock on different frames, and every later
-snapshot pairs elements of two frames with no SYNC_ERR counted. With a source
-that stalls every lane whenever one is not ready, the search never ends. A
-mended search that drops a held beat once a sibling has discarded half a
-frame, and once six beats wait behind it, passed these tests but failed
-``top_rand_1248475971``, whose lanes start up to six junk beats apart, and
-without the six-beat drop it did not lock with one lane four snapshots ahead
-at N = 5, K = 32. It is not in the RTL. Every other test of ``make test``
-passed with it.
-
 Four seeds of the random regression failed in the testbench and pass now.
 
 ``top_rand_1248475971`` and ``top_rand_1223733912`` failed in the testbench.

@@ -236,9 +236,7 @@ Modes and data path
        ``top_realign_*`` tests (a source that is not reset, its lanes one beat
        apart across a frame sync, with independent lanes and with lanes that
        stall together), ``ingress_search_*`` (the same at unit level, and a
-       lead of up to six beats at N = 2, 4, 5, 7 and 16). The
-       ``top_realign_*`` and ``ingress_search_*`` tests fail
-       (``doc/known_issues.rst``)
+       lead of up to six beats at N = 2, 4, 5, 7 and 16)
      - ``cg_irq.cp_sync_err``
    * - Filter bank reconstruction below -60 dB
      - ``top_recon``, ``afb_*``, ``sfb_*``, ``fft_*``

@@ -29,6 +29,8 @@ module ib_ingress
 );
 
   localparam int unsigned ALIGN_DEPTH = 8;
+  localparam int unsigned SKEW_BEATS = ALIGN_DEPTH - 1;  // beats behind a held sync
+  localparam int unsigned SKEW_SHORT = 3;  // the same where a lane's frame is eight beats
   localparam int unsigned WAIT_W = PERIOD_W - 1;  // P - 1, 0..4095
 
   typedef struct packed {
@@ -100,15 +102,16 @@ module ib_ingress
   lane_beat_t [LANES-1:0]                            head;
   logic       [LANES-1:0]                            head_user;
   logic       [LANES-1:0]                            lane_pop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic       [LANES-1:0][$clog2(ALIGN_DEPTH+1)-1:0] fifo_count;  // for the bound checker
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic       [LANES-1:0][$clog2(ALIGN_DEPTH+1)-1:0] fifo_count;
+
+  logic [LANES-1:0] step_open;
+  logic [LANES-1:0] lane_drop;
 
   assign lane_go = run_q && !ctrl_dp_hold && !ctrl_dp_clear;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assign lane_accept[lane] = lane_go && lane_active[lane];
-    assign rx_tready[lane]   = lane_accept[lane] && fifo_in_ready[lane];
+    assign rx_tready[lane]   = lane_accept[lane] && fifo_in_ready[lane] && step_open[lane];
     assign head_user[lane]   = head[lane].user;
 
     ib_fifo #(
@@ -117,8 +120,8 @@ module ib_ingress
     ) u_align (
         .clk(clk),
         .rst_n(rst_n),
-        .clear(ctrl_dp_clear),
-        .in_valid(rx_tvalid[lane] && lane_accept[lane]),
+        .clear(ctrl_dp_clear || lane_drop[lane]),
+        .in_valid(rx_tvalid[lane] && lane_accept[lane] && step_open[lane]),
         .in_ready(fifo_in_ready[lane]),
         .in_data({rx_tuser[lane], rx_tdata[lane]}),
         .out_valid(head_valid[lane]),
@@ -145,6 +148,59 @@ module ib_ingress
   assign pace_ok      = slot_q != '0 || wait_q == '0;
   assign release_col  = lane_go && lanes_ready && pace_ok && (locked_q || sync_all);
   assign lane_discard = {LANES{lane_go && !locked_q}} & lane_active & head_valid & ~head_user;
+
+  // SEARCH STEPS
+  // The search takes one snapshot of beats from every lane per step, so lanes
+  // that carry fewer beats a snapshot cannot run ahead while their siblings
+  // discard. At the end of a step a lane that holds a sync beat, while a
+  // sibling holds none, empties its FIFO once the next step would take it
+  // past its limit, and searches on.
+  logic [LANES-1:0][SLOT_W:0] step_taken_q;  // beats of the step taken so far
+  logic [LANES-1:0][SLOT_W:0] lane_slots;
+  logic [LANES-1:0][3:0]      hold_limit;
+  logic [LANES-1:0]           lane_hold;
+  logic                       step_end;
+  logic                       hold_all;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_step
+    assign lane_slots[lane] = (SLOT_W + 1)'(lanes_of(sel_n_elem, SLOT_W'(0))[lane])
+        + (SLOT_W + 1)'(lanes_of(sel_n_elem, SLOT_W'(1))[lane])
+        + (SLOT_W + 1)'(lanes_of(sel_n_elem, SLOT_W'(2))[lane])
+        + (SLOT_W + 1)'(lanes_of(sel_n_elem, SLOT_W'(3))[lane]);
+
+    // whole snapshots within a quarter frame and the FIFO
+    always_comb begin
+      case (lane_slots[lane])
+        (SLOT_W + 1)'(1): hold_limit[lane] = (sel_k_log2 == KLOG_W'(KLOG_MIN)) ? 4'd4 : 4'd8;
+        (SLOT_W + 1)'(3): hold_limit[lane] = 4'd6;
+        default:          hold_limit[lane] = 4'd8;
+      endcase
+    end
+
+    assign step_open[lane] = locked_q || step_taken_q[lane] != lane_slots[lane];
+    assign lane_drop[lane] = lane_go && !locked_q && step_end && !hold_all && lane_active[lane]
+        && lane_hold[lane]
+        && ({1'b0, fifo_count[lane]} + 5'(lane_slots[lane]) > {1'b0, hold_limit[lane]});
+  end
+
+  assign lane_hold = head_valid & head_user;
+  assign hold_all  = &(lane_hold | ~lane_need);
+  assign step_end  = (step_open & lane_active) == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_taken_q <= '0;
+    end else if (ctrl_dp_clear || locked_q || step_end) begin
+      step_taken_q <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (rx_tvalid[lane] && rx_tready[lane]) begin
+          step_taken_q[lane] <= step_taken_q[lane] + (SLOT_W + 1)'(1);
+        end
+      end
+    end
+  end
+
   assign lane_drain   = {LANES{lane_go}} & ~lane_active & head_valid;
   assign lane_pop     = ({LANES{release_col}} & lane_need) | lane_discard | lane_drain;
   assign sync_err     = locked_q && |((head_user ^{LANES{at_frame_start}}) & lane_need);
