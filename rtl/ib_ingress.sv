@@ -29,8 +29,6 @@ module ib_ingress
 );
 
   localparam int unsigned ALIGN_DEPTH = 8;
-  localparam int unsigned SKEW_BEATS = ALIGN_DEPTH - 1;  // beats behind a held sync
-  localparam int unsigned SKEW_SHORT = 3;  // the same where a lane's frame is eight beats
   localparam int unsigned WAIT_W = PERIOD_W - 1;  // P - 1, 0..4095
 
   typedef struct packed {
@@ -171,9 +169,9 @@ module ib_ingress
     // whole snapshots within a quarter frame and the FIFO
     always_comb begin
       case (lane_slots[lane])
-        (SLOT_W + 1)'(1): hold_limit[lane] = (sel_k_log2 == KLOG_W'(KLOG_MIN)) ? 4'd4 : 4'd8;
+        (SLOT_W + 1)'(1): hold_limit[lane] = (sel_k_log2 == KLOG_W'(KLOG_MIN)) ? 4'd4 : 4'(ALIGN_DEPTH);
         (SLOT_W + 1)'(3): hold_limit[lane] = 4'd6;
-        default:          hold_limit[lane] = 4'd8;
+        default:          hold_limit[lane] = 4'(ALIGN_DEPTH);
       endcase
     end
 
