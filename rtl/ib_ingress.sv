@@ -36,16 +36,21 @@ module ib_ingress
     ib_in_t data;
   } lane_beat_t;
 
-  // RUN FLAG
+  // RUN FLAGS
   // Holds tready low in reset and for one clock after it, because the FIFO
-  // shows room while its count is held in reset.
+  // shows room while its count is held in reset. tready follows hold and the
+  // clear a clock late, because both come from control across the block and
+  // arrive too late for the port.
   logic run_q;
+  logic take_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q <= 1'b0;
+      run_q  <= 1'b0;
+      take_q <= 1'b0;
     end else begin
-      run_q <= 1'b1;
+      run_q  <= 1'b1;
+      take_q <= run_q && !ctrl_dp_hold && !ctrl_dp_clear;
     end
   end
 
@@ -54,47 +59,88 @@ module ib_ingress
   // clocks before a frame start column leaves ingress rides that frame, and
   // a later one waits for the next frame. A taken request is ignored until
   // it has been seen low, so a level held until the ack is taken once.
-  logic                mode_req_q1;
-  logic                mode_req_q2;
-  logic                mode_armed_q;
-  logic                commit_req_q1;
-  logic                commit_req_q2;
-  logic                commit_armed_q;
+  logic                                       mode_req_q1;
+  logic                                       mode_req_q2;
+  logic                                       mode_armed_q;
+  logic                                       commit_req_q1;
+  logic                                       commit_req_q2;
+  logic                                       commit_armed_q;
 
   // GRID STATE
-  logic                gen_q;
-  logic                locked_q;
-  logic [  SLOT_W-1:0] slot_q;
-  logic [  PAIR_W-1:0] snap_q;
-  logic [  WAIT_W-1:0] wait_q;
-  logic                frame_odd_q;  // next frame index of the mode is odd
+  logic                                       gen_q;
+  logic                                       locked_q;
+  logic [  SLOT_W-1:0]                        slot_q;
+  logic [  PAIR_W-1:0]                        snap_q;
+  logic [  WAIT_W-1:0]                        wait_q;
+  logic                                       frame_odd_q;  // next frame index of the mode is odd
 
   // MODE SELECTION
-  logic                at_frame_start;
-  logic                mode_switch;
-  logic                commit_take;
-  logic [  NCNT_W-1:0] sel_n_elem;
-  logic [  KLOG_W-1:0] sel_k_log2;
-  logic [PERIOD_W-1:0] sel_period;
-  logic [   LANES-1:0] lane_need;
-  logic [   LANES-1:0] lane_active;
-  logic                col_last;
-  logic                snap_last;
+  logic                                       at_frame_start;
+  logic                                       mode_switch;
+  logic                                       commit_take;
+  logic [PERIOD_W-1:0]                        sel_period;
+  logic [   LANES-1:0]                        lane_need;
+  logic [   LANES-1:0]                        lane_active;
+  logic                                       col_last;
+  logic                                       snap_last;
+
+  // LANE FIGURES OF EACH MODE BANK
+  // The mode arrives late in the clock, so each bank is decoded a clock
+  // ahead. A bank changes only before a request, which is used two flops late.
+  logic [         1:0][ SLOTS-1:0][LANES-1:0] bank_need_q;  // lanes of each column
+  logic [         1:0][SLOT_W-1:0]            bank_last_slot_q;
+  logic [         1:0][PAIR_W-1:0]            bank_last_snap_q;
+  logic [         1:0][ LANES-1:0][ SLOT_W:0] bank_slots_q;  // beats a snapshot
+  logic [         1:0][ LANES-1:0][      3:0] bank_limit_q;  // FIFO beats a held sync may keep
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_need_q      <= '0;
+      bank_last_slot_q <= '0;
+      bank_last_snap_q <= '0;
+      bank_slots_q     <= '0;
+      bank_limit_q     <= '0;
+    end else begin
+      for (int bank = 0; bank < 2; bank++) begin
+        bank_last_slot_q[bank] <= SLOT_W'(slots_of(ctrl_mode[bank].n_elem) - NCNT_W'(1));
+        bank_last_snap_q[bank] <= PAIR_W'((BIN_W'(1) << (ctrl_mode[bank].k_log2 - KLOG_W'(1)))
+            - BIN_W'(1));
+        for (int column = 0; column < SLOTS; column++) begin
+          bank_need_q[bank][column] <= lanes_of(ctrl_mode[bank].n_elem, SLOT_W'(column));
+        end
+        for (int lane = 0; lane < LANES; lane++) begin
+          logic [SLOT_W:0] slots;
+          slots = '0;
+          for (int column = 0; column < SLOTS; column++) begin
+            slots = slots + (SLOT_W + 1)'(lanes_of(ctrl_mode[bank].n_elem, SLOT_W'(column)) [lane]);
+          end
+          bank_slots_q[bank][lane] <= slots;
+
+          // whole snapshots within a quarter frame and the FIFO
+          if (slots == (SLOT_W + 1)'(1) && ctrl_mode[bank].k_log2 == KLOG_W'(KLOG_MIN)) begin
+            bank_limit_q[bank][lane] <= 4'd4;
+          end else if (slots == (SLOT_W + 1)'(3)) begin
+            bank_limit_q[bank][lane] <= 4'd6;
+          end else begin
+            bank_limit_q[bank][lane] <= 4'(ALIGN_DEPTH);
+          end
+        end
+      end
+    end
+  end
 
   assign at_frame_start = snap_q == '0 && slot_q == '0;
   assign mode_switch    = at_frame_start && mode_req_q2 && mode_armed_q;
   assign commit_take    = at_frame_start && commit_req_q2 && commit_armed_q;
-  assign sel_n_elem     = ctrl_mode[gen_q^mode_switch].n_elem;
-  assign sel_k_log2     = ctrl_mode[gen_q^mode_switch].k_log2;
   assign sel_period     = ctrl_mode[gen_q^mode_switch].p_period;
-  assign lane_need      = lanes_of(sel_n_elem, slot_q);
-  assign lane_active    = lanes_of(sel_n_elem, '0);
-  assign col_last       = NCNT_W'(slot_q) == slots_of(sel_n_elem) - NCNT_W'(1);
-  assign snap_last      = snap_q == PAIR_W'((BIN_W'(1) << (sel_k_log2 - KLOG_W'(1))) - BIN_W'(1));
+  assign lane_need      = bank_need_q[gen_q^mode_switch][slot_q];
+  assign lane_active    = bank_need_q[gen_q^mode_switch][0];
+  assign col_last       = slot_q == bank_last_slot_q[gen_q^mode_switch];
+  assign snap_last      = snap_q == bank_last_snap_q[gen_q^mode_switch];
 
   // ALIGNMENT FIFOS
   logic                                              lane_go;
-  logic       [LANES-1:0]                            lane_accept;
+  logic       [LANES-1:0]                            lane_take;
   logic       [LANES-1:0]                            fifo_in_ready;
   logic       [LANES-1:0]                            head_valid;
   lane_beat_t [LANES-1:0]                            head;
@@ -102,15 +148,15 @@ module ib_ingress
   logic       [LANES-1:0]                            lane_pop;
   logic       [LANES-1:0][$clog2(ALIGN_DEPTH+1)-1:0] fifo_count;
 
-  logic [LANES-1:0] step_open;
-  logic [LANES-1:0] lane_drop;
+  logic       [LANES-1:0]                            step_open;
+  logic       [LANES-1:0]                            lane_drop;
 
   assign lane_go = run_q && !ctrl_dp_hold && !ctrl_dp_clear;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    assign lane_accept[lane] = lane_go && lane_active[lane];
-    assign rx_tready[lane]   = lane_accept[lane] && fifo_in_ready[lane] && step_open[lane];
-    assign head_user[lane]   = head[lane].user;
+    assign lane_take[lane] = take_q && lane_active[lane];
+    assign rx_tready[lane] = lane_take[lane] && fifo_in_ready[lane] && step_open[lane];
+    assign head_user[lane] = head[lane].user;
 
     ib_fifo #(
         .WIDTH($bits(lane_beat_t)),
@@ -119,7 +165,7 @@ module ib_ingress
         .clk(clk),
         .rst_n(rst_n),
         .clear(ctrl_dp_clear || lane_drop[lane]),
-        .in_valid(rx_tvalid[lane] && lane_accept[lane] && step_open[lane]),
+        .in_valid(rx_tvalid[lane] && lane_take[lane] && step_open[lane]),
         .in_ready(fifo_in_ready[lane]),
         .in_data({rx_tuser[lane], rx_tdata[lane]}),
         .out_valid(head_valid[lane]),
@@ -155,27 +201,16 @@ module ib_ingress
   // past its limit, and searches on.
   logic [LANES-1:0][SLOT_W:0] step_taken_q;  // beats of the step taken so far
   logic [LANES-1:0][SLOT_W:0] lane_slots;
-  logic [LANES-1:0][3:0]      hold_limit;
+  logic [LANES-1:0][     3:0] hold_limit;
   logic [LANES-1:0]           lane_hold;
   logic                       step_end;
   logic                       hold_all;
 
+  assign lane_slots = bank_slots_q[gen_q^mode_switch];
+  assign hold_limit = bank_limit_q[gen_q^mode_switch];
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_step
-    assign lane_slots[lane] = (SLOT_W + 1)'(lanes_of(sel_n_elem, SLOT_W'(0))[lane])
-        + (SLOT_W + 1)'(lanes_of(sel_n_elem, SLOT_W'(1))[lane])
-        + (SLOT_W + 1)'(lanes_of(sel_n_elem, SLOT_W'(2))[lane])
-        + (SLOT_W + 1)'(lanes_of(sel_n_elem, SLOT_W'(3))[lane]);
-
-    // whole snapshots within a quarter frame and the FIFO
-    always_comb begin
-      case (lane_slots[lane])
-        (SLOT_W + 1)'(1): hold_limit[lane] = (sel_k_log2 == KLOG_W'(KLOG_MIN)) ? 4'd4 : 4'(ALIGN_DEPTH);
-        (SLOT_W + 1)'(3): hold_limit[lane] = 4'd6;
-        default:          hold_limit[lane] = 4'(ALIGN_DEPTH);
-      endcase
-    end
-
-    assign step_open[lane] = locked_q || step_taken_q[lane] != lane_slots[lane];
+    assign step_open[lane] = locked_q || step_taken_q[lane] < lane_slots[lane];
     assign lane_drop[lane] = lane_go && !locked_q && step_end && !hold_all && lane_active[lane]
         && lane_hold[lane]
         && ({1'b0, fifo_count[lane]} + 5'(lane_slots[lane]) > {1'b0, hold_limit[lane]});
@@ -199,9 +234,9 @@ module ib_ingress
     end
   end
 
-  assign lane_drain   = {LANES{lane_go}} & ~lane_active & head_valid;
-  assign lane_pop     = ({LANES{release_col}} & lane_need) | lane_discard | lane_drain;
-  assign sync_err     = locked_q && |((head_user ^{LANES{at_frame_start}}) & lane_need);
+  assign lane_drain = {LANES{lane_go}} & ~lane_active & head_valid;
+  assign lane_pop   = ({LANES{release_col}} & lane_need) | lane_discard | lane_drain;
+  assign sync_err   = locked_q && |((head_user ^{LANES{at_frame_start}}) & lane_need);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -28,7 +28,11 @@ module ib_ingress_chk
 
   // INPUT HANDSHAKE
   a_ready_run :
-  assert property (!run_q || ctrl_dp_hold || ctrl_dp_clear |-> rx_tready == '0);
+  assert property (!run_q |-> rx_tready == '0);
+  a_ready_hold :
+  assert property (ctrl_dp_hold || ctrl_dp_clear |=> rx_tready == '0);
+  a_clear_held :
+  assert property (ctrl_dp_clear |-> $past(ctrl_dp_hold));
   a_ready_lanes :
   assert property ((rx_tready & ~lane_active) == '0);
   a_pop_head :

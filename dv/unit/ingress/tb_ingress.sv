@@ -161,15 +161,19 @@ module tb_ingress;
   end
 
   // Only the head beat may be popped above, so a valid lane always shows it.
+  // tready may follow hold a clock late.
+  logic hold_before = 1'b0;
+
   always @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       if (cycle > 0 && (!rst_n || !u_dut.run_q) && rx_tready[lane]) begin
         fail($sformatf("lane %0d ready in reset or the clock after", lane));
       end
-      if (ctrl_dp_hold && rx_tready[lane]) begin
+      if (ctrl_dp_hold && hold_before && rx_tready[lane]) begin
         fail($sformatf("lane %0d ready during hold", lane));
       end
     end
+    hold_before <= ctrl_dp_hold;
   end
 
   int throttled = 0;
@@ -525,9 +529,11 @@ module tb_ingress;
       repeat (3) @(posedge clk);
       rst_n <= 1'b1;
     end else begin
+      // tready follows hold a clock late, so the source goes on from there
       ctrl_dp_hold <= 1'b1;
+      @(posedge clk);
       source_limit = '{default: 1 << 30};
-      repeat (3) @(posedge clk);
+      repeat (2) @(posedge clk);
       ctrl_dp_clear <= 1'b1;
       @(posedge clk);
       ctrl_dp_clear <= 1'b0;
@@ -605,8 +611,9 @@ module tb_ingress;
     repeat (4) @(posedge clk);
 
     ctrl_dp_hold <= 1'b1;
+    @(posedge clk);
     source_limit = '{default: 1 << 30};
-    repeat (3) @(posedge clk);
+    repeat (2) @(posedge clk);
     ctrl_dp_clear <= 1'b1;
     @(posedge clk);
     ctrl_dp_clear <= 1'b0;
