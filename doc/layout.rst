@@ -97,7 +97,7 @@ over the core area.
 
 Every row was run with ``make pnr UNIT=<unit>`` on a clean copy of the tree
 at the commit given. Slack and TNS are in ps, WNS first. Rows at ``0aa5a50``
-were run with the present port budgets, route allowances, driving cells and
+and later were run with the present port budgets, route allowances, driving cells and
 loads (``doc/synthesis.rst``). The other rows are from the earlier
 constraints, which had no route allowance, driving cell or load and held a
 unit output only to 10 ps, and have not been run again.
@@ -227,17 +227,17 @@ unit output only to 10 ps, and have not been run again.
      - 2026-12-21, ``16b7a54``
 
    * - ``ib_ctn``
-     - 18,663
+     - 18,652
      - 20
-     - 7,223
+     - 7,220
      - 37.5%
-     - 595 / 0 (WC)
+     - 194 / 0 (WC)
      - 20 / 0 (BC)
-     - 574 / 0 (WC)
-     - 19 / 0 (BC)
+     - 197 / 0 (WC)
+     - 22 / 0 (BC)
      - 0
      - 0
-     - 2026-12-22, ``3631842``
+     - 2026-12-23, ``2c45fe1``
 
 ``ib_ctrl`` routes with no DRC or antenna violation and meets hold, but
 misses setup on three outputs:
@@ -274,23 +274,18 @@ its first run in 1 hour 9 minutes, with the detailed router at about 19.5 GB.
 It left clock tree synthesis 90 ps short of hold at BC (TNS -178 ps), and the
 hold repair after global routing closed it.
 
-``ib_ctn`` closed on its third run. Every signal pin of a register-file macro
-sits on the macro's left edge, 210 pins in 34 um of M4, and the ring of
+``ib_ctn`` closes under the present budgets with 197 ps of setup, down from
+574 ps under the earlier constraints. Every signal pin of a register-file
+macro sits on the macro's left edge, 210 pins in 34 um of M4, and the ring of
 ``ib_ctn`` is 20 such macros read through a 4:1 row multiplexer. With the
-default floorplan the pins of neighbouring macros shared a 4 um channel, and
-the second run was still 2,419 violations short after the router's second
-pass. The third run gives each macro a channel of 5 um on either side
-(``MACRO_PLACE_HALO = 5 2``), sizes the core for 35% utilization and places
-at a density of 0.50 (``syn/pnr.mk``). The router started from 3,938
-violations and reached zero in its fifth pass. A first try of this run at
-20% utilization and an 8 um channel was stopped in routing because the
-router grew to 11 GB at a fifth of its first pass. The router's memory grows
-with the die area, so the core is kept no larger than the channels need. The
-third run stopped after global routing and resumed later
-(``make pnr-resume``), so that detailed routing, 56 minutes and 8.5 GB at its
-peak, could start when the shared host had the memory. Other builds shared
-the host throughout. The cell count is twice that of synthesis because it
-holds 6,926 tap cells and 2,372 timing repair buffers.
+default floorplan the pins of neighbouring macros shared a 4 um channel and
+the router did not converge, so each macro gets a channel of 5 um on either
+side (``MACRO_PLACE_HALO = 5 2``), the core is sized for 35% utilization and
+placed at a density of 0.50 (``syn/pnr.mk``). A larger core with wider
+channels made the router grow to 11 GB at a fifth of its first pass, because
+its memory grows with the die area. The run took 45 minutes on a loaded host,
+with detailed routing at 35 minutes and 8.7 GB at its peak. The cell count is
+twice that of synthesis because of the tap cells and timing repair buffers.
 
 Units not laid out
 ------------------
