@@ -826,6 +826,26 @@ module ib_ctrl
 
   assign core_srst_done = dp_clear_q && !regs_srst_start;
 
+  // BLOCK-WIDE HOLD AND JOB CLEAR
+  // These nets leave from flops with no gate behind them. Each flop is loaded
+  // from the next state of ENABLE, the drain and the abort, so it changes at
+  // the same edge as the terms it stands for.
+  logic srst_busy_next;
+  logic dp_hold_q;
+  logic job_clear_q;
+
+  assign srst_busy_next = regs_srst_start || (srst_busy_q && !dp_clear_q);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dp_hold_q   <= 1'b1;
+      job_clear_q <= 1'b0;
+    end else begin
+      dp_hold_q   <= !regs_enable || srst_busy_next;
+      job_clear_q <= abort || srst_busy_next;
+    end
+  end
+
   // STATUS
   always_comb begin
     core_status = '0;
@@ -843,7 +863,7 @@ module ib_ctrl
 
   // OUTPUTS
   assign ctrl_mode = mode_q;
-  assign ctrl_dp_hold = !regs_enable || srst_busy_q;
+  assign ctrl_dp_hold = dp_hold_q;
   assign ctrl_dp_clear = dp_clear_q;
   assign ctrl_ing_mode_req = mode_req_q;
   assign ctrl_ing_commit_req = commit_req_q;
@@ -861,7 +881,7 @@ module ib_ctrl
   assign ctrl_wst_abort = abort_q;
   assign ctrl_wst_first_new = (mode_state_q == MODE_DRAIN) && !old_ahead_q;
   assign ctrl_stg_take = ctrl_slv_start;
-  assign ctrl_job_clear = abort_q || srst_busy_q;
+  assign ctrl_job_clear = job_clear_q;
   assign ctrl_dmp_mode = active_mode;
   assign ctrl_slv_gen = active_gen_q;
   assign ctrl_trn_take = job_take;

@@ -24,7 +24,7 @@ module ib_ctrl_regs
     output logic     [MODE_M_FIELD_W-1:0] regs_shadow_m_field,
     output logic     [      BEAM_MAX-1:0] regs_freeze,
     output logic     [      BEAM_MAX-1:0] regs_override,
-    output logic                          regs_enable,
+    output logic                          regs_enable,  // ENABLE after this clock's write
     output logic                          regs_srst_start,
 
     // TRAINING
@@ -676,7 +676,7 @@ module ib_ctrl_regs
   assign regs_shadow_m_field = shadow_m_field_q;
   assign regs_freeze = freeze_q;
   assign regs_override = override_q;
-  assign regs_enable = enable_q;
+  assign regs_enable = (write_ctrl && apb_pstrb[0]) ? apb_pwdata[0] : enable_q;
   assign regs_train_enable = train_enable_q;
   assign regs_lambda = lambda_q;
   assign regs_update_period = update_period_q;

@@ -189,8 +189,23 @@ module ib_ctrl_chk
   assert property (ctrl_dp_clear |-> $past(axw_ctrl_idle && ctrl_job_clear));
   a_job_clear_in_drain :
   assert property (srst_busy_q |-> ctrl_job_clear);
+  // The port carries ENABLE as the write of its clock leaves it.
+  logic enable_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= regs_enable;
+    end
+  end
+
   a_hold_enable :
-  assert property (!regs_enable |-> ctrl_dp_hold);
+  assert property (!enable_q |-> ctrl_dp_hold);
+  a_hold_cause :
+  assert property (ctrl_dp_hold == (!enable_q || srst_busy_q));
+  a_job_clear_cause :
+  assert property (ctrl_job_clear == (ctrl_slv_abort || srst_busy_q));
 
   // REFRESH JOBS
   logic tbl_delay;
