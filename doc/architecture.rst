@@ -652,12 +652,27 @@ A scan group or a dump hold has no boundary of its own. The solver raises the
 hold for it with a one-clock ``slv_trn_mark``, which records the buffers as a
 boundary does but is not counted as one and gives no ``trn_ctrl_boundary``
 pulse. A boundary records the buffers only when control takes it, that is
-when it starts a refresh or has the solver latch one (``ctrl_trn_take``, in
-the clock of the pulse). A boundary that control skips, during a refresh hold
-or while the last refresh's commit has not taken effect, leaves the records as
-they are. So the frames that waited behind a scan group or a dump train before
-the refresh, and a frame selected after a skipped boundary trains before the
-refresh that a later boundary latches, as it would without the hold.
+when it starts a refresh or has the solver latch one. A boundary that control
+skips, during a refresh hold or while the last refresh's commit has not taken
+effect, leaves the records as they are. So the frames that waited behind a
+scan group or a dump train before the refresh, and a frame selected after a
+skipped boundary trains before the refresh that a later boundary latches, as
+it would without the hold.
+
+Control decides on a boundary in the clock of the pulse and registers the
+decision, so ``ctrl_trn_take`` pulses in the clock after it, and the
+decimator records the buffers at the end of that take clock. The buffer given
+to the boundary frame in the pulse clock stays late, and so does a buffer
+given out in the take clock. Until the records change, the buffers filled
+before the boundary still count as late:
+
+- ``trn_slv_early`` follows the records, so it is right from the clock after
+  the take. A refresh reads it no earlier, because ``ctrl_slv_start`` comes
+  two clocks after the boundary clock. A scan group or a dump that still
+  waits for the array and whose drain ends in the take clock takes the
+  array, and the refresh it latches runs after it.
+- While a scan group or a dump holds training, a buffer filled before the
+  boundary is offered from the clock after the take.
 
 The decimator masks its offer with the hold registered one clock, so no path
 runs from the solver through the decimator into the array. In the clock the
@@ -672,7 +687,9 @@ row is in flight, and releases it 50 to 400 clocks later. It checks that a
 buffer filled after the boundary is not offered while the hold is up, and
 that every buffer filled before it has been read when the array is taken.
 The test ``trn_mark`` does the same for scan groups, which ask with a mark
-at random times between boundaries.
+at random times between boundaries. In ``trn_take_in_hold`` control takes
+every boundary, also inside a group's hold, so takes arrive while a full
+buffer from before the boundary waits on the hold.
 
 PE float
 ~~~~~~~~

@@ -412,6 +412,8 @@ holds training are handled as follows:
   waits for the array lets the refresh go first. The buffers filled before the
   boundary are trained, the refresh takes the array, and the group or dump
   asks again, with a new start point, when the refresh gives the array back.
+  A group or dump whose wait ends in the boundary clock or the clock after it
+  takes the array first, and the next case applies.
 - A boundary that starts or latches a refresh while a scan group or a dump has
   the array keeps training held from the end of that job until the refresh
   takes the array. Buffers filled before the boundary stop waiting but are

@@ -846,6 +846,19 @@ module ib_ctrl
     end
   end
 
+  // TAKE TO THE DECIMATOR
+  // The take is registered, so the decimator sees it in the clock after the
+  // boundary pulse and marks its buffers then.
+  logic trn_take_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      trn_take_q <= 1'b0;
+    end else begin
+      trn_take_q <= job_take;
+    end
+  end
+
   // STATUS
   always_comb begin
     core_status = '0;
@@ -884,6 +897,6 @@ module ib_ctrl
   assign ctrl_job_clear = job_clear_q;
   assign ctrl_dmp_mode = active_mode;
   assign ctrl_slv_gen = active_gen_q;
-  assign ctrl_trn_take = job_take;
+  assign ctrl_trn_take = trn_take_q;
 
 endmodule

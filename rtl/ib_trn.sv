@@ -30,7 +30,7 @@ module ib_trn
     output logic trn_ctrl_skip,
     output logic trn_ctrl_busy,
     output logic trn_ctrl_boundary,
-    input  logic ctrl_trn_take,  // the boundary in this clock starts or latches a refresh
+    input  logic ctrl_trn_take,  // the boundary of the clock before started or latched a refresh
     output logic trn_slv_early  // a buffer filled before the last boundary or mark still holds rows
 );
 
@@ -395,15 +395,27 @@ module ib_trn
   end
 
   // HOLD FOR THE SOLVER
-  // The buffer of the boundary frame is allocated in the clock of the pulse,
-  // so the flags are cleared before that allocation sets its own. Only a
-  // boundary that control takes marks. One that control skips, for example
-  // during a refresh hold or before the last commit has taken effect, clears
-  // nothing, so the refresh that a later boundary latches still solves on the
-  // frames selected before it. A scan group or a dump hold asks with a mark.
-  logic mark_now;
+  // Only a boundary that control takes marks. One that control skips, for
+  // example during a refresh hold or before the last commit has taken effect,
+  // clears nothing, so the refresh that a later boundary latches still solves
+  // on the frames selected before it. A scan group or a dump hold asks with a
+  // mark. The take comes from a flop in the clock after the pulse, so it
+  // spares the buffer that the boundary frame was given in the pulse clock.
+  logic [BUFFERS-1:0] alloc_mask;
+  logic [BUFFERS-1:0] alloc_last_q;  // allocated in the clock before
+  logic [BUFFERS-1:0] mark_clear;
 
-  assign mark_now = slv_trn_mark || (boundary_q && ctrl_trn_take);
+  assign alloc_mask = alloc_en ? BUFFERS'(1) << alloc_buf : '0;
+  assign mark_clear = ({BUFFERS{slv_trn_mark}} | ({BUFFERS{ctrl_trn_take}} & ~alloc_last_q))
+      & ~alloc_mask;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_last_q <= '0;
+    end else begin
+      alloc_last_q <= alloc_mask;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -411,13 +423,7 @@ module ib_trn
     end else if (ctrl_dp_clear) begin
       late_q <= '0;
     end else begin
-      for (int buffer = 0; buffer < BUFFERS; buffer++) begin
-        if (alloc_en && alloc_buf == 1'(buffer)) begin
-          late_q[buffer] <= 1'b1;
-        end else if (mark_now) begin
-          late_q[buffer] <= 1'b0;
-        end
-      end
+      late_q <= (late_q | alloc_mask) & ~mark_clear;
     end
   end
 

@@ -43,6 +43,8 @@ module ib_ctrl_chk
     input logic       srst_busy_q,
 
     input logic                trn_ctrl_boundary,
+    input logic                job_take,
+    input logic                ctrl_trn_take,
     input logic                ctrl_slv_start,
     input logic                ctrl_stg_take,
     input logic [BEAM_MAX-1:0] ctrl_slv_beams,
@@ -214,6 +216,10 @@ module ib_ctrl_chk
   assign tbl_delay = tbl_active && (ctrl_tbl_req.id == TBL_DELAY);
   assign tbl_delay_scan = tbl_delay && ctrl_tbl_req.addr[ELEM_W+:DROW_W] >= DROW_W'(BEAM_MAX);
 
+  a_take_registered :
+  assert property (ctrl_trn_take == $past(job_take));
+  a_take_after_boundary :
+  assert property (ctrl_trn_take |-> $past(trn_ctrl_boundary));
   a_start_pulse :
   assert property (ctrl_slv_start |=> !ctrl_slv_start);
   a_start_solver_idle :
@@ -354,6 +360,8 @@ bind ib_ctrl ib_ctrl_chk u_ib_ctrl_chk (
     .regs_enable(regs_enable),
     .srst_busy_q(srst_busy_q),
     .trn_ctrl_boundary(trn_ctrl_boundary),
+    .job_take(job_take),
+    .ctrl_trn_take(ctrl_trn_take),
     .ctrl_slv_start(ctrl_slv_start),
     .ctrl_stg_take(ctrl_stg_take),
     .ctrl_slv_beams(ctrl_slv_beams),

@@ -18,6 +18,7 @@ module ib_trn_chk
     input logic                                   hold,
     input logic                                   mark,
     input logic                                   boundary,
+    input logic                                   boundary_take,
     input logic                                   frame,
     input logic                                   gen_valid,
     input logic                                   gen,
@@ -120,6 +121,10 @@ module ib_trn_chk
   assert property (hold && late_q[older_q] |-> offer[0].avail == '0 && offer[1].avail == '0);
   a_mark_records :
   assert property (mark |=> (late_q & ~$past(alloc_mask)) == '0);
+  a_take_after_boundary :
+  assert property (boundary_take |-> $past(boundary));
+  a_take_records :
+  assert property (boundary_take |=> (late_q & ~$past(alloc_mask) & ~$past(alloc_mask, 2)) == '0);
 
   a_state_code :
   assert property (state_q[0] != 2'd3 && state_q[1] != 2'd3);
@@ -151,6 +156,7 @@ bind ib_trn ib_trn_chk #(
     .hold(hold_q),
     .mark(slv_trn_mark),
     .boundary(trn_ctrl_boundary),
+    .boundary_take(ctrl_trn_take),
     .frame(in_frame),
     .gen_valid(trn_sgr_gen_valid),
     .gen(trn_sgr_gen),

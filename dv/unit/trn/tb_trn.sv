@@ -37,7 +37,7 @@ module tb_trn;
   logic                                   trn_ctrl_busy;
   logic                                   slv_trn_hold = 1'b0;
   logic                                   slv_trn_mark = 1'b0;
-  logic                                   ctrl_trn_take;
+  logic                                   ctrl_trn_take = 1'b0;
   logic                                   take_hold_q = 1'b0;
   logic                                   trn_slv_early;
 
@@ -585,6 +585,8 @@ module tb_trn;
 
   bit hold_on = 1'b0;
   bit mark_on = 1'b0;
+  bit take_in_hold = 1'b0;  // control takes every boundary, also inside a hold
+  int takes_on_waiting = 0;  // takes that found a full late buffer waiting on the hold
   bit mark_hold = 1'b0;  // the hold was raised with a mark
   int ask_at = 200;  // clock of the next scan group's mark
   int hold_rise_at = 0;  // clock the pending hold rises, 0 when none
@@ -630,27 +632,39 @@ module tb_trn;
 
   // CONTROL'S TAKE
   // Control takes a boundary outside a hold, or the first one in a hold
-  // raised with a mark, which is the rule these tests were written for.
+  // raised with a mark, which is the rule these tests were written for. The
+  // take comes from a register in the clock after the pulse, as from control.
   always_ff @(posedge clk) begin
     if (!rst_n || ctrl_dp_clear) begin
       take_hold_q <= 1'b0;
-    end else if (slv_trn_mark) begin
-      take_hold_q <= 1'b1;
-    end else if (!slv_trn_hold || trn_ctrl_boundary) begin
-      take_hold_q <= 1'b0;
+      ctrl_trn_take <= 1'b0;
+    end else begin
+      ctrl_trn_take <= trn_ctrl_boundary && (!slv_trn_hold || take_hold_q || take_in_hold);
+      if (slv_trn_mark) begin
+        take_hold_q <= 1'b1;
+      end else if (!slv_trn_hold || trn_ctrl_boundary) begin
+        take_hold_q <= 1'b0;
+      end
     end
   end
 
-  assign ctrl_trn_take = !slv_trn_hold || take_hold_q;
+  // The take register samples the pulse with the hold driven in the same
+  // clock, so this runs after the solver step. The decimator marks in the
+  // clock after the pulse, and the boundary frame's own buffer stays late.
+  bit take_due = 1'b0;
+  int take_keep_frame = -1;
 
-  // The decimator samples the pulse with the hold driven in the same clock,
-  // so this runs after the solver step. The boundary frame's own buffer
-  // stays late.
   task automatic solver_boundary();
-    if (!trn_ctrl_boundary || (slv_trn_hold && !mark_hold)) return;
-    foreach (buffers[i]) begin
-      if (buffers[i].frame != last_first_frame) buffers[i].late = 1'b0;
+    if (take_due) begin
+      if (slv_trn_hold && head_late_full()) takes_on_waiting++;
+      foreach (buffers[i]) begin
+        if (buffers[i].frame != take_keep_frame) buffers[i].late = 1'b0;
+      end
+      take_due = 1'b0;
     end
+    if (!trn_ctrl_boundary || (slv_trn_hold && !mark_hold && !take_in_hold)) return;
+    take_due = 1'b1;
+    take_keep_frame = last_first_frame;
     if (!slv_trn_mark) mark_hold = 1'b0;
     if (hold_on && hold_rise_at == 0) begin
       hold_rise_at = now + $urandom_range(1, 4);
@@ -783,6 +797,7 @@ module tb_trn;
       mark_hold = 1'b0;
       array_held = 1'b0;
       hold_rise_at = 0;
+      take_due = 1'b0;
       frame_seen = 1'b0;
     end else if (line.substr(0, 0) == "B") begin
       void'($sscanf(
@@ -868,6 +883,7 @@ module tb_trn;
       if ($value$plusargs("period=%d", period)) ctrl_trn_period = UPD_W'(period);
       if ($test$plusargs("hold")) hold_on = 1'b1;
       if ($test$plusargs("mark")) mark_on = 1'b1;
+      if ($test$plusargs("take_in_hold")) take_in_hold = 1'b1;
       if ($test$plusargs("take_at_change")) take_at_change = 1'b1;
     end
     load_rows();
@@ -934,6 +950,10 @@ module tb_trn;
     $display("%0d generation changes at the input, %0d of the array's generation", gen_changes_in,
              gen_changes_out);
     if (ctrl_trn_period != '0 && boundaries_due == 0) fail("no update boundary was due");
+    if (take_in_hold) begin
+      $display("%0d takes found a full late buffer waiting on the hold", takes_on_waiting);
+      if (takes_on_waiting == 0) fail("no take came while a full late buffer waited");
+    end
     if (hold_on || mark_on) begin
       $display("%0d holds, %0d clocks a full late buffer waited, %0d released on the hold's fall",
                refreshes, held_full_clocks, released_waiting);
