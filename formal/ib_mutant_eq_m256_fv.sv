@@ -63,7 +63,7 @@ module ib_mutant_eq_m256_fv
   // DESIGN
   /* verilator lint_off UNUSEDSIGNAL */
   logic quiet;
-  logic forward_ready;
+  logic forward_ready_next;
   ib_sgr_x_t [CHAINS-1:0] rd_data;
   logic slv_stg_req_valid;
   ib_stg_req_t slv_stg_req;
@@ -85,7 +85,7 @@ module ib_mutant_eq_m256_fv
       .scan_first_dir(scan_first_dir),
       .scan_first_slot(scan_first_slot),
       .scan_last_dir(scan_last_dir),
-      .forward_ready(forward_ready),
+      .forward_ready_next(forward_ready_next),
       .forward_step(forward_step),
       .take(take),
       .take_load(take_load),

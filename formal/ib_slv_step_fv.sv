@@ -611,6 +611,25 @@ module ib_slv_step_fv
   assign u_fetch_read1 = 32'(u_slv.u_fetch.read_q[1]);
   assign u_fetch_read_least = (u_fetch_read0 < u_fetch_read1) ? u_fetch_read0 : u_fetch_read1;
 
+  // OFFER REGISTERS
+  // ib_slv registers its offer and row kind from the next state, so they
+  // equal a decode of the state in every clock.
+  logic fetch_ready;
+  logic scan_credits_ok;
+  logic walk_offer;
+  logic [CBIN_W-1:0] walk_bin;
+  ib_sgr_kind_e walk_kind;
+
+  assign fetch_ready = u_fetch_arrived > u_fetch_offered;
+  assign scan_credits_ok = 32'(u_slv.u_scan.credits_q) >= CHAINS;
+  assign walk_offer = state == S_LOAD || state == S_BACK || (state == S_FORWARD && fetch_ready)
+      || (state == S_SCAN && fetch_ready && scan_credits_ok
+          && (u_slv.scan_started_q || !u_slv.u_scan.refresh_latched_q));
+  assign walk_bin = CBIN_W'({u_slv.group_q,
+                             (state == S_SCAN) ? u_slv.u_scan.scan_slot_q : u_slv.slot_q});
+  assign walk_kind = (state == S_BACK) ? KIND_BACK
+      : (state == S_FORWARD || state == S_SCAN) ? KIND_FORWARD : KIND_LOAD;
+
   int unsigned rn_age;  // latest age of ST_SETUP with 1/N where it is
   int unsigned rcp_n_count;
   int unsigned rcp_w0_count;
@@ -768,6 +787,12 @@ module ib_slv_step_fv
           || (u_slv.u_values.value_valid_q == '0 && !u_slv.u_values.values_run_q));
       a_states : assert (state <= S_FINISH || state == S_SCAN || state == S_SCAN_WAIT);
       a_job : assert (u_slv.job_q == 2'd0 || (SCAN && u_slv.job_q == 2'd1));
+      a_offer_reg : assert (u_slv.offer_q == walk_offer && u_slv.back_offer_q == (state == S_BACK));
+      a_avail_reg :
+      assert (u_slv.avail_q[0] == ((walk_offer && !u_slv.taken_q[0]) ? CBIN_MAX'(1) << walk_bin : '0)
+          && u_slv.avail_q[1] == ((walk_offer && !u_slv.taken_q[1]) ? CBIN_MAX'(1) << walk_bin : '0));
+      a_row_reg :
+      assert (u_slv.row_q[0].kind == walk_kind && u_slv.row_q[1].kind == walk_kind);
       a_job_refresh :
       assert (u_slv.job_q == 2'd0 || state <= S_LOAD || state == S_SCAN || state == S_SCAN_WAIT);
       a_job_scan : assert (u_slv.job_q == 2'd1 || (state != S_SCAN && state != S_SCAN_WAIT));
@@ -809,10 +834,10 @@ module ib_slv_step_fv
           || state == S_SCAN_WAIT || (r_count == 0 && rcp_r_count == 0));
       a_values_fresh : assert (state != S_SETUP || !u_slv.u_values.values_done_q);
       a_fetch_wait :
-      assert (!(state == S_FORWARD || state == S_SCAN) || u_slv.forward_ready
+      assert (!(state == S_FORWARD || state == S_SCAN) || fetch_ready
           || u_fetch_fetched != u_fetch_offered || age <= AGE_W'(u_slv.u_fetch.fetch_elem_q));
       a_arrive_wait :
-      assert (!(state == S_FORWARD || state == S_SCAN) || u_slv.forward_ready
+      assert (!(state == S_FORWARD || state == S_SCAN) || fetch_ready
           || u_fetch_fetched == u_fetch_offered || (row_due_found
           && 32'(age) <= N_ELEM + row_due_stage));
       a_walk_start :
@@ -833,10 +858,10 @@ module ib_slv_step_fv
           || (g_chain[0].forward_count == '0 && g_chain[1].forward_count == '0 && r_count == 0));
       a_tail : assert (!emptying || !array_idle || 32'(empty_age) + tail_left <= TAIL_MAX);
       a_scan_owed :
-      assert (state != S_SCAN || u_slv.u_scan.credits_ok
+      assert (state != S_SCAN || scan_credits_ok
           || 32'(owed_q) + 32'(slv_scn_valid) + 32'(u_slv.u_scan.credits_q) >= CHAINS);
       a_scan_credits :
-      assert (state != S_SCAN || u_slv.u_scan.credits_ok
+      assert (state != S_SCAN || scan_credits_ok
           || 32'(age) <= 32'(u_slv.u_scan.credits_q) * CREDIT_GAP + 32'(credit_wait_q) + 1);
       a_scan_todo :
       assert (!u_slv.u_scan.scan_steps_done_q || (state == S_SCAN_WAIT && u_slv.job_q == 2'd1));

@@ -125,7 +125,9 @@ module ib_slv
 
   // REFRESH STATE
   state_e state_q;
+  state_e state_next;
   job_e job_q;
+  job_e job_next;
   logic [BEAM_MAX-1:0] beams_q;
   logic [EPS_W-1:0] eps_q;
   logic [FLOOR_W-1:0] floor_q;
@@ -155,8 +157,14 @@ module ib_slv
   logic [DIR_W-1:0] scan_last_dir;
   logic scan_steps_done;
   logic scan_last_step;
-  logic credits_ok;
+  logic credits_ok_next;
+  logic refresh_latched_next;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [DIR_W-1:0] scan_dir_next;  // a scan row carries it modulo the beam field
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [SLOT_WC_W-1:0] scan_slot_next;
   logic scan_started_q;  // the step on offer was offered in an earlier clock
+  logic scan_started_next;
   logic [CHAINS-1:0][DIR_W-1:0] retire_index;
   logic wait_done;
   logic scan_group_end;  // the group's last result handed over
@@ -177,19 +185,22 @@ module ib_slv
   logic [NCNT_W-1:0] pivot_q;
   logic [BEAM_W-1:0] beam_q;
   logic [CHAINS-1:0] taken_q;
+  logic [GROUP_W-1:0] group_next;
+  logic [SLOT_WC_W-1:0] slot_next;
+  logic [NCNT_W-1:0] pivot_next;
+  logic [BEAM_W-1:0] beam_next;
+  logic [CHAINS-1:0] taken_next;
   logic offer;
   logic step_done;
   logic last_slot;
   logic [BEAM_MAX-1:0] beams_after;
   logic last_beam;
   logic [BEAM_W-1:0] next_beam;
-  logic [CBIN_W-1:0] offer_bin;
 
   assign last_slot = slot_q == slot_last_q;
   assign beams_after = beams_q & ~((BEAM_MAX'(2) << beam_q) - BEAM_MAX'(1));
   assign last_beam = beams_after == '0;
   assign next_beam = first_beam(beams_after);
-  assign offer_bin = CBIN_W'({group_q, (state_q == ST_SCAN) ? scan_slot : slot_q});
   assign step_done = (state_q == ST_LOAD || state_q == ST_FORWARD || state_q == ST_BACK
       || state_q == ST_SCAN) && ((taken_q | sgr_slv_take) == {CHAINS{1'b1}});
 
@@ -218,15 +229,18 @@ module ib_slv
       .refresh_busy(slv_ctrl_busy),
       .refresh_want(refresh_want),
       .refresh_latched(refresh_latched),
+      .refresh_latched_next(refresh_latched_next),
       .scan_busy(slv_ctrl_scan_busy),
       .hold_want(hold_want),
       .scan_group(scan_group),
       .scan_dir(scan_dir),
       .scan_slot(scan_slot),
+      .scan_dir_next(scan_dir_next),
+      .scan_slot_next(scan_slot_next),
       .scan_last_dir(scan_last_dir),
       .scan_steps_done(scan_steps_done),
       .scan_last_step(scan_last_step),
-      .credits_ok(credits_ok),
+      .credits_ok_next(credits_ok_next),
       .sgr_slv_take(sgr_slv_take),
       .forward_offer(forward_offer_q),
       .offer_dir(offer_dir_q),
@@ -264,8 +278,8 @@ module ib_slv
       .setup_issue(setup_issue_q),
       .values_start(values_start),
       .values_group(values_group),
-      .offer_slot(slot_q),
-      .offer_beam(beam_q),
+      .offer_slot(slot_next),
+      .offer_beam(beam_next),
       .scan(job_q == JOB_SCAN),
       .group(group_q),
       .retire_index(retire_index),
@@ -289,7 +303,7 @@ module ib_slv
   );
 
   // ROW DATA AND STEERING
-  logic forward_ready;
+  logic forward_ready_next;
   logic fetch_quiet;
 
   ib_slv_fetch u_fetch (
@@ -309,7 +323,7 @@ module ib_slv
       .scan_first_dir(scan_dir),
       .scan_first_slot(scan_slot),
       .scan_last_dir(scan_last_dir),
-      .forward_ready(forward_ready),
+      .forward_ready_next(forward_ready_next),
       .forward_step(step_done && (state_q == ST_FORWARD || state_q == ST_SCAN)),
       .take(sgr_slv_take),
       .take_load(state_q == ST_LOAD),
@@ -324,59 +338,101 @@ module ib_slv
   );
 
   // OFFERS
-  // A take answers the offer of the clock before, so the row fields keep the
-  // stopped phase through ST_STOP for the checkers that read them at the take.
-  logic   back_room;
-  state_e row_state;
+  // The offer, its row and its weight are registered from the next state, so
+  // each clock they equal a decode of that clock's state. The queue room of a
+  // backward row is applied after the register, because ib_slv_out registers
+  // it itself. A take answers the offer of the clock before, so the row
+  // fields keep the stopped phase through ST_STOP for the checkers that read
+  // them at the take.
+  logic offer_q;  // a row is on offer, queue room aside
+  logic back_offer_q;
+  logic [CHAINS-1:0][CBIN_MAX-1:0] avail_q;
+  ib_sgr_row_t [CHAINS-1:0] row_q;
+  ib_sgr_w_t [CHAINS-1:0] weight_q;
+  logic offer_next;
+  logic [CBIN_W-1:0] offer_bin_next;
+  logic [NCNT_W-1:0] n_elem_next;
+  logic back_room;
+  logic room_ok;
+  state_e row_state_next;
   state_e stopped_state_q;
-
-  assign row_state = (state_q == ST_STOP) ? stopped_state_q : state_q;
+  state_e stopped_state_next;
 
   always_comb begin
-    offer = 1'b0;
-    case (state_q)
-      ST_LOAD: offer = 1'b1;
-      ST_FORWARD: offer = forward_ready;
-      ST_BACK: offer = back_room;
+    case (state_next)
+      ST_LOAD: offer_next = 1'b1;
+      ST_FORWARD: offer_next = forward_ready_next;
+      ST_BACK: offer_next = 1'b1;
       // A refresh waits until the step on offer has been taken by both chains.
-      ST_SCAN: offer = forward_ready && credits_ok && (scan_started_q || !refresh_latched);
-      default: offer = 1'b0;
+      ST_SCAN:
+      offer_next = forward_ready_next && credits_ok_next
+          && (scan_started_next || !refresh_latched_next);
+      default: offer_next = 1'b0;
     endcase
   end
 
-  for (genvar chain = 0; chain < CHAINS; chain++) begin : g_offer
-    always_comb begin
-      slv_sgr_avail[chain] = '0;
-      if (offer && !taken_q[chain]) begin
-        slv_sgr_avail[chain][offer_bin] = 1'b1;
+  assign offer_bin_next = CBIN_W'({group_next, (state_next == ST_SCAN) ? scan_slot_next : slot_next});
+  assign row_state_next = (state_next == ST_STOP) ? stopped_state_next : state_next;
+  assign room_ok = !back_offer_q || back_room;
+  assign offer = offer_q && room_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_q <= 1'b0;
+      back_offer_q <= 1'b0;
+      avail_q <= '0;
+    end else begin
+      offer_q <= offer_next;
+      back_offer_q <= state_next == ST_BACK;
+      for (int chain = 0; chain < CHAINS; chain++) begin
+        avail_q[chain] <= '0;
+        if (offer_next && !taken_next[chain]) avail_q[chain][offer_bin_next] <= 1'b1;
       end
-      slv_sgr_row[chain] = '{
+    end
+  end
+
+  for (genvar chain = 0; chain < CHAINS; chain++) begin : g_offer
+    ib_sgr_row_t row_next;
+    ib_sgr_w_t   weight_next;
+
+    always_comb begin
+      row_next = '{
           kind: KIND_LOAD,
-          stored: pivot_q == n_elem_q - NCNT_W'(1),
-          beam: beam_q,
+          stored: pivot_next == n_elem_next - NCNT_W'(1),
+          beam: beam_next,
           lambda: L_ONE,
           linv: PF_ONE,
           shift: '0,
           exp: '0
       };
-      slv_sgr_weight[chain] = offer_w0[chain];
-      if (row_state == ST_SCAN) begin
-        slv_sgr_row[chain].kind = KIND_FORWARD;
-        slv_sgr_row[chain].stored = 1'b0;
-        slv_sgr_row[chain].beam = scan_dir[BEAM_W-1:0];
-        slv_sgr_weight[chain] = '{absorbed: 1'b0, value: PF_ZERO};
-      end else if (row_state == ST_FORWARD) begin
-        slv_sgr_row[chain].kind = KIND_FORWARD;
-        slv_sgr_row[chain].stored = 1'b0;
-        slv_sgr_weight[chain] = '{absorbed: 1'b0, value: PF_ZERO};
-      end else if (row_state == ST_BACK) begin
-        slv_sgr_row[chain].kind = KIND_BACK;
-        slv_sgr_row[chain].stored = 1'b0;
-        slv_sgr_row[chain].linv = offer_r[chain];
-        slv_sgr_weight[chain] = '{absorbed: 1'b0, value: PF_ZERO};
+      weight_next = offer_w0[chain];
+      if (row_state_next == ST_SCAN) begin
+        row_next.kind = KIND_FORWARD;
+        row_next.stored = 1'b0;
+        row_next.beam = scan_dir_next[BEAM_W-1:0];
+        weight_next = '{absorbed: 1'b0, value: PF_ZERO};
+      end else if (row_state_next == ST_FORWARD) begin
+        row_next.kind = KIND_FORWARD;
+        row_next.stored = 1'b0;
+        weight_next = '{absorbed: 1'b0, value: PF_ZERO};
+      end else if (row_state_next == ST_BACK) begin
+        row_next.kind = KIND_BACK;
+        row_next.stored = 1'b0;
+        row_next.linv = offer_r[chain];
+        weight_next = '{absorbed: 1'b0, value: PF_ZERO};
       end
     end
+
+    always_ff @(posedge clk) begin
+      row_q[chain] <= row_next;
+      weight_q[chain] <= weight_next;
+    end
+
+    assign slv_sgr_avail[chain] = room_ok ? avail_q[chain] : '0;
   end
+
+  assign slv_sgr_row = row_q;
+  assign slv_sgr_weight = weight_q;
 
   // WEIGHT OUTPUT
   logic [CHAINS-1:0] out_room;
@@ -412,6 +468,17 @@ module ib_slv
 
   // SEQUENCE
   logic [1:0] settle_q;  // clocks in ST_STOP or ST_SCAN_WAIT, so a take of the last offer is counted
+  logic [1:0] settle_next;
+  logic [SETTLE_W-1:0] drain_settle_next;
+  logic trn_hold_next;
+  logic trn_mark_next;
+  logic sgr_hold_next;
+  logic sgr_back_next;
+  logic ctrl_done_next;
+  logic scan_done_next;
+  logic wst_done_next;
+  logic setup_issue_next;
+  logic early_next;
   logic drained;
   logic store_ready;
 
@@ -440,170 +507,157 @@ module ib_slv
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      state_q <= ST_IDLE;
-      job_q <= JOB_REFRESH;
-      slv_trn_hold <= 1'b0;
-      slv_trn_mark <= 1'b0;
-      slv_sgr_hold <= 1'b0;
-      slv_sgr_back <= 1'b0;
-      slv_ctrl_done <= 1'b0;
-      slv_ctrl_scan_done <= 1'b0;
-      slv_wst_done <= 1'b0;
-      setup_issue_q <= 1'b0;
-      early_q <= 1'b1;
-      settle_q <= '0;
-      drain_settle_q <= '0;
-      stopped_state_q <= ST_IDLE;
-    end else if (ctrl_dp_clear) begin
-      state_q <= ST_IDLE;
-      job_q <= JOB_REFRESH;
-      slv_trn_hold <= 1'b0;
-      slv_trn_mark <= 1'b0;
-      slv_sgr_hold <= 1'b0;
-      slv_sgr_back <= 1'b0;
-      slv_ctrl_done <= 1'b0;
-      slv_ctrl_scan_done <= 1'b0;
-      slv_wst_done <= 1'b0;
-      setup_issue_q <= 1'b0;
-      early_q <= 1'b1;
-      settle_q <= '0;
-      drain_settle_q <= '0;
-      stopped_state_q <= ST_IDLE;
+  always_comb begin
+    state_next = state_q;
+    job_next = job_q;
+    trn_hold_next = slv_trn_hold;
+    trn_mark_next = 1'b0;
+    sgr_hold_next = slv_sgr_hold;
+    sgr_back_next = slv_sgr_back;
+    ctrl_done_next = 1'b0;
+    scan_done_next = 1'b0;
+    wst_done_next = 1'b0;
+    setup_issue_next = 1'b0;
+    early_next = 1'b1;
+    settle_next = '0;
+    drain_settle_next = '0;
+    stopped_state_next = stopped_state_q;
+    if (ctrl_dp_clear) begin
+      state_next = ST_IDLE;
+      job_next = JOB_REFRESH;
+      trn_hold_next = 1'b0;
+      sgr_hold_next = 1'b0;
+      sgr_back_next = 1'b0;
+      stopped_state_next = ST_IDLE;
     end else begin
-      slv_ctrl_done <= 1'b0;
-      slv_ctrl_scan_done <= scan_end;
-      slv_wst_done <= 1'b0;
-      slv_trn_mark <= 1'b0;
-      setup_issue_q <= 1'b0;
-      early_q <= trn_slv_early || !sgr_tst_idle;
-      if (drain_settle_q != '0) drain_settle_q <= drain_settle_q - SETTLE_W'(1);
-      if (settle_q != 2'd3) settle_q <= settle_q + 2'd1;
+      scan_done_next = scan_end;
+      early_next = trn_slv_early || !sgr_tst_idle;
+      settle_next = (settle_q != 2'd3) ? settle_q + 2'd1 : settle_q;
+      if (drain_settle_q != '0) drain_settle_next = drain_settle_q - SETTLE_W'(1);
       if (stop) begin
-        state_q <= ST_STOP;
-        stopped_state_q <= state_q;
-        settle_q <= '0;
+        state_next = ST_STOP;
+        stopped_state_next = state_q;
+        settle_next = '0;
       end else if (refresh_take) begin
         // From a scan group, a stopped job or a dump the training hold stays
         // up, so the frames that waited behind it train before the refresh
         // takes the array.
-        job_q <= JOB_REFRESH;
-        state_q <= ST_DRAIN;
-        slv_trn_hold <= 1'b1;
-        slv_sgr_hold <= 1'b0;
-        slv_sgr_back <= 1'b0;
+        job_next = JOB_REFRESH;
+        state_next = ST_DRAIN;
+        trn_hold_next = 1'b1;
+        sgr_hold_next = 1'b0;
+        sgr_back_next = 1'b0;
       end else begin
         case (state_q)
           ST_IDLE: begin
             if (!ctrl_slv_abort && (hold_want || slv_ctrl_scan_busy)) begin
-              job_q <= hold_want ? JOB_HOLD : JOB_SCAN;
-              state_q <= ST_DRAIN;
-              slv_trn_hold <= 1'b1;
-              slv_trn_mark <= 1'b1;
-              drain_settle_q <= SETTLE_W'(MARK_SETTLE);
+              job_next = hold_want ? JOB_HOLD : JOB_SCAN;
+              state_next = ST_DRAIN;
+              trn_hold_next = 1'b1;
+              trn_mark_next = 1'b1;
+              drain_settle_next = SETTLE_W'(MARK_SETTLE);
             end
           end
           ST_DRAIN: begin
             if (job_q == JOB_HOLD && !ctrl_slv_hold) begin
-              slv_trn_hold <= 1'b0;
-              state_q <= ST_IDLE;
+              trn_hold_next = 1'b0;
+              state_next = ST_IDLE;
             end else if (drained && store_ready) begin
-              slv_sgr_hold <= 1'b1;
+              sgr_hold_next = 1'b1;
               case (job_q)
-                JOB_HOLD: state_q <= ST_HELD;
-                JOB_SCAN: state_q <= ST_SETUP;
-                default:  state_q <= (beams_q == '0) ? ST_FINISH : ST_SETUP;
+                JOB_HOLD: state_next = ST_HELD;
+                JOB_SCAN: state_next = ST_SETUP;
+                default:  state_next = (beams_q == '0) ? ST_FINISH : ST_SETUP;
               endcase
-              setup_issue_q <= job_q != JOB_HOLD;
+              setup_issue_next = job_q != JOB_HOLD;
             end
           end
           ST_SETUP: begin
             if (job_q == JOB_SCAN && refresh_latched) begin
-              state_q  <= ST_SCAN_WAIT;
-              settle_q <= '0;
+              state_next = ST_SCAN_WAIT;
+              settle_next = '0;
             end else if (rn_done) begin
-              state_q <= ST_VALUES;
+              state_next = ST_VALUES;
             end
           end
           ST_VALUES: begin
             if (job_q == JOB_SCAN && refresh_latched) begin
-              state_q  <= ST_SCAN_WAIT;
-              settle_q <= '0;
+              state_next = ST_SCAN_WAIT;
+              settle_next = '0;
             end else if (values_done) begin
-              state_q <= ST_LOAD;
+              state_next = ST_LOAD;
             end
           end
           ST_LOAD: begin
             if (job_q == JOB_SCAN && refresh_latched) begin
-              state_q  <= ST_SCAN_WAIT;
-              settle_q <= '0;
+              state_next = ST_SCAN_WAIT;
+              settle_next = '0;
             end else if (step_done && last_slot && pivot_q == '0) begin
-              state_q <= (job_q == JOB_SCAN) ? ST_SCAN : ST_FORWARD;
+              state_next = (job_q == JOB_SCAN) ? ST_SCAN : ST_FORWARD;
             end
           end
           ST_SCAN: begin
             if ((step_done && scan_last_step)
                 || (refresh_latched && !scan_started_q && !offer)) begin
-              state_q  <= ST_SCAN_WAIT;
-              settle_q <= '0;
+              state_next = ST_SCAN_WAIT;
+              settle_next = '0;
             end
           end
           ST_SCAN_WAIT: begin
             if (wait_done) begin
-              slv_trn_hold <= 1'b0;
-              slv_sgr_hold <= 1'b0;
-              state_q <= ST_IDLE;
+              trn_hold_next = 1'b0;
+              sgr_hold_next = 1'b0;
+              state_next = ST_IDLE;
             end
           end
           ST_HELD: begin
             if (!ctrl_slv_hold) begin
-              slv_trn_hold <= 1'b0;
-              slv_sgr_hold <= 1'b0;
-              state_q <= ST_IDLE;
+              trn_hold_next = 1'b0;
+              sgr_hold_next = 1'b0;
+              state_next = ST_IDLE;
             end
           end
           ST_FORWARD: begin
-            if (step_done && last_slot && last_beam) state_q <= ST_FORWARD_WAIT;
+            if (step_done && last_slot && last_beam) state_next = ST_FORWARD_WAIT;
           end
           ST_FORWARD_WAIT: begin
             if (forward_left_q[0] == '0 && forward_left_q[1] == '0 && array_empty
                 && recip_idle) begin
-              slv_sgr_back <= 1'b1;
-              state_q <= ST_BACK;
+              sgr_back_next = 1'b1;
+              state_next = ST_BACK;
             end
           end
           ST_BACK: begin
-            if (step_done && last_slot && last_beam) state_q <= ST_BACK_WAIT;
+            if (step_done && last_slot && last_beam) state_next = ST_BACK_WAIT;
           end
           ST_BACK_WAIT: begin
             if (array_empty) begin
-              slv_sgr_back <= 1'b0;
+              sgr_back_next = 1'b0;
               if (group_q == group_last_q) begin
-                state_q <= ST_FINISH;
+                state_next = ST_FINISH;
               end else begin
-                state_q <= values_done ? ST_LOAD : ST_VALUES;
+                state_next = values_done ? ST_LOAD : ST_VALUES;
               end
             end
           end
           ST_FINISH: begin
             if (writes_idle && array_empty && !slv_sgr_back) begin
-              slv_ctrl_done <= 1'b1;
-              slv_wst_done <= 1'b1;
-              slv_trn_hold <= 1'b0;
-              slv_sgr_hold <= 1'b0;
-              state_q <= ST_IDLE;
+              ctrl_done_next = 1'b1;
+              wst_done_next = 1'b1;
+              trn_hold_next = 1'b0;
+              sgr_hold_next = 1'b0;
+              state_next = ST_IDLE;
             end
           end
           ST_STOP: begin
             if (wait_done) begin
-              slv_trn_hold <= 1'b0;
-              slv_sgr_hold <= 1'b0;
-              slv_sgr_back <= 1'b0;
-              state_q <= ST_IDLE;
+              trn_hold_next = 1'b0;
+              sgr_hold_next = 1'b0;
+              sgr_back_next = 1'b0;
+              state_next = ST_IDLE;
             end
           end
-          default: state_q <= ST_IDLE;
+          default: state_next = ST_IDLE;
         endcase
       end
     end
@@ -611,13 +665,88 @@ module ib_slv
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      state_q <= ST_IDLE;
+      job_q <= JOB_REFRESH;
+      slv_trn_hold <= 1'b0;
+      slv_trn_mark <= 1'b0;
+      slv_sgr_hold <= 1'b0;
+      slv_sgr_back <= 1'b0;
+      slv_ctrl_done <= 1'b0;
+      slv_ctrl_scan_done <= 1'b0;
+      slv_wst_done <= 1'b0;
+      setup_issue_q <= 1'b0;
+      early_q <= 1'b1;
+      settle_q <= '0;
+      drain_settle_q <= '0;
+      stopped_state_q <= ST_IDLE;
+    end else begin
+      state_q <= state_next;
+      job_q <= job_next;
+      slv_trn_hold <= trn_hold_next;
+      slv_trn_mark <= trn_mark_next;
+      slv_sgr_hold <= sgr_hold_next;
+      slv_sgr_back <= sgr_back_next;
+      slv_ctrl_done <= ctrl_done_next;
+      slv_ctrl_scan_done <= scan_done_next;
+      slv_wst_done <= wst_done_next;
+      setup_issue_q <= setup_issue_next;
+      early_q <= early_next;
+      settle_q <= settle_next;
+      drain_settle_q <= drain_settle_next;
+      stopped_state_q <= stopped_state_next;
+    end
+  end
+
+  assign scan_started_next = state_q == ST_SCAN && !step_done && (scan_started_q || offer);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       scan_started_q <= 1'b0;
     end else begin
-      scan_started_q <= state_q == ST_SCAN && !step_done && (scan_started_q || offer);
+      scan_started_q <= scan_started_next;
     end
   end
 
   // WALK COUNTERS
+  // The datapath clear arrives late, so it is applied at the registers and
+  // stays off the value reads at the next slot and beam.
+  logic [GROUP_W-1:0] group_first;
+  logic [NCNT_W-1:0] pivot_first;
+  logic [BEAM_W-1:0] beam_first;
+
+  assign group_first = (job_q == JOB_SCAN) ? scan_group : '0;
+  assign pivot_first = sgr_slv_n_elem - NCNT_W'(1);
+  assign beam_first  = first_beam(beams_q);
+
+  always_comb begin
+    group_next = group_q;
+    slot_next  = slot_q;
+    pivot_next = pivot_q;
+    beam_next  = beam_q;
+    taken_next = step_done ? '0 : taken_q | sgr_slv_take;
+    if (state_q == ST_IDLE || state_q == ST_DRAIN) begin
+      group_next = group_first;
+      slot_next  = '0;
+      pivot_next = pivot_first;
+      beam_next  = beam_first;
+      taken_next = '0;
+    end else begin
+      if (step_done && state_q != ST_SCAN) begin
+        slot_next = last_slot ? '0 : slot_q + SLOT_WC_W'(1);
+        if (last_slot) begin
+          if (state_q == ST_LOAD) begin
+            pivot_next = (pivot_q == '0) ? n_elem_q - NCNT_W'(1) : pivot_q - NCNT_W'(1);
+          end else begin
+            beam_next = last_beam ? first_beam(beams_q) : next_beam;
+          end
+        end
+      end
+      if (state_q == ST_BACK_WAIT && array_empty) begin
+        group_next = group_q + GROUP_W'(1);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_q <= '0;
@@ -625,27 +754,18 @@ module ib_slv
       pivot_q <= '0;
       beam_q  <= '0;
       taken_q <= '0;
-    end else if (ctrl_dp_clear || state_q == ST_IDLE || state_q == ST_DRAIN) begin
-      group_q <= (job_q == JOB_SCAN) ? scan_group : '0;
+    end else if (ctrl_dp_clear) begin
+      group_q <= group_first;
       slot_q  <= '0;
-      pivot_q <= sgr_slv_n_elem - NCNT_W'(1);
-      beam_q  <= first_beam(beams_q);
+      pivot_q <= pivot_first;
+      beam_q  <= beam_first;
       taken_q <= '0;
     end else begin
-      taken_q <= step_done ? '0 : taken_q | sgr_slv_take;
-      if (step_done && state_q != ST_SCAN) begin
-        slot_q <= last_slot ? '0 : slot_q + SLOT_WC_W'(1);
-        if (last_slot) begin
-          if (state_q == ST_LOAD) begin
-            pivot_q <= (pivot_q == '0) ? n_elem_q - NCNT_W'(1) : pivot_q - NCNT_W'(1);
-          end else begin
-            beam_q <= last_beam ? first_beam(beams_q) : next_beam;
-          end
-        end
-      end
-      if (state_q == ST_BACK_WAIT && array_empty) begin
-        group_q <= group_q + GROUP_W'(1);
-      end
+      group_q <= group_next;
+      slot_q  <= slot_next;
+      pivot_q <= pivot_next;
+      beam_q  <= beam_next;
+      taken_q <= taken_next;
     end
   end
 
@@ -665,8 +785,8 @@ module ib_slv
       eps_q   <= ctrl_slv_eps;
       floor_q <= ctrl_slv_floor;
     end
+    n_elem_q <= n_elem_next;
     if (state_q == ST_DRAIN) begin
-      n_elem_q <= sgr_slv_n_elem;
       k_log2_q <= sgr_slv_k_log2;
       if (sgr_slv_k_log2 - KLOG_W'(1) > KLOG_W'(SLOT_WC_W)) begin
         group_last_q <= GROUP_W'((1 << (sgr_slv_k_log2 - KLOG_W'(1) - KLOG_W'(SLOT_WC_W))) - 1);
@@ -678,6 +798,7 @@ module ib_slv
     end
   end
 
+  assign n_elem_next = (state_q == ST_DRAIN) ? sgr_slv_n_elem : n_elem_q;
   assign slv_wst_done_mask = beams_q;
 
   // ROWS IN FLIGHT

@@ -27,7 +27,7 @@ module ib_slv_fetch
     input logic [DIR_W-1:0] scan_last_dir,
 
     // OFFERS AND TAKES
-    output logic              forward_ready,  // the next forward row is in
+    output logic              forward_ready_next,  // the next forward row is in, unless restarted
     input  logic              forward_step,   // both chains took a forward row
     input  logic [CHAINS-1:0] take,
     input  logic              take_load,      // the rows taken are loading rows
@@ -69,9 +69,14 @@ module ib_slv_fetch
   logic [DIR_W-1:0] fetch_index_q;  // beam, or direction of a scan
   logic [GROUP_W-1:0] fetch_group_q;
   logic [ELEM_W-1:0] arrive_elem_q;
+  logic arrive_step;
+  logic [FETCH_W-1:0] arrived_step;
+  logic [FETCH_W-1:0] offered_step;
+  logic [CHAINS-1:0] read_inc;
   logic [CHAINS-1:0][FETCH_W-1:0] read_next;
   logic [CHAINS-1:0] rd_load_q;
   logic [FETCH_W-1:0] read_least;
+  logic read_least_inc;
   logic [FETCH_W-1:0] fetch_limit_q;  // least rows read, plus the two buffers
   logic fetch_room;
   logic fetch_last_elem;
@@ -91,21 +96,28 @@ module ib_slv_fetch
   end
 
   // The room is registered from the next read counts, so the request leaves
-  // from two compares of registers.
+  // from two compares of registers. Each count moves by at most one a clock,
+  // so the least next count is the least count of the registers plus a step
+  // that the late reads only pick. A restart only selects the limit at the
+  // register, because the datapath clear arrives late too.
   for (genvar chain = 0; chain < CHAINS; chain++) begin : g_read_next
-    assign read_next[chain] = restart ? '0
-        : read_q[chain] + FETCH_W'(rd_en[chain] && !rd_load_q[chain]
-        && rd_elem[chain] == ELEM_W'(n_elem - NCNT_W'(1)));
+    assign read_inc[chain] = rd_en[chain] && !rd_load_q[chain]
+        && rd_elem[chain] == ELEM_W'(n_elem - NCNT_W'(1));
+    assign read_next[chain] = restart ? '0 : read_q[chain] + FETCH_W'(read_inc[chain]);
   end
 
-  assign read_least = (read_next[0] < read_next[1]) ? read_next[0] : read_next[1];
+  assign read_least = (read_q[0] < read_q[1]) ? read_q[0] : read_q[1];
+  assign read_least_inc = (read_q[0] < read_q[1]) ? read_inc[0]
+      : (read_q[1] < read_q[0]) ? read_inc[1] : read_inc == '1;
   assign fetch_room = fetched_q < fetch_limit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fetch_limit_q <= FETCH_W'(2);
+    end else if (restart) begin
+      fetch_limit_q <= FETCH_W'(2);
     end else begin
-      fetch_limit_q <= read_least + FETCH_W'(2);
+      fetch_limit_q <= read_least_inc ? read_least + FETCH_W'(3) : read_least + FETCH_W'(2);
     end
   end
   assign fetch_active = active && fetched_q < forward_total_q && fetch_room;
@@ -116,7 +128,15 @@ module ib_slv_fetch
   assign scan_dirs = (DIR_W + 1)'(scan_last_dir) - (DIR_W + 1)'(scan_first_dir) + (DIR_W + 1)'(1);
   assign scan_total = FETCH_W'(scan_dirs) * FETCH_W'({1'b0, slot_last} + 1'b1)
       - FETCH_W'(scan_first_slot);
-  assign forward_ready = arrived_q > offered_q;
+  // The sequencer registers its offer from the next counts. Each count moves
+  // by at most one a clock, so the late steps only pick one of three
+  // compares of the registers. A restart is left out, because the offer
+  // never follows one in the next clock.
+  assign arrive_step = stg_slv_valid && arrive_last_elem;
+  assign arrived_step = arrived_q + FETCH_W'(arrive_step);
+  assign offered_step = offered_q + FETCH_W'(forward_step);
+  assign forward_ready_next = (arrive_step == forward_step) ? arrived_q > offered_q
+      : arrive_step ? arrived_q >= offered_q : arrived_q > offered_q + FETCH_W'(1);
 
   assign slv_stg_req_valid = fetch_active;
   assign slv_stg_req.k_log2 = k_log2;
@@ -233,11 +253,9 @@ module ib_slv_fetch
       end
       if (stg_slv_valid) begin
         arrive_elem_q <= arrive_last_elem ? '0 : arrive_elem_q + ELEM_W'(1);
-        if (arrive_last_elem) arrived_q <= arrived_q + FETCH_W'(1);
       end
-      if (forward_step) begin
-        offered_q <= offered_q + FETCH_W'(1);
-      end
+      arrived_q <= arrived_step;
+      offered_q <= offered_step;
       read_q <= read_next;
     end
   end

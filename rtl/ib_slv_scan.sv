@@ -30,15 +30,18 @@ module ib_slv_scan
     output logic                 refresh_busy,
     output logic                 refresh_want,
     output logic                 refresh_latched,
+    output logic                 refresh_latched_next,
     output logic                 scan_busy,
     output logic                 hold_want,
     output logic [  GROUP_W-1:0] scan_group,
     output logic [    DIR_W-1:0] scan_dir,
     output logic [SLOT_WC_W-1:0] scan_slot,
+    output logic [    DIR_W-1:0] scan_dir_next,
+    output logic [SLOT_WC_W-1:0] scan_slot_next,
     output logic [    DIR_W-1:0] scan_last_dir,
     output logic                 scan_steps_done,  // every step of the group offered
     output logic                 scan_last_step,
-    output logic                 credits_ok,
+    output logic                 credits_ok_next,  // two credits in the next clock
 
     // TAKES AND RETIRES
     input logic [CHAINS-1:0] sgr_slv_take,
@@ -64,6 +67,8 @@ module ib_slv_scan
   assign scan_busy = scan_active_q || scan_running;
   assign hold_want = ctrl_slv_hold && !hold_blocked_q;
   assign scan_begin = ctrl_slv_scan_start && !scan_busy;
+  assign refresh_latched_next = !ctrl_dp_clear && !ctrl_slv_abort && !refresh_take
+      && (refresh_latched_q || (ctrl_slv_start && !refresh_busy));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,11 +80,7 @@ module ib_slv_scan
       scan_active_q <= 1'b0;
       hold_blocked_q <= 1'b0;
     end else begin
-      if (ctrl_slv_abort || refresh_take) begin
-        refresh_latched_q <= 1'b0;
-      end else if (ctrl_slv_start && !refresh_busy) begin
-        refresh_latched_q <= 1'b1;
-      end
+      refresh_latched_q <= refresh_latched_next;
 
       if (ctrl_slv_abort || ctrl_slv_scan_stop || scan_end) begin
         scan_active_q <= 1'b0;
@@ -103,6 +104,8 @@ module ib_slv_scan
   logic [SLOT_WC_W-1:0] scan_slot_q;
   logic [DIR_W-1:0] scan_last_dir_q;
   logic scan_steps_done_q;
+  logic [GROUP_W-1:0] scan_group_next;
+  logic scan_steps_done_next;
 
   assign scan_group = scan_group_q;
   assign scan_dir = scan_dir_q;
@@ -111,26 +114,39 @@ module ib_slv_scan
   assign scan_steps_done = scan_steps_done_q;
   assign scan_last_step = scan_slot_q == slot_last && scan_dir_q == scan_last_dir_q;
 
+  always_comb begin
+    scan_group_next = scan_group_q;
+    scan_dir_next = scan_dir_q;
+    scan_slot_next = scan_slot_q;
+    scan_steps_done_next = scan_steps_done_q;
+    if (ctrl_dp_clear || scan_begin || scan_group_end) begin
+      scan_group_next = (scan_group_end && !scan_begin) ? scan_group_q + GROUP_W'(1) : '0;
+      scan_dir_next = '0;
+      scan_slot_next = '0;
+      scan_steps_done_next = 1'b0;
+    end else if (scan_step) begin
+      if (scan_slot_q != slot_last) begin
+        scan_slot_next = scan_slot_q + SLOT_WC_W'(1);
+      end else if (scan_dir_q == scan_last_dir_q) begin
+        scan_steps_done_next = 1'b1;
+      end else begin
+        scan_slot_next = '0;
+        scan_dir_next  = scan_dir_q + DIR_W'(1);
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       scan_group_q <= '0;
       scan_dir_q <= '0;
       scan_slot_q <= '0;
       scan_steps_done_q <= 1'b0;
-    end else if (ctrl_dp_clear || scan_begin || scan_group_end) begin
-      scan_group_q <= (scan_group_end && !scan_begin) ? scan_group_q + GROUP_W'(1) : '0;
-      scan_dir_q <= '0;
-      scan_slot_q <= '0;
-      scan_steps_done_q <= 1'b0;
-    end else if (scan_step) begin
-      if (scan_slot_q != slot_last) begin
-        scan_slot_q <= scan_slot_q + SLOT_WC_W'(1);
-      end else if (scan_dir_q == scan_last_dir_q) begin
-        scan_steps_done_q <= 1'b1;
-      end else begin
-        scan_slot_q <= '0;
-        scan_dir_q  <= scan_dir_q + DIR_W'(1);
-      end
+    end else begin
+      scan_group_q <= scan_group_next;
+      scan_dir_q <= scan_dir_next;
+      scan_slot_q <= scan_slot_next;
+      scan_steps_done_q <= scan_steps_done_next;
     end
   end
 
@@ -143,20 +159,28 @@ module ib_slv_scan
   // unit returns one for every result it has freed. A credit that comes back
   // after the next start would overfill the count, so it saturates.
   logic [CREDIT_W-1:0] credits_q;
+  logic [CREDIT_W-1:0] credits_next;
 
-  assign credits_ok = credits_q >= CREDIT_W'(CHAINS);
+  always_comb begin
+    credits_next = credits_q;
+    if (ctrl_dp_clear) begin
+      credits_next = '0;
+    end else if (scan_begin) begin
+      credits_next = CREDIT_W'(SCN_CREDITS);
+    end else if (scan_step) begin
+      credits_next = credits_q - CREDIT_W'(CHAINS) + CREDIT_W'(scn_slv_credit);
+    end else if (scn_slv_credit && credits_q != CREDIT_W'(SCN_CREDITS)) begin
+      credits_next = credits_q + CREDIT_W'(1);
+    end
+  end
+
+  assign credits_ok_next = credits_next >= CREDIT_W'(CHAINS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       credits_q <= '0;
-    end else if (ctrl_dp_clear) begin
-      credits_q <= '0;
-    end else if (scan_begin) begin
-      credits_q <= CREDIT_W'(SCN_CREDITS);
-    end else if (scan_step) begin
-      credits_q <= credits_q - CREDIT_W'(CHAINS) + CREDIT_W'(scn_slv_credit);
-    end else if (scn_slv_credit && credits_q != CREDIT_W'(SCN_CREDITS)) begin
-      credits_q <= credits_q + CREDIT_W'(1);
+    end else begin
+      credits_q <= credits_next;
     end
   end
 

@@ -32,6 +32,8 @@ module ib_slv_chk
     input logic sgr_slv_settled,
     input logic slv_sgr_back,
     input logic [CHAINS-1:0][CBIN_MAX-1:0] slv_sgr_avail,
+    input ib_sgr_row_t [CHAINS-1:0] slv_sgr_row,
+    input ib_sgr_w_t [CHAINS-1:0] slv_sgr_weight,
     input logic slv_stg_req_valid,
     input logic stg_slv_valid,
     input logic slv_wst_wr_valid,
@@ -51,7 +53,20 @@ module ib_slv_chk
     input logic scan_step_new,  // first clock a scan step is offered
     input logic refresh_latched,
     input logic [$clog2(SCN_CREDITS+1)-1:0] credits,
-    input logic [3:0] state
+    input logic [3:0] state,
+
+    // WALK STATE, decoded here as the offer registers must give it
+    input logic [CHAINS-1:0] taken,
+    input logic [CBIN_W-1:0] walk_bin,
+    input logic forward_in,  // the next forward row is in
+    input logic scan_started,
+    input logic back_room,
+    input logic [3:0] row_state,
+    input logic row_stored,
+    input logic [BEAM_W-1:0] walk_beam,
+    input logic [BEAM_W-1:0] scan_beam,
+    input ib_sgr_pf_t [CHAINS-1:0] walk_r,
+    input ib_sgr_w_t [CHAINS-1:0] walk_w0
 );
 
   localparam int unsigned ABORT_W = $clog2(ABORT_MAX + 1);
@@ -141,6 +156,44 @@ module ib_slv_chk
     assert property (out_push[chain] |-> out_count[chain] < OUT_CW'(OUT_DEPTH));
     a_r_room :
     assert property (r_push[chain] |-> r_room[chain]);
+  end
+
+  // OFFER REGISTERS
+  // The offer, row and weight leave from registers loaded from the next
+  // state. Each clock they must show what a decode of that clock's walk
+  // state gives, so a take still answers the offer of the clock before.
+  localparam logic [3:0] ST_LOAD = 4'd4;
+  localparam logic [3:0] ST_FORWARD = 4'd5;
+  localparam logic [3:0] ST_BACK = 4'd7;
+  localparam logic [3:0] ST_SCAN = 4'd11;
+
+  localparam ib_sgr_w_t NO_WEIGHT = '{absorbed: 1'b0, value: PF_ZERO};
+
+  logic walk_offer;
+  logic row_forward;
+  logic row_back;
+
+  assign walk_offer = state == ST_LOAD || (state == ST_FORWARD && forward_in)
+      || (state == ST_BACK && back_room)
+      || (state == ST_SCAN && forward_in && 32'(credits) >= CHAINS
+          && (scan_started || !refresh_latched));
+  assign row_forward = row_state == ST_FORWARD || row_state == ST_SCAN;
+  assign row_back = row_state == ST_BACK;
+
+  for (genvar chain = 0; chain < CHAINS; chain++) begin : g_walk
+    a_offer_walk :
+    assert property (slv_sgr_avail[chain]
+        == ((walk_offer && !taken[chain]) ? CBIN_MAX'(1) << walk_bin : '0));
+    a_row_kind :
+    assert property (slv_sgr_row[chain].kind
+        == (row_back ? KIND_BACK : row_forward ? KIND_FORWARD : KIND_LOAD));
+    a_row_fields :
+    assert property (slv_sgr_avail[chain] != '0 |->
+        slv_sgr_row[chain].stored == (row_stored && !row_forward && !row_back)
+        && slv_sgr_row[chain].beam == ((row_state == ST_SCAN) ? scan_beam : walk_beam)
+        && slv_sgr_row[chain].linv == (row_back ? walk_r[chain] : PF_ONE)
+        && slv_sgr_weight[chain] == ((row_forward || row_back)
+            ? NO_WEIGHT : walk_w0[chain]));
   end
 
   a_steer_held :
@@ -276,5 +329,18 @@ bind ib_slv ib_slv_chk #(
     .scan_step_new(state_q == ST_SCAN && offer && !scan_started_q),
     .refresh_latched(refresh_latched),
     .credits(u_scan.credits_q),
-    .state(state_q)
+    .state(state_q),
+    .slv_sgr_row(slv_sgr_row),
+    .slv_sgr_weight(slv_sgr_weight),
+    .taken(taken_q),
+    .walk_bin(CBIN_W'({group_q, (state_q == ST_SCAN) ? scan_slot : slot_q})),
+    .forward_in(u_fetch.arrived_q > u_fetch.offered_q),
+    .scan_started(scan_started_q),
+    .back_room(back_room),
+    .row_state((state_q == ST_STOP) ? stopped_state_q : state_q),
+    .row_stored(pivot_q == n_elem_q - NCNT_W'(1)),
+    .walk_beam(beam_q),
+    .scan_beam(scan_dir[BEAM_W-1:0]),
+    .walk_r({u_values.r_q[1][slot_q][beam_q], u_values.r_q[0][slot_q][beam_q]}),
+    .walk_w0({u_values.w0_q[1][slot_q], u_values.w0_q[0][slot_q]})
 );
