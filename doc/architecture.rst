@@ -1217,6 +1217,15 @@ entries per chain (``ib_slv_outq``), which holds what the port has not taken
 by the end of a group's backward phase. The rest drains while the next group loads. A backward row is offered
 only when both queues can take its N weights.
 
+The offer (``slv_sgr_avail``), its row and its weight leave ``ib_slv`` from
+registers, which are loaded from the next state of the walk, the fetch counts
+and the scan credits. In every clock they equal a decode of that clock's
+state, so the array admits rows at the same clocks as it would from a decode,
+and ``ib_slv_chk`` compares the two in every clock. The weight queue room of
+a backward row is the one term applied after the register, because
+``ib_slv_out`` registers the room itself. To fill the row and weight
+registers, ``ib_slv_values`` is read at the next slot and beam.
+
 All reciprocals (1/N, w0 of every bin and r of every forward row) are formed
 by the array's reciprocal unit, which serves the solver while the array is
 held. The operand leaves the solver through a register, and the answer is
