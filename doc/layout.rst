@@ -130,29 +130,29 @@ unit output only to 10 ps, and have not been run again.
      - 0
      - 2026-12-23, ``0aa5a50``
    * - ``ib_ctrl``
-     - 10,283
+     - 10,164
      - 0
-     - 1,276
-     - 46.4%
-     - -670 / -674 (WC)
+     - 1,270
+     - 46.2%
+     - 2 / 0 (WC)
      - 27 / 0 (BC)
-     - -666 / -670 (WC)
-     - 34 / 0 (BC)
+     - 4 / 0 (WC)
+     - 30 / 0 (BC)
      - 0
      - 0
-     - 2026-12-23, ``0aa5a50``
+     - 2026-12-23, ``1dfb886``
    * - ``ib_ingress``
-     - 7,065
+     - 7,822
      - 0
-     - 985
-     - 42.6%
-     - 271 / 0 (WC)
-     - 27 / 0 (BC)
-     - 275 / 0 (WC)
-     - 27 / 0 (BC)
+     - 1,074
+     - 42.9%
+     - 62 / 0 (WC)
+     - 25 / 0 (WC)
+     - 64 / 0 (WC)
+     - 22 / 0 (WC)
      - 0
      - 0
-     - 2026-12-21, ``f40589a``
+     - 2026-12-23, ``bc9a1ae``
    * - ``ib_egress``
      - 11,045
      - 4
@@ -166,17 +166,17 @@ unit output only to 10 ps, and have not been run again.
      - 0
      - 2026-12-23, ``0aa5a50``
    * - ``ib_scn``
-     - 8,613
+     - 8,666
      - 2
-     - 1,726
-     - 41.7%
-     - 438 / 0 (WC)
+     - 1,732
+     - 41.8%
+     - 14 / 0 (WC)
      - 20 / 0 (BC)
-     - 437 / 0 (WC)
-     - 7 / 0 (BC)
+     - 25 / 0 (WC)
+     - 9 / 0 (BC)
      - 0
      - 0
-     - 2026-12-21, ``14b1382``
+     - 2026-12-23, ``2c45fe1``
    * - ``ib_dmp``
      - 11,436
      - 0
@@ -239,21 +239,12 @@ unit output only to 10 ps, and have not been run again.
      - 0
      - 2026-12-23, ``2c45fe1``
 
-``ib_ctrl`` routes with no DRC or antenna violation and meets hold, but
-misses setup on three outputs:
-
-- ``ctrl_trn_take`` at -666 ps, from ``dmp_ctrl_sdump_busy`` through the job
-  take. This is the combinational feedthrough listed under Findings in
-  ``doc/synthesis.rst``, and it needs the RTL fix given there.
-- ``ctrl_job_clear`` at -2.1 ps and ``ctrl_dp_hold`` at -1.9 ps. Each leaves
-  through a NAND2 after ``srst_busy_q`` and a buffer for the output load,
-  which is more than the 200 ps that the block-wide budget gives a flop.
-  Each needs a register at the output in the RTL. A larger driver budget for
-  these two ports would come out of the receiving units, where the clears of
-  ``ib_scn`` meet by only 4 ps before wires.
-
-The run took 52 minutes on a loaded host, with the detailed router at
-4.1 GB. ``ib_axw`` closes in 11 minutes with 102 ps of setup, down from
+``ib_ctrl`` closes with 4 ps of setup at WC. The job take into
+``ctrl_trn_take``, the datapath hold and the job clear now leave from flops,
+and the worst path is now the flop of ``ctrl_mode`` that drives the
+block-wide output, against the 200 ps that the block-wide budget gives a
+driver. The run took 55 minutes on a loaded host, with the detailed router at
+4.0 GB. ``ib_axw`` closes in 11 minutes with 102 ps of setup, down from
 505 ps under the earlier constraints, because its worst path now runs from
 ``ctrl_axw_clear`` at the block-wide budget into the credit counter
 (``credit_q``). Its worst hold paths are the reset removal of
@@ -266,6 +257,12 @@ is built from flops. Its worst hold paths are the inputs of the lane macros.
 fell from 311 to 175 ps, and its worst path now runs from the read pointer
 of the scan queue to ``job_axw_data``, an output under the 733 ps driver
 budget.
+
+``ib_ingress`` closes in 18 minutes with 64 ps of setup, down from 275 ps
+under the earlier constraints. Its worst path runs from ``ctrl_dp_hold`` at
+the block-wide budget into the output register. ``ib_scn`` closes in 24
+minutes with 25 ps, from ``ctrl_job_clear`` at the block-wide budget into
+``pending_q``. Its hold slack is 9 ps at BC.
 
 ``ib_stg`` closed on its
 second run, after the first was stopped in synthesis. It took 1 hour 14
@@ -710,17 +707,17 @@ budgets.
      - 0
      - 2026-12-22, ``36cce10``
    * - ``ib_part_fft_stage0``
-     - 13,238
+     - 13,232
      - 0
-     - 1,598
-     - 40.6%
-     - 329 / 0 (WC)
-     - 27 / 0 (BC)
-     - 329 / 0 (WC)
-     - 27 / 0 (BC)
+     - 1,595
+     - 40.5%
+     - 241 / 0 (WC)
+     - 29 / 0 (BC)
+     - 237 / 0 (WC)
+     - 29 / 0 (BC)
      - 0
      - 0
-     - 2026-12-22, ``36cce10``
+     - 2026-12-23, ``2c45fe1``
    * - ``ib_sgr_rcp``
      - 7,102
      - 0
