@@ -11,13 +11,18 @@ checkers are in ``rtl/chk`` and the proofs in ``formal``.
 
 ``make test`` builds every test with line, branch and user coverage
 (``dv/run.py --coverage``), so the suite that CI runs is the instrumented one.
+Tests with the same sources share one model. ``dv/run.py`` starts the first
+test of every model first, so that all builds start early, and the others in
+order of their time-out, longest first. A test whose model is still being
+built waits, and its worker takes a test that can start.
 ``make coverage`` then merges the coverage data of ``build/tests`` with
 ``verilator_coverage`` and writes line and branch coverage of the RTL and the
 hit count of every cover bin to ``build/tests/coverage_report.txt``. It fails
 when coverage is below 90% of lines or branches, when a test of the manifests
 or a module of ``rtl/ib_top.f`` has no data, or when a bin that no test hits
 has no reason. A known failing test that stops before it writes its data is
-listed and does not fail the report. CI runs it right after the tests.
+listed and does not fail the report. CI runs it beside the mutant table once
+the tests are done.
 
 Verilator puts every coverage point of ``tb_top`` (about 25,000) into one
 registration function, which gcc takes hours over, so ``dv/run.py`` splits
@@ -1153,8 +1158,9 @@ assertion or the testbench's cycle watchdog. A build error, a generator or
 runner failure and a wall-clock time-out are no kill and fail the run. The
 models are built with source names relative to the copy and with
 ``ccache``, and the unchanged model of every first test is built before the
-rows start, so a mutant's build compiles again only the code that its
-change reaches.
+rows start. Verilator is told not to join its output files into larger ones
+(``--output-groups 0``), so a mutant's build compiles again only the files
+that its change reaches.
 
 An equivalent row names its proof, and every proof works on the real RTL:
 

@@ -298,7 +298,8 @@ def cache_env(build):
 
 # Small output files, so that a mutant's change reaches few of them and the
 # cache serves the rest.
-SPLIT = ["--vflag=--output-split", "--vflag=3000", "--vflag=--output-split-cfuncs", "--vflag=3000"]
+SPLIT = ["--vflag=--output-split", "--vflag=3000", "--vflag=--output-split-cfuncs", "--vflag=3000",
+         "--vflag=--output-groups", "--vflag=0"]
 RESULT = re.compile(r"^(PASS|FAIL(?: \([^)]*\))?)\s+(\S+)\s+(\d+) s", re.M)
 
 
