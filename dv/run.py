@@ -2,10 +2,10 @@
 """Build and run the self-checking Verilator tests listed in dv/**/manifest.toml."""
 
 import argparse
-import concurrent.futures
 import glob
 import hashlib
 import os
+import queue
 import re
 import shlex
 import subprocess
@@ -16,6 +16,8 @@ import tomllib
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 LOCKS = {}
+BUILT = set()
+SETTLED = threading.Condition()
 STOP = threading.Event()
 COVERAGE = False
 RELATIVE = False
@@ -40,6 +42,17 @@ def load_tests():
                 entry["dir"] = os.path.dirname(path)
                 tests.append(entry)
     return tests
+
+
+def model(entry):
+    return (entry["top"], str(entry.get("filelists")), str(entry.get("files")),
+            str(entry.get("vflags")))
+
+
+def settle(entry):
+    with SETTLED:
+        BUILT.add(model(entry))
+        SETTLED.notify_all()
 
 
 def expand(item, build):
@@ -77,6 +90,8 @@ def one(entry, python, build_root):
         entry, verdict = attempt(entry, python, build_root)
     except OSError as error:
         verdict = f"FAIL (runner: {error})"
+    finally:
+        settle(entry)
     entry["seconds"] = time.monotonic() - started
     if STOP_ON_FAIL and verdict != "PASS" and not entry.get("known_issue"):
         STOP.set()
@@ -118,6 +133,7 @@ def attempt(entry, python, build_root):
             if not os.path.exists(os.path.join(obj, "sim")):
                 if run(cmd + ["-Mdir", obj], log, ROOT) != 0:
                     return entry, "FAIL (build)"
+        settle(entry)
         if BUILD_ONLY:
             return entry, "PASS"
         sim = [os.path.join(obj, "sim"), "+verilator+rand+reset+2",
@@ -176,41 +192,77 @@ def main():
     if args.root:
         ROOT = os.path.abspath(args.root)
     tests = [t for t in load_tests() if not args.names or t["name"] in args.names]
-    # One test of every model first, so no worker waits on another's build.
-    seen = {}
-    ranked = []
-    for index, entry in enumerate(tests):
-        model = (entry["top"], str(entry.get("filelists")), str(entry.get("files")),
-                 str(entry.get("vflags")))
-        seen[model] = seen.get(model, -1) + 1
-        ranked.append((seen[model], index, entry))
-    tests = [entry for _, _, entry in sorted(ranked, key=lambda item: item[:2])]
+    # One test of every model first, so that every build starts early, then
+    # the rest by time-out, longest first, so that the long runs do not trail.
+    first, rest, seen = [], [], set()
+    for entry in tests:
+        (rest if model(entry) in seen else first).append(entry)
+        seen.add(model(entry))
+    rest.sort(key=lambda entry: -entry.get("timeout", 600))
+    tests = first + rest
     if args.in_order:
         tests.sort(key=lambda entry: args.names.index(entry["name"]))
     if not tests:
         print("no test selected")
         print("0 passed, 1 failed")
         return 1
+
+    # WORKERS
+    # A worker passes over a test whose model another worker is still
+    # building and takes the next one that it can start.
+    pending = list(tests)
+    started = set()
+    results = queue.Queue()
+
+    def take():
+        with SETTLED:
+            while pending:
+                for index, entry in enumerate(pending):
+                    if model(entry) in BUILT or model(entry) not in started:
+                        started.add(model(entry))
+                        return pending.pop(index)
+                SETTLED.wait()
+        return None
+
+    def work():
+        try:
+            while (entry := take()) is not None:
+                try:
+                    results.put(one(entry, args.python, args.build))
+                except Exception as error:
+                    settle(entry)
+                    results.put((entry, f"FAIL (runner: {error})"))
+        finally:
+            results.put(None)
+
+    workers = [threading.Thread(target=work) for _ in range(min(args.j, len(tests)))]
+    for worker in workers:
+        worker.start()
+
+    # RESULTS
     passed = failed = known = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.j) as pool:
-        jobs = [pool.submit(one, t, args.python, args.build) for t in tests]
-        for job in concurrent.futures.as_completed(jobs):
-            entry, verdict = job.result()
-            if verdict == "SKIPPED":
-                continue
-            note = ""
-            if entry.get("known_issue") and verdict != "PASS":
-                known += 1
-                note = " (known issue, not counted)"
-            elif verdict == "PASS":
-                passed += 1
-            else:
-                failed += 1
-            print(f"{verdict:28s} {entry['name']:40s} {entry['seconds']:5.0f} s{note}", flush=True)
-            if failed and args.stop_on_fail:
-                for other in jobs:
-                    other.cancel()
-                break
+    running = len(workers)
+    while running:
+        item = results.get()
+        if item is None:
+            running -= 1
+            continue
+        entry, verdict = item
+        if verdict == "SKIPPED" or (failed and args.stop_on_fail):
+            continue
+        note = ""
+        if entry.get("known_issue") and verdict != "PASS":
+            known += 1
+            note = " (known issue, not counted)"
+        elif verdict == "PASS":
+            passed += 1
+        else:
+            failed += 1
+        entry.setdefault("seconds", 0)
+        print(f"{verdict:28s} {entry['name']:40s} {entry['seconds']:5.0f} s{note}", flush=True)
+        if failed and args.stop_on_fail:
+            with SETTLED:
+                pending.clear()
     print(f"known issues failing: {known}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
