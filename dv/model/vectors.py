@@ -17,6 +17,7 @@ import proto  # noqa: E402
 import reference  # noqa: E402
 import scan  # noqa: E402
 import sgr  # noqa: E402
+import stg  # noqa: E402
 from test_sgr import row_bound  # noqa: E402
 from ib_model import Mode  # noqa: E402
 
@@ -27,6 +28,7 @@ VARIANTS_MAX = 6
 REFRESH_CLOCKS = 60000  # refresh time bound where a scenario gives none, three times the target
 GAIN_DB = 0.05  # w^H a = 1 within this
 A_OVER_N_LSB = 1.0  # weights of a swept bin against a/N
+STORED_LSB = 1.0  # weights against float64 MVDR of the solved state, as in test_range
 JOB_CLOCKS = 400000  # longest wait for a scan or dump where a scenario gives none
 AXI_WAIT = 200000  # clocks to wait for a burst in flight
 SUM_ABORT_CLOCKS = 100  # START to the abort of a summed scan, well inside its first group
@@ -56,7 +58,17 @@ def array_signal(spec, samples, elements, rng, hop, fc_fs):
                 delays = mvdr.line_delays(elements, item["angle"], item.get("spacing", 0.5), fc_fs)
             if delays.size != elements:
                 raise ValueError(f"source delays for {delays.size} elements, the mode has {elements}")
-            part = mvdr.wideband(rng, samples, delays, fc_fs, rms)
+            if "tones" in item:
+                # one tone a bin, on its centre or at a random offset within it, as mvdr.Scene
+                bins = 2 * hop
+                freqs = mvdr.signed_bins(bins) / bins
+                if item["tones"] == "offsets":
+                    freqs = freqs + rng.uniform(-0.5, 0.5, bins) / bins
+                elif item["tones"] != "centres":
+                    raise ValueError(f"source tones {item['tones']}")
+                part = mvdr.tone_signal(rng, samples, delays, fc_fs, freqs, rms * np.sqrt(2.0 / bins))
+            else:
+                part = mvdr.wideband(rng, samples, delays, fc_fs, rms)
         parts.append((item.get("name"), part))
     x = np.zeros((samples, elements), dtype=complex)
     windows = spec.get("windows", [])
@@ -76,14 +88,17 @@ def make_signal(spec, samples, elements, rng, hop=1, fc_fs=4.0):
     if kind == "array":
         x = array_signal(spec, samples, elements, rng, hop, fc_fs)
     if kind in ("noise", "mix"):
-        rms = spec.get("rms", 0.2)
+        rms = np.asarray(spec.get("rms", 0.2), dtype=float)  # one value, or one per element
         x += rms * (rng.standard_normal((samples, elements))
                     + 1j * rng.standard_normal((samples, elements)))
     if spec.get("common"):
         shared = spec["common"] * (rng.standard_normal(samples) + 1j * rng.standard_normal(samples))
         x += shared[:, None]
     for tone in spec.get("tones", []):
-        phase = np.pi * np.sin(np.radians(tone.get("angle", 0.0))) * np.arange(elements)
+        if "delays" in tone:
+            phase = -2 * np.pi * (fc_fs + tone["freq"]) * np.asarray(tone["delays"], dtype=float)
+        else:
+            phase = np.pi * np.sin(np.radians(tone.get("angle", 0.0))) * np.arange(elements)
         t = np.arange(samples)[:, None]
         wave = tone["amp"] * np.exp(1j * (2 * np.pi * tone["freq"] * t + phase[None, :]))
         x += np.where(t >= tone.get("start", 0) * hop, wave, 0)
@@ -1050,8 +1065,22 @@ class Scenario:
                     elif figure == "weights_a_over_n":
                         value = float(np.max(np.abs(got - steer / mode.n))) * (1 << 14)
                         host.lines.append(f"FIG a_over_n_r{number}_b{beam} {value:.4f} 0 {A_OVER_N_LSB}")
+                    elif figure == "weights_stored":
+                        value = float(np.max(np.abs(got - self.stored_weights(refresh, beam, mode)))) * (1 << 14)
+                        host.lines.append(f"FIG stored_r{number}_b{beam} {value:.4f} 0 {STORED_LSB}")
                     else:
                         raise ValueError(f"figure {figure}")
+
+    def stored_weights(self, refresh, beam, mode):
+        """Float64 MVDR weights of the state a refresh solved, with its loading and the block's
+        steering values."""
+        state = refresh.state
+        factors = [state.covariance(k) for k in range(state.k)]
+        traces = [state.t[k] * 2.0 ** state.e[k] for k in range(state.k)]
+        fc_fs = int(round(self.fc_fs * (1 << mvdr.FCFS_FRAC)))
+        table = stg.steering_table(self.delay_rows()[beam][:mode.n], fc_fs, mode.k)
+        steer = np.array([[complex(re, im) for re, im in row] for row in table]) / (1 << stg.STG_FRAC)
+        return mvdr.weights_from_factor(factors, traces, steer, *refresh.loading)
 
     def ctrl_value(self):
         return im.CTRL_ENABLE | (im.CTRL_TRAIN_EN if self.train_en else 0)

@@ -468,3 +468,32 @@ mode (N = 2, K = 16, P = 1, R = 40) whose dump of 64 entries at 24 clocks an
 entry lasts about 1,540 clocks. Frames are selected every 320 clocks, so the
 two frames selected after the request fill both buffers and the third one is
 skipped.
+
+## Range scenarios
+
+The range tests run the scenes of `dv/model/test_range.py` at the ports of the
+product build, each with FC_FS = 0, EPS and S_FLOOR at reset and one refresh
+whose weight dump is checked. They need these keys:
+
+| Key | Meaning |
+| --- | --- |
+| `signal` `rms` as a list | One rms per part for each element |
+| tone `delays` | Delays of each element in sample periods, in place of `angle`, so element n sees the tone with phase -2 pi (f_c/Fs + `freq`) tau_n |
+| source `tones` (kind `array`) | `centres` makes the source one tone on every bin centre, `offsets` one tone in every bin at a random offset within it. The tones share the source's power equally, as in `mvdr.Scene` |
+| `figures` item `weights_stored` | Largest distance of any weight from the float64 MVDR weights of the state that the refresh solved, with its loading, in LSB (at most 1, the bound of the few-row test of `test_range.py`) |
+
+| Test | Scene | Check |
+| --- | --- | --- |
+| `top_refresh_near_look_n2` | N = 2, K = 16, P = 18, LAMBDA = 0xF000, tones of 0.2 full scale in bins 1, 2, 14 and 15 reaching element 1 0.15 samples late, noise of 0.0003, 60 frames trained, broadside beam | `wha` |
+| `top_refresh_few_rows_n10`, `top_refresh_few_rows_n16` | K = 16, M = 2, P = 2 T_row(N), random calibration, noise rising from 0.05 to 0.6 rms across the elements, TRAIN_EN set for 5 (N = 10) or 12 (N = 16) frames from frame 8, two beams of a line with half a sample of spacing | `wha`, `weights_stored`, the state of every bin read back |
+| `top_refresh_interferers_n16` | N = 16, K = 32, P = 24, a line with one sample of spacing, the look at 18.3 degrees as tones on the bin centres at 0 dB SNR, interferers at 73.5 and -29.6 degrees at 49.8 dB INR, 96 frames trained from frame 16 | SINR within 0.5 dB and residual interference within 1 dB of the float64 chain |
+
+The state read back, the weight dump and the output samples are compared with
+the model bit for bit, so a figure that the model computes from its own
+weights holds for the block's weights too.
+
+In `top_refresh_interferers_n16` the look, then the interference and noise,
+then the interference alone pass through the adapted weights, and the powers
+are taken on the beam's output samples as in `top_refresh_sinr`. The float64
+SINR there is -35 dB, because at FC_FS = 0 bin 0 sees every direction almost
+in phase and passes the interferer tones that fall in it.
