@@ -83,6 +83,17 @@ the adaptive core is too narrow. The widths that pass them are given in
   interferers at 49.8 dB INR): u saturates at +-8, and the SINR is 12.6 dB
   short of float64 with 14.1 dB more residual interference.
 
+The same limits fail four top-level tests of the same scenes, which are
+marked known issues (``dv/top/README.md``, Range scenarios):
+
+- ``top_refresh_near_look_n2``: ``|w^H a|`` misses by 84.3 dB.
+- ``top_refresh_few_rows_n10``: beam 1 misses ``|w^H a|`` by 0.43 dB and the
+  float64 weights of the stored state by 1,237 LSB.
+- ``top_refresh_few_rows_n16``: ``|w^H a|`` misses by 0.69 dB and the float64
+  weights of the stored state by 742 LSB.
+- ``top_refresh_interferers_n16``: the SINR on the output samples is 11.3 dB
+  short of float64 and the residual interference is 12.3 dB higher.
+
 The frame search after a clear under traffic fails 17 tests, which are
 marked known issues: ``ingress_search_srst``, ``ingress_search_enable``,
 ``ingress_search_rst``, ``ingress_search_stall``, ``ingress_search_lead`` and
