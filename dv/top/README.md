@@ -485,7 +485,7 @@ whose weight dump is checked. They need these keys:
 | Test | Scene | Check |
 | --- | --- | --- |
 | `top_refresh_near_look_n2` | N = 2, K = 16, P = 18, LAMBDA = 0xF000, tones of 0.2 full scale in bins 1, 2, 14 and 15 reaching element 1 0.15 samples late, noise of 0.0003, 60 frames trained, broadside beam | `wha` |
-| `top_refresh_few_rows_n10`, `top_refresh_few_rows_n16` | K = 16, M = 2, P = 2 T_row(N), random calibration, noise rising from 0.05 to 0.6 rms across the elements, TRAIN_EN set for 5 (N = 10) or 12 (N = 16) frames from frame 8, two beams of a line with half a sample of spacing | `wha`, `weights_stored`, the state of every bin read back |
+| `top_refresh_few_rows_n10`, `top_refresh_few_rows_n16` | K = 16, M = 2, P = 2 T_row(N), random calibration, complex noise rising from 0.05 to 0.6 rms across the elements, TRAIN_EN set for 5 (N = 10) or 12 (N = 16) frames from frame 8, two beams of a line with half a sample of spacing | `wha`, `weights_stored`, the state of every bin read back |
 | `top_refresh_interferers_n16` | N = 16, K = 32, P = 24, a line with one sample of spacing, the look at 18.3 degrees as tones on the bin centres at 0 dB SNR, interferers at 73.5 and -29.6 degrees at 49.8 dB INR, 96 frames trained from frame 16 | SINR within 0.5 dB and residual interference within 1 dB of the float64 chain |
 
 The state read back, the weight dump and the output samples are compared with
