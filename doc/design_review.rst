@@ -23,8 +23,16 @@ adaptive core): wider ranges for u, the solve stream, v and the weights, and
 one weight exponent per beam and bin. The round worked cases through the
 proposal on the weight side and on the adaptive core, and recomputed its
 costs, partly with a float64 sketch of the recurrences. That
-round added R16 to R29. The proposal has not been revised or built yet, so
-every one of these rows is planned.
+round added R16 to R29.
+
+A fourth round reviewed a revision of that proposal, with the stream at 27
+bits (9.18, and 7.20 for v), u at 9.18 and an exponent inside each 32-bit
+weight word (two 14-bit mantissas and a 3-bit exponent) in place of the
+shared exponent per beam and bin. The exponent in the word removes R16, R17
+and R19 to R22, and the u range removes R23. R18 and R24 to R29 stand. The
+round added R30 and R31, both against the revision, which must change again
+before it is built. None of R16 to R31 is in the RTL yet, so every one of
+these rows is planned.
 
 .. list-table::
    :header-rows: 1
@@ -486,4 +494,29 @@ every one of these rows is planned.
        slots, v hold, exponent multiplexers and shifters.
      - low
      - Carry e with every weight write and cost each wider word.
+     - planned
+   * - R30
+     - N = 16, K = 64 and 128, FC_FS = 4, a half-wavelength line, two
+       interferers at 50 dB INR, LAMBDA = 0xFF00, EPS = 0x0010. Every float64
+       weight lies below 0.16, so each is written at exponent 0 with an LSB of
+       2^-13, coarser than the 2^-14 of Q2.14. Over 12 seeds the residual
+       interference is up to 1.68 dB worse than float64 with only the
+       weights quantized, against the 1 dB target (0.55 dB with Q2.14).
+     - high
+     - Use bit 31 as a fourth exponent bit with a bias, so that the weight is
+       the mantissa times 2^(EXP - 17) and small weights get an LSB down to
+       2^-17. The engine's sums grow by about 8 bits.
+     - planned
+   * - R31
+     - N = 4, one interferer at 50 dB INR, LAMBDA = 0xFFF8. After the
+       interferer moves and the array trains on, each row changes u by less
+       than half an LSB of 2^-18, so u stops short of its target. The
+       residual interference ends about 32 dB worse than float64 (within 3 dB
+       at 2^-20), about 1.5 dB of SINR. The stall starts above LAMBDA 0xFFD5
+       at 2^-18 and above about 0xFFF5 at 2^-20.
+     - medium
+     - Keep the LSB of 2^-20 with 9 integer bits (29-bit u, 58 bits of a
+       64-bit column) and a 27 x 29 stream product. State the highest LAMBDA
+       the widths hold and add a test that moves an interferer under slow
+       forgetting.
      - planned
