@@ -28,9 +28,9 @@ module ib_slv_fetch
 
     // OFFERS AND TAKES
     output logic              forward_ready_next,  // the next forward row is in, unless restarted
-    input  logic              forward_step,   // both chains took a forward row
+    input  logic              forward_step,        // both chains took a forward row
     input  logic [CHAINS-1:0] take,
-    input  logic              take_load,      // the rows taken are loading rows
+    input  logic              take_load,           // the rows taken are loading rows
     input  logic [NCNT_W-1:0] take_pivot,
 
     // ROW READS OF THE ARRAY
@@ -79,6 +79,8 @@ module ib_slv_fetch
   logic read_least_inc;
   logic [FETCH_W-1:0] fetch_limit_q;  // least rows read, plus the two buffers
   logic fetch_room;
+  logic below_total_q;  // fetched_q < forward_total_q
+  logic below_limit_q;  // fetched_q < fetch_limit_q
   logic fetch_last_elem;
   logic arrive_last_elem;
   logic [BEAM_MAX-1:0] fetch_beams_after;
@@ -95,8 +97,7 @@ module ib_slv_fetch
     end
   end
 
-  // The room is registered from the next read counts, so the request leaves
-  // from two compares of registers. Each count moves by at most one a clock,
+  // The limit is registered from the next read counts. Each count moves by at most one a clock,
   // so the least next count is the least count of the registers plus a step
   // that the late reads only pick. A restart only selects the limit at the
   // register, because the datapath clear arrives late too.
@@ -109,7 +110,7 @@ module ib_slv_fetch
   assign read_least = (read_q[0] < read_q[1]) ? read_q[0] : read_q[1];
   assign read_least_inc = (read_q[0] < read_q[1]) ? read_inc[0]
       : (read_q[1] < read_q[0]) ? read_inc[1] : read_inc == '1;
-  assign fetch_room = fetched_q < fetch_limit_q;
+  assign fetch_room = below_limit_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,7 +121,7 @@ module ib_slv_fetch
       fetch_limit_q <= read_least_inc ? read_least + FETCH_W'(3) : read_least + FETCH_W'(2);
     end
   end
-  assign fetch_active = active && fetched_q < forward_total_q && fetch_room;
+  assign fetch_active = active && below_total_q && fetch_room;
   assign fetch_last_elem = fetch_elem_q == ELEM_W'(n_elem - NCNT_W'(1));
   assign arrive_last_elem = arrive_elem_q == ELEM_W'(n_elem - NCNT_W'(1));
   assign fetch_beam = fetch_index_q[BEAM_W-1:0];
@@ -197,9 +198,54 @@ module ib_slv_fetch
     end
   end
 
+  // The request leaves from two flags that hold the compares of the fetch
+  // count with the total and the limit, formed from the next values. The
+  // count moves by at most one a clock, so the late steps only pick among
+  // compares of the registers, and the clear, which reaches the solver late,
+  // meets the count in one gate in front of the register.
+  logic [FETCH_W-1:0] fetched_kept;
+  logic [FETCH_W-1:0] fetched_plus;
+  logic [FETCH_W-1:0] limit_low;
+  logic [FETCH_W-1:0] limit_high;
+  logic [FETCH_W-1:0] restart_total;
+  logic               fetch_step;
+  logic               below_total_kept;
+  logic               below_limit_kept;
+
+  assign fetch_step = fetch_active && fetch_last_elem;
+  assign fetched_plus = fetched_q + FETCH_W'(1);
+  assign fetched_kept = fetch_step ? fetched_plus : fetched_q;
+  assign limit_low = read_least + FETCH_W'(2);
+  assign limit_high = read_least + FETCH_W'(3);
+  assign restart_total = scan ? scan_total
+      : FETCH_W'(beam_count) * FETCH_W'({group_last, slot_last} + 1'b1);
+
+  always_comb begin
+    case ({
+      fetch_step, read_least_inc
+    })
+      2'b11:   below_limit_kept = fetched_plus < limit_high;
+      2'b10:   below_limit_kept = fetched_plus < limit_low;
+      2'b01:   below_limit_kept = fetched_q < limit_high;
+      default: below_limit_kept = fetched_q < limit_low;
+    endcase
+    below_total_kept = fetch_step ? fetched_plus < forward_total_q : fetched_q < forward_total_q;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetched_q <= '0;
+      fetched_q     <= '0;
+      below_total_q <= 1'b0;
+      below_limit_q <= 1'b1;
+    end else begin
+      fetched_q     <= fetched_kept & {FETCH_W{!restart}};
+      below_total_q <= restart ? restart_total != '0 : below_total_kept;
+      below_limit_q <= restart || below_limit_kept;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       arrived_q <= '0;
       offered_q <= '0;
       read_q <= '0;
@@ -210,7 +256,6 @@ module ib_slv_fetch
       fetch_group_q <= '0;
       forward_total_q <= '0;
     end else if (restart && scan) begin
-      fetched_q <= '0;
       arrived_q <= '0;
       offered_q <= '0;
       read_q <= '0;
@@ -219,9 +264,8 @@ module ib_slv_fetch
       fetch_slot_q <= scan_first_slot;
       fetch_index_q <= scan_first_dir;
       fetch_group_q <= scan_group;
-      forward_total_q <= scan_total;
+      forward_total_q <= restart_total;
     end else if (restart) begin
-      fetched_q <= '0;
       arrived_q <= '0;
       offered_q <= '0;
       read_q <= '0;
@@ -230,12 +274,11 @@ module ib_slv_fetch
       fetch_slot_q <= '0;
       fetch_index_q <= DIR_W'(first_beam(beams));
       fetch_group_q <= '0;
-      forward_total_q <= FETCH_W'(beam_count) * FETCH_W'({group_last, slot_last} + 1'b1);
+      forward_total_q <= restart_total;
     end else begin
       if (fetch_active) begin
         fetch_elem_q <= fetch_last_elem ? '0 : fetch_elem_q + ELEM_W'(1);
         if (fetch_last_elem) begin
-          fetched_q <= fetched_q + FETCH_W'(1);
           if (fetch_slot_q == slot_last) begin
             fetch_slot_q <= '0;
             if (scan) begin

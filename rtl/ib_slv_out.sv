@@ -64,7 +64,11 @@ module ib_slv_out
   // aside when it is taken, so the array never waits for the port.
   logic [CHAINS-1:0][OUT_CW-1:0] out_reserved_q;
   logic [CHAINS-1:0][OUT_CW-1:0] out_count;
-  logic [CHAINS-1:0][OUT_CW-1:0] count_next;
+  logic [CHAINS-1:0][OUT_CW-1:0] count_kept;
+  logic [CHAINS-1:0][OUT_CW-1:0] reserved_kept;
+  logic [CHAINS-1:0] room_kept_both;
+  logic [CHAINS-1:0] room_kept_count;
+  logic [CHAINS-1:0] room_kept_reserved;
   logic [CHAINS-1:0][OUT_CW-1:0] reserved_next;
   logic [CHAINS-1:0] room_q;
   logic [CHAINS-1:0] out_push;
@@ -99,14 +103,21 @@ module ib_slv_out
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
-    // The room is registered from the next counts, so the offer that
-    // depends on it leaves the solver through little logic.
-    assign count_next[chain] = drop ? '0
-        : out_count[chain] + OUT_CW'(out_push[chain]) - OUT_CW'(out_pop[chain]);
     assign reserved_next[chain] = restart ? '0
         : out_reserved_q[chain] + (take[chain] ? OUT_CW'(n_elem) : '0)
         - OUT_CW'(result_valid[chain]);
     assign room[chain] = room_q[chain];
+
+    // The clears reach the solver late, so the room is formed for each case
+    // of drop and restart and the clears only select it at the register.
+    assign count_kept[chain] = out_count[chain] + OUT_CW'(result_valid[chain])
+        - OUT_CW'(out_pop[chain]);
+    assign reserved_kept[chain] = out_reserved_q[chain] + (take[chain] ? OUT_CW'(n_elem) : '0)
+        - OUT_CW'(result_valid[chain]);
+    assign room_kept_both[chain] = OUT_CW'(OUT_DEPTH) - count_kept[chain] - reserved_kept[chain]
+        >= OUT_CW'(n_elem);
+    assign room_kept_count[chain] = OUT_CW'(OUT_DEPTH) - count_kept[chain] >= OUT_CW'(n_elem);
+    assign room_kept_reserved[chain] = OUT_CW'(OUT_DEPTH) - reserved_kept[chain] >= OUT_CW'(n_elem);
     assign tag_pop[chain] = result_valid[chain]
         && result_elem_q[chain] == ELEM_W'(n_elem - NCNT_W'(1));
     assign out_push[chain] = result_valid[chain] && !drop;
@@ -135,8 +146,14 @@ module ib_slv_out
       if (!rst_n) begin
         room_q[chain] <= 1'b1;
       end else begin
-        room_q[chain] <= OUT_CW'(OUT_DEPTH) - count_next[chain] - reserved_next[chain]
-            >= OUT_CW'(n_elem);
+        case ({
+          drop, restart
+        })
+          2'b11:   room_q[chain] <= OUT_CW'(OUT_DEPTH) >= OUT_CW'(n_elem);
+          2'b10:   room_q[chain] <= room_kept_reserved[chain];
+          2'b01:   room_q[chain] <= room_kept_count[chain];
+          default: room_q[chain] <= room_kept_both[chain];
+        endcase
       end
     end
 
