@@ -150,7 +150,9 @@ Targets not measured or not met
        stream at +-32, v at +-8 and the Q2.14 weights at +-2. The widths that
        pass every scene, and a weight format with one exponent per beam and
        bin, are given in ``doc/wordlength.rst`` (Ranges of the adaptive core)
-       and are not yet in the RTL. The figures of the grid of
+       and are not yet in the RTL. A revision with an exponent inside each
+       weight word was reviewed and must change again (``doc/design_review.rst``,
+       R30 and R31). The figures of the grid of
        ``make study-slv`` and the top-level refresh tests, which meet the
        targets, are from scenes that reach none of these limits.
    * - CI within half an hour
@@ -173,48 +175,44 @@ Targets not measured or not met
        delay lines of x_j and of the u update.
    * - Timing at 480 MHz, slow corner, before placement (``make synth``,
        unit by unit)
-     - Not met. With the present budgets and route allowances (``0aa5a50``)
-       ``ib_ctrl`` fails at -746 ps (7,609 cells) on a combinational path
-       from the busy and boundary inputs through the job take to
-       ``ctrl_trn_take``, which ``ib_trn`` uses in the same clock. The fix
-       is a register on the take in the RTL (``doc/synthesis.rst``,
-       Findings). ``ib_axw`` meets with 159 ps, ``ib_egress`` 220 ps,
-       ``ib_dmp`` 291 ps and ``ib_scn`` 4 ps, on its clears at the block-wide
-       budget. The other units were last run with the earlier budgets, which
-       had no route allowance: ``ib_sgr_pe`` 140 ps (107,837 cells),
-       ``ib_sgr`` 382 ps, ``ib_slv`` 55 ps, ``ib_tst`` 138 ps, ``ib_bwe``
-       17 ps (459,116 cells, 24 macros) and ``ib_stg`` 590 ps. A full
+     - Not met. With the present budgets and route allowances ``ib_ctrl``
+       fails by 59 ps on the flop that drives ``ctrl_dp_clear`` at the
+       block-wide budget (``1dfb886``, it meets after routing), and
+       ``ib_slv`` meets with 12 ps (``e0ca038``), ``ib_ingress`` with 111 ps
+       (``bc9a1ae``), ``ib_axw`` 159 ps, ``ib_egress`` 220 ps, ``ib_dmp``
+       291 ps and ``ib_scn`` 4 ps (``0aa5a50``). The other units were last
+       run with the earlier budgets, which had no route allowance:
+       ``ib_sgr_pe`` 140 ps (107,837 cells), ``ib_sgr`` 382 ps, ``ib_tst``
+       138 ps, ``ib_bwe`` 17 ps (459,116 cells, 24 macros) and ``ib_stg``
+       590 ps. ``ib_trn`` changed and was not synthesized again. A full
        ``make synth`` over every unit in one run was not done.
    * - Layout (``make pnr``)
-     - Not met. Under the present budgets (``0aa5a50``) ``ib_axw``,
-       ``ib_egress`` and ``ib_dmp`` close setup and hold after routing with no DRC or
-       antenna violation. ``ib_ctrl`` routes with no DRC and
-       meets hold but misses setup on ``ctrl_trn_take`` (-666 ps, the
-       feedthrough above) and on ``ctrl_job_clear`` and ``ctrl_dp_hold``
-       (about -2 ps each), which leave through a gate after their flop and
-       need a register at the output. ``ib_ingress``, ``ib_scn``,
-       ``ib_wst``, ``ib_stg``, ``ib_trn`` and ``ib_ctn`` closed under the
-       earlier constraints and have not been laid out again. The first run of
-       ``ib_slv`` came out of global routing 128 ps short of setup on its
-       ``slv_sgr_avail`` outputs and needs an RTL change. The units over
-       about 60,000 cells are laid out by parts. Stages 0 and 1 of the FFT,
-       the u update of a PE and the reciprocal of lambda closed under the
-       earlier constraints. Their other parts have not been run, a level with
-       logic of its own around its parts has no layout of its own, and four
-       parts are still over the limit (``ib_cal``, ``ib_bwe_sum`` and the own
-       logic of ``ib_bwe`` and ``ib_sfb_engine``). Only these parts have
-       budgets of their own in the SDC, so the other part boundaries would
-       use the unit budgets until they are worked through. The route
-       allowances assume that units which exchange data are within 300 um of
-       route of each other and that the block-wide nets run at most 1,400 um,
-       and no top-level layout checks either. The flow reports the worst
-       slack over WC and BC together, so the setup figures are bounds on the
-       slow corner and the hold figures on the fast corner, not per-corner
-       values. ``make gate`` runs the ``ib_ctrl`` netlist in ``top_axi_err``,
-       ``top_refresh_regs`` and ``top_train_regs``. It also starts the Yosys
-       netlists of the laid-out units, ``ib_ctn`` and ``ib_slv`` from X in
-       Icarus and runs them through traffic, and every control output stays
-       known. All pass. No placed or routed netlist has been simulated.
+     - Not met. Under the present budgets ``ib_axw``, ``ib_egress``,
+       ``ib_dmp``, ``ib_ctrl`` (4 ps of setup), ``ib_ingress``, ``ib_scn``,
+       ``ib_ctn`` and stages 0 and 1 of the FFT close setup and hold after
+       routing with no DRC or antenna violation (``doc/layout.rst``).
+       ``ib_slv`` is given in ``doc/layout.rst``. ``ib_wst`` and ``ib_stg``
+       closed under the earlier constraints and have not been laid out
+       again. ``ib_trn`` closed under the earlier constraints, and its RTL
+       has changed since. The units over about 60,000 cells are laid out by
+       parts. The u update of a PE and the reciprocal of lambda closed under
+       the earlier constraints. The other parts have not been run, a level
+       with logic of its own around its parts has no layout of its own, and
+       four parts are still over the limit (``ib_cal``, ``ib_bwe_sum`` and
+       the own logic of ``ib_bwe`` and ``ib_sfb_engine``). Only these parts
+       have budgets of their own in the SDC, so the other part boundaries
+       would use the unit budgets until they are worked through. The route
+       allowances assume that units which exchange data are within 300 um
+       of route of each other and that the block-wide nets run at most
+       1,400 um, and no top-level layout checks either. The flow reports the
+       worst slack over WC and BC together, so the setup figures are bounds
+       on the slow corner and the hold figures on the fast corner, not
+       per-corner values. ``make gate`` runs the ``ib_ctrl`` netlist in
+       ``top_axi_err``, ``top_refresh_regs`` and ``top_train_regs``. It also
+       starts the Yosys netlists of the laid-out units, ``ib_ctn`` and
+       ``ib_slv`` from X in Icarus and runs them through traffic, and every
+       control output stays known; these runs were not repeated for the RTL
+       of this round. No placed or routed netlist has been simulated.
    * - Whole-block synthesis
      - Not run. The block is about 5 million cells and 590 macros, too large
        for one run here, so ``make synth`` works unit by unit.
@@ -260,6 +258,18 @@ solver latency fails it.
 Weaknesses
 ----------
 
+- The u update stalls under slow forgetting. Once each row changes u by
+  less than half its LSB of 2^-20, about (1 - lambda) x'/x_j, and the noise
+  no longer dithers it, u stops short of its target. A float64 sketch of one
+  interferer at 50 dB INR at N = 4 puts the onset above LAMBDA 0xFFF5, and
+  at LAMBDA 0xFFFC the residual interference after the interferer moved came
+  out far above float64. The specification states no upper bound on LAMBDA,
+  and no test moves an interferer under slow forgetting.
+- The third product of the beam weighting engine, wi (xr + xi), can reach
+  +2^(MUL_W - 1) and wraps negative for a weight of -2 - 2j (both parts
+  at the bottom of Q2.14), which a host can write. This was found while the
+  engine was reworked for a new weight word and is not mended in the
+  present RTL, and no test writes that weight.
 - The weight store cannot tell a soft reset's abort from a mode command's by
   its ports alone. When a COMMIT's prepare is held back, a soft reset follows,
   and both the held prepare and the new mode's first frame reach the store
