@@ -265,11 +265,12 @@ Weaknesses
   at LAMBDA 0xFFFC the residual interference after the interferer moved came
   out far above float64. The specification states no upper bound on LAMBDA,
   and no test moves an interferer under slow forgetting.
-- The third product of the beam weighting engine, wi (xr + xi), can reach
-  +2^(MUL_W - 1) and wraps negative for a weight of -2 - 2j (both parts
-  at the bottom of Q2.14), which a host can write. This was found while the
-  engine was reworked for a new weight word and is not mended in the
-  present RTL, and no test writes that weight.
+- The third product of the beam weighting engine, wi (xr + xi), reaches
+  +2^(MUL_W - 1) and wraps negative when the imaginary part of a weight is
+  -2 (the bottom of Q2.14, which a host can write) and both parts of the
+  sample sit at the bottom of their range. This was found by reading the
+  engine while it was reworked for a new weight word. It is not mended in
+  the present RTL, and no test reaches it.
 - The weight store cannot tell a soft reset's abort from a mode command's by
   its ports alone. When a COMMIT's prepare is held back, a soft reset follows,
   and both the held prepare and the new mode's first frame reach the store
