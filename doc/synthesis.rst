@@ -226,8 +226,9 @@ number ``make synth`` checks. "Internal" is the worst path from a register to a
 register, free of the port budgets. Hold is taken from the last report. Cell
 counts include the macros.
 
-The rows of ``ib_ctrl``, ``ib_axw``, ``ib_egress``, ``ib_dmp`` and ``ib_scn``
-were run with the present budgets at ``0aa5a50``. The other rows are from the
+The rows of ``ib_axw``, ``ib_egress``, ``ib_dmp`` and ``ib_scn`` were run
+with the present budgets at ``0aa5a50``, ``ib_ingress`` at ``bc9a1ae``,
+``ib_ctrl`` at ``1dfb886`` and ``ib_slv`` at ``e0ca038``. The other rows are from the
 earlier budgets (833 ps input and 1,250 ps output maximum, -10 ps output
 minimum, no route allowance, driving cell or load) and have not been run
 again.
@@ -243,19 +244,19 @@ again.
      - Internal (ps)
      - Hold (ps)
    * - ``ib_ctrl``
-     - 7,609
+     - 7,566
      - none
-     - -746
-     - -746
-     - 1,077
+     - -59
+     - -59
+     - 1,050
      - 26
    * - ``ib_ingress``
-     - 6,432
+     - 6,991
      - none
-     - 331
-     - 331
-     - 1,354
-     - 37
+     - 112
+     - 112
+     - 1,234
+     - 19
    * - ``ib_afb``
      - 448,043
      - 128 ``fakeregfile_128x64``
@@ -348,12 +349,12 @@ again.
      - 140
      - 11
    * - ``ib_slv`` (see below)
-     - 52,156
+     - 52,267
      - 4 ``fakeregfile_128x64``
-     - 55
-     - 55
-     - 849
-     - 42
+     - 12
+     - 12
+     - 859
+     - 47
    * - ``ib_stg`` (see below)
      - 54,885
      - 12 ``fakeregfile_128x64``
@@ -1181,15 +1182,25 @@ unless the row says so.
        ``dmp_ctrl_wdump_busy``, ``slv_ctrl_busy``, ``slv_ctrl_scan_busy``
        and the APB inputs through the take of ``ib_ctrl_job`` to
        ``ctrl_trn_take``
-     - -746 ps, open
-     - A combinational feedthrough. ``ctrl_trn_take`` is the scheduler's
-       ``take``, which is decided in the clock that the boundary and the
-       busy flags arrive, and ``ib_trn`` acts on it in the same clock, so the
-       path runs from a flop in ``ib_trn`` through ``ib_ctrl`` back into
-       ``ib_trn``. The unit budgets leave such a path no time, and the earlier
-       budgets would have left it about 500 ps short as well. The fix belongs
-       in the RTL of both units: the take leaves ``ib_ctrl`` from a register,
-       and ``ib_trn`` marks the boundary (``mark_now``) a clock later.
+     - -746 ps, now gone
+     - A combinational feedthrough. ``ctrl_trn_take`` was the scheduler's
+       ``take``, decided in the clock that the boundary and the busy flags
+       arrive, and ``ib_trn`` acted on it in the same clock. Fixed in the RTL:
+       the take leaves ``ib_ctrl`` from a register, and ``ib_trn`` marks the
+       boundary a clock later. ``ctrl_dp_hold`` and ``ctrl_job_clear`` also
+       leave from flops loaded from their next state. The worst path is now
+       the flop of ``ctrl_dp_clear`` to its port at -59 ps, which meets
+       after routing.
+   * - ``ib_slv``
+     - ``ctrl_dp_clear`` through the drop into the weight queue room, and
+       through the fetch count to ``slv_stg_req_valid``
+     - -169 ps, now gone
+     - Under the block-wide budget the clear left 633 ps in the unit. Fixed
+       in the RTL: the room is formed for each case of drop and restart and
+       the clears select it at the register, and the request leaves from two
+       flags that hold the fetch compares. The offer, row and weight to the
+       array leave from registers loaded from the next state. The unit meets
+       with 12 ps, on ``job_q`` to ``slv_stg_req``.
    * - ``ib_scn``
      - ``ctrl_dp_clear`` and ``ctrl_job_clear`` to ``tx_dir_q``
      - +4 ps
