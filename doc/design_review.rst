@@ -302,7 +302,7 @@ these rows is planned.
        selected before its boundary.
      - medium
      - Fixed as proposed. Control gives the decimator ``ctrl_trn_take`` in the
-       clock of the pulse, and only a boundary it takes records the buffers.
+       clock after the pulse, and only a boundary it takes records the buffers.
      - ``top_dump_skip_hold`` (a boundary skipped and a later one latched
        inside a dump's hold); ``trn_hold`` and ``trn_mark`` drive the take as
        the old rule did
