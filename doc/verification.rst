@@ -486,7 +486,9 @@ Scan, dumps and AXI4 writer
        scan while the weight dump waits for its commit),
        ``top_dump_boundary_hold``, ``top_dump_skip_hold`` (a boundary skipped
        and a later one latched inside the dump's hold),
-       ``top_dump_ahead_skip``, ``dmp_mixed``, ``ctrl_dump``; a state dump
+       ``top_dump_ahead_skip``, ``trn_take_in_hold`` (the take a clock after
+       the boundary under a scan or dump hold), ``dmp_mixed``,
+       ``ctrl_dump``; a state dump
        during a refresh has no top-level test of its own
      - ``cg_jobs.cp_scan_sdump``, ``cg_jobs.cp_refresh_sdump``,
        ``cg_jobs.cp_wdump_sdump``, ``cg_jobs.cp_scan_wdump``,
