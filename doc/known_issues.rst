@@ -191,7 +191,8 @@ Targets not measured or not met
        ``ib_dmp``, ``ib_ctrl`` (4 ps of setup), ``ib_ingress``, ``ib_scn``,
        ``ib_ctn`` and stages 0 and 1 of the FFT close setup and hold after
        routing with no DRC or antenna violation (``doc/layout.rst``).
-       ``ib_slv`` is given in ``doc/layout.rst``. ``ib_wst`` and ``ib_stg``
+       ``ib_slv`` left global routing with 0.05 ps of setup, and its
+       detailed routing has not been run. ``ib_wst`` and ``ib_stg``
        closed under the earlier constraints and have not been laid out
        again. ``ib_trn`` closed under the earlier constraints, and its RTL
        has changed since. The units over about 60,000 cells are laid out by

@@ -321,18 +321,14 @@ Units not laid out
      - 459,116
      - Over about 60,000 cells, so it is laid out by parts.
    * - ``ib_slv``
-     - 59,209
-     - First run (``e3d6386``) stopped after global routing, with no
-       overflow but setup short by 128 ps at WC (TNS -13,569 ps) on the
-       ``slv_sgr_avail`` outputs. The avail vector is decoded in the same
-       clock from ``offered_q`` of the fetch stage and the offer state, about
-       960 ps of logic and wire against the 833 ps that the earlier port
-       budget left an output (733 ps now), and synthesis without wires had met it by 55 ps.
-       The fix belongs in the RTL (the avail bits from a flop, or the
-       decode moved ahead of the offer), which changes the admission
-       timing of the array and has not been done. Detailed routing was not
-       started, because at about 18 GB it could not share the host with
-       the session's other runs.
+     - 52,267
+     - The run at ``e0ca038`` was stopped after global routing, with no
+       overflow and setup met by 0.05 ps at WC, on ``ctrl_dp_clear`` at the
+       block-wide budget into ``slv_sgr_row``. The RTL now registers the
+       offer, row and weight to the array from the next state, and keeps the
+       clear out of the weight queue room and the fetch compares. Detailed
+       routing (about 18 GB) was not started, because the session's CI run
+       shared the host.
    * - ``ib_top``
      - about 5 million
      - The whole block, far over one run.
