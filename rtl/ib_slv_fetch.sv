@@ -77,7 +77,9 @@ module ib_slv_fetch
   logic [CHAINS-1:0] rd_load_q;
   logic [FETCH_W-1:0] read_least;
   logic read_least_inc;
-  logic [FETCH_W-1:0] fetch_limit_q;  // least rows read, plus the two buffers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [FETCH_W-1:0] fetch_limit_q;  // least rows read plus two, for the step proof
+  /* verilator lint_on UNUSEDSIGNAL */
   logic fetch_room;
   logic below_total_q;  // fetched_q < forward_total_q
   logic below_limit_q;  // fetched_q < fetch_limit_q
