@@ -157,7 +157,9 @@ Targets not measured or not met
        targets, are from scenes that reach none of these limits.
    * - CI within half an hour
      - Not met. The clean-clone run of ``90e19ad`` took 60 minutes 42 seconds
-       (section CI).
+       (section CI). In the run of ``9722c19`` the tests ended 29 minutes
+       after the start and the mutant table was still running after 43
+       minutes, so it gives no total.
    * - Training row interval at N = 16 and K = 128
      - Not measurable. K = 128 at N = 16 needs 17,408 state entries and rule 9
        refuses it, so the row interval is measured at K = 16 and K = 64.

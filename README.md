@@ -136,7 +136,7 @@ NumPy, SciPy and pytest.
 | Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met where laid out | not met. Under the present budgets: `ib_axw` 102 / 16 ps, `ib_egress` 50 / 8 ps, `ib_dmp` 175 / 21 ps (`0aa5a50`), `ib_ctn` 197 / 22 ps, `ib_scn` 25 / 9 ps, FFT stage 0 237 / 29 ps and stage 1 54 / 26 ps (`2c45fe1`), `ib_ingress` 64 / 22 ps (`bc9a1ae`), `ib_ctrl` 4 / 30 ps (`1dfb886`), 0 DRC and 0 antenna each; `ib_slv` 0.05 ps of setup after global routing (`e0ca038`), not routed in detail. Under the earlier constraints, not laid out again: `ib_wst` 231 / 24 ps, `ib_stg` 326 / 31 ps, `ib_trn` 29 / 10 ps (its RTL changed since), the PE u update 53 / 24 ps and the reciprocal of `ib_sgr` 378 / 25 ps; the other parts of the units over about 60,000 cells are not laid out, and four are still over the limit (`doc/layout.rst`) | `make pnr UNIT=<unit or part>` |
 | Synthesized netlist in a top-level test, and from X through reset | passes, every control output known | `ib_ctrl` netlist passes `top_axi_err`, `top_refresh_regs` and `top_train_regs`; the netlists of `ib_ctrl`, `ib_ingress`, `ib_axw`, `ib_egress`, `ib_scn`, `ib_dmp`, `ib_wst`, `ib_stg`, `ib_trn`, `ib_ctn` and `ib_slv` keep every control output known in Icarus from reset through traffic | `make gate-top`, `make gate-reset-<unit>` |
 | Line and branch coverage of the RTL over the CI suite | 90% each | 99.5% lines, 99.4% branches; 588 of 767 cover bins hit, every unhit bin listed with its reason | `make coverage` |
-| CI on a clean clone with an empty HOME, 8-core host | half an hour | not met: 60 minutes 42 seconds on `90e19ad` (304 tests of which 17 known issues, 320 model tests, all 307 mutant rows, 62 proofs) | `.ci/run` |
+| CI on a clean clone with an empty HOME, 8-core host | half an hour | not met: 60 minutes 42 seconds on `90e19ad`. On `9722c19` the tests (309, of which 4 known issues) ended 29 minutes after the start and the mutant table was still running after 43 minutes, so that run gives no total | `.ci/run` |
 
 Synthesis and timing are reported in `doc/synthesis.rst`, layout in
 `doc/layout.rst`, the test plan and coverage in `doc/verification.rst`, and
