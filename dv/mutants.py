@@ -300,6 +300,7 @@ def cache_env(build):
 # cache serves the rest.
 SPLIT = ["--vflag=--output-split", "--vflag=3000", "--vflag=--output-split-cfuncs", "--vflag=3000",
          "--vflag=--output-groups", "--vflag=0"]
+ROW_LIMIT = 3600  # seconds for the builds and runs of one row
 RESULT = re.compile(r"^(PASS|FAIL(?: \([^)]*\))?)\s+(\S+)\s+(\d+) s", re.M)
 
 
@@ -311,7 +312,13 @@ def run_one(row, python, build):
     command = [python, os.path.join(copy, "dv", "run.py"), "--root", copy, "--python", python,
                "--build", os.path.join(build, row["id"]), "-j", "1", "--stop-on-fail",
                "--in-order", "--relative"] + SPLIT + row["test"].split("+")
-    result = subprocess.run(command, capture_output=True, text=True, env=cache_env(build))
+    # A runner that stops answering fails its row instead of holding the table.
+    try:
+        result = subprocess.run(command, capture_output=True, text=True, env=cache_env(build),
+                                timeout=ROW_LIMIT)
+    except subprocess.TimeoutExpired:
+        shutil.rmtree(copy, ignore_errors=True)
+        return "time-out", "runner", time.monotonic() - started
     # A row leaves only its test logs, because the copies and models of every
     # row together outgrow the disk.
     shutil.rmtree(copy, ignore_errors=True)

@@ -85,6 +85,7 @@ def one(entry, python, build_root):
     # stopped run skips it here.
     if STOP.is_set():
         entry["seconds"] = 0
+        settle(entry)
         return entry, "SKIPPED"
     try:
         entry, verdict = attempt(entry, python, build_root)
@@ -94,7 +95,10 @@ def one(entry, python, build_root):
         settle(entry)
     entry["seconds"] = time.monotonic() - started
     if STOP_ON_FAIL and verdict != "PASS" and not entry.get("known_issue"):
-        STOP.set()
+        # A worker may be waiting for a model that will now never be built.
+        with SETTLED:
+            STOP.set()
+            SETTLED.notify_all()
     return entry, verdict
 
 
@@ -216,7 +220,7 @@ def main():
 
     def take():
         with SETTLED:
-            while pending:
+            while pending and not STOP.is_set():
                 for index, entry in enumerate(pending):
                     if model(entry) in BUILT or model(entry) not in started:
                         started.add(model(entry))
@@ -263,6 +267,7 @@ def main():
         if failed and args.stop_on_fail:
             with SETTLED:
                 pending.clear()
+                SETTLED.notify_all()
     print(f"known issues failing: {known}")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
