@@ -280,7 +280,7 @@ module ib_cal
     end
   end
 
-  ib_wgt_t [LANES-1:0][HALVES-1:0] coef_s1;
+  ib_cal_t [LANES-1:0][HALVES-1:0] coef_s1;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin

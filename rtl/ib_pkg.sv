@@ -66,7 +66,9 @@ package ib_pkg;
   localparam int unsigned DP_W = 20;  // polyphase, FFT, calibration and beam outputs, LSB 2^-18
   localparam int unsigned TW_W = 16;  // twiddles, Q2.14
   localparam int unsigned CAL_W = 16;  // calibration coefficients, Q2.14
-  localparam int unsigned WGT_W = 16;  // beam weights, Q2.14
+  localparam int unsigned WGT_M_W = 14;  // weight mantissa parts
+  localparam int unsigned WGT_EXP_W = 4;  // weight exponent
+  localparam int unsigned WGT_BIAS = 17;  // a weight is m 2^(EXP - WGT_BIAS)
   localparam int unsigned OUT_W = 16;  // egress I/Q, Q1.15
   localparam int unsigned PSUM_W = 19;  // synthesis partial sums, +-2 range
 
@@ -75,7 +77,7 @@ package ib_pkg;
   localparam int unsigned FFT_FWD_SHIFT = 15;  // twiddle product, with the stage halving
   localparam int unsigned FFT_INV_SHIFT = 14;  // twiddle product, no halving
   localparam int unsigned CAL_SHIFT = 14;
-  localparam int unsigned BWE_SHIFT = 14;
+  localparam int unsigned BWE_SHIFT = WGT_BIAS;  // products scaled by 2^EXP to 2^-18
   localparam int unsigned SFB_SHIFT = 18;  // 2^-33 products to 2^-15
 
   // TABLE PORT
@@ -105,8 +107,14 @@ package ib_pkg;
   } ib_dp_t;
 
   typedef struct packed {
-    logic signed [WGT_W-1:0] im;
-    logic signed [WGT_W-1:0] re;
+    logic signed [CAL_W-1:0] im;
+    logic signed [CAL_W-1:0] re;
+  } ib_cal_t;
+
+  typedef struct packed {
+    logic [WGT_EXP_W-1:0]      exp;
+    logic signed [WGT_M_W-1:0] im;
+    logic signed [WGT_M_W-1:0] re;
   } ib_wgt_t;
 
   typedef struct packed {
@@ -136,8 +144,8 @@ package ib_pkg;
   localparam int unsigned TST_RD_LAT = 2;  // state bank read to data
   localparam int unsigned TST_ADM_LAT = 3;  // admission request to shift and exponent
 
-  localparam int unsigned SGR_X_W = 24;  // stream parts, LSB 2^-18
-  localparam int unsigned SGR_U_W = 24;  // u parts
+  localparam int unsigned SGR_X_W = 27;  // stream parts, LSB 2^-18
+  localparam int unsigned SGR_U_W = 29;  // u parts
   localparam int unsigned SGR_U_FRAC = 20;  // u LSB 2^-20
   localparam int unsigned SGR_D_W = 38;  // d and trace, LSB 2^-36 in the bin's scale
   localparam int unsigned SGR_HEAD = SGR_D_W - 2;  // renormalization target bit length

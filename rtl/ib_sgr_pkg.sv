@@ -110,8 +110,8 @@ package ib_sgr_pkg;
   localparam int unsigned WC_DAW = $clog2(WC_DEPTH_D);
   localparam int unsigned WC_UAW = $clog2(WC_DEPTH_U);
   localparam int unsigned WC_ZAW = $clog2(WC_DEPTH_Z);
-  localparam int unsigned X_LOAD_LOG = 16;  // loading pivot 2^16, room for rows of U^-1 up to 128
-  localparam int unsigned SLV_V_W = 24;  // backward solve stream parts, LSB 2^-20
+  localparam int unsigned X_LOAD_LOG = 16;  // loading pivot 2^16, room for rows of U^-1 up to 1024
+  localparam int unsigned SLV_V_W = 27;  // backward solve stream parts, LSB 2^-20
   localparam int unsigned SLV_V_FRAC = 20;
   localparam int unsigned Y_SHIFT = 38;  // two stream LSBs and the v LSB over the d LSB
   localparam int unsigned BACK_DELAY = 4;  // extra output delay of backward solve visits
