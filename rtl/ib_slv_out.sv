@@ -35,9 +35,14 @@ module ib_slv_out
     input  logic                 wst_slv_wr_ready
 );
 
-  localparam int unsigned W_ROUND = SLV_V_FRAC - (WGT_W - 2);  // v LSB 2^-20 to Q2.14
-  localparam int signed WGT_TOP = 2 ** (WGT_W - 1) - 1;
-  localparam int signed WGT_BOTTOM = -(2 ** (WGT_W - 1));
+  localparam int unsigned W_ROUND = SLV_V_FRAC - WGT_BIAS;  // v LSB 2^-20 to the LSB at EXP 0
+  localparam int unsigned EXP_TOP = SLV_V_W + 1 - WGT_M_W - W_ROUND;  // fits every v
+  localparam int signed MAN_TOP = 2 ** (WGT_M_W - 1) - 1;
+  localparam int signed MAN_BOTTOM = -(2 ** (WGT_M_W - 1));
+
+  if (EXP_TOP >= 2 ** WGT_EXP_W) begin : g_exp_check
+    $error("the weight exponent field cannot hold every v");
+  end
 
   typedef struct packed {
     logic [CBIN_W-1:0] bin;
@@ -46,15 +51,40 @@ module ib_slv_out
     ib_wgt_t           data;
   } out_t;
 
-  function automatic logic signed [WGT_W-1:0] round_weight(input logic signed [SLV_V_W-1:0] value);
-    logic signed [SLV_V_W:0] rounded;
-    rounded = ((SLV_V_W + 1)'(value) + (SLV_V_W + 1)'(1 << (W_ROUND - 1))) >>> W_ROUND;
-    if (rounded > (SLV_V_W + 1)'(WGT_TOP)) begin
-      round_weight = WGT_W'(WGT_TOP);
-    end else if (rounded < (SLV_V_W + 1)'(WGT_BOTTOM)) begin
-      round_weight = WGT_W'(WGT_BOTTOM);
-    end else begin
-      round_weight = WGT_W'(rounded);
+  function automatic logic signed [SLV_V_W:0] round_part(input logic signed [SLV_V_W-1:0] value,
+                                                          input int unsigned shift);
+    round_part = ((SLV_V_W + 1)'(value) + (SLV_V_W + 1)'(1 << (shift - 1))) >>> shift;
+  endfunction
+
+  function automatic logic man_fits(input logic signed [SLV_V_W:0] value);
+    man_fits = value >= (SLV_V_W + 1)'(MAN_BOTTOM) && value <= (SLV_V_W + 1)'(MAN_TOP);
+  endfunction
+
+  // WEIGHT WORD
+  // EXP is the least e at which both parts of v, rounded by W_ROUND + e
+  // bits, fit the mantissa. A part that fits at e fits at every larger e, so
+  // the fit flags form a thermometer and its lowest set flag picks the word.
+  function automatic ib_wgt_t weight_word(input ib_sgr_x_t v);
+    logic signed [EXP_TOP:0][SLV_V_W:0] re_at;
+    logic signed [EXP_TOP:0][SLV_V_W:0] im_at;
+    logic [EXP_TOP:0] fits;
+    logic [EXP_TOP:0] first;
+    for (int e = 0; e <= EXP_TOP; e++) begin
+      re_at[e] = round_part(v.re, W_ROUND + e);
+      im_at[e] = round_part(v.im, W_ROUND + e);
+      fits[e]  = man_fits(re_at[e]) && man_fits(im_at[e]);
+    end
+    fits[EXP_TOP] = 1'b1;
+    first = fits & ~(fits << 1);
+    weight_word = '0;
+    for (int e = 0; e <= EXP_TOP; e++) begin
+      if (first[e]) begin
+        weight_word = weight_word | ib_wgt_t'{
+            exp: WGT_EXP_W'(e),
+            im: WGT_M_W'(im_at[e]),
+            re: WGT_M_W'(re_at[e])
+        };
+      end
     end
   endfunction
 
@@ -124,8 +154,7 @@ module ib_slv_out
     assign out_entry[chain].bin = CBIN_W'({group, result_tag[chain][SLOT_WC_W+BEAM_W-1:BEAM_W]});
     assign out_entry[chain].beam = result_tag[chain][BEAM_W-1:0];
     assign out_entry[chain].elem = ELEM_W'(n_elem - NCNT_W'(1)) - result_elem_q[chain];
-    assign out_entry[chain].data.re = round_weight(result_data[chain].re);
-    assign out_entry[chain].data.im = round_weight(result_data[chain].im);
+    assign out_entry[chain].data = weight_word(result_data[chain]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
