@@ -70,6 +70,8 @@ module ib_slv_chk
 );
 
   localparam int unsigned ABORT_W = $clog2(ABORT_MAX + 1);
+  localparam int unsigned WGT_EXP_TOP = SLV_V_W + 1 - WGT_M_W - (SLV_V_FRAC - WGT_BIAS);
+  localparam int signed WGT_HALF = 2 ** (WGT_M_W - 2);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -88,6 +90,14 @@ module ib_slv_chk
   ) && $stable(
       slv_wst_wr_data
   ));
+  // A weight above EXP 0 would not fit one exponent lower, so one of its
+  // parts is at least half the mantissa range.
+  a_weight_exp :
+  assert property (slv_wst_wr_valid |-> slv_wst_wr_data.exp <= WGT_EXP_W'(WGT_EXP_TOP));
+  a_weight_least_exp :
+  assert property (slv_wst_wr_valid && slv_wst_wr_data.exp != '0 |->
+      slv_wst_wr_data.re >= WGT_M_W'(WGT_HALF) || slv_wst_wr_data.re <= -WGT_M_W'(WGT_HALF)
+      || slv_wst_wr_data.im >= WGT_M_W'(WGT_HALF) || slv_wst_wr_data.im <= -WGT_M_W'(WGT_HALF));
   a_done_pulse :
   assert property (slv_ctrl_done |=> !slv_ctrl_done);
   a_done_together :

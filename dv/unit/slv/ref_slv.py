@@ -18,6 +18,14 @@ STG_FRAC = 16
 STG_TOP = (1 << 17) - 1
 
 
+def weight_word(value):
+    """The 32-bit weight word of a model weight, given as a word or as (re, im, exp)."""
+    if isinstance(value, int):
+        return value & 0xFFFFFFFF
+    re, im, exp = value
+    return (exp << 28) | ((im & 0x3FFF) << 14) | (re & 0x3FFF)
+
+
 class Script:
     def __init__(self, out, seed, n, klog, lam=0xFF00):
         self.rng = np.random.default_rng(seed)
@@ -95,7 +103,7 @@ class Script:
             result = slv.refresh_weights(self.state, steering, eps, floor)
             for beam in beams:
                 for k, w in enumerate(result[beam]):
-                    parts = " ".join(f"{re & 0xFFFF:x} {im & 0xFFFF:x}" for re, im in w)
+                    parts = " ".join(f"{weight_word(value):x}" for value in w)
                     self.stim.write(f"X {beam} {k} {parts}\n")
         self.stim.write(f"R {mask:x} {eps:x} {floor:x} {abort_at}\n")
         for (beam, k), values in sorted(a.items()):
@@ -104,7 +112,7 @@ class Script:
             if abort_at:
                 continue
             w = self.loaded_weights(k, values, eps, floor)
-            parts = " ".join(f"{v.real * 16384.0:.6f} {v.imag * 16384.0:.6f}" for v in w)
+            parts = " ".join(f"{v.real:.12e} {v.imag:.12e}" for v in w)
             self.stim.write(f"E {beam} {k} {parts}\n")
 
 

@@ -10,7 +10,8 @@ module tb_slv;
   localparam int unsigned HOLD_LIMIT = 200_000;
   localparam real GAIN_DB = 0.05;
   localparam real ERROR_SHARE = 0.01;  // of the largest weight, plus LSB_SLACK
-  localparam real LSB_SLACK = 2.0;
+  localparam real LSB_SLACK = 2.0;  // LSBs at the weight's own exponent
+  localparam real V_RANGE = 2.0 ** (SLV_V_W - 1 - SLV_V_FRAC);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -697,6 +698,18 @@ module tb_slv;
   int refreshes = 0;
   int worst_clocks = 0;
 
+  function automatic real weight_lsb(input ib_wgt_t w);
+    return 2.0 ** (int'(w.exp) - int'(WGT_BIAS));
+  endfunction
+
+  function automatic real weight_re(input ib_wgt_t w);
+    return real'(w.re) * weight_lsb(w);
+  endfunction
+
+  function automatic real weight_im(input ib_wgt_t w);
+    return real'(w.im) * weight_lsb(w);
+  endfunction
+
   task automatic check_weights(input logic [BEAM_MAX-1:0] beams);
     real worst_gain = 0.0;
     real worst_error = 0.0;
@@ -717,8 +730,8 @@ module tb_slv;
             fail($sformatf("beam %0d bin %0d element %0d not written", b, k, n));
             continue;
           end
-          w_re = real'(weight[b][k][n].re) / 16384.0;
-          w_im = real'(weight[b][k][n].im) / 16384.0;
+          w_re = weight_re(weight[b][k][n]);
+          w_im = weight_im(weight[b][k][n]);
           a_re = real'(steer[b][k][n].re) / 65536.0;
           a_im = real'(steer[b][k][n].im) / 65536.0;
           gain_re += w_re * a_re + w_im * a_im;
@@ -726,10 +739,10 @@ module tb_slv;
           if (fabs(expect_w[b][k][n][0]) > peak) peak = fabs(expect_w[b][k][n][0]);
           if (fabs(expect_w[b][k][n][1]) > peak) peak = fabs(expect_w[b][k][n][1]);
         end
-        // A bin whose float64 weights leave the Q2.14 range saturates, so its
+        // A bin whose float64 weights leave the range of v saturates, so its
         // gain is not checked.
         gain_db = 10.0 * $log10(gain_re * gain_re + gain_im * gain_im);
-        if (peak >= 32767.5) begin
+        if (peak >= V_RANGE) begin
           saturated++;
           continue;
         end
@@ -742,19 +755,22 @@ module tb_slv;
         if (!expected[b][k]) continue;
         for (int n = 0; n < n_elem; n++) begin
           real error;
-          error = fabs(real'(weight[b][k][n].re) - expect_w[b][k][n][0]);
-          if (fabs(real'(weight[b][k][n].im) - expect_w[b][k][n][1]) > error) begin
-            error = fabs(real'(weight[b][k][n].im) - expect_w[b][k][n][1]);
+          real lsb;
+          lsb   = weight_lsb(weight[b][k][n]);
+          error = fabs(weight_re(weight[b][k][n]) - expect_w[b][k][n][0]);
+          if (fabs(weight_im(weight[b][k][n]) - expect_w[b][k][n][1]) > error) begin
+            error = fabs(weight_im(weight[b][k][n]) - expect_w[b][k][n][1]);
           end
-          if (error / (peak + 1.0) > worst_error) worst_error = error / (peak + 1.0);
-          if (error > ERROR_SHARE * peak + LSB_SLACK) begin
+          if (error / (peak + lsb) > worst_error) worst_error = error / (peak + lsb);
+          if (error > ERROR_SHARE * peak + LSB_SLACK * lsb) begin
             fail($sformatf(
-                 "beam %0d bin %0d element %0d: %0d, %0d j, float64 %f, %f j",
+                 "beam %0d bin %0d element %0d: (%0d, %0d j) 2^%0d, float64 %g, %g j",
                  b,
                  k,
                  n,
                  int'(weight[b][k][n].re),
                  int'(weight[b][k][n].im),
+                 int'(weight[b][k][n].exp) - int'(WGT_BIAS),
                  expect_w[b][k][n][0],
                  expect_w[b][k][n][1]
                  ));
@@ -769,14 +785,8 @@ module tb_slv;
           exact_checked++;
           if (weight[b][k][n] != exact_w[b][k][n]) begin
             fail($sformatf(
-                 "beam %0d bin %0d element %0d: %0d, %0d j, model %0d, %0d j",
-                 b,
-                 k,
-                 n,
-                 int'(weight[b][k][n].re),
-                 int'(weight[b][k][n].im),
-                 int'(exact_w[b][k][n].re),
-                 int'(exact_w[b][k][n].im)
+                 "beam %0d bin %0d element %0d: %h, model %h", b, k, n, weight[b][k][n],
+                 exact_w[b][k][n]
                  ));
           end
         end
@@ -850,8 +860,8 @@ module tb_slv;
         if (!beams[b]) continue;
         for (int k = 0; k < k_count; k++) begin
           for (int n = 0; n < n_elem; n++) begin
-            $fdisplay(fd, "%0d %0d %0d %0d %0d", b, k, n, int'(weight[b][k][n].re),
-                      int'(weight[b][k][n].im));
+            $fdisplay(fd, "%0d %0d %0d %0d %0d %0d", b, k, n, int'(weight[b][k][n].re),
+                      int'(weight[b][k][n].im), int'(weight[b][k][n].exp));
           end
         end
       end
@@ -923,11 +933,9 @@ module tb_slv;
           void'($fscanf(stim_fd, " %d %d", beam, bin));
           exact[beam][bin] = 1;
           for (int n = 0; n < n_elem; n++) begin
-            int re;
-            int im;
-            void'($fscanf(stim_fd, " %h %h", re, im));
-            exact_w[beam][bin][n].re = WGT_W'(re);
-            exact_w[beam][bin][n].im = WGT_W'(im);
+            int word;
+            void'($fscanf(stim_fd, " %h", word));
+            exact_w[beam][bin][n] = ib_wgt_t'(word);
           end
         end
         "R": begin
