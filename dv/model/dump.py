@@ -1,8 +1,9 @@
 import numpy as np
 
+from sgr import weight_of_word, weight_word
+
 BEAT_BYTES = 16
 WORD_MASK = 0xFFFFFFFF
-WGT_MASK = 0xFFFF
 
 
 def pack(words):
@@ -25,13 +26,8 @@ def walk_order(bins):
     return [q // 2 + (q % 2) * half for q in range(bins)]
 
 
-def weight_word(value):
-    re, im = (int(part) for part in value)
-    return (re & WGT_MASK) | (im & WGT_MASK) << 16
-
-
 def weight_words(weights, n, k, m):
-    """Words of a weight dump in address order; weights[b] is (K, N, 2) of (re, im) or None."""
+    """Words of a weight dump in address order; weights[b] is (K, N, 3) of (re, im, EXP) or None."""
     words = []
     for bin_index in walk_order(k):
         for beam in range(m):
@@ -94,14 +90,12 @@ def unpack(beats, start, count):
 
 
 def weights_of_words(words, n, k, m):
-    """Inverse of weight_words: int64 (M, K, N, 2)."""
-    out = np.zeros((m, k, n, 2), dtype=np.int64)
+    """Inverse of weight_words: int64 (M, K, N, 3)."""
+    out = np.zeros((m, k, n, 3), dtype=np.int64)
     position = 0
     for bin_index in walk_order(k):
         for beam in range(m):
             for element in range(n):
-                word = words[position]
+                out[beam, bin_index, element] = weight_of_word(words[position])
                 position += 1
-                re, im = word & WGT_MASK, word >> 16 & WGT_MASK
-                out[beam, bin_index, element] = (re - (re >> 15 << 16), im - (im >> 15 << 16))
     return out

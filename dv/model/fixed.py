@@ -6,11 +6,14 @@ IN_FRAC = 15
 OUT_W = 16
 OUT_FRAC = 15
 TW_POINTS = 128
+WGT_BIAS = 17  # a weight is (re + j im) 2^(EXP - WGT_BIAS)
+WGT_EXP_MAX = 15
 
 
 @dataclass(frozen=True)
 class Formats:
-    """Block widths. Every datapath word keeps the range +-2, so its LSB is 2^-(width-2)."""
+    """Block widths. Every datapath word keeps the range +-2, so its LSB is 2^-(width-2). The
+    weights are the exception, with a mantissa of wgt bits and an exponent."""
 
     coef: int = 16   # prototypes h and g, Q1.15 at 16
     afb: int = 20    # polyphase output v
@@ -18,7 +21,7 @@ class Formats:
     tw: int = 16     # twiddles, Q2.14 at 16
     cal_coef: int = 16
     cal: int = 20    # calibrated X'
-    wgt: int = 16
+    wgt: int = 14    # weight mantissa parts
     bwe: int = 20    # beam output Z
     ifft: int = 20   # inverse FFT stages and output z
     psum: int = 19   # synthesis partial sums, saturated after every frame
@@ -158,16 +161,44 @@ def calibrate(spectrum, cal, fmt=SPEC):
     return sat(rnd(product, shift), fmt.cal)
 
 
+# WEIGHTS
+def weight_values(weights):
+    """Complex values of weights (..., 3) of (re, im, EXP)."""
+    weights = np.asarray(weights)
+    return (weights[..., 0] + 1j * weights[..., 1]) * np.exp2(weights[..., 2] - WGT_BIAS)
+
+
+def quantize_weights(w, mantissa=14):
+    """Complex weights as (re, im, EXP) with the smallest EXP that holds both parts, parts rounded
+    half away from zero and saturated at EXP 15."""
+    w = np.asarray(w, dtype=complex)
+    top = 1 << (mantissa - 1)
+    out = np.zeros(w.shape + (3,), dtype=np.int64)
+    pending = np.ones(w.shape, dtype=bool)
+    for exp in range(WGT_EXP_MAX + 1):
+        scaled = w * 2.0 ** (WGT_BIAS - exp)
+        re, im = round_away(scaled.real), round_away(scaled.imag)
+        fits = pending & (re >= -top) & (re < top) & (im >= -top) & (im < top)
+        if exp == WGT_EXP_MAX:
+            fits = pending
+            re, im = np.clip(re, -top, top - 1), np.clip(im, -top, top - 1)
+        out[fits] = np.stack([re[fits], im[fits], np.full(re[fits].shape, exp)], axis=-1)
+        pending &= ~fits
+    return out
+
+
 def weigh(spectrum, weights, fmt=SPEC):
-    """spectrum (N, K, 2) of one frame, weights (B, K, N, 2) or None per beam. Returns (B, K, 2)."""
+    """spectrum (N, K, 2) of one frame, weights (B, K, N, 3) of (re, im, EXP) or None per beam.
+    Returns (B, K, 2)."""
     beams = len(weights)
     bins = spectrum.shape[1]
     out = np.zeros((beams, bins, 2), dtype=np.int64)
-    shift = Formats.frac(fmt.wgt) + Formats.frac(fmt.cal) - Formats.frac(fmt.bwe)
+    shift = WGT_BIAS + Formats.frac(fmt.cal) - Formats.frac(fmt.bwe)
     for beam, weight in enumerate(weights):
         if weight is None:
             continue
-        product = cmul(conj(np.transpose(weight, (1, 0, 2))), spectrum)    # (N, K, 2)
+        weight = np.transpose(np.asarray(weight, dtype=np.int64), (1, 0, 2))    # (N, K, 3)
+        product = cmul(conj(weight[..., :2]), spectrum) << weight[..., 2:3]
         out[beam] = sat(rnd(product.sum(axis=0), shift), fmt.bwe)
     return out
 

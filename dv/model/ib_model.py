@@ -746,7 +746,7 @@ class IbModel:
                 return True
             if element >= mode.n or bin_index >= mode.k or beam >= mode.m:
                 return True
-            self.wbank[1 - self.beam_gen[beam]][beam][(bin_index, element)] = split(data)
+            self.wbank[1 - self.beam_gen[beam]][beam][(bin_index, element)] = sgr.weight_of_word(data)
             return False
         if self.tbl_sel == TBL_DELAY:
             row, element = delay_fields(addr)
@@ -809,7 +809,7 @@ class IbModel:
 
     def beam_weights(self, beam, mode):
         table = self.wbank[self.beam_gen[beam]][beam]
-        out = np.zeros((mode.k, mode.n, 2), dtype=np.int64)
+        out = np.zeros((mode.k, mode.n, 3), dtype=np.int64)
         for bin_index in range(mode.k):
             for element in range(mode.n):
                 value = table.get((bin_index, element))

@@ -195,13 +195,19 @@ def gain_db(w, steer):
     return 20 * np.log10(np.abs(np.einsum("kn,kn->k", np.conj(w), steer)))
 
 
-def quantize_weights(w, width=16):
-    """Weights in the weight format, round to nearest, as integer pairs (K, N, 2)."""
-    return fixed.from_complex(w, width - 2, width)
+def quantize_weights(w, mantissa=fixed.SPEC.wgt):
+    """Weights in the weight format, round to nearest, as (re, im, EXP) of the smallest exponent (K, N, 3)."""
+    return fixed.quantize_weights(w, mantissa)
 
 
-def weights_of_ints(w, width=16):
-    return fixed.to_complex(np.asarray(w), width - 2)
+def weights_of_ints(w):
+    return fixed.weight_values(w)
+
+
+def weight_tolerance(w):
+    """Error allowed to each weight (..., 3) against float64: half its own LSB for the rounding
+    and half an LSB of 2^-14 for the solves."""
+    return np.exp2(np.asarray(w)[..., 2] - float(fixed.WGT_BIAS + 1)) + 2.0 ** -15
 
 
 # CAPON SPECTRUM

@@ -5,8 +5,8 @@ import numpy as np
 
 # PACKAGE CONSTANTS
 DP_FRAC = 18  # calibrated samples, LSB 2^-18
-SGR_X_W = 24
-SGR_U_W = 24
+SGR_X_W = 27
+SGR_U_W = 29
 SGR_U_FRAC = 20
 SGR_D_W = 38
 SGR_HEAD = SGR_D_W - 2
@@ -27,10 +27,11 @@ ZERO = (0, 0)
 
 
 X_LOAD_LOG = 16  # loading row element 2^16 in LSBs of 2^-18
-SLV_V_W = 24
+SLV_V_W = 27
 SLV_V_FRAC = 20
-WGT_W = 16
-WGT_FRAC = 14
+WGT_M_W = 14
+WGT_EXP_W = 4
+WGT_BIAS = 17  # a weight is m 2^(EXP - WGT_BIAS)
 
 
 @dataclass(frozen=True)
@@ -38,12 +39,13 @@ class Widths:
     """Widths of the adaptive loop.
 
     A word given as a width and a fraction has the range 2^(width - frac - 1). The training
-    stream keeps its range of +-32 when narrowed. The solve stream and v cannot have a finer LSB
-    than in the package. rcp, norm, s and p narrow one PE float word below the mantissa by
-    truncation.
+    stream keeps its range of +-256 when narrowed. The solve stream and v cannot have a finer LSB
+    than in the package. A weight takes the smallest exponent that holds both mantissa parts,
+    so its range follows from v. rcp, norm, s and p narrow one PE float word below the mantissa
+    by truncation.
     """
 
-    x: int = SGR_X_W                 # training stream parts, range +-32
+    x: int = SGR_X_W                 # training stream parts, range +-256
     u: int = SGR_U_W                 # stored u parts
     u_frac: int = SGR_U_FRAC
     d: int = SGR_D_W                 # d and trace
@@ -57,8 +59,7 @@ class Widths:
     solve_frac: int = DP_FRAC
     v: int = SLV_V_W                 # backward solve parts
     v_frac: int = SLV_V_FRAC
-    weight: int = WGT_W              # weight parts
-    weight_frac: int = WGT_FRAC
+    weight: int = WGT_M_W            # weight mantissa parts
     norm: int = PF_M_W               # 1/s and q_j/s of the backward solve
     s: int = PF_M_W                  # s of the forward solve
     p: int = PF_M_W                  # scan result 1/s
@@ -112,6 +113,25 @@ def to_signed(word, width):
 
 def word32(value):
     return value & 0xFFFFFFFF
+
+
+# WEIGHT WORD
+def weight_word(weight):
+    """TBL_DATA word of a weight (re, im, EXP): re in 13:0, im in 27:14, EXP in 31:28."""
+    re, im, exp = (int(part) for part in weight)
+    mask = (1 << WGT_M_W) - 1
+    return (re & mask) | (im & mask) << WGT_M_W | (exp & ((1 << WGT_EXP_W) - 1)) << 2 * WGT_M_W
+
+
+def weight_of_word(word):
+    exp = (word >> 2 * WGT_M_W) & ((1 << WGT_EXP_W) - 1)
+    return (to_signed(word, WGT_M_W), to_signed(word >> WGT_M_W, WGT_M_W), exp)
+
+
+def weight_value(weight):
+    """Exact value of a weight as a pair of Fractions."""
+    scale = Fraction(2) ** (int(weight[2]) - WGT_BIAS)
+    return Fraction(int(weight[0])) * scale, Fraction(int(weight[1])) * scale
 
 
 # PE FLOAT

@@ -1,6 +1,6 @@
 from dataclasses import dataclass
 
-from sgr import (PF_W_INF, SLV_V_FRAC, SLV_V_W, SPEC, WGT_FRAC, WGT_W, ZERO, Widths, cmul, pf_add, pf_int,
+from sgr import (PF_W_INF, SLV_V_FRAC, SLV_V_W, SPEC, WGT_BIAS, WGT_M_W, ZERO, Widths, cmul, pf_add, pf_int,
                  pf_mul, pf_narrow, pf_of, pf_sh, rcp, rnd, sat)
 
 # SOLVER CONSTANTS
@@ -176,13 +176,25 @@ def backward(copy, z, s):
     return v
 
 
+# WEIGHTS
+def weight_of(v_re, v_im, mantissa=WGT_M_W):
+    """(re, im, EXP) of one v: the smallest EXP >= 0 whose rounded parts both fit the mantissa."""
+    shift = SLV_V_FRAC - WGT_BIAS
+    top = 1 << (mantissa - 1)
+    exp = 0
+    while True:
+        re, im = rnd(v_re, shift + exp), rnd(v_im, shift + exp)
+        if -top <= re < top and -top <= im < top:
+            return (re, im, exp)
+        exp += 1
+
+
 def weights_of(v, widths=SPEC):
-    shift = SLV_V_FRAC - widths.weight_frac
-    return [(sat(rnd(re, shift), widths.weight), sat(rnd(im, shift), widths.weight)) for re, im in v]
+    return [weight_of(re, im, widths.weight) for re, im in v]
 
 
 def solve(copy, steering):
-    """Weights (N) of one beam of a loaded bin, as (re, im) with LSB 2^-weight_frac."""
+    """Weights (N) of one beam of a loaded bin, as (re, im, EXP) of value (re + j im) 2^(EXP - 17)."""
     z, s = forward(copy, steering)
     return weights_of(backward(copy, z, s), copy.widths)
 

@@ -21,7 +21,7 @@ SWEEPS = {
     "tw": range(16, 9, -1),
     "cal_coef": range(16, 9, -1),
     "cal": range(20, 13, -1),
-    "wgt": range(16, 9, -1),
+    "wgt": range(14, 7, -1),
     "bwe": range(20, 13, -1),
     "ifft": range(20, 13, -1),
     "psum": range(19, 12, -1),
@@ -68,7 +68,7 @@ class Recon:
         bins = self.bins
         h, g = quantize_pair(self.prototype, fmt.coef)
         cal = fixed.from_complex(np.ones((1, bins)), fmt.cal_coef - 2, fmt.cal_coef)
-        weight = fixed.from_complex(np.ones((bins, 1)), fmt.wgt - 2, fmt.wgt)
+        weight = fixed.quantize_weights(np.ones((bins, 1)), fmt.wgt)
         y = fixed.chain(self.x, self.frames, h, g, cal, [[weight]] * self.frames, self.samples, fmt)
         want = fixed.to_complex(self.x[self.settle:self.samples, 0], 15)
         got = fixed.to_complex(y[self.settle:, 0], 15)
@@ -124,7 +124,7 @@ class Scene:
     def sinr_fixed(self, fmt):
         h, g = quantize_pair(self.prototype, fmt.coef)
         cal = fixed.from_complex(self.cal, fmt.cal_coef - 2, fmt.cal_coef)
-        weight = fixed.from_complex(self.weights[0], fmt.wgt - 2, fmt.wgt)
+        weight = fixed.quantize_weights(self.weights[0], fmt.wgt)
         y = fixed.chain(self.x, self.frames, h, g, cal, [[weight]] * self.frames, self.samples, fmt)
         return self.sinr(fixed.to_complex(y[:, 0], 15))
 

@@ -144,14 +144,10 @@ class Study:
 
 # SOLVER ACCURACY
 def weight_error(state, steering, eps, widths):
-    """Largest weight error in LSBs against float64 of the loaded stored factor, over the bins
-    whose weights fit the weight format."""
-    from test_slv import WEIGHT_LSB, as_complex, float_weights
+    """Largest weight error against float64 of the loaded stored factor, over each weight's tolerance."""
+    from test_slv import float_weights, weight_errors
     want = float_weights(state, steering, eps, FLOOR)
-    got = as_complex(slv.solve_bins(state, steering, eps, FLOOR, widths), slv.WGT_FRAC)
-    fits = np.max(np.abs(np.stack([want.real, want.imag])), axis=(0, 2)) < 2 - WEIGHT_LSB
-    errors = np.max(np.abs(got - want), axis=1) / WEIGHT_LSB
-    return float(np.max(np.where(fits, errors, 0)))
+    return float(np.max(weight_errors(slv.solve_bins(state, steering, eps, FLOOR, widths), want)))
 
 
 def accuracy(widths, every_eps=True):
@@ -270,7 +266,7 @@ def main():
     print(f"LAMBDA {LAMBDA:#06x}, EPS {EPS:#06x}, S_FLOOR {FLOOR:#06x}, {args.frames - 16} rows a bin, "
           f"Capon seeds {CAPON_SEEDS}")
     print(f"limits: SINR loss {SINR_LOSS_DB} dB, residual {RESIDUAL_DB} dB, |w^H a| {GAIN_DB} dB, "
-          f"peaks {PEAK_DEG} deg, solver weight error {WEIGHT_ERROR_LSB} LSB")
+          f"peaks {PEAK_DEG} deg, solver weight error {WEIGHT_ERROR_LSB} of its tolerance")
     failed = False
     if not args.check_only:
         print(f"sweep modes (N, K): {SWEEP_MODES}")

@@ -11,25 +11,22 @@ import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
+import fixed  # noqa: E402
 import mvdr  # noqa: E402
 import sgr  # noqa: E402
 import slv  # noqa: E402
 import stg  # noqa: E402
 from study_slv import GAIN_DB, RESIDUAL_DB, SINR_LOSS_DB, trains  # noqa: E402
 from test_range import (EPS, FLOOR, few_rows_state, interferer_figures, line_steering,  # noqa: E402
-                        near_look_state, solved)
-from test_slv import as_complex, float_weights  # noqa: E402
+                        near_look_state, solve_weights)
+from test_slv import as_complex, float_weights, weight_errors  # noqa: E402
 
-WEIGHT_ERROR = 2.0 ** -14  # one LSB of Q2.14, per part
-ERROR_LSB = 2.0  # the final rounding, and one LSB for stored u beyond +-8
+ERROR_LSB = 2.0  # times the tolerance of test_slv.py, to leave room for narrowed words
 FRAMES = 96
-
-# Proposed widths: stored and working copy u 8.20, solve stream 8.18, v 7.20 and weights 7.14.
-PROPOSED = replace(sgr.SPEC, u=28, copy_u=28, solve=26, v=27, weight=21)
 
 # Every word has the package LSB and a range far beyond any value seen. The saturation
 # widths differ from word to word, so that the recorder can tell the words apart.
-WIDE = replace(sgr.SPEC, u=44, copy_u=45, solve=46, v=48, weight=50)
+WIDE = replace(sgr.SPEC, u=44, copy_u=45, solve=46, v=48)
 
 # BLOCKS
 # Integer bits count the sign.
@@ -38,12 +35,10 @@ BLOCKS = {
     "copy_u": ("copy_u", "copy_u_frac"),
     "solve": ("solve", "solve_frac"),
     "v": ("v", "v_frac"),
-    "weight": ("weight", "weight_frac"),
 }
 WORDS = {"u": ("stored u",), "copy_u": ("working copy u",), "solve": ("loading stream", "forward stream"),
-         "v": ("v",), "weight": ("weights",)}
-FINEST = {"u": sgr.SGR_U_FRAC, "copy_u": sgr.SGR_U_FRAC, "solve": sgr.DP_FRAC, "v": sgr.SLV_V_FRAC,
-          "weight": sgr.WGT_FRAC + 2}
+         "v": ("v",)}
+FINEST = {"u": sgr.SGR_U_FRAC, "copy_u": sgr.SGR_U_FRAC, "solve": sgr.DP_FRAC, "v": sgr.SLV_V_FRAC}
 
 
 def integer_bits(widths, block):
@@ -137,7 +132,7 @@ class NearLook:
         if key not in self.states:
             self.states[key] = near_look_state(self.seed, widths=widths)
         state = self.states[key]
-        got = solved(state, self.steering, widths)
+        got = fixed.weight_values(solve_weights(state, self.steering, widths))
         want = float_weights(state, self.steering, EPS, FLOOR)
         gain = np.max(np.abs(mvdr.gain_db(got, as_complex(self.steering, stg.STG_FRAC))))
         return {"gain": float(gain), "weight": float(np.max(np.abs(np.stack([want.real, want.imag]))))}
@@ -156,10 +151,11 @@ class FewRows:
         gain = error = 0.0
         for angle in angles:
             steering = line_steering(self.elements, 16, 0.5, angle)
-            got = solved(state, steering, widths)
+            weights = solve_weights(state, steering, widths)
+            got = fixed.weight_values(weights)
             want = float_weights(state, steering, EPS, FLOOR)
             gain = max(gain, float(np.max(np.abs(mvdr.gain_db(got, as_complex(steering, stg.STG_FRAC))))))
-            error = max(error, float(np.max(np.abs(got - want)) / WEIGHT_ERROR))
+            error = max(error, float(np.max(weight_errors(weights, want))))
         return {"gain": gain, "error": error}
 
 
@@ -174,7 +170,7 @@ def passes(result):
 # LARGEST VALUES
 QUANTITIES = {("load", WIDE.copy_u): "working copy u",
               ("load", WIDE.solve): "loading stream", ("forward", WIDE.solve): "forward stream",
-              ("backward", WIDE.v): "v", ("weights", WIDE.weight): "weights"}
+              ("backward", WIDE.v): "v"}
 
 
 @contextmanager
@@ -183,7 +179,8 @@ def recorder(peaks):
 
     The model saturates every word in one helper, so wrapping it in both modules and noting
     which solver step runs sees every value before it clips. In training only the stream and
-    u saturate, and the stream keeps the package width.
+    u saturate, and the stream keeps the package width. The weights never saturate, so their
+    largest part and exponent are taken from the solver's result.
     """
     step = ["train"]
     saved_sat, saved = sgr.sat, {name: getattr(slv, name) for name in ("load", "forward", "backward", "weights_of")}
@@ -207,9 +204,16 @@ def recorder(peaks):
         return wrapped
 
     sgr.sat = slv.sat = sat
-    for name, step_name in (("load", "load"), ("forward", "forward"), ("backward", "backward"),
-                            ("weights_of", "weights")):
+    def weights_of(v, widths=sgr.SPEC):
+        weights = saved["weights_of"](v, widths)
+        for re, im, exp in weights:
+            peaks["weights"] = max(peaks.get("weights", 0), max(abs(re), abs(im)) << exp)
+            peaks["weight EXP"] = max(peaks.get("weight EXP", 0), exp)
+        return weights
+
+    for name, step_name in (("load", "load"), ("forward", "forward"), ("backward", "backward")):
         setattr(slv, name, during(step_name, saved[name]))
+    slv.weights_of = weights_of
     try:
         yield
     finally:
@@ -220,35 +224,7 @@ def recorder(peaks):
 
 UNITS = {"training stream": sgr.DP_FRAC, "stored u": WIDE.u_frac, "working copy u": WIDE.copy_u_frac,
          "loading stream": sgr.DP_FRAC, "forward stream": sgr.DP_FRAC, "v": sgr.SLV_V_FRAC,
-         "weights": WIDE.weight_frac}
-
-
-# SHARED EXPONENT
-def exponent_weights(mantissa):
-    """Weights of one beam and bin as mantissa parts of the given width with LSB 2^-(mantissa - 2),
-    times 2^e for the smallest e >= 0 that holds every part, returned in LSBs of 2^-(mantissa - 2)."""
-    top = 1 << (mantissa - 1)
-
-    def weights_of(v, widths=sgr.SPEC):
-        shift = sgr.SLV_V_FRAC - (mantissa - 2)
-        largest = max(max(abs(re), abs(im)) for re, im in v)
-        exp = 0
-        while sgr.rnd(largest, shift + exp) >= top:
-            exp += 1
-        return [(sgr.sat(sgr.rnd(re, shift + exp), mantissa) << exp,
-                 sgr.sat(sgr.rnd(im, shift + exp), mantissa) << exp) for re, im in v]
-    return weights_of
-
-
-@contextmanager
-def shared_exponent(mantissa):
-    saved = slv.weights_of
-    if mantissa:
-        slv.weights_of = exponent_weights(mantissa)
-    try:
-        yield
-    finally:
-        slv.weights_of = saved
+         "weights": sgr.WGT_BIAS, "weight EXP": 0}
 
 
 # WORKERS
@@ -260,7 +236,7 @@ def worker(indices, connection):
         request = connection.recv()
         if request is None:
             return
-        widths, record, mantissa = request
+        widths, record = request
         out = {}
         for index in indices:
             if index not in scenes:
@@ -273,8 +249,7 @@ def worker(indices, connection):
                     result = scenes[index].measure(widths)
                 scenes[index].states.clear()
             else:
-                with shared_exponent(mantissa):
-                    result = scenes[index].measure(widths)
+                result = scenes[index].measure(widths)
             out[index] = (result, {key: value / 2.0 ** UNITS[key] for key, value in peaks.items()})
         connection.send(out)
 
@@ -288,9 +263,9 @@ class Pool:
             process.start()
             self.links.append((mine, process))
 
-    def run(self, widths, record=False, mantissa=None):
+    def run(self, widths, record=False):
         for link, _ in self.links:
-            link.send((widths, record, mantissa))
+            link.send((widths, record))
         out = {}
         for link, _ in self.links:
             out.update(link.recv())
@@ -308,12 +283,12 @@ def verdict(results):
     return not failed, failed
 
 
-def narrowest(pool, base, block, values, make, mantissa=None):
+def narrowest(pool, base, block, values, make):
     """Results from the first value down, stopping two failures past the last pass."""
     found = []
     failures = 0
     for value in values:
-        ok, failed = verdict(pool.run(make(value), mantissa=mantissa if mantissa is None else value))
+        ok, failed = verdict(pool.run(make(value)))
         found.append((value, ok, len(failed)))
         print(f"  {block:7s} {value:3d}  {'pass' if ok else f'FAIL ({len(failed)} scenes)'}", flush=True)
         failures = 0 if ok else failures + 1
@@ -356,18 +331,16 @@ def largest(results, scenes, skip=()):
             for name in UNITS}
 
 
-def check(pool, scenes):
-    print("\nproposed widths: " + ", ".join(
-        f"{block} {integer_bits(PROPOSED, block)}.{fraction_bits(PROPOSED, block)}" for block in BLOCKS))
-    for title, widths, mantissa in (("weights 7.14", PROPOSED, None),
-                                    ("16-bit weight mantissa and shared exponent", replace(PROPOSED, weight=40), 16)):
-        results = pool.run(widths, mantissa=mantissa)
-        ok, failed = verdict(results)
-        print(f"  {title}: {'pass' if ok else 'FAIL ' + ', '.join(label(*scenes[index]) for index in failed)}")
-        worst = {key: max(result.get(key, 0.0) for result, _ in results.values())
-                 for key in ("loss", "gain", "error")}
-        worst["residual"] = max(abs(result.get("residual", 0.0)) for result, _ in results.values())
-        print("  worst: " + ", ".join(f"{key} {value:.3f}" for key, value in worst.items()), flush=True)
+def package_verdict(results, scenes):
+    print("\npackage widths: " + ", ".join(
+        f"{block} {integer_bits(sgr.SPEC, block)}.{fraction_bits(sgr.SPEC, block)}" for block in BLOCKS)
+        + f", weight mantissa {sgr.SPEC.weight}")
+    ok, failed = verdict(results)
+    print(f"  {'every scene passes' if ok else 'FAIL ' + ', '.join(label(*scenes[index]) for index in failed)}")
+    worst = {key: max(result.get(key, 0.0) for result, _ in results.values()) for key in ("loss", "gain", "error")}
+    worst["residual"] = max(abs(result.get("residual", 0.0)) for result, _ in results.values())
+    print("  worst: " + ", ".join(f"{key} {value:.3f}" for key, value in worst.items()), flush=True)
+    return ok
 
 
 def main():
@@ -375,14 +348,14 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--margin", type=int, default=1, help="bits added above the narrowest passing width")
     parser.add_argument("--check-only", action="store_true",
-                        help="only the package and proposed widths, and the largest values")
+                        help="only the package widths and the largest values")
     args = parser.parse_args()
     started = time.time()
     scenes = scene_list()
     pool = Pool(args.jobs, len(scenes))
     print(f"EPS {EPS:#06x}, S_FLOOR {FLOOR:#06x}, {FRAMES} frames a bin, {len(scenes)} scenes")
     print(f"limits: SINR loss {SINR_LOSS_DB} dB, residual {RESIDUAL_DB} dB, |w^H a| {GAIN_DB} dB, "
-          f"weights of the few-row bins within {ERROR_LSB} LSB of 2^-14 of float64")
+          f"weights of the few-row bins within {ERROR_LSB} times their tolerance of float64")
 
     # package widths, and every range open
     spec = pool.run(sgr.SPEC)
@@ -393,10 +366,10 @@ def main():
     print("\nevery range open")
     show_scenes(scenes, wide)
     if args.check_only:
-        check(pool, scenes)
+        ok = package_verdict(spec, scenes)
         pool.close()
         print(f"run time {time.time() - started:.0f} s")
-        return 0
+        return 0 if ok else 1
 
     # The stored u of a bin with fewer rows than N holds ratios of single samples and is
     # allowed to saturate, so only the full-rank scenes set its range.
@@ -413,7 +386,7 @@ def main():
 
     print("\ninteger bits, one word at a time")
     ranges = {"u": stored - args.margin}
-    ranges.update(sweep_ranges(pool, base, ["copy_u", "solve", "v", "weight"], peaks, scenes))
+    ranges.update(sweep_ranges(pool, base, ["copy_u", "solve", "v"], peaks, scenes))
 
     print("\nfraction bits at the narrowest range plus margin, one word at a time")
     fractions = {}
@@ -433,19 +406,12 @@ def main():
             f"{block} {integer_bits(chosen, block)}.{fraction_bits(chosen, block)}" for block in BLOCKS)
             + f"  {'pass' if ok else 'FAIL ' + ', '.join(label(*scenes[index]) for index in failed)}", flush=True)
 
-    # Weights as 16-bit or narrower mantissas with one exponent per beam and bin, the other words
-    # as chosen. The weight fraction is then set by the mantissa.
-    print("\nweights with a shared exponent per beam and bin, mantissa width")
-    chosen = sgr.SPEC
-    for block in BLOCKS:
-        fraction = min(fractions[block] + args.margin, FINEST[block])
-        chosen = with_block(chosen, block, ranges[block] + args.margin, fraction)
-    narrowest(pool, chosen, "mantissa", range(18, 8, -1), lambda value: replace(
-        chosen, weight=40, weight_frac=value - 2), mantissa=True)
-    check(pool, scenes)
+    print("\nweight mantissa width, every other word at the package width")
+    narrowest(pool, sgr.SPEC, "mantissa", range(sgr.WGT_M_W + 2, 7, -1), lambda value: replace(sgr.SPEC, weight=value))
+    ok = package_verdict(spec, scenes)
     pool.close()
     print(f"run time {time.time() - started:.0f} s")
-    return 0
+    return 0 if ok else 1
 
 
 if __name__ == "__main__":

@@ -23,7 +23,8 @@ def word_at(image, byte_address):
 
 
 def random_weights(rng, n, k, m):
-    return [rng.integers(-(1 << 15), 1 << 15, (k, n, 2)) for _ in range(m)]
+    return [np.concatenate([rng.integers(-(1 << 13), 1 << 13, (k, n, 2)), rng.integers(0, 16, (k, n, 1))], axis=-1)
+            for _ in range(m)]
 
 
 # WEIGHT DUMP
@@ -53,20 +54,21 @@ def test_weight_image_layout(n, k, m):
                 if weights[beam] is None:
                     assert word == 0
                 else:
-                    re_part, im_part = (int(part) for part in weights[beam][bin_index][element])
-                    assert word == (re_part & 0xFFFF) | (im_part & 0xFFFF) << 16
+                    re_part, im_part, exp = (int(part) for part in weights[beam][bin_index][element])
+                    assert word == (re_part & 0x3FFF) | (im_part & 0x3FFF) << 14 | exp << 28
     words = [word for beats in dump.unpack(image, base // 16, len(image)) for word in beats]
     back = dump.weights_of_words(words, n, k, m)
     for beam in range(m):
-        expected = np.zeros((k, n, 2)) if weights[beam] is None else weights[beam]
+        expected = np.zeros((k, n, 3)) if weights[beam] is None else weights[beam]
         assert np.array_equal(back[beam], expected)
 
 
 def test_weight_image_extremes():
-    weights = [np.array([[[-(1 << 15), (1 << 15) - 1], [-1, 0]]] * 16)]
+    weights = [np.array([[[-(1 << 13), (1 << 13) - 1, 15], [-1, 0, 0]]] * 16)]
     image = dump.weight_image(weights, 2, 16, 1, 0)
-    assert image[0] & 0xFFFFFFFF == 0x7FFF8000
-    assert image[0] >> 32 & 0xFFFFFFFF == 0x0000FFFF
+    assert image[0] & 0xFFFFFFFF == 0xF7FFE000
+    assert image[0] >> 32 & 0xFFFFFFFF == 0x00003FFF
+    assert dump.weights_of_words([0x5000_1000, 0], 1, 2, 1)[0, 0, 0].tolist() == [4096, 0, 5]
 
 
 # STATE DUMP

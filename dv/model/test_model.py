@@ -1,8 +1,10 @@
 import glob
 import json
+import math
 import os
 import subprocess
 import sys
+from fractions import Fraction
 
 import numpy as np
 import pytest
@@ -13,6 +15,7 @@ import fixed  # noqa: E402
 import ib_model as im  # noqa: E402
 import proto  # noqa: E402
 import reference  # noqa: E402
+import sgr  # noqa: E402
 import vectors  # noqa: E402
 
 CASES = vectors.CASES
@@ -76,16 +79,41 @@ def test_rounding_is_half_up():
 
 
 # BEAM WEIGHTING
+def random_weights(rng, shape, exponents):
+    mantissas = rng.integers(-(1 << 13), 1 << 13, shape + (2,))
+    return np.concatenate([mantissas, rng.choice(exponents, shape + (1,))], axis=-1)
+
+
 def test_weighting_matches_numpy():
     rng = np.random.default_rng(5)
     elements, bins, beams = 6, 32, 3
     spectrum = complex_noise(rng, (elements, bins), 0.2, 18, 20)
-    weights = [complex_noise(rng, (bins, elements), 0.2, 14, 16) for _ in range(beams)]
+    weights = [random_weights(rng, (bins, elements), range(4)) for _ in range(beams)]
     got = fixed.to_complex(fixed.weigh(spectrum, weights + [None]), 18)
-    want = np.einsum("bkn,nk->bk", np.conj(np.array([fixed.to_complex(w, 14) for w in weights])),
-                     fixed.to_complex(spectrum, 18))
+    want = np.einsum("bkn,nk->bk", np.conj(fixed.weight_values(np.array(weights))), fixed.to_complex(spectrum, 18))
     assert np.max(np.abs(got[:beams] - want)) <= 0.5 * DP_LSB * np.sqrt(2) + 1e-12
     assert np.all(got[beams] == 0)
+
+
+def test_weighting_is_exact_at_every_exponent():
+    rng = np.random.default_rng(6)
+    elements, bins = 16, 16
+    spectrum = rng.integers(-(1 << 19), 1 << 19, (elements, bins, 2))
+    spectrum[:, 0] = (-(1 << 19), -(1 << 19))
+    for exponents in (range(16), [15], [0]):
+        weight = random_weights(rng, (bins, elements), exponents)
+        weight[0, :] = (-(1 << 13), (1 << 13) - 1, exponents[-1])
+        got = fixed.weigh(spectrum, [weight])[0]
+        for k in range(bins):
+            # conj(w) X' in LSBs of 2^-18, summed exactly, rounded half up and saturated
+            re = im = Fraction(0)
+            for n in range(elements):
+                w_re, w_im = sgr.weight_value(weight[k, n])
+                x_re, x_im = (int(part) for part in spectrum[n, k])
+                re += w_re * x_re + w_im * x_im
+                im += w_re * x_im - w_im * x_re
+            want = [max(-(1 << 19), min((1 << 19) - 1, math.floor(part + Fraction(1, 2)))) for part in (re, im)]
+            assert list(got[k]) == want, (list(exponents), k)
 
 
 # PROTOTYPES AND FILTER BANK
@@ -114,8 +142,8 @@ def unity_run(bins, frames, rms, seed):
     x = complex_noise(rng, (frames * hop, 2), rms, 15, 16)
     cal = np.zeros((2, bins, 2), dtype=np.int64)
     cal[..., 0] = 1 << 14
-    weight = np.zeros((bins, 2, 2), dtype=np.int64)
-    weight[:, 0, 0] = 1 << 14
+    weight = np.zeros((bins, 2, 3), dtype=np.int64)
+    weight[:, 0] = vectors.WEIGHT_UNITY
     samples = (frames - 15) * hop
     y = fixed.chain(x, frames, h, g, cal, [[weight]] * frames, samples)
     return x, y, h, g
@@ -230,8 +258,8 @@ def configured_model(n=4, klog=4, m=2):
     host.w(im.MODE0, mode.mode0())
     host.w(im.MODE1, mode.mode1())
     host.w(im.MODE_CMD, 1)
-    weight = np.zeros((mode.k, mode.n, 2), dtype=np.int64)
-    weight[:, 0, 0] = 1 << 14
+    weight = np.zeros((mode.k, mode.n, 3), dtype=np.int64)
+    weight[:, 0] = vectors.WEIGHT_UNITY
     vectors.load_weights(host, mode, {0: weight})
     host.w(im.WCOMMIT, 1)
     host.w(im.MODE_CMD, 6)
@@ -296,12 +324,13 @@ def test_weighted_chain_tracks_float_chain():
     h, g = proto.load(CASES, bins)
     x = complex_noise(rng, (frames * hop, elements), 0.15, 15, 16)
     cal = complex_noise(rng, (elements, bins), 0.7, 14, 16)
-    weights = [complex_noise(rng, (bins, elements), 0.3, 14, 16) for _ in range(beams)]
+    weights = [fixed.quantize_weights(0.3 * (rng.standard_normal((bins, elements))
+                                             + 1j * rng.standard_normal((bins, elements)))) for _ in range(beams)]
     samples = (frames - 15) * hop
     y = fixed.chain(x, frames, h, g, cal, [weights] * frames, samples)
     want = reference.chain(fixed.to_complex(x, 15), frames, h / 32768, g / 32768,
                            fixed.to_complex(cal, 14),
-                           np.array([fixed.to_complex(w, 14) for w in weights]), samples)
+                           fixed.weight_values(np.array(weights)), samples)
     settle = 16 * hop
     for beam in range(beams):
         got = fixed.to_complex(y[settle:, beam], 15)

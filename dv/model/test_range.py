@@ -2,7 +2,6 @@ import os
 import sys
 
 import numpy as np
-import pytest
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
@@ -12,7 +11,7 @@ import proto  # noqa: E402
 import sgr  # noqa: E402
 import slv  # noqa: E402
 import stg  # noqa: E402
-from test_slv import GAIN_DB, RESIDUAL_DB, SINR_LOSS_DB, as_complex, float_weights  # noqa: E402
+from test_slv import GAIN_DB, RESIDUAL_DB, SINR_LOSS_DB, as_complex, float_weights, weight_errors  # noqa: E402
 
 EPS = 0x0010
 FLOOR = 0x0001
@@ -45,8 +44,13 @@ def line_steering(elements, bins, spacing, angle):
     return stg.steering_table(delays, 0, bins)
 
 
+def solve_weights(state, steering, widths=sgr.SPEC):
+    """(K, N, 3) of (re, im, EXP)."""
+    return np.array(slv.solve_bins(state, steering, EPS, FLOOR, widths), dtype=np.int64)
+
+
 def solved(state, steering, widths=sgr.SPEC):
-    return as_complex(slv.solve_bins(state, steering, EPS, FLOOR, widths), widths.weight_frac)
+    return fixed.weight_values(solve_weights(state, steering, widths))
 
 
 def largest_u(state):
@@ -64,7 +68,6 @@ def near_look_state(seed, frames=60, widths=sgr.SPEC):
     return train(calibrated(signal, frames, bins), 0xF000, widths)
 
 
-@pytest.mark.xfail(strict=True, reason="v and the Q2.14 weights clamp when the interferer is near the look")
 def test_interferer_near_the_look_direction():
     state = near_look_state(2)
     steering = line_steering(2, 16, 1.0, 0.0)
@@ -89,17 +92,17 @@ def few_rows_state(seed, elements, rows, bins=16, settle=8, widths=sgr.SPEC):
     return train(calibrated(signal, frames, bins, cal)[settle:], 0xFF00, widths), rng.uniform(-60, 60, 2)
 
 
-@pytest.mark.xfail(strict=True, reason="the forward solve stream clips in a bin with fewer rows than N")
 def test_fewer_rows_than_elements_with_large_inverse():
     state, angles = few_rows_state(1, 16, 12)
     errors, gains = [], []
     for angle in angles:
         steering = line_steering(16, 16, 0.5, angle)
         want = float_weights(state, steering, EPS, FLOOR)
-        got = solved(state, steering)
-        errors.append(np.max(np.abs(got - want)))
+        weights = solve_weights(state, steering)
+        got = fixed.weight_values(weights)
+        errors.append(np.max(weight_errors(weights, want)))
         gains.append(np.max(np.abs(mvdr.gain_db(got, as_complex(steering, stg.STG_FRAC)))))
-    assert max(errors) / 2.0 ** -slv.WGT_FRAC <= 1.0, errors
+    assert max(errors) <= 1.0, errors
     assert max(gains) <= GAIN_DB, gains
 
 
@@ -134,7 +137,6 @@ def interferer_figures(scene, lam, widths=sgr.SPEC, states=None):
     return loss, residual, float(np.max(np.abs(mvdr.gain_db(got, scene.steering)))), state
 
 
-@pytest.mark.xfail(strict=True, reason="u saturates at +-8 with two interferers at 50 dB INR and N = 16")
 def test_two_interferers_at_sixteen_elements():
     loss, residual, gain, state = interferer_figures(interferer_scene(5), 0xFF00)
     assert loss <= SINR_LOSS_DB and abs(residual) <= RESIDUAL_DB, (loss, residual, largest_u(state))

@@ -18,8 +18,6 @@ import vectors  # noqa: E402
 from test_sgr import gaussian_row, row_bound, warm_rows  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-WEIGHT_LSB = 2.0 ** -slv.WGT_FRAC
-WEIGHT_ERROR_LSB = 1.0  # per part: the final rounding plus half an LSB for the solves
 GAIN_DB = 0.05
 SINR_LOSS_DB = 0.5
 RESIDUAL_DB = 1.0
@@ -34,6 +32,17 @@ def steering_ints(elements, bins, angle=10.0, fc_fs=4.0):
 
 def as_complex(values, frac):
     return np.array([[complex(re, im) for re, im in row] for row in values]) / float(1 << frac)
+
+
+def weight_complex(weights):
+    """Values of weights given as rows of (re, im, EXP)."""
+    return fixed.weight_values(np.array(weights, dtype=np.int64))
+
+
+def weight_errors(weights, want):
+    """|w - want| of every weight over its tolerance."""
+    weights = np.array(weights, dtype=np.int64)
+    return np.abs(fixed.weight_values(weights) - want) / mvdr.weight_tolerance(weights)
 
 
 def trained(elements, bins, rows, seed, rms=3000.0):
@@ -64,7 +73,10 @@ def copy_covariance(copy, exp):
 # SOLVER FORMATS
 def test_constants_match_package():
     text = open(os.path.join(ROOT, "rtl", "ib_pkg.sv")).read()
-    for name, value in {"WGT_W": slv.WGT_W, "BWE_SHIFT": slv.WGT_FRAC, "LAMBDA_W": 16}.items():
+    constants = {"WGT_M_W": sgr.WGT_M_W, "WGT_EXP_W": sgr.WGT_EXP_W, "WGT_BIAS": sgr.WGT_BIAS, "LAMBDA_W": 16}
+    assert fixed.WGT_BIAS == sgr.WGT_BIAS
+    assert "localparam int unsigned BWE_SHIFT = WGT_BIAS;" in text
+    for name, value in constants.items():
         found = re.search(r"localparam int unsigned %s = (\d+);" % name, text)
         assert found, name
         assert int(found.group(1)) == value, name
@@ -170,27 +182,25 @@ def test_swept_bin_gives_a_over_n(elements):
     for floor in (1, 300):
         for k, w in enumerate(slv.solve_bins(state, steering, 0x10, floor)):
             want = as_complex([steering[k]], stg.STG_FRAC)[0] / elements
-            got = as_complex([w], slv.WGT_FRAC)[0]
-            assert np.max(np.abs(got - want)) <= 1.0 * WEIGHT_LSB
+            assert np.max(weight_errors([w], want[None])) <= 1.0
 
 
 def test_zero_loading_with_zero_pivots_gives_zero_weights():
     state = sgr.TrainState(4, 16)
     for w in slv.solve_bins(state, steering_ints(4, 16), 0x10, 0):
-        assert w == [(0, 0)] * 4
+        assert w == [(0, 0, 0)] * 4
 
 
 def check_in_range(state, steering, eps):
-    """Weights against float64 of the loaded covariance, on the bins whose weights fit Q2.14."""
+    """Weights against float64 of the loaded covariance, each within its own LSB."""
     want = float_weights(state, steering, eps, 1)
-    got = as_complex(slv.solve_bins(state, steering, eps, 1), slv.WGT_FRAC)
+    weights = slv.solve_bins(state, steering, eps, 1)
+    got = weight_complex(weights)
     assert np.all(np.isfinite(want))
-    peak = np.max(np.abs(np.stack([want.real, want.imag])), axis=(0, 2))
-    fits = peak < 2 - WEIGHT_LSB
-    errors = np.max(np.abs(got - want), axis=1) / WEIGHT_LSB
-    worst = int(np.argmax(np.where(fits, errors, 0)))
-    assert errors[worst] <= WEIGHT_ERROR_LSB, (worst, errors[worst])
-    assert np.max(np.abs(mvdr.gain_db(got[fits], as_complex(steering, stg.STG_FRAC)[fits]))) <= GAIN_DB
+    errors = np.max(weight_errors(weights, want), axis=1)
+    worst = int(np.argmax(errors))
+    assert errors[worst] <= 1.0, (worst, errors[worst])
+    assert np.max(np.abs(mvdr.gain_db(got, as_complex(steering, stg.STG_FRAC)))) <= GAIN_DB
 
 
 @pytest.mark.parametrize("rows", [1, 3, 5, 7])
@@ -221,8 +231,9 @@ def test_random_factor_weights(elements, bins, eps):
     state = trained(elements, bins, 3 * elements, elements * 31 + eps)
     steering = steering_ints(elements, bins, -40.0)
     want = float_weights(state, steering, eps, 1)
-    got = as_complex(slv.solve_bins(state, steering, eps, 1), slv.WGT_FRAC)
-    assert np.max(np.abs(got - want)) / WEIGHT_LSB <= WEIGHT_ERROR_LSB
+    weights = slv.solve_bins(state, steering, eps, 1)
+    got = weight_complex(weights)
+    assert np.max(weight_errors(weights, want)) <= 1.0
     assert np.max(np.abs(mvdr.gain_db(got, as_complex(steering, stg.STG_FRAC)))) <= GAIN_DB
 
 
@@ -237,7 +248,7 @@ def test_interferers_at_50_db(elements, bins):
     rows = [scene.bin_rows(k) for k in range(bins)]
     reference = mvdr.weights(rows, LAMBDA / 65536, scene.steering, 0x10, 1)
     steering = steering_ints(elements, bins)
-    got = as_complex(slv.solve_bins(state, steering, 0x10, 1), slv.WGT_FRAC)
+    got = weight_complex(slv.solve_bins(state, steering, 0x10, 1))
     assert mvdr.sinr_db(reference, scene) - mvdr.sinr_db(got, scene) <= SINR_LOSS_DB
     assert abs(mvdr.residual_db(got, scene) - mvdr.residual_db(reference, scene)) <= RESIDUAL_DB
     assert np.max(np.abs(mvdr.gain_db(got, scene.steering))) <= GAIN_DB

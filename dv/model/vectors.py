@@ -22,12 +22,14 @@ from test_sgr import row_bound  # noqa: E402
 from ib_model import Mode  # noqa: E402
 
 CASES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
-UNITY = 1 << 14
+UNITY = 1 << 14  # calibration
+WEIGHT_UNITY = (1 << 12, 0, 5)  # TBL_DATA 0x5000_1000
+WGT_TOP = 1 << (sgr.WGT_M_W - 1)
 DRAIN_CLOCKS = 2000  # a paused frame has left calibration by then
 VARIANTS_MAX = 6
 REFRESH_CLOCKS = 60000  # refresh time bound where a scenario gives none, three times the target
 GAIN_DB = 0.05  # w^H a = 1 within this
-A_OVER_N_LSB = 1.0  # weights of a swept bin against a/N
+A_OVER_N_LSB = 1.0  # weights of a swept bin against a/N, over mvdr.weight_tolerance
 STORED_LSB = 1.0  # weights against float64 MVDR of the solved state, as in test_range
 JOB_CLOCKS = 400000  # longest wait for a scan or dump where a scenario gives none
 AXI_WAIT = 200000  # clocks to wait for a burst in flight
@@ -131,22 +133,32 @@ def make_cal(kind, mode, rng, settings=()):
 
 
 def make_weights(kind, beam, mode, rng):
+    """Weights (K, N, 3) of (re, im, EXP) of one beam."""
     if isinstance(kind, list):
         kind = kind[beam % len(kind)]
-    w = np.zeros((mode.k, mode.n, 2), dtype=np.int64)
+    w = np.zeros((mode.k, mode.n, 3), dtype=np.int64)
     if kind == "unity":
-        w[:, beam % mode.n, 0] = UNITY
+        w[:, beam % mode.n] = WEIGHT_UNITY
     elif kind == "loud":
-        w[...] = rng.choice([-1, 1], size=w.shape) * (2 * UNITY - 1 - rng.integers(0, 512, size=w.shape))
+        # Parts near +-2 at EXP 5, with both mantissa extremes in every bin.
+        shape = (mode.k, mode.n, 2)
+        w[..., :2] = rng.choice([-1, 1], size=shape) * (WGT_TOP - 1 - rng.integers(0, 512, size=shape))
+        w[..., 2] = WEIGHT_UNITY[2]
+        w[:, 0, :2] = (-WGT_TOP, WGT_TOP - 1)
     elif kind == "random":
-        limit = int(1.5 * UNITY / mode.n)
-        w[...] = rng.integers(-limit, limit + 1, size=w.shape)
+        # Every exponent, each with mantissas up to 1.5 / N in value, and one weight of each bin at
+        # EXP 0 with both mantissa extremes and one at EXP 15.
+        exp = rng.integers(0, 16, size=(mode.k, mode.n))
+        limit = np.minimum(WGT_TOP - 1, (1.5 / mode.n) * 2.0 ** (sgr.WGT_BIAS - exp)).astype(np.int64)
+        w[..., 0] = rng.integers(-limit, limit + 1)
+        w[..., 1] = rng.integers(-limit, limit + 1)
+        w[..., 2] = exp
+        w[:, 0] = (-WGT_TOP, WGT_TOP - 1, 0)
+        w[:, mode.n - 1] = (rng.choice([-1, 1]), rng.choice([-1, 0, 1]), 15)
     elif kind == "steer":
         angle = np.radians(-60 + 120 * beam / max(1, mode.m - 1)) if mode.m > 1 else 0.0
         phase = np.pi * np.sin(angle) * np.arange(mode.n)
-        value = UNITY / mode.n * np.exp(1j * phase)
-        w[:, :, 0] = np.round(value.real)[None, :]
-        w[:, :, 1] = np.round(value.imag)[None, :]
+        w[:] = fixed.quantize_weights(np.exp(1j * phase) / mode.n)[None]
     else:
         raise ValueError(f"weight kind {kind}")
     return w
@@ -287,7 +299,7 @@ def load_weights(host, mode, weights):
         for bin_index in range(mode.k):
             host.w(im.TBL_ADDR, im.entry_addr(beam, bin_index, 0))
             for element in range(mode.n):
-                host.w(im.TBL_DATA, pack(table[bin_index, element]))
+                host.w(im.TBL_DATA, sgr.weight_word(table[bin_index, element]))
 
 
 def beam_mask(beams):
@@ -1015,7 +1027,7 @@ class Scenario:
             for frame, beams in enumerate(segment.weights):
                 for beam, value in enumerate(beams):
                     if value is not None:
-                        weights[frame, beam] = (value[..., 0] + 1j * value[..., 1]) / (1 << 14)
+                        weights[frame, beam] = fixed.weight_values(value)
             trained = segment.trained()
             for refresh in segment.refreshes:
                 frames = [frame for frame, _ in trained if frame < refresh.frame]
@@ -1057,16 +1069,17 @@ class Scenario:
             for number, (index, first, refresh) in enumerate(self.refreshes()):
                 mode = self.segments[index][1]
                 for beam, w in sorted(refresh.weights.items()):
-                    got = (w[..., 0] + 1j * w[..., 1]) / (1 << 14)
+                    got = fixed.weight_values(w)
+                    tolerance = mvdr.weight_tolerance(w)
                     steer = self.table_steering(beam, mode)
                     if figure == "wha":
                         value = float(np.max(np.abs(mvdr.gain_db(got, steer))))
                         host.lines.append(f"FIG wha_r{number}_b{beam} {value:.6f} 0 {GAIN_DB}")
                     elif figure == "weights_a_over_n":
-                        value = float(np.max(np.abs(got - steer / mode.n))) * (1 << 14)
+                        value = float(np.max(np.abs(got - steer / mode.n) / tolerance))
                         host.lines.append(f"FIG a_over_n_r{number}_b{beam} {value:.4f} 0 {A_OVER_N_LSB}")
                     elif figure == "weights_stored":
-                        value = float(np.max(np.abs(got - self.stored_weights(refresh, beam, mode)))) * (1 << 14)
+                        value = float(np.max(np.abs(got - self.stored_weights(refresh, beam, mode)) / tolerance))
                         host.lines.append(f"FIG stored_r{number}_b{beam} {value:.4f} 0 {STORED_LSB}")
                     else:
                         raise ValueError(f"figure {figure}")
@@ -1927,7 +1940,7 @@ class Scenario:
                 for beam, weights in sorted(refresh.weights.items()):
                     for bin_index in range(weights.shape[0]):
                         for element in range(weights.shape[1]):
-                            data = pack(weights[bin_index, element])
+                            data = sgr.weight_word(weights[bin_index, element])
                             handle.write(f"W {beam} {bin_index} {element} {data:08X}\n")
 
 
