@@ -71,10 +71,14 @@ imaginary parts separately.
      - 16 + 16
      - 2^-14
      - +-2
-   * - Calibration c, weight w
+   * - Calibration c
      - 16 + 16
      - 2^-14
      - +-2
+   * - Weight w, mantissa m and exponent EXP
+     - 14 + 14, and 4
+     - 2^(EXP-17)
+     - +-2^(EXP-4)
    * - Synthesis partial sum s
      - 19 + 19
      - 2^-17
@@ -84,9 +88,15 @@ imaginary parts separately.
      - 2^-15
      - +-1
 
-The widths are named in ``ib_pkg`` (``DP_W``, ``TW_W``, ``CAL_W``, ``WGT_W``)
-together with the rounding shifts, and the partial sum width is ``PSUM_W`` of
-``ib_sfb_engine``. The wordlength study sets them and records its margins in
+The widths are named in ``ib_pkg`` (``DP_W``, ``TW_W``, ``CAL_W``,
+``WGT_M_W``, ``WGT_EXP_W`` and the bias ``WGT_BIAS``) together with the
+rounding shifts, and the partial sum width is ``PSUM_W`` of ``ib_sfb_engine``.
+
+A weight is one 32-bit word, ``ib_wgt_t``, with the mantissa parts re in bits
+13:0 and im in bits 27:14 (signed) and EXP in bits 31:28 (unsigned). Its value
+is ``(re + j im) 2^(EXP - 17)``, so EXP 0 gives an LSB of 2^-17 and EXP 15 a
+range of +-2048. Unity is re = 4096 at EXP 5 (0x50001000), and the word 0 is a
+zero weight. A weight has many words, and the engine takes any of them. The wordlength study sets them and records its margins in
 ``doc/wordlength.rst``.
 
 Polyphase analysis
@@ -154,9 +164,11 @@ Beam weighting
 
 For each bin k and beam b < M::
 
-   Z[b][k] = sat(rnd(sum_{n=0..N-1} conj(w[b][k][n]) * X'[n][k], 14), 20)
+   Z[b][k] = sat(rnd(sum_{n=0..N-1} (conj(m[b][k][n]) * X'[n][k]) * 2^EXP[b][k][n], 17), 20)
 
-w comes from the bank that beam b's generation selects for the whole frame. A
+with m and EXP the mantissa and exponent of weight w[b][k][n]. Each product is
+scaled by its own exponent, and the sum is exact, so the output LSB stays
+2^-18 whatever the exponents. w comes from the bank that beam b's generation selects for the whole frame. A
 beam that is not valid gives ``Z = 0``, and so do beams ``b >= M``.
 
 Synthesis
@@ -1022,7 +1034,7 @@ factor agreed with the float64 factor to 1.6e-5 of its norm and the trace to
 1.4e-6 of the weighted energy.
 
 A swept bin takes ``u_ji = x_i / x_j`` from its first rows, so u saturates at
-+-8 when an element is more than eight times the pivot element. That error
++-256 when an element is more than 256 times the pivot element. That error
 decays as lambda^t, and the tests start every bin with N identity rows to stay
 clear of it. At LAMBDA = 0x8000 the memory is about two rows, so a factor with
 N > 2 is close to singular and u leaves its range on random rows. The bound is
@@ -1077,15 +1089,15 @@ back what they read, so they may be skipped once row N-1 has copied the bin.
 
 The order matters in fixed point. A loading row that meets a zero pivot
 after its own is absorbed there and sets ``u_ji = x'_i / x'_j``, which can
-leave the +-8 range of u in a bin with fewer rows than N. Loading from the
+leave the +-256 range of u in a bin with fewer rows than N. Loading from the
 last pivot down, every pivot after row n's own has been loaded already, so a
 loading row can only be absorbed at its own pivot, where it sets u to zero.
 
 After its pivot, loading row n carries ``X_LOAD`` times row n of U^-1. In a
-bin with fewer rows than N those entries can reach far beyond the +-8 of u,
-because the trained u entries are ratios of a few samples. We therefore put
-``X_LOAD = 2^16`` (4 in stream units) seven bits below the top of the stream,
-which carries entries of U^-1 up to 128. The first product
+bin with fewer rows than N those entries can reach far beyond the range of
+u, because the trained u entries are ratios of a few samples. We therefore
+put ``X_LOAD = 2^16`` (0.25) ten bits below the top of the 27-bit stream,
+which carries entries of U^-1 up to 1024. The first product
 ``rnd(2^16 u_ni, SGR_U_FRAC)`` rounds u to 2^-16, which costs no measurable
 weight error. The weight 2^-32 s_k keeps the gain term
 ``c = int(mul(gam, pf(2^32)))`` equal to s_k up to the reciprocal and
@@ -1130,11 +1142,12 @@ visit j:
    product exact and rounded per part as in the forward stream, the sum exact.
 4. ``v_j = sat(A, SLV_V_W)`` per part, appended to the stream.
 
-``SLV_V_W = 24`` and ``SLV_V_FRAC = 20``, so v has LSB 2^-20 and a range of
-+-8. The weight of element n is ``w_n = sat(rnd(v_n, SLV_V_FRAC - 14),
-WGT_W)`` per part, the ``ib_wgt_t`` of Q2.14. MVDR weights beyond +-2, which
-an interferer near the look direction can need, clamp there, so ``w^H a = 1``
-below holds only for weights within the format (``doc/known_issues.rst``).
+``SLV_V_W = 27`` and ``SLV_V_FRAC = 20``, so v has LSB 2^-20 and a range of
++-64. The weight word of element n takes EXP as the smallest e from 0 to 11
+for which both ``rnd(re(v_n), 3 + e)`` and ``rnd(im(v_n), 3 + e)`` lie in
+[-8192, 8191], and those two values as re and im. Nothing saturates, because
+e = 11 holds every v. Small weights keep an LSB of 2^-17, and the largest v
+an LSB of 2^-6.
 
 In exact arithmetic ``y = D^-1 z 2^38 / s`` in LSBs of 2^-20, v solves
 ``conj(U) v = y``, and w is ``R^-1 a / (a^H R^-1 a)``, so ``w^H a = 1``. The
@@ -1149,10 +1162,10 @@ Special bins
   so ``w = a/N`` up to rounding as long as ``s_k >= 1``.
 - A bin with fewer rows than N has zero pivots in the stored factor. The
   loading row meets them as in training (d = 0 absorbs the row), so the
-  working copy is full rank whenever ``s_k >= 1``. Its weights are those of
-  the loaded covariance only while no word of the solve clips. With a large
-  inverse factor the forward solve stream can pass its +-32, and the weights
-  then differ (``doc/known_issues.rst``).
+  working copy is full rank whenever ``s_k >= 1``, and its weights are those
+  of the loaded covariance as long as no word of the solve clips. The ranges
+  of ``doc/wordlength.rst`` (Ranges of the adaptive core) hold every such bin
+  of the required scenes.
 - When ``s_k < 1/2`` the loaded pivots can stay zero. A zero q_j drops its
   term from s and gives ``y_j = 0``, and s = 0 gives ``w = 0`` for the beam.
 
@@ -1408,7 +1421,7 @@ a random 75 percent of clocks. It trains the array from ``dv/model/sgr.py``
 frames, starts the refresh while the last frames still train, and checks
 every weight against a float64 MVDR solve of the same stored factor with the
 same loading (1 percent of the largest weight plus 2 LSB), and ``w^H a = 1``
-within 0.05 dB for every bin whose weights stay inside Q2.14.
+within 0.05 dB for every bin.
 
 .. list-table::
    :header-rows: 1

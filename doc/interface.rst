@@ -612,8 +612,8 @@ registers are ignored. RW registers honour pstrb per byte;
      - TBL_DATA
      - RW
      - 0
-     - Prototypes [15:0], calibration and weights I [15:0] and Q [31:16],
-       state words as listed under State table.
+     - Prototypes [15:0], calibration I [15:0] and Q [31:16], weight words
+       as listed under Weight word, state words as listed under State table.
    * - 0x050
      - IRQ_STATUS
      - W1C
@@ -805,6 +805,31 @@ The shadow bank is the one the newest mode does not read. A write or read of a
 shadow bank while a mode change is in flight returns PSLVERR, because frames of
 the old mode may still read it. Tables are RAM and are not reset; the host loads
 every entry a mode uses before enabling it.
+
+Weight word
+~~~~~~~~~~~
+
+A weight is written, stored, used and dumped as one 32-bit word with two
+signed mantissa parts and an unsigned exponent. Its value is ``(re + j im)
+2^(EXP - 17)``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 13:0
+     - re, signed
+   * - 27:14
+     - im, signed
+   * - 31:28
+     - EXP
+
+Every word is a legal weight, and the engine applies it exactly
+(``doc/architecture.rst``, Beam weighting). Unity is 0x50001000. The solver
+writes the smallest EXP that holds both rounded parts (``doc/architecture.rst``,
+Backward solve and normalization), so its weights lie within +-64 and keep an
+LSB of 2^-17 below 1/16.
 
 Delay table
 ~~~~~~~~~~~
@@ -1132,8 +1157,8 @@ weighting engine reads in the frames that follow, in the engine's own order,
 so it shows exactly the weights in use. The engine walks the bins in the
 order q = 2 (k mod K/2) + k div (K/2), so bins k and k + K/2 are neighbours.
 Weight (beam b, bin k, element n) goes to byte
-``WDUMP_BASE + 4 ((q M + b) N + n)``, I in bits 15:0 and Q in bits 31:16, as
-one job of K N M / 4 beats. A beam that is not valid in the mode in use
+``WDUMP_BASE + 4 ((q M + b) N + n)`` as the weight word of section Weight
+word, in one job of K N M / 4 beats. A beam that is not valid in the mode in use
 dumps as zero.
 
 The dump takes one frame for every 32 weights at most, so it needs frames to

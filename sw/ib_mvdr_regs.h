@@ -198,10 +198,26 @@
     IB_MVDR_TBL_ADDR_WORD_MASK))
 
 #define IB_MVDR_TBL_DATA_PROTO_MASK 0x0000FFFFu
+/* Calibration: I and Q in Q2.14 */
 #define IB_MVDR_TBL_DATA_I_SHIFT    0u
 #define IB_MVDR_TBL_DATA_I_MASK     0x0000FFFFu
 #define IB_MVDR_TBL_DATA_Q_SHIFT    16u
 #define IB_MVDR_TBL_DATA_Q_MASK     0xFFFF0000u
+
+/* Weight word, also in the weight dump: (RE + j IM) 2^(EXP - 17) */
+#define IB_MVDR_WGT_RE_SHIFT  0u
+#define IB_MVDR_WGT_RE_MASK   0x00003FFFu
+#define IB_MVDR_WGT_IM_SHIFT  14u
+#define IB_MVDR_WGT_IM_MASK   0x0FFFC000u
+#define IB_MVDR_WGT_EXP_SHIFT 28u
+#define IB_MVDR_WGT_EXP_MASK  0xF0000000u
+#define IB_MVDR_WGT_BIAS      17
+#define IB_MVDR_WGT_ONE       0x50001000u
+
+#define IB_MVDR_WGT_VALUE(re, im, exp)                                      \
+  ((((unsigned)(re) << IB_MVDR_WGT_RE_SHIFT) & IB_MVDR_WGT_RE_MASK) |       \
+   (((unsigned)(im) << IB_MVDR_WGT_IM_SHIFT) & IB_MVDR_WGT_IM_MASK) |       \
+   (((unsigned)(exp) << IB_MVDR_WGT_EXP_SHIFT) & IB_MVDR_WGT_EXP_MASK))
 
 /* IRQ_STATUS AND IRQ_ENABLE */
 #define IB_MVDR_IRQ_CFG_REJECT  0x00000001u
