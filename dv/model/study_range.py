@@ -343,14 +343,73 @@ def package_verdict(results, scenes):
     return ok
 
 
+# U UPDATE NEAR LAMBDA = 1
+# The u update shrinks with 1 - LAMBDA and with the ratio of the residual to the pivot's sample,
+# so at a high LAMBDA and a strong interferer it rounds to zero on most rows.
+STALL_LAMBDAS = (0xFF00, 0xFFE0, 0xFFF0, 0xFFF2, 0xFFF3, 0xFFF4, 0xFFF5, 0xFFF6, 0xFFF8, 0xFFFC, 0xFFFF)
+STALL_CASES = ((2, 50.0), (4, 50.0), (8, 50.0), (2, 30.0))
+STALL_ROWS = 2000
+STALL_CHUNK = 8192
+
+
+def jammer_rows(rng, count, elements, inr_db, rms=0.2):
+    """Rows of one bin in LSBs of 2^-18: one interferer at 40 degrees of a half-wavelength line and
+    white noise, together rms in each part."""
+    noise = rms / np.sqrt(1 + 10 ** (inr_db / 10))
+    line = np.exp(1j * np.pi * np.sin(np.radians(40)) * np.arange(elements))
+    source = noise * 10 ** (inr_db / 20) * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
+    rows = source[:, None] * line[None] + noise * (rng.standard_normal((count, elements))
+                                                   + 1j * rng.standard_normal((count, elements)))
+    rows = np.round(rows * 2.0 ** sgr.DP_FRAC)
+    return [[(int(value.real), int(value.imag)) for value in row] for row in rows]
+
+
+def moving_share(case):
+    """Share of the u entries that change in a row, over STALL_ROWS rows after five time constants."""
+    elements, inr_db, lam = case
+    rng = np.random.default_rng(elements * 1000 + lam)
+    state = sgr.TrainState(elements, 1)
+    settle = 5 * (1 << sgr.LAMBDA_W) // ((1 << sgr.LAMBDA_W) - lam)
+    while settle > 0:
+        for row in jammer_rows(rng, min(settle, STALL_CHUNK), elements, inr_db):
+            state.train_row(0, row, lam)
+        settle -= STALL_CHUNK
+    moved = 0
+    for row in jammer_rows(rng, STALL_ROWS, elements, inr_db):
+        before = [list(entries) for entries in state.u[0]]
+        state.train_row(0, row, lam)
+        moved += sum(state.u[0][j][i] != before[j][i] for j in range(elements) for i in range(j + 1, elements))
+    return moved / (STALL_ROWS * elements * (elements - 1) // 2)
+
+
+def stall(jobs):
+    print(f"share of u entries that change in a row, after five time constants, u LSB 2^-{sgr.SGR_U_FRAC}")
+    cases = [(elements, inr_db, lam) for elements, inr_db in STALL_CASES for lam in STALL_LAMBDAS]
+    with multiprocessing.Pool(jobs) as pool:
+        shares = dict(zip(cases, pool.map(moving_share, cases)))
+    print(f"{'N':>3s} {'INR':>5s}  " + " ".join(f"{lam:#06x}" for lam in STALL_LAMBDAS))
+    for elements, inr_db in STALL_CASES:
+        row = [shares[elements, inr_db, lam] for lam in STALL_LAMBDAS]
+        print(f"{elements:3d} {inr_db:5.0f}  " + " ".join(f"{share:6.3f}" for share in row))
+        moving = [lam for lam, share in zip(STALL_LAMBDAS, row) if share >= 0.5]
+        print(f"    highest LAMBDA with u moving on half the rows or more: "
+              + (f"{max(moving):#06x}" if moving else "none"), flush=True)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--margin", type=int, default=1, help="bits added above the narrowest passing width")
+    parser.add_argument("--stall", action="store_true",
+                        help="only the share of u entries that change in a row at LAMBDA near 1")
     parser.add_argument("--check-only", action="store_true",
                         help="only the package widths and the largest values")
     args = parser.parse_args()
     started = time.time()
+    if args.stall:
+        stall(args.jobs)
+        print(f"run time {time.time() - started:.0f} s")
+        return 0
     scenes = scene_list()
     pool = Pool(args.jobs, len(scenes))
     print(f"EPS {EPS:#06x}, S_FLOOR {FLOOR:#06x}, {FRAMES} frames a bin, {len(scenes)} scenes")

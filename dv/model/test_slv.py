@@ -87,13 +87,32 @@ def test_constants_match_package():
 def test_constants_match_architecture():
     text = " ".join(open(os.path.join(ROOT, "doc", "architecture.rst")).read().split())
     section = text[text.index("Weight solver ~~~"):text.index("Steering generator ~~~")]
-    assert "``SLV_V_W = 24`` and ``SLV_V_FRAC = 20``" in section
-    assert (slv.SLV_V_W, slv.SLV_V_FRAC) == (24, 20)
+    assert "``SLV_V_W = 27`` and ``SLV_V_FRAC = 20``" in section
+    assert (slv.SLV_V_W, slv.SLV_V_FRAC) == (27, 20)
     assert "``X_LOAD = 2^16``" in section and slv.X_LOAD == 1 << 16
     assert "``w0 = sh(rcp(s_k), 32)``" in section and slv.LOAD_WEIGHT_SHIFT == 32
     assert "``t = qr_j.x + 38``" in section and slv.Y_SHIFT == 38
-    assert "``w_n = sat(rnd(v_n, SLV_V_FRAC - 14), WGT_W)``" in section
+    assert ("takes EXP as the smallest e from 0 to 11 for which both ``rnd(re(v_n), 3 + e)`` and "
+            "``rnd(im(v_n), 3 + e)`` lie in [-8192, 8191]") in section
+    assert slv.SLV_V_FRAC - sgr.WGT_BIAS == 3 and sgr.WGT_M_W == 14
     assert "n = N-1 down to 0 in that order" in section
+
+
+def test_weight_exponent_is_the_smallest_that_holds_both_parts():
+    top = 1 << (sgr.SLV_V_W - 1)
+    rng = np.random.default_rng(3)
+    values = [(0, 0), (65531, 0), (65532, 0), (-65540, 0), (-65541, 7), (top - 1, -top), (-top, -top)]
+    values += [tuple(int(part) >> int(rng.integers(0, sgr.SLV_V_W)) for part in rng.integers(-top, top, 2))
+               for _ in range(3000)]
+    for v_re, v_im in values:
+        re, im, exp = slv.weight_of(v_re, v_im)
+        fits = [e for e in range(12) if all(-8192 <= sgr.rnd(part, 3 + e) <= 8191 for part in (v_re, v_im))]
+        assert fits and exp == fits[0], (v_re, v_im)
+        assert (re, im) == (sgr.rnd(v_re, 3 + exp), sgr.rnd(v_im, 3 + exp))
+        assert sgr.weight_of_word(sgr.weight_word((re, im, exp))) == (re, im, exp)
+    assert slv.weight_of(0, 0) == (0, 0, 0) and slv.weight_of(65531, 0) == (8191, 0, 0)
+    assert slv.weight_of(65532, 0) == (4096, 0, 1) and slv.weight_of(-65540, 0) == (-8192, 0, 0)
+    assert slv.weight_of(top - 1, -top)[2] == 11
 
 
 # LOADING

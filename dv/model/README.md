@@ -30,7 +30,7 @@ A scenario is a JSON file in `dv/tests/cases`. Every mode starts with its tables
 | `seed` | Seed of every random draw |
 | `sink` | `full` keeps tready high; `random` allows backpressure (only where P >= 4) |
 | `segments` | Modes in order: `n`, `k`, `m`, `p`, optional `r` and `train`, `frames` (at least 16 unless last), `weights`, `cal`, `cal_set`, `commit` (beams committed at the mode start, all by default), `swap` (default true), `signal`, `skips`, `prepare_at`, `shadow_locked`, `command`, `sdump_abort`, `layout_read`, `soft_reset` |
-| `weights` | `unity` (beam b takes element b mod N), `random`, `steer`, `loud` (near full scale), or a list with one kind per beam |
+| `weights` | `unity` (beam b takes element b mod N at 0x50001000), `random` (every EXP, parts up to 1.5/N, each bin with one weight at EXP 0 and both mantissa extremes and one at EXP 15), `steer`, `loud` (parts near +-2, mantissas at both extremes), or a list with one kind per beam |
 | `cal` | `unity` or `random` (gain within 10 %, phase within 30 degrees) |
 | `cal_set` | Coefficients forced after `cal`: `value` as `[re, im]` for the listed `bins` and `elements` (all by default), for example `[0, 0]` to mute an element or zero a bin |
 | `signal` | `kind` (`noise`, `mix`, `ramp`), `rms` per part, `common` (rms of one source seen alike by every element), `tones` with `freq` in cycles per sample, `amp`, `angle` and `start` (first frame of the segment with the tone) |
@@ -116,11 +116,11 @@ The scan model loads each bin with `slv.load`, runs `slv.forward` for the steeri
 | `scan.jobs` | `base`, `bins`, `dirs`, `summed` | writer jobs `(beat address, beats)` in order |
 | `scan.model_scan` | `model` (an `IbModel`), `last_dir`, `base`, `summed`, optional `state` | `(words, image)` for the mode in use |
 | `scan.as_float` | words | the same array viewed as float32 |
-| `dump.weight_image` | `weights` (M entries of (K, N, 2) ints or None for a beam that is not valid), `n`, `k`, `m`, `base` | memory image of the weight dump |
+| `dump.weight_image` | `weights` (M entries of (K, N, 3) ints (re, im, EXP) or None for a beam that is not valid), `n`, `k`, `m`, `base` | memory image of the weight dump |
 | `dump.state_image` | `state`, `base`, optional `n`, `k` | memory image of the state dump |
 | `dump.weight_job`, `dump.state_job` | `base` and the mode sizes | `(beat address, beats)` |
 | `dump.state_beat_index` | `n`, `k`, `j`, `i` | beat of entry (k, j, i) within the dump |
-| `dump.unpack`, `dump.weights_of_words` | a memory read back | words, and weights (M, K, N, 2) |
+| `dump.unpack`, `dump.weights_of_words` | a memory read back | words, and weights (M, K, N, 3) |
 
 `state` is an `sgr.TrainState` such as `IbModel.train_state()` returns. For a scan whose groups loaded different states (training went on between groups), `state` can be a list with one state per group of 16 bins. A refresh that takes the array in mid-group makes the group reload, and the frames that trained in between reach only the items after the break. Tests that need bit-exact results across such a break keep CTRL.TRAIN_EN clear during the scan. `model_scan` takes the delay rows, FC_FS, EPS and S_FLOOR from the model, so it must be called with the registers as they were at the scan's start.
 
