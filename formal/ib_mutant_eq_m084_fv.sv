@@ -3,7 +3,7 @@ module ib_mutant_eq_m084_fv
   import ib_pkg::*;
   import ib_sgr_pkg::*;
 #(
-    localparam int unsigned PR_W = 2 * SGR_X_W + 2 - SGR_U_FRAC
+    localparam int unsigned PR_W = SGR_X_W + SGR_U_W + 2 - SGR_U_FRAC
 ) (
     input logic clk,
 

@@ -165,7 +165,7 @@ module ib_mutant_eq_m233_fv
     logic [SGR_X_W-1:0] mag_im;
     mag_re = head.re[SGR_X_W-1] ? SGR_X_W'(-head.re) : SGR_X_W'(head.re);
     mag_im = head.im[SGR_X_W-1] ? SGR_X_W'(-head.im) : SGR_X_W'(head.im);
-    head_bits = bit_length24((mag_re > mag_im) ? mag_re : mag_im);
+    head_bits = bit_length((mag_re > mag_im) ? mag_re : mag_im);
   endfunction
 
   for (genvar stage = 2; stage <= KX_AT; stage++) begin : g_bits

@@ -60,7 +60,8 @@ module ib_sgr_pe_scalar
   localparam int unsigned DS_HALF = SGR_D_W / 2;
   localparam int unsigned LAM_PART_W = LAMBDA_W + 1 + DS_HALF;
   localparam int unsigned LAM_W = LAMBDA_W + 1 + SGR_D_W;
-  localparam int unsigned KXP_W = SGR_X_W + HALF + 1;
+  localparam int unsigned M_HALF = PF_M_W / 2;  // kx operand split of the mantissa
+  localparam int unsigned KXP_W = SGR_X_W + M_HALF + 1;
   localparam int unsigned KXS_W = SGR_X_W + PF_M_W + 1;
   localparam int unsigned BITS_W = 5;
   localparam logic [SGR_D_W-1:0] D_MAX = '1;
@@ -157,7 +158,7 @@ module ib_sgr_pe_scalar
 
   // Each square is h^2 2^2b + 2 h l 2^b + l^2 for a part h 2^b + l, which
   // takes three quarters of the partial products of a full multiply. The sum
-  // is exact modulo 2^48 with a true value in [0, 2^47].
+  // is exact modulo 2^54 with a true value in [0, 2^53].
   assign power = (POWER_W'(sq_re_hh_s1_q) << (2 * HALF)) + (POWER_W'(sq_re_hl_s1_q) << (HALF + 1))
       + POWER_W'(sq_re_ll_s1_q) + (POWER_W'(sq_im_hh_s1_q) << (2 * HALF))
       + (POWER_W'(sq_im_hl_s1_q) << (HALF + 1)) + POWER_W'(sq_im_ll_s1_q);
@@ -167,7 +168,7 @@ module ib_sgr_pe_scalar
   always_ff @(posedge clk) begin
     if (valid_q[1]) begin
       power_s2_q <= power;
-      bits_q[2]  <= bit_length24((mag_re > mag_im) ? mag_re : mag_im);
+      bits_q[2]  <= bit_length((mag_re > mag_im) ? mag_re : mag_im);
     end
     for (int stage = 3; stage <= KX_AT + 2; stage++) begin
       bits_q[stage] <= bits_q[stage-1];
@@ -180,7 +181,7 @@ module ib_sgr_pe_scalar
 
   always_ff @(posedge clk) begin
     if (valid_q[2]) begin
-      power_pf_q[3]   <= pf_of48(PF_INT_W'(power_s2_q));
+      power_pf_q[3]   <= pf_of_power(power_s2_q);
       power_zero_q[3] <= power_s2_q == '0;
     end
     for (int stage = 4; stage <= 13; stage++) begin
@@ -557,17 +558,17 @@ module ib_sgr_pe_scalar
 
   always_ff @(posedge clk) begin
     if (kx_part) begin
-      kx_re_high_s27_q <= kx_x.re * $signed({1'b0, kx_m[PF_M_W-1:HALF]});
-      kx_re_low_s27_q  <= kx_x.re * $signed({1'b0, kx_m[HALF-1:0]});
-      kx_im_high_s27_q <= kx_x.im * $signed({1'b0, kx_m[PF_M_W-1:HALF]});
-      kx_im_low_s27_q  <= kx_x.im * $signed({1'b0, kx_m[HALF-1:0]});
+      kx_re_high_s27_q <= kx_x.re * $signed({1'b0, kx_m[PF_M_W-1:M_HALF]});
+      kx_re_low_s27_q  <= kx_x.re * $signed({1'b0, kx_m[M_HALF-1:0]});
+      kx_im_high_s27_q <= kx_x.im * $signed({1'b0, kx_m[PF_M_W-1:M_HALF]});
+      kx_im_low_s27_q  <= kx_x.im * $signed({1'b0, kx_m[M_HALF-1:0]});
     end
     if (valid_q[KX_AT]) begin
       kap_exp_s27_q <= kap_s26.exp;
     end
     if (kx_sum_q) begin
-      kx_re_s28_q <= (KXS_W'(kx_re_high_s27_q) <<< HALF) + KXS_W'(kx_re_low_s27_q);
-      kx_im_s28_q <= (KXS_W'(kx_im_high_s27_q) <<< HALF) + KXS_W'(kx_im_low_s27_q);
+      kx_re_s28_q <= (KXS_W'(kx_re_high_s27_q) <<< M_HALF) + KXS_W'(kx_re_low_s27_q);
+      kx_im_s28_q <= (KXS_W'(kx_im_high_s27_q) <<< M_HALF) + KXS_W'(kx_im_low_s27_q);
     end
     if (valid_q[KX_AT+1]) begin
       kap_exp_s28_q <= kap_exp_s27_q;

@@ -45,9 +45,14 @@ module ib_sgr_pe_stream
     input  logic signed [SGR_X_W+PF_M_W:0] y_part_im
 );
 
-  localparam int unsigned HALF = SGR_X_W / 2;
-  localparam int unsigned PART_W = SGR_X_W + HALF + 1;
-  localparam int unsigned PROD_SUM_W = 2 * SGR_X_W + 2;
+  localparam int unsigned X_LOW = SGR_X_W / 2;
+  localparam int unsigned X_HIGH = SGR_X_W - X_LOW;
+  localparam int unsigned U_LOW = SGR_U_W / 2;
+  localparam int unsigned U_HIGH = SGR_U_W - U_LOW;
+  localparam int unsigned EDGE_W = SGR_X_W + SGR_U_W;
+  localparam int unsigned CROSS_W = (X_HIGH + U_LOW > X_LOW + U_HIGH) ? X_HIGH + U_LOW
+      : X_LOW + U_HIGH;
+  localparam int unsigned PROD_SUM_W = SGR_X_W + SGR_U_W + 2;
   localparam int unsigned PR_W = PROD_SUM_W - SGR_U_FRAC;
   localparam int signed X_TOP = 2 ** (SGR_X_W - 1) - 1;
   localparam int signed X_BOTTOM = -(2 ** (SGR_X_W - 1));
@@ -75,6 +80,38 @@ module ib_sgr_pe_stream
     end
   endfunction
 
+  // QUARTER PRODUCTS
+  // A part product x u is split at the middle of both operands. The high and
+  // low quarters do not overlap, so they sit side by side in one word, and
+  // the two cross quarters are added at their own weights.
+  typedef struct packed {
+    logic signed [EDGE_W-1:0]  edges;   // x high u high above x low u low
+    logic signed [CROSS_W-1:0] x_high;  // x high times u low
+    logic signed [CROSS_W-1:0] u_high;  // x low times u high
+  } quarters_t;
+
+  function automatic quarters_t quarters(input logic signed [SGR_X_W-1:0] x,
+                                         input logic signed [SGR_U_W-1:0] u);
+    logic signed [X_HIGH+U_HIGH-1:0] high;
+    logic [X_LOW+U_LOW-1:0] low;
+    high = $signed(x[SGR_X_W-1:X_LOW]) * $signed(u[SGR_U_W-1:U_LOW]);
+    low = x[X_LOW-1:0] * u[U_LOW-1:0];
+    quarters.edges = {high, low};
+    quarters.x_high = $signed(x[SGR_X_W-1:X_LOW]) * $signed({1'b0, u[U_LOW-1:0]});
+    quarters.u_high = $signed({1'b0, x[X_LOW-1:0]}) * $signed(u[SGR_U_W-1:U_LOW]);
+  endfunction
+
+  // The three words of a product, each inverted when negate is set, which
+  // gives -p - 3.
+  function automatic logic signed [PROD_SUM_W-1:0] quarter_sum(input quarters_t product,
+                                                              input logic negate);
+    logic signed [PROD_SUM_W-1:0] mask;
+    mask = {PROD_SUM_W{negate}};
+    quarter_sum = (PROD_SUM_W'(product.edges) ^ mask)
+        + ((PROD_SUM_W'(product.x_high) <<< X_LOW) ^ mask)
+        + ((PROD_SUM_W'(product.u_high) <<< U_LOW) ^ mask);
+  endfunction
+
   // STREAM x'_i = sat(x_i - rnd(x_j u_ji, SGR_U_FRAC))
   // Element i's product starts while element i - 1 is popped, using the
   // head straight from the queue for the first one. A backward solve visit
@@ -97,14 +134,10 @@ module ib_sgr_pe_stream
   ib_u_t u_s2_q;
   ib_u_t u_s3_q;
   ib_sgr_x_t element_s2_q;
-  logic signed [PART_W-1:0] rr_high_s2_q;
-  logic signed [PART_W-1:0] rr_low_s2_q;
-  logic signed [PART_W-1:0] ii_high_s2_q;
-  logic signed [PART_W-1:0] ii_low_s2_q;
-  logic signed [PART_W-1:0] ri_high_s2_q;
-  logic signed [PART_W-1:0] ri_low_s2_q;
-  logic signed [PART_W-1:0] ir_high_s2_q;
-  logic signed [PART_W-1:0] ir_low_s2_q;
+  quarters_t rr_s2_q;
+  quarters_t ii_s2_q;
+  quarters_t ri_s2_q;
+  quarters_t ir_s2_q;
 
   assign product_s1 = pop_active && !pop_last;
   assign x_source   = (pop_first || back_phase) ? pop_head : head_q;
@@ -136,14 +169,10 @@ module ib_sgr_pe_stream
       head_q <= pop_head;
     end
     if (product_s1) begin
-      rr_high_s2_q <= x_source.re * $signed(u_word.re[SGR_U_W-1:HALF]);
-      rr_low_s2_q  <= x_source.re * $signed({1'b0, u_word.re[HALF-1:0]});
-      ii_high_s2_q <= x_source.im * $signed(u_word.im[SGR_U_W-1:HALF]);
-      ii_low_s2_q  <= x_source.im * $signed({1'b0, u_word.im[HALF-1:0]});
-      ri_high_s2_q <= x_source.re * $signed(u_word.im[SGR_U_W-1:HALF]);
-      ri_low_s2_q  <= x_source.re * $signed({1'b0, u_word.im[HALF-1:0]});
-      ir_high_s2_q <= x_source.im * $signed(u_word.re[SGR_U_W-1:HALF]);
-      ir_low_s2_q  <= x_source.im * $signed({1'b0, u_word.re[HALF-1:0]});
+      rr_s2_q      <= quarters(x_source.re, u_word.re);
+      ii_s2_q      <= quarters(x_source.im, u_word.im);
+      ri_s2_q      <= quarters(x_source.re, u_word.im);
+      ir_s2_q      <= quarters(x_source.im, u_word.re);
       u_s2_q       <= u_word;
       element_s2_q <= pop_head;
     end
@@ -157,32 +186,25 @@ module ib_sgr_pe_stream
   // The forward x' is formed in the product sum, so the stream leaves from
   // a register. With E = x_i 2^b, -p = ~p + 1 and a floor taken for a ceiling,
   // x_i - rnd(s, b) = (E - s + 2^b - 1) >> b, and the backward solve keeps
-  // its plain product by dropping E and the inversions.
+  // its plain product by dropping E and the inversions. The constants make
+  // up for the inverted quarter words.
   logic signed [PR_W-1:0] sum_re_s3_q;  // x' before saturation, or the solve product
   logic signed [PR_W-1:0] sum_im_s3_q;
   logic forward_s3_q;
   ib_sgr_x_t element_s3_q;
   logic invert;
-  logic signed [PROD_SUM_W-1:0] invert_mask;
   logic signed [PROD_SUM_W-1:0] element_re;
   logic signed [PROD_SUM_W-1:0] element_im;
   logic signed [PROD_SUM_W-1:0] sum_re;
   logic signed [PROD_SUM_W-1:0] sum_im;
 
   assign invert = !back_phase;
-  assign invert_mask = {PROD_SUM_W{invert}};
   assign element_re = invert ? (PROD_SUM_W'(pop_head.re) <<< SGR_U_FRAC) : '0;
   assign element_im = invert ? (PROD_SUM_W'(pop_head.im) <<< SGR_U_FRAC) : '0;
-  assign sum_re = element_re
-      + ((PROD_SUM_W'(rr_high_s2_q) <<< HALF) ^ invert_mask)
-      + (PROD_SUM_W'(rr_low_s2_q) ^ invert_mask)
-      + (PROD_SUM_W'(ii_high_s2_q) <<< HALF) + PROD_SUM_W'(ii_low_s2_q)
-      + (PROD_SUM_W'(1) <<< (SGR_U_FRAC - 1)) + PROD_SUM_W'(invert);
-  assign sum_im = element_im
-      + ~(PROD_SUM_W'(ri_high_s2_q) <<< HALF) + ~PROD_SUM_W'(ri_low_s2_q)
-      + ((PROD_SUM_W'(ir_high_s2_q) <<< HALF) ^ invert_mask)
-      + (PROD_SUM_W'(ir_low_s2_q) ^ invert_mask)
-      + (PROD_SUM_W'(1) <<< (SGR_U_FRAC - 1)) + PROD_SUM_W'(2) + PROD_SUM_W'(invert);
+  assign sum_re = element_re + quarter_sum(rr_s2_q, invert) + quarter_sum(ii_s2_q, 1'b0)
+      + (PROD_SUM_W'(1) <<< (SGR_U_FRAC - 1)) + (invert ? PROD_SUM_W'(2) : '0);
+  assign sum_im = element_im + quarter_sum(ri_s2_q, 1'b1) + quarter_sum(ir_s2_q, invert)
+      + (PROD_SUM_W'(1) <<< (SGR_U_FRAC - 1)) + (invert ? PROD_SUM_W'(5) : PROD_SUM_W'(3));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

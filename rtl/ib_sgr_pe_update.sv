@@ -182,7 +182,7 @@ module ib_sgr_pe_update
     end
   end
 
-  // D3 SCALE BY 2^t AND CLAMP TO +-2^24
+  // D3 SCALE BY 2^t AND CLAMP TO +-2^SGR_U_W
   function automatic logic signed [SGR_U_W+1:0] scale_clamp(input logic signed [DU_W-1:0] value,
                                                             input logic signed [PFX_W-1:0] scale);
     logic signed [WIDE_W-1:0] wide;

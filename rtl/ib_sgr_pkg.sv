@@ -32,7 +32,7 @@ package ib_sgr_pkg;
   localparam int unsigned LZ_W = 6;
   localparam int unsigned PROD_W = 2 * PF_M_W;  // mantissa product
   localparam int unsigned PF_INT_W = 48;  // operands of pf()
-  localparam int unsigned POWER_W = 2 * SGR_X_W;  // |x|^2 below 2^47
+  localparam int unsigned POWER_W = 2 * SGR_X_W;  // |x|^2 at most 2^53
   localparam int unsigned CVAL_W = SGR_D_W;
   localparam int unsigned KX_W = PF_M_W + 2;  // kx parts reach +-2^PF_M_W
   localparam int signed W_INF_EXP = PF_W_INF - PF_M_W + 1;  // a weight exponent at or above this is absorbed
@@ -151,11 +151,28 @@ package ib_sgr_pkg;
     end
   endfunction
 
-  // Bit length of a magnitude up to 2^23.
-  function automatic logic [4:0] bit_length24(input logic [SGR_X_W-1:0] value);
-    bit_length24 = '0;
+  // Leading zeros of a power word, POWER_W for zero.
+  function automatic logic [LZ_W-1:0] lead_zeros_power(input logic [POWER_W-1:0] value);
+    lead_zeros_power = LZ_W'(POWER_W);
+    for (int bit_index = 0; bit_index < POWER_W; bit_index++) begin
+      if (value[bit_index]) lead_zeros_power = LZ_W'(POWER_W - 1 - bit_index);
+    end
+  endfunction
+
+  // pf() of a power |x|^2, as pf_of48 but over POWER_W bits.
+  function automatic ib_sgr_pf_t pf_of_power(input logic [POWER_W-1:0] value);
+    logic [LZ_W-1:0] zeros;
+    zeros = lead_zeros_power(value);
+    pf_of_power.man = PF_M_W'((value << zeros) >> (POWER_W - PF_M_W));
+    pf_of_power.exp = (value == '0) ? '0 :
+        PFX_W'($signed({1'b0, LZ_W'(POWER_W - PF_M_W)}) - $signed({1'b0, zeros}));
+  endfunction
+
+  // Bit length of a stream part magnitude, at most 2^(SGR_X_W - 1).
+  function automatic logic [4:0] bit_length(input logic [SGR_X_W-1:0] value);
+    bit_length = '0;
     for (int bit_index = 0; bit_index < SGR_X_W; bit_index++) begin
-      if (value[bit_index]) bit_length24 = 5'(bit_index + 1);
+      if (value[bit_index]) bit_length = 5'(bit_index + 1);
     end
   endfunction
 

@@ -245,17 +245,17 @@ def case_bottom(script):
     rng = script.rng
     script.mode(4, 4)
 
-    # x1 follows 7.5 x0 and x2 follows 7.5 of the x1 innovation, so u01 and u12 near 7.5
+    # x1 follows 12.5 x0 and x2 follows 12.5 of the x1 innovation, so u01 and u12 near 12.5
     def chained():
         parts = [(2.0 ** level) * complex(*rng.standard_normal(2)) for level in (14, 14, 12, 12)]
-        values = [parts[0], 7.5 * parts[0] + parts[1], 7.5 * parts[1] + parts[2], parts[3]]
+        values = [parts[0], 12.5 * parts[0] + parts[1], 12.5 * parts[1] + parts[2], parts[3]]
         return [(int(np.clip(round(v.real), -FULL - 1, FULL)),
                  int(np.clip(round(v.imag), -FULL - 1, FULL))) for v in values]
 
     for _ in range(12):
         script.frame({k: chained() for k in range(script.k)})
 
-    # The visit 2 head saturates at -2^23 in its real part only, which is the
+    # The visit 2 head saturates at -2^26 in its real part only, which is the
     # one value whose magnitude needs the full part width.
     bottom = -(1 << (sgr.SGR_X_W - 1))
     rows = {}
