@@ -18,8 +18,6 @@ import vectors  # noqa: E402
 from test_sgr import gaussian_row, row_bound, warm_rows  # noqa: E402
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
-WEIGHT_LSB = 2.0 ** -slv.WGT_FRAC
-WEIGHT_ERROR_LSB = 1.0  # per part: the final rounding plus half an LSB for the solves
 GAIN_DB = 0.05
 SINR_LOSS_DB = 0.5
 RESIDUAL_DB = 1.0
@@ -34,6 +32,17 @@ def steering_ints(elements, bins, angle=10.0, fc_fs=4.0):
 
 def as_complex(values, frac):
     return np.array([[complex(re, im) for re, im in row] for row in values]) / float(1 << frac)
+
+
+def weight_complex(weights):
+    """Values of weights given as rows of (re, im, EXP)."""
+    return fixed.weight_values(np.array(weights, dtype=np.int64))
+
+
+def weight_errors(weights, want):
+    """|w - want| of every weight over its tolerance."""
+    weights = np.array(weights, dtype=np.int64)
+    return np.abs(fixed.weight_values(weights) - want) / mvdr.weight_tolerance(weights)
 
 
 def trained(elements, bins, rows, seed, rms=3000.0):
@@ -64,7 +73,10 @@ def copy_covariance(copy, exp):
 # SOLVER FORMATS
 def test_constants_match_package():
     text = open(os.path.join(ROOT, "rtl", "ib_pkg.sv")).read()
-    for name, value in {"WGT_W": slv.WGT_W, "BWE_SHIFT": slv.WGT_FRAC, "LAMBDA_W": 16}.items():
+    constants = {"WGT_M_W": sgr.WGT_M_W, "WGT_EXP_W": sgr.WGT_EXP_W, "WGT_BIAS": sgr.WGT_BIAS, "LAMBDA_W": 16}
+    assert fixed.WGT_BIAS == sgr.WGT_BIAS
+    assert "localparam int unsigned BWE_SHIFT = WGT_BIAS;" in text
+    for name, value in constants.items():
         found = re.search(r"localparam int unsigned %s = (\d+);" % name, text)
         assert found, name
         assert int(found.group(1)) == value, name
@@ -75,13 +87,32 @@ def test_constants_match_package():
 def test_constants_match_architecture():
     text = " ".join(open(os.path.join(ROOT, "doc", "architecture.rst")).read().split())
     section = text[text.index("Weight solver ~~~"):text.index("Steering generator ~~~")]
-    assert "``SLV_V_W = 24`` and ``SLV_V_FRAC = 20``" in section
-    assert (slv.SLV_V_W, slv.SLV_V_FRAC) == (24, 20)
+    assert "``SLV_V_W = 27`` and ``SLV_V_FRAC = 20``" in section
+    assert (slv.SLV_V_W, slv.SLV_V_FRAC) == (27, 20)
     assert "``X_LOAD = 2^16``" in section and slv.X_LOAD == 1 << 16
     assert "``w0 = sh(rcp(s_k), 32)``" in section and slv.LOAD_WEIGHT_SHIFT == 32
     assert "``t = qr_j.x + 38``" in section and slv.Y_SHIFT == 38
-    assert "``w_n = sat(rnd(v_n, SLV_V_FRAC - 14), WGT_W)``" in section
+    assert ("takes EXP as the smallest e from 0 to 11 for which both ``rnd(re(v_n), 3 + e)`` and "
+            "``rnd(im(v_n), 3 + e)`` lie in [-8192, 8191]") in section
+    assert slv.SLV_V_FRAC - sgr.WGT_BIAS == 3 and sgr.WGT_M_W == 14
     assert "n = N-1 down to 0 in that order" in section
+
+
+def test_weight_exponent_is_the_smallest_that_holds_both_parts():
+    top = 1 << (sgr.SLV_V_W - 1)
+    rng = np.random.default_rng(3)
+    values = [(0, 0), (65531, 0), (65532, 0), (-65540, 0), (-65541, 7), (top - 1, -top), (-top, -top)]
+    values += [tuple(int(part) >> int(rng.integers(0, sgr.SLV_V_W)) for part in rng.integers(-top, top, 2))
+               for _ in range(3000)]
+    for v_re, v_im in values:
+        re, im, exp = slv.weight_of(v_re, v_im)
+        fits = [e for e in range(12) if all(-8192 <= sgr.rnd(part, 3 + e) <= 8191 for part in (v_re, v_im))]
+        assert fits and exp == fits[0], (v_re, v_im)
+        assert (re, im) == (sgr.rnd(v_re, 3 + exp), sgr.rnd(v_im, 3 + exp))
+        assert sgr.weight_of_word(sgr.weight_word((re, im, exp))) == (re, im, exp)
+    assert slv.weight_of(0, 0) == (0, 0, 0) and slv.weight_of(65531, 0) == (8191, 0, 0)
+    assert slv.weight_of(65532, 0) == (4096, 0, 1) and slv.weight_of(-65540, 0) == (-8192, 0, 0)
+    assert slv.weight_of(top - 1, -top)[2] == 11
 
 
 # LOADING
@@ -170,27 +201,25 @@ def test_swept_bin_gives_a_over_n(elements):
     for floor in (1, 300):
         for k, w in enumerate(slv.solve_bins(state, steering, 0x10, floor)):
             want = as_complex([steering[k]], stg.STG_FRAC)[0] / elements
-            got = as_complex([w], slv.WGT_FRAC)[0]
-            assert np.max(np.abs(got - want)) <= 1.0 * WEIGHT_LSB
+            assert np.max(weight_errors([w], want[None])) <= 1.0
 
 
 def test_zero_loading_with_zero_pivots_gives_zero_weights():
     state = sgr.TrainState(4, 16)
     for w in slv.solve_bins(state, steering_ints(4, 16), 0x10, 0):
-        assert w == [(0, 0)] * 4
+        assert w == [(0, 0, 0)] * 4
 
 
 def check_in_range(state, steering, eps):
-    """Weights against float64 of the loaded covariance, on the bins whose weights fit Q2.14."""
+    """Weights against float64 of the loaded covariance, each within its own LSB."""
     want = float_weights(state, steering, eps, 1)
-    got = as_complex(slv.solve_bins(state, steering, eps, 1), slv.WGT_FRAC)
+    weights = slv.solve_bins(state, steering, eps, 1)
+    got = weight_complex(weights)
     assert np.all(np.isfinite(want))
-    peak = np.max(np.abs(np.stack([want.real, want.imag])), axis=(0, 2))
-    fits = peak < 2 - WEIGHT_LSB
-    errors = np.max(np.abs(got - want), axis=1) / WEIGHT_LSB
-    worst = int(np.argmax(np.where(fits, errors, 0)))
-    assert errors[worst] <= WEIGHT_ERROR_LSB, (worst, errors[worst])
-    assert np.max(np.abs(mvdr.gain_db(got[fits], as_complex(steering, stg.STG_FRAC)[fits]))) <= GAIN_DB
+    errors = np.max(weight_errors(weights, want), axis=1)
+    worst = int(np.argmax(errors))
+    assert errors[worst] <= 1.0, (worst, errors[worst])
+    assert np.max(np.abs(mvdr.gain_db(got, as_complex(steering, stg.STG_FRAC)))) <= GAIN_DB
 
 
 @pytest.mark.parametrize("rows", [1, 3, 5, 7])
@@ -221,8 +250,9 @@ def test_random_factor_weights(elements, bins, eps):
     state = trained(elements, bins, 3 * elements, elements * 31 + eps)
     steering = steering_ints(elements, bins, -40.0)
     want = float_weights(state, steering, eps, 1)
-    got = as_complex(slv.solve_bins(state, steering, eps, 1), slv.WGT_FRAC)
-    assert np.max(np.abs(got - want)) / WEIGHT_LSB <= WEIGHT_ERROR_LSB
+    weights = slv.solve_bins(state, steering, eps, 1)
+    got = weight_complex(weights)
+    assert np.max(weight_errors(weights, want)) <= 1.0
     assert np.max(np.abs(mvdr.gain_db(got, as_complex(steering, stg.STG_FRAC)))) <= GAIN_DB
 
 
@@ -237,7 +267,7 @@ def test_interferers_at_50_db(elements, bins):
     rows = [scene.bin_rows(k) for k in range(bins)]
     reference = mvdr.weights(rows, LAMBDA / 65536, scene.steering, 0x10, 1)
     steering = steering_ints(elements, bins)
-    got = as_complex(slv.solve_bins(state, steering, 0x10, 1), slv.WGT_FRAC)
+    got = weight_complex(slv.solve_bins(state, steering, 0x10, 1))
     assert mvdr.sinr_db(reference, scene) - mvdr.sinr_db(got, scene) <= SINR_LOSS_DB
     assert abs(mvdr.residual_db(got, scene) - mvdr.residual_db(reference, scene)) <= RESIDUAL_DB
     assert np.max(np.abs(mvdr.gain_db(got, scene.steering))) <= GAIN_DB
