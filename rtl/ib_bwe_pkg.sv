@@ -26,9 +26,11 @@ package ib_bwe_pkg;
   localparam int unsigned HALF = MACS / 2;  // a segment never spans more than a half-word
   localparam int unsigned HALF_AW = SLOT_AW - 1;
   localparam int unsigned LEVELS = HALF_AW;  // scan levels inside a half-word
-  localparam int unsigned MUL_W = WGT_W + DP_W;  // one real product
-  localparam int unsigned PROD_W = MUL_W + 1;  // one part of a complex product
-  localparam int unsigned ACC_W = PROD_W + ELEM_W;  // sum of up to ELEM_MAX products
+  localparam int unsigned WGT_SHIFT_MAX = 2 ** WGT_EXP_W - 1;  // largest 2^EXP shift
+  localparam int unsigned MUL_W = WGT_M_W + DP_W + 1;  // one real product, one factor a sum
+  localparam int unsigned PROD_W = MUL_W;  // one part of a complex product, at most 2^33
+  localparam int unsigned SCALED_W = PROD_W + WGT_SHIFT_MAX;  // the same times 2^EXP
+  localparam int unsigned ACC_W = SCALED_W + ELEM_W;  // sum of up to ELEM_MAX products
   localparam int unsigned TOTAL_W = WIDX_W + 1;  // products per frame, up to 4,096
 
   // STEP AND FRAME GEOMETRY OF ONE MODE

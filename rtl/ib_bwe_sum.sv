@@ -58,39 +58,42 @@ module ib_bwe_sum
   end
 
   // OPERANDS
-  // conj(w) x takes three products: k1 = xr (wr - wi), k2 = wr (xi - xr) and
-  // k3 = wi (xr + xi), so that re = k1 + k3 and im = k1 + k2.
-  logic signed [MACS-1:0][WGT_W-1:0] wr_q;
-  logic signed [MACS-1:0][WGT_W-1:0] wi_q;
-  logic signed [MACS-1:0][  WGT_W:0] wd_q;
-  logic signed [MACS-1:0][ DP_W-1:0] xr_q;
-  logic signed [MACS-1:0][   DP_W:0] xs_q;
-  logic signed [MACS-1:0][   DP_W:0] xd_q;
-  logic        [MACS-1:0]            head_q;
+  // conj(m) x takes three products: k1 = xr (mr - mi), k2 = mr (xi - xr) and
+  // k3 = mi (xr + xi), so that re = k1 + k3 and im = k1 + k2.
+  logic signed [MACS-1:0][  WGT_M_W-1:0] wr_q;
+  logic signed [MACS-1:0][  WGT_M_W-1:0] wi_q;
+  logic signed [MACS-1:0][    WGT_M_W:0] wd_q;
+  logic        [MACS-1:0][WGT_EXP_W-1:0] exp_q;
+  logic signed [MACS-1:0][     DP_W-1:0] xr_q;
+  logic signed [MACS-1:0][       DP_W:0] xs_q;
+  logic signed [MACS-1:0][       DP_W:0] xd_q;
+  logic        [MACS-1:0]                head_q;
 
   always_ff @(posedge clk) begin
     if (in_valid) begin
       for (int j = 0; j < MACS; j++) begin
         ib_wgt_t weight;
         weight = in_zero[j] ? '0 : in_weight[j];
-        wr_q[j] <= weight.re;
-        wi_q[j] <= weight.im;
-        wd_q[j] <= $signed(weight.re) - $signed(weight.im);
-        xr_q[j] <= in_x[j].re;
-        xs_q[j] <= $signed(in_x[j].re) + $signed(in_x[j].im);
-        xd_q[j] <= $signed(in_x[j].im) - $signed(in_x[j].re);
+        wr_q[j]  <= weight.re;
+        wi_q[j]  <= weight.im;
+        wd_q[j]  <= $signed(weight.re) - $signed(weight.im);
+        exp_q[j] <= weight.exp;
+        xr_q[j]  <= in_x[j].re;
+        xs_q[j]  <= $signed(in_x[j].re) + $signed(in_x[j].im);
+        xd_q[j]  <= $signed(in_x[j].im) - $signed(in_x[j].re);
       end
       head_q <= in_head;
     end
   end
 
   // PRODUCTS
-  // Every product fits MUL_W bits, because wr - wi stays below 2^WGT_W and the
-  // sums of the sample parts below 2^DP_W.
-  logic signed [MACS-1:0][MUL_W-1:0] k1_q;
-  logic signed [MACS-1:0][MUL_W-1:0] k2_q;
-  logic signed [MACS-1:0][MUL_W-1:0] k3_q;
-  logic        [MACS-1:0]            open_in_q;  // slot is not a segment head
+  // Every product fits MUL_W bits, the corner mi = -2^13 with xr + xi = -2^20
+  // included.
+  logic signed [MACS-1:0][    MUL_W-1:0] k1_q;
+  logic signed [MACS-1:0][    MUL_W-1:0] k2_q;
+  logic signed [MACS-1:0][    MUL_W-1:0] k3_q;
+  logic        [MACS-1:0][WGT_EXP_W-1:0] exp_k_q;
+  logic        [MACS-1:0]                open_in_q;  // slot is not a segment head
 
   always_ff @(posedge clk) begin
     if (valid_q[0]) begin
@@ -99,6 +102,7 @@ module ib_bwe_sum
         k2_q[j] <= $signed(wr_q[j]) * $signed(xd_q[j]);
         k3_q[j] <= $signed(wi_q[j]) * $signed(xs_q[j]);
       end
+      exp_k_q   <= exp_q;
       open_in_q <= ~head_q;
     end
   end
@@ -106,9 +110,10 @@ module ib_bwe_sum
   // SEGMENTED SCAN
   // Sklansky prefix inside each half-word: at level d the upper half of every
   // 2^(d+1) block adds the last sum of the lower half unless a head lies
-  // between them. Each level widens by one bit.
+  // between them. Level 0 scales each complex product by its own 2^EXP, and
+  // each level after it widens by one bit.
   for (genvar level = 0; level <= LEVELS; level++) begin : g_scan
-    localparam int unsigned W = PROD_W + level;
+    localparam int unsigned W = SCALED_W + level;
     logic [MACS-1:0][W-1:0] re_q;
     logic [MACS-1:0][W-1:0] im_q;
 
@@ -116,8 +121,12 @@ module ib_bwe_sum
       always_ff @(posedge clk) begin
         if (valid_q[1]) begin
           for (int j = 0; j < MACS; j++) begin
-            re_q[j] <= $signed(k1_q[j]) + $signed(k3_q[j]);
-            im_q[j] <= $signed(k1_q[j]) + $signed(k2_q[j]);
+            logic signed [PROD_W-1:0] re;
+            logic signed [PROD_W-1:0] im;
+            re = $signed(k1_q[j]) + $signed(k3_q[j]);
+            im = $signed(k1_q[j]) + $signed(k2_q[j]);
+            re_q[j] <= W'(re) << exp_k_q[j];
+            im_q[j] <= W'(im) << exp_k_q[j];
           end
         end
       end

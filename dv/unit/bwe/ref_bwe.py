@@ -8,8 +8,9 @@ import numpy as np
 import front_model
 
 DP_W = 20
-WGT_W = 16
-SHIFT = 14
+WGT_M_W = 14
+WGT_EXP_W = 4
+SHIFT = 17
 WORDS = 128
 MACS = 32
 
@@ -65,6 +66,11 @@ CASES = {
     # the worst chain that the front model's search finds, with every frame sent
     # when the frame-level front-end times put it on the corner turn's output
     "change_chain_worst": [(16, 7, 2, None, 24), (4, 5, 8, None, 40), (4, 5, 4, None, 60)],
+    # extreme weights and samples at every EXP: the largest sum of 16
+    # products, the cancelling ones and the odd segment spans
+    "exp": [
+        (16, 7, 2, None, 4), (5, 4, 8, None, 3), (2, 6, 8, None, 3), (16, 6, 4, None, 3),
+    ],
     # wide arrays
     "wide": [
         (8, 6, 1, None, 2), (16, 4, 5, None, 2), (8, 5, 4, None, 2), (16, 5, 8, None, 2),
@@ -75,6 +81,9 @@ CASES = {
 
 
 CHAINS = ("change_chain_worst",)
+EXTREMES = ("exp",)
+MANT_LOW, MANT_HIGH = -(1 << (WGT_M_W - 1)), (1 << (WGT_M_W - 1)) - 1
+X_LOW, X_HIGH = -(1 << (DP_W - 1)), (1 << (DP_W - 1)) - 1
 
 
 def smallest_period(n_elem, m_beams):
@@ -96,6 +105,37 @@ def hex_of(value, width):
     return format(int(value) & ((1 << width) - 1), f"0{(width + 3) // 4}x")
 
 
+def weight_word(re, im, exp):
+    mask = (1 << WGT_M_W) - 1
+    return format((int(exp) << (2 * WGT_M_W)) | ((int(im) & mask) << WGT_M_W) | (int(re) & mask),
+                  "08x")
+
+
+def normal_banks(rng):
+    # Mostly EXP 0 to 3 (up to +-1/2), with a few of any EXP, so that some
+    # sums saturate
+    mant = rng.integers(MANT_LOW, MANT_HIGH + 1, size=(2, 4096, 2))
+    exp = rng.integers(0, 4, size=(2, 4096, 1))
+    wild = rng.random((2, 4096)) < 0.05
+    exp[wild] = rng.integers(0, 1 << WGT_EXP_W, size=(int(wild.sum()), 1))
+    return np.concatenate((mant, exp), axis=2)
+
+
+def extreme_banks(rng):
+    # Bank 0 keeps one mantissa and one EXP across each run of 16 words,
+    # which is a whole segment at N = 16, and walks every EXP with each of
+    # four mantissa corners. Bank 1 draws every field at random.
+    corners = [(MANT_LOW, MANT_LOW), (MANT_HIGH, MANT_HIGH), (MANT_LOW, MANT_HIGH),
+               (MANT_HIGH, MANT_LOW)]
+    banks = np.zeros((2, 4096, 3), dtype=np.int64)
+    for word in range(4096):
+        run = word // 16
+        banks[0, word] = (*corners[(run // 16) % 4], run % 16)
+    banks[1, :, :2] = rng.choice([MANT_LOW, MANT_HIGH], size=(4096, 2))
+    banks[1, :, 2] = rng.integers(0, 1 << WGT_EXP_W, size=4096)
+    return banks
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", required=True)
@@ -108,13 +148,12 @@ def main():
     os.makedirs(args.out, exist_ok=True)
 
     # BANKS
-    banks = rng.integers(-(1 << 13), 1 << 13, size=(2, 4096, 2))
-    big = rng.random((2, 4096)) < 0.05
-    banks[big] = rng.integers(-(1 << 15), 1 << 15, size=(int(big.sum()), 2))
+    extreme = args.case in EXTREMES
+    banks = extreme_banks(rng) if extreme else normal_banks(rng)
     for bank in range(2):
         with open(os.path.join(args.out, f"bank{bank}.hex"), "w") as handle:
-            for re, im in banks[bank]:
-                handle.write(hex_of(im, WGT_W) + hex_of(re, WGT_W) + "\n")
+            for re, im, exp in banks[bank]:
+                handle.write(weight_word(re, im, exp) + "\n")
 
     stim = []
     flags = []
@@ -128,6 +167,7 @@ def main():
     gen = 1
     index = -1
     chain_starts = []
+    extreme_frames = 0
     if args.case in CHAINS:
         segments = [((n, k, m, smallest_period(n, m)), frames) for n, k, m, _, frames in CASES[args.case]]
         chain_starts = [start for start, _ in front_model.schedule_of(segments)]
@@ -174,9 +214,21 @@ def main():
             # X[n][k] with a per-frame scale so that some sums saturate
             scale = int(rng.choice([16, 18, 19]))
             x = rng.integers(-(1 << scale), 1 << scale, size=(n_elem, bins, 2))
-            x = np.clip(x, -(1 << 19), (1 << 19) - 1)
+            x = np.clip(x, X_LOW, X_HIGH)
             gen_mask = int(rng.integers(0, 256))
             valid_mask = int(rng.integers(0, 256)) | int(rng.integers(0, 256))
+            if extreme:
+                # every sample at the bottom, then at the top, then either
+                # at random; the first two frames read bank 0 for every beam
+                corner = (X_LOW, X_HIGH, None)[min(extreme_frames, 2)]
+                if corner is None:
+                    x = rng.choice([X_LOW, X_HIGH], size=(n_elem, bins, 2))
+                else:
+                    x = np.full((n_elem, bins, 2), corner)
+                if extreme_frames < 2:
+                    gen_mask = 0
+                valid_mask = 0xff
+                extreme_frames += 1
             commit = int(rng.integers(0, 2))
             rot = int(rng.integers(0, 2))
             change = int(prev_gen is None or prev_gen != gen)
@@ -252,10 +304,10 @@ def main():
                     acc_re = 0
                     acc_im = 0
                     for n in range(n_elem):
-                        wr, wi = (int(v) for v in banks[bank][(q * m_beams + b) * n_elem + n])
+                        wr, wi, exp = (int(v) for v in banks[bank][(q * m_beams + b) * n_elem + n])
                         xr, xi = (int(v) for v in x[n, k])
-                        acc_re += wr * xr + wi * xi
-                        acc_im += wr * xi - wi * xr
+                        acc_re += (wr * xr + wi * xi) << exp
+                        acc_im += (wr * xi - wi * xr) << exp
                     z[b, k] = rnd_sat(np.array([acc_re, acc_im]))
             for p in range(half):
                 values = []
