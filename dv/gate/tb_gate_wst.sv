@@ -237,7 +237,7 @@ module tb_gate_wst;
       slv_wst_wr_beam  = BEAM_W'((sent / ELEMENTS) % BEAMS);
       slv_wst_wr_elem  = ELEM_W'(sent % ELEMENTS);
       slv_wst_wr_bin   = BIN_W'(sent / (ELEMENTS * BEAMS));
-      slv_wst_wr_data  = {16'(sent * 3), 16'(sent * 5 + 1)};
+      slv_wst_wr_data  = {4'(sent), 14'(sent * 3), 14'(sent * 5 + 1)};
       #(PERIOD / 4);
       if (wst_slv_wr_ready === 1'b1) sent++;
       @(negedge clk);
