@@ -497,3 +497,32 @@ then the interference alone pass through the adapted weights, and the powers
 are taken on the beam's output samples as in `top_refresh_sinr`. The float64
 SINR there is -35 dB, because at FC_FS = 0 bin 0 sees every direction almost
 in phase and passes the interferer tones that fall in it.
+
+## Weight word tests
+
+Host weights, the weight dump and the solver's weights all use the weight word
+of `doc/interface.rst` (re in bits 13:0, im in bits 27:14, EXP in bits 31:28).
+`dv/top/weight_words.py` runs `vectors.py` with three more weight kinds, so
+that every exponent and both ends of each mantissa reach the ports with
+expected values from the model:
+
+| Kind | Words |
+| --- | --- |
+| `exp_sweep` | EXP = (k + 3n + 5b) mod 16 for bin k, element n and beam b, so every element of every beam takes every exponent once in 16 bins. Each part is drawn within 0.75 2^(17 - EXP) / N (at least 1), so the weight stays near 1/N |
+| `exp_extreme` | The same exponents, with each part at -8192 or 8191 |
+| `exp_pairs` | Elements 2i and 2i + 1 take (-8192, -8192) and (8191, 8191), or (8191, -8192) and (-8192, 8191), at EXP = 4 (b + k) + i mod 16. Each pair sums to -1 - j, so a beam of equal inputs stays in range at every exponent while each product is as large as the word allows |
+
+| Test | Scene | Check |
+| --- | --- | --- |
+| `top_weight_exp_n4_k16` | N = 4, K = 16, M = 4, P = 1, random calibration, a tone of 0.9 full scale at 0.19 cycles per sample over noise of 0.05. Beams 0 to 2 take `exp_sweep`, beam 3 `exp_extreme` | Output samples bit for bit |
+| `top_weight_pairs_n8_k16` | N = 8, K = 16, M = 4, P = 2, a full-scale tone reaching every element alike at 0.13125 cycles per sample, calibration (32767, 32767) everywhere, `exp_pairs` on every beam | Output samples bit for bit |
+| `top_weight_dump_n4_k16` | The scene of `top_dump_weights` with M = 3. Beam 0 is overridden and keeps `exp_extreme` words, beams 1 and 2 are solved | Weight dump and output samples bit for bit |
+
+In `top_weight_pairs_n8_k16` the tone sits a tenth of a bin above the centre
+of bin 2, so its phase turns through a full circle in 20 frames and the
+calibrated sample of bin 2 visits every quadrant with parts of up to 0.83 of
+full scale. Bin 2 therefore holds every exponent (four pairs on each of the
+four beams) at full-scale input. The calibrated samples of a tone cannot reach
+the ends of both parts at once, because the analysis bank has a gain of 0.6 at
+a bin centre and each calibration part stays below 2. The engine's unit test
+covers those ends.
