@@ -70,13 +70,16 @@ besides those of `dv/model/README.md`:
 | `refresh` | `update_period`, `eps`, `s_floor`, `fc_fs` (a real, written as round(x 2^24)) and the `override` and `freeze` masks are written before ENABLE. `beams` gives delay row b as an `angle` (half-wavelength line at f_c) or as `delays` in sample periods. At each `wait` frame the source pauses and the host waits for the refresh of the frame before (`REFRESH` with `limit`) and clears REFRESH_DONE. `period_at` changes UPDATE_PERIOD at a paused frame, `window` is the number of candidate commit frames under traffic, and `watch` (`limit`, `min`, `frame`) and `counts` give `RWATCH` and `RCOUNT` |
 | `signal` kind `array` | Wideband `sources`, each with an `angle` or `delays`, a `power_db` over the element noise (`noise: true` adds the noise) and an optional `name`. The sum is scaled to `peak_rms`. Inside each of the `windows` (`frames` first to end, exclusive) only the named sources listed in `on` are present |
 | `measure`, `compare` | `POWER` of a beam over output frames, and `DB` of `num` over `den` (or `num` alone) against the model's float64 figure |
-| `figures` | `wha` (w^H a in dB, worst bin per beam, within 0.05 dB) and `weights_a_over_n` (largest distance of any weight from a/N, in LSB) |
+| `figures` | `wha` (w^H a in dB, worst bin per beam, within 0.05 dB) and `weights_a_over_n` (largest distance of any weight from a/N over its tolerance, which must be at most 1) |
 | `mask_at` | FREEZE and OVERRIDE written at a paused frame, after JOB_STATUS shows the refresh running when `when` is `busy`, or after REFRESH_DONE and before the commit when it is `done` |
 | `host_writes` | Weight writes at a paused frame, timed by `when` as above. The model decides which answer PSLVERR |
 | `busy_table` | At these paused frames, a delay-table write and read while the refresh runs, both answering PSLVERR |
 | `during_refresh` | On a segment: its mode change is written while JOB_STATUS shows a refresh running |
 | `tables_at` | On a segment: paused frame of the previous mode at which its shadow tables are loaded, so that a change timed into a refresh aborts it at once |
 | `settle_at` | In `refresh`: paused frames at which the host polls `STATUS.MODE_BUSY` low, so that a later boundary surely comes after the change has ended at egress |
+
+The tolerance of a weight in the figures is half its own LSB, 2^(EXP - 18),
+for the rounding of the word, plus 2^-15 for the solve.
 
 A boundary is ignored from an accepted PREPARE or COMMIT until the change ends
 at egress. The model ignores every boundary up to frame 15 of the new mode,
@@ -480,7 +483,7 @@ whose weight dump is checked. They need these keys:
 | `signal` `rms` as a list | One rms per part for each element |
 | tone `delays` | Delays of each element in sample periods, in place of `angle`, so element n sees the tone with phase -2 pi (f_c/Fs + `freq`) tau_n |
 | source `tones` (kind `array`) | `centres` makes the source one tone on every bin centre, `offsets` one tone in every bin at a random offset within it. The tones share the source's power equally, as in `mvdr.Scene` |
-| `figures` item `weights_stored` | Largest distance of any weight from the float64 MVDR weights of the state that the refresh solved, with its loading, in LSB (at most 1, the bound of the few-row test of `test_range.py`) |
+| `figures` item `weights_stored` | Largest distance of any weight from the float64 MVDR weights of the state that the refresh solved, with its loading, over its tolerance (at most 1, the bound of the few-row test of `test_range.py`) |
 
 | Test | Scene | Check |
 | --- | --- | --- |
