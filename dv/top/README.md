@@ -70,13 +70,16 @@ besides those of `dv/model/README.md`:
 | `refresh` | `update_period`, `eps`, `s_floor`, `fc_fs` (a real, written as round(x 2^24)) and the `override` and `freeze` masks are written before ENABLE. `beams` gives delay row b as an `angle` (half-wavelength line at f_c) or as `delays` in sample periods. At each `wait` frame the source pauses and the host waits for the refresh of the frame before (`REFRESH` with `limit`) and clears REFRESH_DONE. `period_at` changes UPDATE_PERIOD at a paused frame, `window` is the number of candidate commit frames under traffic, and `watch` (`limit`, `min`, `frame`) and `counts` give `RWATCH` and `RCOUNT` |
 | `signal` kind `array` | Wideband `sources`, each with an `angle` or `delays`, a `power_db` over the element noise (`noise: true` adds the noise) and an optional `name`. The sum is scaled to `peak_rms`. Inside each of the `windows` (`frames` first to end, exclusive) only the named sources listed in `on` are present |
 | `measure`, `compare` | `POWER` of a beam over output frames, and `DB` of `num` over `den` (or `num` alone) against the model's float64 figure |
-| `figures` | `wha` (w^H a in dB, worst bin per beam, within 0.05 dB) and `weights_a_over_n` (largest distance of any weight from a/N, in LSB) |
+| `figures` | `wha` (w^H a in dB, worst bin per beam, within 0.05 dB) and `weights_a_over_n` (largest distance of any weight from a/N over its tolerance, which must be at most 1) |
 | `mask_at` | FREEZE and OVERRIDE written at a paused frame, after JOB_STATUS shows the refresh running when `when` is `busy`, or after REFRESH_DONE and before the commit when it is `done` |
 | `host_writes` | Weight writes at a paused frame, timed by `when` as above. The model decides which answer PSLVERR |
 | `busy_table` | At these paused frames, a delay-table write and read while the refresh runs, both answering PSLVERR |
 | `during_refresh` | On a segment: its mode change is written while JOB_STATUS shows a refresh running |
 | `tables_at` | On a segment: paused frame of the previous mode at which its shadow tables are loaded, so that a change timed into a refresh aborts it at once |
 | `settle_at` | In `refresh`: paused frames at which the host polls `STATUS.MODE_BUSY` low, so that a later boundary surely comes after the change has ended at egress |
+
+The tolerance of a weight in the figures is half its own LSB, 2^(EXP - 18),
+for the rounding of the word, plus 2^-15 for the solve.
 
 A boundary is ignored from an accepted PREPARE or COMMIT until the change ends
 at egress. The model ignores every boundary up to frame 15 of the new mode,
@@ -480,7 +483,7 @@ whose weight dump is checked. They need these keys:
 | `signal` `rms` as a list | One rms per part for each element |
 | tone `delays` | Delays of each element in sample periods, in place of `angle`, so element n sees the tone with phase -2 pi (f_c/Fs + `freq`) tau_n |
 | source `tones` (kind `array`) | `centres` makes the source one tone on every bin centre, `offsets` one tone in every bin at a random offset within it. The tones share the source's power equally, as in `mvdr.Scene` |
-| `figures` item `weights_stored` | Largest distance of any weight from the float64 MVDR weights of the state that the refresh solved, with its loading, in LSB (at most 1, the bound of the few-row test of `test_range.py`) |
+| `figures` item `weights_stored` | Largest distance of any weight from the float64 MVDR weights of the state that the refresh solved, with its loading, over its tolerance (at most 1, the bound of the few-row test of `test_range.py`) |
 
 | Test | Scene | Check |
 | --- | --- | --- |
@@ -497,3 +500,32 @@ then the interference alone pass through the adapted weights, and the powers
 are taken on the beam's output samples as in `top_refresh_sinr`. The float64
 SINR there is -35 dB, because at FC_FS = 0 bin 0 sees every direction almost
 in phase and passes the interferer tones that fall in it.
+
+## Weight word tests
+
+Host weights, the weight dump and the solver's weights all use the weight word
+of `doc/interface.rst` (re in bits 13:0, im in bits 27:14, EXP in bits 31:28).
+`dv/top/weight_words.py` runs `vectors.py` with three more weight kinds, so
+that every exponent and both ends of each mantissa reach the ports with
+expected values from the model:
+
+| Kind | Words |
+| --- | --- |
+| `exp_sweep` | EXP = (k + 3n + 5b) mod 16 for bin k, element n and beam b, so every element of every beam takes every exponent once in 16 bins. Each part is drawn within 0.75 2^(17 - EXP) / N (at least 1), so the weight stays near 1/N |
+| `exp_extreme` | The same exponents, with each part at -8192 or 8191 |
+| `exp_pairs` | Elements 2i and 2i + 1 take (-8192, -8192) and (8191, 8191), or (8191, -8192) and (-8192, 8191), at EXP = 4 (b + k) + i mod 16. Each pair sums to -1 - j, so a beam of equal inputs stays in range at every exponent while each product is as large as the word allows |
+
+| Test | Scene | Check |
+| --- | --- | --- |
+| `top_weight_exp_n4_k16` | N = 4, K = 16, M = 4, P = 1, random calibration, a tone of 0.9 full scale at 0.19 cycles per sample over noise of 0.05. Beams 0 to 2 take `exp_sweep`, beam 3 `exp_extreme` | Output samples bit for bit |
+| `top_weight_pairs_n8_k16` | N = 8, K = 16, M = 4, P = 2, a full-scale tone reaching every element alike at 0.13125 cycles per sample, calibration (32767, 32767) everywhere, `exp_pairs` on every beam | Output samples bit for bit |
+| `top_weight_dump_n4_k16` | The scene of `top_dump_weights` with M = 3. Beam 0 is overridden and keeps `exp_extreme` words, beams 1 and 2 are solved | Weight dump and output samples bit for bit |
+
+In `top_weight_pairs_n8_k16` the tone sits a tenth of a bin above the centre
+of bin 2, so its phase turns through a full circle in 20 frames and the
+calibrated sample of bin 2 visits every quadrant with parts of up to 0.83 of
+full scale. Bin 2 therefore holds every exponent (four pairs on each of the
+four beams) at full-scale input. The calibrated samples of a tone cannot reach
+the ends of both parts at once, because the analysis bank has a gain of 0.6 at
+a bin centre and each calibration part stays below 2. The engine's unit test
+covers those ends.
