@@ -21,8 +21,8 @@ hit count of every cover bin to ``build/tests/coverage_report.txt``. It fails
 when coverage is below 90% of lines or branches, when a test of the manifests
 or a module of ``rtl/ib_top.f`` has no data, or when a bin that no test hits
 has no reason. A known failing test that stops before it writes its data is
-listed and does not fail the report. CI runs it beside the mutant table once
-the tests are done.
+listed and does not fail the report. CI runs it once the tests are done, while
+the mutant table may still run.
 
 Verilator puts every coverage point of ``tb_top`` (about 25,000) into one
 registration function, which gcc takes hours over, so ``dv/run.py`` splits

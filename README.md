@@ -70,7 +70,7 @@ make formal-ci
 ```
 
 These are the checks that CI runs. `.ci/run` runs `formal-ci`, `model-test`,
-`lint` and `elab` beside `test`, and then `coverage` beside `mutants`. `lint` runs
+`lint`, `elab` and `mutants` beside `test`, and then `coverage`. `lint` runs
 Verilator -Wall and slang on `rtl/ib_top.f` (and Verilator again with the
 checkers of `rtl/ib_chk.f`), `test` builds every self-checking test listed in
 `dv/**/manifest.toml` with line, branch and cover-bin coverage and runs it,
