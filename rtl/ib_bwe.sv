@@ -126,7 +126,9 @@ module ib_bwe
     return base[RING_AW-1:SLOT_AW] + (RING_AW - SLOT_AW)'(bank < base[SLOT_AW-1:0]);
   endfunction
 
-  assign in_n_elem = ctrl_mode[in_head.beat.tag.gen].n_elem;
+  // The element count is taken from the engine's own copy of the mode, because
+  // ctrl_mode arrives late in the clock and this count sets the pop.
+  assign in_n_elem = geom[in_head.beat.tag.gen].n_elem;
 
   // A beat only needs room up to its own column of the second bin. Asking for
   // the whole pair on every beat stalls the queue for a clock whenever a word
@@ -243,6 +245,8 @@ module ib_bwe
   logic iss_last_gen_q;
   ib_bwe_slots_t slot_q;
   ib_bwe_slots_t slot_next;
+  ib_bwe_slot_t ahead_q;  // slot 0 of the next word
+  ib_bwe_slot_t ahead_next;
   logic [NCNT_W-1:0] iss_n_elem;
   logic [MCNT_W-1:0] iss_m_beams;
   logic [ELEM_W-1:0] iss_step_n;
@@ -273,8 +277,8 @@ module ib_bwe
   assign iss_low = slot_q[0].start + ((slot_q[0].b == BEAM_W'(iss_m_beams - 1'b1)) ?
       PTR_W'(slot_q[0].n) : '0);
   assign ring_rd = iss_active_q ? iss_base_q + iss_low : iss_end_q;
-  assign iss_low_next = slot_next[0].start + ((slot_next[0].b == BEAM_W'(iss_m_beams - 1'b1)) ?
-      PTR_W'(slot_next[0].n) : '0);
+  assign iss_low_next = ahead_q.start + ((ahead_q.b == BEAM_W'(iss_m_beams - 1'b1)) ?
+      PTR_W'(ahead_q.n) : '0);
 
   // The first word of a frame starts at the frame base.
   always_comb begin
@@ -296,22 +300,40 @@ module ib_bwe
   assign iss_start = frm_valid && (!iss_active_q || (iss_go && iss_last));
   assign frm_pop = iss_start;
 
+  // SLOT STEP
+  // Slot 0 of the next word is held a word ahead, so the lowest sample after an
+  // issue comes from a register and not through a step.
+  function automatic ib_bwe_slot_t step(input ib_bwe_slot_t slot, input logic [NCNT_W-1:0] n_elem,
+                                        input logic [MCNT_W-1:0] m_beams,
+                                        input logic [ELEM_W-1:0] step_n,
+                                        input logic [BEAM_W-1:0] step_b,
+                                        input logic [PTR_W-1:0] step_s0,
+                                        input logic [PTR_W-1:0] step_s1, input logic step_odd);
+    logic [NCNT_W-1:0] n_sum;
+    logic [MCNT_W-1:0] b_sum;
+    logic n_carry;
+    logic b_carry;
+    n_sum = NCNT_W'(slot.n) + NCNT_W'(step_n);
+    n_carry = n_sum >= n_elem;
+    b_sum = MCNT_W'(slot.b) + MCNT_W'(step_b) + MCNT_W'(n_carry);
+    b_carry = b_sum >= m_beams;
+    step.n = ELEM_W'(n_carry ? n_sum - n_elem : n_sum);
+    step.b = BEAM_W'(b_carry ? b_sum - m_beams : b_sum);
+    step.odd = slot.odd ^ step_odd ^ b_carry;
+    step.start = slot.start + (b_carry ? step_s1 : step_s0);
+  endfunction
+
   always_comb begin
     for (int j = 0; j < MACS; j++) begin
-      logic [NCNT_W-1:0] n_sum;
-      logic [MCNT_W-1:0] b_sum;
-      logic n_carry;
-      logic b_carry;
       iss_slot_ok[j] = iss_left_q > TOTAL_W'(j);
-      n_sum = NCNT_W'(slot_q[j].n) + NCNT_W'(iss_step_n);
-      n_carry = n_sum >= iss_n_elem;
-      b_sum = MCNT_W'(slot_q[j].b) + MCNT_W'(iss_step_b) + MCNT_W'(n_carry);
-      b_carry = b_sum >= iss_m_beams;
-      slot_next[j].n = ELEM_W'(n_carry ? n_sum - iss_n_elem : n_sum);
-      slot_next[j].b = BEAM_W'(b_carry ? b_sum - iss_m_beams : b_sum);
-      slot_next[j].odd = slot_q[j].odd ^ iss_step_odd ^ b_carry;
-      slot_next[j].start = slot_q[j].start + (b_carry ? iss_step_s1 : iss_step_s0);
     end
+    slot_next[0] = ahead_q;
+    for (int j = 1; j < MACS; j++) begin
+      slot_next[j] = step(slot_q[j], iss_n_elem, iss_m_beams, iss_step_n, iss_step_b, iss_step_s0,
+                          iss_step_s1, iss_step_odd);
+    end
+    ahead_next = step(ahead_q, iss_n_elem, iss_m_beams, iss_step_n, iss_step_b, iss_step_s0,
+                      iss_step_s1, iss_step_odd);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -325,6 +347,7 @@ module ib_bwe
       iss_seen_q <= 1'b0;
       iss_last_gen_q <= 1'b0;
       slot_q <= '0;
+      ahead_q <= '0;
     end else if (ctrl_dp_clear) begin
       // The generation of the last frame survives a soft reset together with
       // the weight flags, so kept weights stay valid.
@@ -344,11 +367,16 @@ module ib_bwe
         iss_seen_q <= 1'b1;
         iss_last_gen_q <= frm_head.tag.gen;
         slot_q <= first[frm_head.tag.gen];
+        ahead_q.n <= geom[frm_head.tag.gen].step_n;
+        ahead_q.b <= geom[frm_head.tag.gen].step_b;
+        ahead_q.odd <= geom[frm_head.tag.gen].step_odd;
+        ahead_q.start <= geom[frm_head.tag.gen].step_s0;
       end else if (iss_go) begin
         iss_active_q <= !iss_last;
         iss_word_q <= iss_word_q + 1'b1;
         iss_left_q <= iss_left_q - TOTAL_W'(MACS);
         slot_q <= slot_next;
+        ahead_q <= ahead_next;
       end
     end
   end

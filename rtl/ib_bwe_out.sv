@@ -118,6 +118,20 @@ module ib_bwe_out
     end
   end
 
+  // MODE COPY
+  // The mode entry of a frame's generation was written long before the frame
+  // reached the engine, so a copy a clock late is read, away from the late
+  // arrival of ctrl_mode.
+  logic [1:0][MCNT_W-1:0] mode_m_q;
+  logic [1:0][KLOG_W-1:0] mode_k_log2_q;
+
+  always_ff @(posedge clk) begin
+    for (int gen = 0; gen < 2; gen++) begin
+      mode_m_q[gen] <= ctrl_mode[gen].m_beams;
+      mode_k_log2_q[gen] <= ctrl_mode[gen].k_log2;
+    end
+  end
+
   // PAIR SELECT
   logic [MCNT_W-1:0] out_m;
   logic [PAIR_W-1:0] out_last_pair;
@@ -127,8 +141,8 @@ module ib_bwe_out
   ib_dp_t [ZOUT-1:0] window;
   ib_pair_t [BEAM_MAX-1:0] out_data;
 
-  assign out_m = ctrl_mode[out_tag.gen].m_beams;
-  assign out_last_pair = PAIR_W'((8'd1 << (ctrl_mode[out_tag.gen].k_log2 - 1'b1)) - 1'b1);
+  assign out_m = mode_m_q[out_tag.gen];
+  assign out_last_pair = PAIR_W'((8'd1 << (mode_k_log2_q[out_tag.gen] - 1'b1)) - 1'b1);
   assign out_go = out_frame_valid && ZPTR_W'(zr_wr_q - zr_rd_q) >= ZPTR_W'({out_m, 1'b0});
   assign out_frame_pop = out_go && out_pair_q == out_last_pair;
 

@@ -17,6 +17,11 @@ module ib_bwe_chk
     input logic    [ZPTR_W-1:0]              zring_fill,
     input logic    [ZPTR_W-1:0]              zring_count,
     input logic                              iss_go,
+    input logic                              iss_active,
+    input logic    [NCNT_W-1:0]              iss_n_elem,
+    input logic    [MCNT_W-1:0]              iss_m_beams,
+    input ib_bwe_slot_t                      iss_last_slot,
+    input ib_bwe_slot_t                      iss_ahead,
     input logic    [PACE_W-1:0]              pace,
     input logic    [ PTR_W-1:0]              iss_need,
     input logic                              rd_valid,
@@ -56,6 +61,29 @@ module ib_bwe_chk
   a_slot_reach :
   assert property (rd_valid |-> off_far == '0);
 
+  // LOOK-AHEAD SLOT
+  // The slot held for the next word's slot 0 is one product past the last slot.
+  ib_bwe_slot_t after_last;
+
+  always_comb begin
+    after_last = iss_last_slot;
+    if (NCNT_W'(iss_last_slot.n) + 1'b1 != iss_n_elem) begin
+      after_last.n = iss_last_slot.n + 1'b1;
+    end else begin
+      after_last.n = '0;
+      if (MCNT_W'(iss_last_slot.b) + 1'b1 != iss_m_beams) begin
+        after_last.b = iss_last_slot.b + 1'b1;
+      end else begin
+        after_last.b = '0;
+        after_last.odd = !iss_last_slot.odd;
+        after_last.start = iss_last_slot.start + PTR_W'(iss_n_elem);
+      end
+    end
+  end
+
+  a_ahead_slot :
+  assert property (iss_active |-> iss_ahead == after_last);
+
   // OUTPUT PACE
   a_pace_range :
   assert property (pace <= PACE_W'(PACE_AHEAD + MACS / 4));
@@ -84,6 +112,11 @@ bind ib_bwe ib_bwe_chk u_ib_bwe_chk (
     .zring_fill(u_out.zr_wr_q - u_out.zr_rd_q),
     .zring_count(ZPTR_W'(u_out.in_count)),
     .iss_go(iss_go),
+    .iss_active(iss_active_q),
+    .iss_n_elem(iss_n_elem),
+    .iss_m_beams(iss_m_beams),
+    .iss_last_slot(slot_q[MACS-1]),
+    .iss_ahead(ahead_q),
     .pace(pace_q),
     .iss_need(iss_need),
     .rd_valid(rd_valid_s1_q),
