@@ -174,7 +174,7 @@ QUANTITIES = {("load", WIDE.copy_u): "working copy u",
 
 
 @contextmanager
-def recorder(peaks):
+def recorder(peaks, widths):
     """Record the largest magnitude offered to each saturation, by step and width.
 
     The model saturates every word in one helper, so wrapping it in both modules and noting
@@ -187,7 +187,8 @@ def recorder(peaks):
 
     def sat(value, width):
         if step[0] == "train":
-            key = "training stream" if width == sgr.SGR_X_W else "stored u"
+            # A stored u as wide as the stream cannot be told from it, so neither is recorded then.
+            key = None if widths.u == widths.x else "training stream" if width == widths.x else "stored u"
         else:
             key = QUANTITIES.get((step[0], width))
         if key:
@@ -244,7 +245,7 @@ def worker(indices, connection):
                 scenes[index] = KINDS[kind](**params)
             peaks = {}
             if record:
-                with recorder(peaks):
+                with recorder(peaks, widths):
                     scenes[index].states.clear()
                     result = scenes[index].measure(widths)
                 scenes[index].states.clear()
@@ -290,7 +291,8 @@ def narrowest(pool, base, block, values, make):
     for value in values:
         ok, failed = verdict(pool.run(make(value)))
         found.append((value, ok, len(failed)))
-        print(f"  {block:7s} {value:3d}  {'pass' if ok else f'FAIL ({len(failed)} scenes)'}", flush=True)
+        names = ", ".join(label(*scene_list()[index]) for index in failed) if len(failed) <= 4 else ""
+        print(f"  {block:7s} {value:3d}  {'pass' if ok else f'FAIL ({len(failed)} scenes) {names}'}", flush=True)
         failures = 0 if ok else failures + 1
         if failures == 2:
             break
@@ -311,7 +313,7 @@ def show_scenes(scenes, results):
         cells.append(f"{result['gain']:8.3f}")
         cells.append(f"{result['error']:7.2f}" if "error" in result else f"{'':7s}")
         print(f"{label(kind, params):32s} " + " ".join(cells) + "  "
-              + " ".join(f"{peaks.get(name, 0.0):10.2f}" for name in UNITS), flush=True)
+              + " ".join(f"{peaks[name]:10.2f}" if name in peaks else f"{'':10s}" for name in UNITS), flush=True)
 
 
 def sweep_ranges(pool, base, blocks, peaks, scenes):
