@@ -13,6 +13,7 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import fixed  # noqa: E402
 import mvdr  # noqa: E402
+import reference  # noqa: E402
 import sgr  # noqa: E402
 import slv  # noqa: E402
 import stg  # noqa: E402
@@ -347,55 +348,80 @@ def package_verdict(results, scenes):
 
 # U UPDATE NEAR LAMBDA = 1
 # The u update shrinks with 1 - LAMBDA and with the ratio of the residual to the pivot's sample,
-# so at a high LAMBDA and a strong interferer it rounds to zero on most rows.
-STALL_LAMBDAS = (0xFF00, 0xFFE0, 0xFFF0, 0xFFF2, 0xFFF3, 0xFFF4, 0xFFF5, 0xFFF6, 0xFFF8, 0xFFFC, 0xFFFF)
-STALL_CASES = ((2, 50.0), (4, 50.0), (8, 50.0), (2, 30.0))
-STALL_ROWS = 2000
+# so at a high LAMBDA and a strong interferer it rounds to zero on most rows and u stops short.
+STALL_LAMBDAS = (0xFF00, 0xFFE0, 0xFFF0, 0xFFF2, 0xFFF4, 0xFFF5, 0xFFF6, 0xFFF8, 0xFFFC, 0xFFFF)
+STALL_CASES = ((2, 50.0), (4, 50.0), (8, 50.0), (4, 30.0))
+STALL_ANGLES = (40.0, 20.0)  # the interferer moves from the first to the second
+STALL_CONSTANTS = 5  # time constants 1 / (1 - lambda) of rows at each angle
+STALL_ROWS = 2000  # last rows, over which the share of changing u entries is counted
 STALL_CHUNK = 8192
 
 
-def jammer_rows(rng, count, elements, inr_db, rms=0.2):
-    """Rows of one bin in LSBs of 2^-18: one interferer at 40 degrees of a half-wavelength line and
-    white noise, together rms in each part."""
+def jammer_rows(rng, count, elements, inr_db, angle, rms=0.2):
+    """Rows of one bin in LSBs of 2^-18: one interferer on a half-wavelength line and white noise,
+    together rms in each part, and the interferer's steering vector."""
     noise = rms / np.sqrt(1 + 10 ** (inr_db / 10))
-    line = np.exp(1j * np.pi * np.sin(np.radians(40)) * np.arange(elements))
+    line = np.exp(1j * np.pi * np.sin(np.radians(angle)) * np.arange(elements))
     source = noise * 10 ** (inr_db / 20) * (rng.standard_normal(count) + 1j * rng.standard_normal(count))
     rows = source[:, None] * line[None] + noise * (rng.standard_normal((count, elements))
                                                    + 1j * rng.standard_normal((count, elements)))
-    rows = np.round(rows * 2.0 ** sgr.DP_FRAC)
-    return [[(int(value.real), int(value.imag)) for value in row] for row in rows]
+    return np.round(rows * 2.0 ** sgr.DP_FRAC), line
 
 
-def moving_share(case):
-    """Share of the u entries that change in a row, over STALL_ROWS rows after five time constants."""
+def residual_power(covariance, line, inr_db):
+    """Interference plus noise at the output of the MVDR weights of a broadside look, relative to
+    the noise of one element; covariance as sgr.TrainState.covariance gives it."""
+    look = np.ones(len(line))
+    solved = np.linalg.solve(np.conj(covariance), look)
+    w = solved / np.vdot(look, solved).conjugate()
+    return 10 ** (inr_db / 10) * abs(np.vdot(w, line)) ** 2 + float(np.vdot(w, w).real)
+
+
+def stall_case(case):
+    """Share of the u entries that change in a row at the end, and the residual at the output in
+    dB over float64 of the same rows, after the interferer moved."""
     elements, inr_db, lam = case
     rng = np.random.default_rng(elements * 1000 + lam)
     state = sgr.TrainState(elements, 1)
-    settle = 5 * (1 << sgr.LAMBDA_W) // ((1 << sgr.LAMBDA_W) - lam)
-    while settle > 0:
-        for row in jammer_rows(rng, min(settle, STALL_CHUNK), elements, inr_db):
-            state.train_row(0, row, lam)
-        settle -= STALL_CHUNK
+    count = STALL_CONSTANTS * (1 << sgr.LAMBDA_W) // ((1 << sgr.LAMBDA_W) - lam)
+    counted = min(count, STALL_ROWS)
+    history = []
     moved = 0
-    for row in jammer_rows(rng, STALL_ROWS, elements, inr_db):
-        before = [list(entries) for entries in state.u[0]]
-        state.train_row(0, row, lam)
-        moved += sum(state.u[0][j][i] != before[j][i] for j in range(elements) for i in range(j + 1, elements))
-    return moved / (STALL_ROWS * elements * (elements - 1) // 2)
+    for angle in STALL_ANGLES:
+        left = count
+        while left > 0:
+            rows, line = jammer_rows(rng, min(left, STALL_CHUNK), elements, inr_db, angle)
+            history.append(rows)
+            for index, row in enumerate(rows):
+                last = angle == STALL_ANGLES[-1] and left - index <= counted
+                before = [list(entries) for entries in state.u[0]] if last else None
+                state.train_row(0, [(int(value.real), int(value.imag)) for value in row], lam)
+                if last:
+                    moved += sum(state.u[0][j][i] != before[j][i]
+                                 for j in range(elements) for i in range(j + 1, elements))
+            left -= STALL_CHUNK
+    d, u = reference.weighted_factor(np.concatenate(history), lam / (1 << sgr.LAMBDA_W))
+    want = residual_power((u.conj().T * d) @ u, line, inr_db)
+    got = residual_power(state.covariance(0), line, inr_db)
+    return moved / (counted * elements * (elements - 1) // 2), 10 * np.log10(got / want)
 
 
 def stall(jobs):
-    print(f"share of u entries that change in a row, after five time constants, u LSB 2^-{sgr.SGR_U_FRAC}")
+    print(f"interferer at {STALL_ANGLES[0]:.0f} then {STALL_ANGLES[1]:.0f} degrees, {STALL_CONSTANTS} time "
+          f"constants each, u LSB 2^-{sgr.SGR_U_FRAC}")
+    print("share of u entries that change in a row at the end / residual over float64 (dB)")
     cases = [(elements, inr_db, lam) for elements, inr_db in STALL_CASES for lam in STALL_LAMBDAS]
     with multiprocessing.Pool(jobs) as pool:
-        shares = dict(zip(cases, pool.map(moving_share, cases)))
-    print(f"{'N':>3s} {'INR':>5s}  " + " ".join(f"{lam:#06x}" for lam in STALL_LAMBDAS))
+        results = dict(zip(cases, pool.map(stall_case, cases)))
+    print(f"{'N':>3s} {'INR':>5s}  " + " ".join(f"{lam:#13x}" for lam in STALL_LAMBDAS))
     for elements, inr_db in STALL_CASES:
-        row = [shares[elements, inr_db, lam] for lam in STALL_LAMBDAS]
-        print(f"{elements:3d} {inr_db:5.0f}  " + " ".join(f"{share:6.3f}" for share in row))
-        moving = [lam for lam, share in zip(STALL_LAMBDAS, row) if share >= 0.5]
-        print(f"    highest LAMBDA with u moving on half the rows or more: "
-              + (f"{max(moving):#06x}" if moving else "none"), flush=True)
+        row = [results[elements, inr_db, lam] for lam in STALL_LAMBDAS]
+        print(f"{elements:3d} {inr_db:5.0f}  " + " ".join(f"{share:5.2f} {excess:7.2f}" for share, excess in row))
+        tracking = [lam for lam, (_, excess) in zip(STALL_LAMBDAS, row) if excess <= RESIDUAL_DB]
+        first = next((lam for lam, (_, excess) in zip(STALL_LAMBDAS, row) if excess > RESIDUAL_DB), None)
+        print(f"    residual within {RESIDUAL_DB} dB of float64 up to LAMBDA "
+              + (f"{max(tracking):#06x}" if tracking else "none")
+              + (f", first miss at {first:#06x}" if first else ""), flush=True)
 
 
 def main():
@@ -403,7 +429,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--margin", type=int, default=1, help="bits added above the narrowest passing width")
     parser.add_argument("--stall", action="store_true",
-                        help="only the share of u entries that change in a row at LAMBDA near 1")
+                        help="only the u update at LAMBDA near 1, after an interferer moved")
     parser.add_argument("--check-only", action="store_true",
                         help="only the package widths and the largest values")
     args = parser.parse_args()
