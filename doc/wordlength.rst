@@ -1,8 +1,8 @@
 Wordlength study
 ================
 
-The widths of the main path in ``ib_pkg`` hold, and the ranges of the adaptive
-core do not (section Ranges of the adaptive core). We checked the main path
+The widths of the main path in ``ib_pkg`` hold, and so do the ranges of the
+adaptive core (section Ranges of the adaptive core). We checked the main path
 block by block against a float64 model of the same chain, in the way of Edman,
 Part III, chapter 4: one block is narrowed while every other block stays at its
 specified width, and the chain must still meet both targets. Every datapath word keeps its range of +-2 when it
@@ -506,11 +506,41 @@ Ranges of the adaptive core
 ---------------------------
 
 The adaptive loop above keeps the range of every word and was set on one
-scene. Over the scenes that the requirements name, four words of the adaptive
-core need more range: u (stored and in the working copy), the loading and
-forward solve stream, v and the weights. We measured the largest value of
-every word that can clip over those scenes, and then set the integer bits and
-the fraction bits of each word separately, with every other word open.
+scene. Over the scenes that the requirements name, u (stored and in the
+working copy), the loading and forward solve stream, v and the weights need
+more range than that, and the package gives them the widths below. We
+measured the largest value of every word that can clip over those scenes,
+checked the package widths on every scene, and then narrowed each word alone
+to find its margin.
+
+.. list-table:: Words of the adaptive core
+   :header-rows: 1
+
+   * - Word
+     - Name in ib_pkg
+     - Integer.fraction
+     - Range
+   * - Stored and working copy u
+     - ``SGR_U_W``, ``SGR_U_FRAC``
+     - 9.20
+     - +-256
+   * - Training, loading and forward solve stream
+     - ``SGR_X_W``
+     - 9.18
+     - +-256
+   * - Backward solve v
+     - ``SLV_V_W``, ``SLV_V_FRAC``
+     - 7.20
+     - +-64
+   * - Weight word
+     - ``WGT_M_W``, ``WGT_EXP_W``, ``WGT_BIAS``
+     - 14-bit mantissa parts and a 4-bit EXP
+     - +-2^(EXP-4), LSB 2^(EXP-17)
+
+Integer bits count the sign, so 9 integer bits give +-256. The solver gives
+each weight the smallest EXP that holds both rounded parts of v, so the
+larger part keeps at least 13 significant bits once EXP is above 0, and a
+weight below 1/16 keeps an LSB of 2^-17.
 
 Scenes
 ~~~~~~
@@ -566,72 +596,66 @@ A scene passes when its output SINR is within 0.5 dB of float64 MVDR weights
 of the same snapshots with the same forgetting and loading, its residual
 interference within 1 dB of theirs, and ``|w^H a|`` within 0.05 dB in every
 bin. The scenes with fewer rows than N have no SINR figure. Their weights must
-instead lie within two LSB of Q2.14 of the float64 weights of the loaded stored
-state (one LSB for the final rounding and one more, because one bin reaches
-1.05 LSB once the stored u is no longer clipped at +-8). The scenes of an
-interferer near the look are judged on ``|w^H a|`` alone.
+instead lie within twice the tolerance of the solver accuracy cases of
+``test_slv.py`` of the float64 weights of the loaded stored state. That
+tolerance is half the weight's own LSB for the final rounding plus half an LSB
+of 2^-14 for the solves, so twice it stays within two LSB of 2^-14 for every
+weight below 0.5. The scenes of an interferer near the look are judged on
+``|w^H a|`` alone.
 
-At the package widths 62 of the 76 scenes fail:
+At the package widths every one of the 76 scenes passes:
 
 .. list-table:: Package widths
    :header-rows: 1
 
    * - Group
-     - Failing
      - Worst SINR loss (dB)
      - Worst residual difference (dB)
      - Worst ``|w^H a|`` (dB)
    * - N = 2
-     - 10 of 12
-     - 0.7
-     - 1.4
-     - 32.2
+     - 0.00
+     - 0.00
+     - 0.030
    * - N = 4
-     - 12 of 12
-     - 8.4
-     - 11.1
-     - 77.3
+     - 0.00
+     - 0.01
+     - 0.025
    * - N = 8
-     - 12 of 12
-     - 11.9
-     - 15.6
-     - 22.3
+     - 0.01
+     - 0.01
+     - 0.028
    * - N = 16
-     - 10 of 10
-     - 17.6
-     - 21.5
-     - 20.8
+     - 0.00
+     - 0.01
+     - 0.023
    * - All-zero bin
-     - 2 of 2
-     - 20.8
-     - 23.8
-     - 21.9
+     - 0.00
+     - 0.00
+     - 0.018
    * - Full-scale jammer
-     - 6 of 6
-     - 15.2
-     - 16.4
-     - 24.1
+     - 0.00
+     - 0.01
+     - 0.008
    * - Interferer near the look
-     - 4 of 4
      -
      -
-     - 84.3
+     - 0.004
    * - Fewer rows than N
-     - 6 of 18
      -
      -
-     - 2.6
+     - 0.001
 
-The six failing scenes with fewer rows than N miss the float64 weights by up
-to 7,899 LSB. With every range open and the package LSBs every scene passes,
-with at most 0.005 dB of SINR loss, residual difference or ``|w^H a|``.
+Over all scenes the worst SINR loss is 0.009 dB and the worst residual
+difference 0.011 dB. The weights of the scenes with fewer rows than N stay
+within 0.97 of their tolerance, half of what the criterion allows.
 
 Largest values
 ~~~~~~~~~~~~~~
 
 The study wraps the saturation of the model, so it sees every value before it
-could clip. The table gives the largest part in units of 1 (so +-8 is the
-range of u today), with every range open.
+could clip. The weights never saturate, so their largest part and exponent
+are taken from the solver's output. The table gives the largest part in units
+of 1, with every range open.
 
 .. list-table:: Largest part with every range open
    :header-rows: 1
@@ -642,7 +666,8 @@ range of u today), with every range open.
      - Working copy u
      - Loading stream
      - Forward stream
-     - v and weights
+     - v
+     - Weights (largest EXP)
    * - N = 2
      - 0.2
      - 60.0
@@ -650,6 +675,7 @@ range of u today), with every range open.
      - 0.4
      - 2.7
      - 21.6
+     - 21.6 (9)
    * - N = 4
      - 1.0
      - 22.6
@@ -657,6 +683,7 @@ range of u today), with every range open.
      - 0.8
      - 4.8
      - 15.7
+     - 15.7 (8)
    * - N = 8
      - 2.0
      - 72.9
@@ -664,6 +691,7 @@ range of u today), with every range open.
      - 4.0
      - 9.3
      - 16.8
+     - 16.8 (9)
    * - N = 16
      - 0.2
      - 178.1
@@ -671,6 +699,7 @@ range of u today), with every range open.
      - 7.8
      - 24.9
      - 13.1
+     - 13.1 (8)
    * - All-zero bin
      - 0.4
      - 60.2
@@ -678,6 +707,7 @@ range of u today), with every range open.
      - 7.7
      - 10.4
      - 16.0
+     - 16.0 (8)
    * - Full-scale jammer
      - 0.1
      - 37.0
@@ -685,6 +715,7 @@ range of u today), with every range open.
      - 7.4
      - 15.5
      - 13.8
+     - 13.8 (8)
    * - Interferer near the look
      - 0.1
      - 2.0
@@ -692,6 +723,7 @@ range of u today), with every range open.
      - 0.3
      - 0.2
      - 14.9
+     - 14.9 (8)
    * - Fewer rows than N
      - 5.5
      - 278.2
@@ -699,21 +731,25 @@ range of u today), with every range open.
      - 37.4
      - 47.1
      - 1.2
+     - 1.2 (5)
 
-Note the following:
+The v column includes the right-hand side y of the backward solve, which can
+exceed the final v. Note the following:
 
 - The stored u of a full-rank bin is a ratio of residuals near the noise
   level, so it grows with N and with the power of the interferers. It reached
-  178 at N = 16, K = 64, LAMBDA = 0xF000.
-- The weights reach 22, far beyond the +-2 of Q2.14. With FC_FS = 0 the
-  bins near DC see every direction close to broadside, so every interferer
-  scene has bins with an interferer near the look, where the weights grow.
-- The training stream stays below 6, far inside its +-32, because a trained
+  178 at N = 16, K = 64, LAMBDA = 0xF000, inside the +-256 of the package.
+- The weights reach 21.6 and take EXP 9. With FC_FS = 0 the bins near DC see
+  every direction close to broadside, so every interferer scene has bins with
+  an interferer near the look, where the weights grow. EXP 10 and 11, which
+  only v beyond +-32 needs, are not reached.
+- The training stream stays below 6, far inside its +-256, because a trained
   row leaves the stream as a residual.
 - In a bin with fewer rows than N the stored u holds ratios of single
-  samples and is allowed to saturate, as before. Its range is therefore set
-  by the full-rank scenes alone. The other words of these bins were measured
-  with the stored u open, which is the harder case.
+  samples and is allowed to saturate. It passes +-256 in two of the 18 scenes
+  (278 at N = 16 with 3 and with 15 rows), and both pass. The range of the
+  stored u is therefore set by the full-rank scenes alone. The other words of
+  these bins were measured with the stored u open, which is the harder case.
 
 Integer and fraction bits
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -721,173 +757,141 @@ Integer and fraction bits
 Each word was narrowed alone, first in its integer bits at the package
 fraction and then in its fraction bits at the narrowest passing range plus
 one bit, with every other word open. The stored u was set first, and the
-other words were then swept with the stored u at 7 integer bits. Integer bits
-count the sign, so 4 integer bits give +-8.
+other words were then swept with the stored u at 7 integer bits.
 
-.. list-table:: Ranges and LSBs of the adaptive core
+.. list-table:: Margins of the adaptive core
    :header-rows: 1
 
    * - Word
-     - Name in ib_pkg
-     - Package (integer.fraction)
+     - Package
      - Largest part
      - Narrowest integer
      - Narrowest fraction
-     - Proposed
    * - Stored u
-     - ``SGR_U_W``, ``SGR_U_FRAC``
-     - 4.20
+     - 9.20
      - 178
      - 6
      - 10
-     - 8.20
    * - Working copy u
-     - ``SGR_U_W``, ``SGR_U_FRAC``
-     - 4.20
+     - 9.20
      - 106
      - 7
-     - 15
-     - 8.20
+     - 16
    * - Loading and forward solve stream
-     - ``SGR_X_W``
-     - 6.18
+     - 9.18
      - 47
      - 7
-     - 15
-     - 8.18
+     - 16
    * - v
-     - ``SLV_V_W``, ``SLV_V_FRAC``
-     - 4.20
+     - 7.20
      - 21.6
      - 6
      - 19
-     - 7.20
-   * - Weights
-     - ``WGT_W``
-     - 2.14
-     - 21.6
-     - 6
-     - 13
-     - 7.14
 
 The stored u passes at +-32, although 24 of the 58 full-rank scenes go beyond
 it (up to 178 at N = 16). The clipped entries are few, and the targets still
-hold. The proposal keeps one type for the stored u and the working copy, two
-bits above the narrowest stored range and one above the working copy, because
-the working copy must hold the stored values it loads. At 9.20 the stored u
-would hold every value seen, at no cost in macros.
+hold. The package holds every stored u of the full-rank scenes, three bits
+above the narrowest passing range, and the working copy shares its type
+because it must hold the stored values it loads. The stream and the working
+copy keep two integer bits of margin and v one.
 
 The fractions narrow well below the package values on these scenes (the
-stored u to 10 bits). We keep the package fractions, which the solver accuracy
-cases of the previous section set. All words at their narrowest fraction together fail eight of the
-scenes with fewer rows than N. One bit more on every fraction (u 7.11, working
-copy 8.16, stream 8.16, v 7.20, weights 7.14) passes every scene.
+stored u to 10 bits). The package keeps the fractions that the solver
+accuracy cases of the previous section set. All four words at their narrowest
+fraction together (u 7.10, working copy 8.16, stream 8.16, v 7.19) still pass
+every scene.
 
-At the proposed widths (u 8.20, stream 8.18, v 7.20, weights 7.14) every
-scene passes, with at most 0.003 dB of SINR loss, 0.003 dB of residual
-difference and 0.004 dB on ``|w^H a|``. The few-row weights stay within 1.05
-LSB of float64.
+The weight mantissa was narrowed with every other word at the package width.
+It passes down to 14 bits, the package width. At 13 bits three scenes with
+the interferers inside the look fail (N = 4 and N = 8 at K = 32), so the
+mantissa has no spare bit on those scenes. At 14 bits their worst ``|w^H a|``
+is 0.030 dB against the limit of 0.05 dB.
 
-Cost in the RTL and at the ports
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+The u update near LAMBDA = 1
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-None of these widths has been changed in the RTL. The cost of the proposal is:
+A trained row changes u by about (1 - lambda) x'_i / x_j, and once that is
+below half the LSB of 2^-20 the update rounds to zero unless the noise
+dithers it. With a strong interferer x'_i / x_j is small, so at a high LAMBDA
+u moves on fewer rows and can stop short after the scene changes. We
+measured this on one bin with one interferer on a half-wavelength line,
+broadside look and white noise, 0.2 rms per part in all. The interferer sits
+at 40 degrees for five time constants 1 / (1 - lambda) of rows and then at 20
+degrees for five more. The figure is the interference plus noise at the
+output of the MVDR weights of the stored factor, over that of the float64
+weighted factor of the same rows.
 
-.. list-table::
+.. list-table:: Residual over float64 (dB) after the interferer moved
    :header-rows: 1
 
-   * - Item
-     - Today
-     - Proposed
-     - Cost
-   * - PE stream multiplier (x times u, and conj(u) times v in the backward
-       solve)
-     - 24 x 24 bits, as eight 24 x 12 partial products per PE
-     - 27 x 28 bits (the x operand carries v)
-     - About 30 % more multiplier area in each of the 16 PEs. The product
-       split of ``ib_sgr_pe_stream`` assumes ``SGR_U_W = SGR_X_W`` and must
-       be reworked.
-   * - PE u update (kx times x', and u + du)
-     - kx times a 24-bit x', 24-bit u adder and clamp
-     - 26-bit x', 28-bit u adder and clamp
-     - About 8 % more product area and a wider adder in each PE
-   * - Stream queues and z words of the working copy
-     - 48 bits an element
-     - 54 bits in the queues, which carry v, and 52 bits for z
-     - The queue flops grow by an eighth. The z words stay within one 64-bit
-       macro column.
-   * - State store u word (``ib_u_t``)
-     - 48 bits in a 64-bit column, 80 macros for u
-     - 56 bits
-     - None. The word fits the same column, so the 96 macros of ``ib_tst``
-       stay.
-   * - Working copy u word
-     - 48 bits
-     - 56 bits
-     - None beyond the wider word in the same macros
-   * - State table and state dump
-     - u sign-extended into a 32-bit word
-     - The same, 28 bits sign-extended
-     - None. Software must accept u up to +-128.
-   * - Weight store (``ib_wst``)
-     - 32-bit ``ib_wgt_t``, two to a 64-bit column, 32 macros
-     - 42-bit ``ib_wgt_t``, one to a column
-     - 64 macros instead of 32
-   * - Beam weighting multipliers (32 MACs of three real products)
-     - 16 x 20 and 17 x 20 bits
-     - 21 x 20 and 22 x 20 bits
-     - About 30 % more multiplier area in ``ib_bwe``
-   * - Host weight table (TBL_DATA)
-     - I in 15:0, Q in 31:16
-     - Does not fit
-     - A new format is needed (below)
-   * - Weight dump
-     - 32 bits a weight
-     - Does not fit
-     - A new format is needed (below)
+   * - N, INR
+     - 0xFF00
+     - 0xFFF0
+     - 0xFFF5
+     - 0xFFF8
+     - 0xFFFC
+     - 0xFFFD
+     - 0xFFFE
+     - 0xFFFF
+   * - 2, 50 dB
+     - 0.00
+     - 0.02
+     - 0.05
+     - 0.15
+     - 0.58
+     - 1.02
+     - 2.03
+     - 4.48
+   * - 4, 50 dB
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.03
+     - 0.10
+     - 0.42
+     - 1.59
+   * - 8, 50 dB
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.01
+     - 0.21
+     - 0.48
+     - 1.04
+     - 1.48
+   * - 4, 30 dB
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
+     - 0.00
 
-Weight format at the ports
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+The residual stays within the 1 dB target up to LAMBDA = 0xFFFC at N = 2
+and 50 dB INR, which is the highest LAMBDA that holds in every case we ran,
+and the first miss is 1.02 dB at 0xFFFD. At 0xFFF5 the update has not
+stalled. u still changes on 68 % of the rows at N = 2 (on 80 % at N = 4), and
+the residual is 0.05 dB above float64. The share of changing u entries falls
+to 8 % at 0xFFFF. More elements and a weaker interferer dither the update
+more, so they move the onset up, and at 30 dB INR no LAMBDA misses. These
+figures come from one seed per case and one bin.
 
-Weights of 7.14 do not fit a 32-bit host word. We considered two formats:
-
-- Two words per weight, I and Q each in its own 32-bit word. The table port
-  takes two accesses per weight, and the weight dump doubles to K N M / 2
-  beats. The weight store doubles and the beam weighting multipliers widen
-  as in the table above.
-- One exponent e per beam and bin, with the weights held as 16-bit
-  mantissas in Q2.14 and scaled by 2^e. The beam weighting keeps its
-  multipliers and rounds the sum by ``14 - e`` bits instead of 14. The
-  weight store keeps its 32 macros and adds 3 bits per beam and bin (1,024
-  entries a bank, 6,144 bits in flops or one small macro). The solver must
-  know the largest part of a beam and bin before it rounds, so it holds the N
-  values of v until the last is formed. The host writes and reads the
-  exponents through a new table of TBL_SEL, and the weight dump appends one
-  byte per beam and bin (K M / 16 beats).
-
-We modelled the second format with the exponent chosen per beam and bin as
-the smallest that holds every part, and the other words as proposed. The
-mantissa passes every scene down to 15 bits. At 16 bits the worst figures are
-0.004 dB of SINR loss, 0.006 dB of residual difference and 0.011 dB on
-``|w^H a|``. The largest weight seen (21.6) takes e = 4, and 3 bits of e
-cover the +-64 of the proposed range.
-
-We recommend the shared exponent. It keeps the host and dump weight words,
-the weight store macros and the 32 beam weighting multipliers as they are,
-and the exponent costs a table of 3 bits per beam and bin.
-
-A review of this proposal found the faults R16 to R29 of
-``doc/design_review.rst``, among them the exponent read rate of the engine,
-the PREPARE copy, the weight dump and EPS values below 0x0010. They must be
-fixed in the proposal before it is built.
+Reproducing the ranges
+~~~~~~~~~~~~~~~~~~~~~~
 
 ``make study-range`` (``dv/model/study_range.py``) prints the figures and
 largest values of every scene, from which the tables of this section are
-drawn, then the sweeps and the check of the proposal. With ``--check-only`` it
-prints only the scenes and the check. The full run took 22 minutes with three
-jobs on a shared 8-core host, and the check alone about 2 minutes. The three
-model tests of ``dv/model/test_range.py`` reproduce the reported failures at
-the package widths.
+drawn, then the sweeps and the verdict at the package widths. With
+``--check-only`` it prints only the scenes and the verdict, and with
+``--stall`` only the u update near LAMBDA = 1. The full run took 10 minutes
+with two jobs (``--jobs 2``) on a shared 8-core host, and ``--stall`` about
+4 minutes.
+The three model tests of ``dv/model/test_range.py`` check an interferer near
+the look, a bin with fewer rows than N and two interferers at N = 16 at the
+package widths.
 
 Reproducing
 -----------

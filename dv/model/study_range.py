@@ -349,7 +349,7 @@ def package_verdict(results, scenes):
 # U UPDATE NEAR LAMBDA = 1
 # The u update shrinks with 1 - LAMBDA and with the ratio of the residual to the pivot's sample,
 # so at a high LAMBDA and a strong interferer it rounds to zero on most rows and u stops short.
-STALL_LAMBDAS = (0xFF00, 0xFFE0, 0xFFF0, 0xFFF2, 0xFFF4, 0xFFF5, 0xFFF6, 0xFFF8, 0xFFFC, 0xFFFF)
+STALL_LAMBDAS = (0xFF00, 0xFFE0, 0xFFF0, 0xFFF4, 0xFFF5, 0xFFF6, 0xFFF8, 0xFFFC, 0xFFFD, 0xFFFE, 0xFFFF)
 STALL_CASES = ((2, 50.0), (4, 50.0), (8, 50.0), (4, 30.0))
 STALL_ANGLES = (40.0, 20.0)  # the interferer moves from the first to the second
 STALL_CONSTANTS = 5  # time constants 1 / (1 - lambda) of rows at each angle
