@@ -699,7 +699,7 @@ module tb_slv;
   int worst_clocks = 0;
 
   function automatic real weight_lsb(input ib_wgt_t w);
-    return 2.0 ** (int'(w.exp) - int'(WGT_BIAS));
+    return $pow(2.0, real'(int'(w.exp) - int'(WGT_BIAS)));
   endfunction
 
   function automatic real weight_re(input ib_wgt_t w);
