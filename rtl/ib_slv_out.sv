@@ -37,8 +37,7 @@ module ib_slv_out
 
   localparam int unsigned W_ROUND = SLV_V_FRAC - WGT_BIAS;  // v LSB 2^-20 to the LSB at EXP 0
   localparam int unsigned EXP_TOP = SLV_V_W + 1 - WGT_M_W - W_ROUND;  // fits every v
-  localparam int signed MAN_TOP = 2 ** (WGT_M_W - 1) - 1;
-  localparam int signed MAN_BOTTOM = -(2 ** (WGT_M_W - 1));
+  localparam int unsigned WIDE_W = SLV_V_W + 2;  // v sign-extended past the top rounding
 
   if (EXP_TOP >= 2 ** WGT_EXP_W) begin : g_exp_check
     $error("the weight exponent field cannot hold every v");
@@ -51,13 +50,28 @@ module ib_slv_out
     ib_wgt_t           data;
   } out_t;
 
-  function automatic logic signed [SLV_V_W:0] round_part(input logic signed [SLV_V_W-1:0] value,
-                                                          input int unsigned shift);
-    round_part = ((SLV_V_W + 1)'(value) + (SLV_V_W + 1)'(1 << (shift - 1))) >>> shift;
+  // A part rounded by s bits fits the mantissa when v + 2^(s-1) has no
+  // significant bit from WGT_M_W - 1 + s up. The flag is formed from the bits
+  // of v alone, so the carry of the rounding stays out of the exponent choice.
+  // The bits above the mantissa must be a sign run, and the half LSB added
+  // carries into them only when the bits from s - 1 to WGT_M_W - 2 + s are
+  // all ones.
+  function automatic logic part_fits(input logic signed [SLV_V_W-1:0] value,
+                                     input int unsigned shift);
+    logic signed [WIDE_W-1:0] high;
+    logic carry;
+    high  = WIDE_W'(value) >>> (WGT_M_W - 1 + shift);
+    carry = &WGT_M_W'(WIDE_W'(value) >> (shift - 1));
+    part_fits = (high == '0 && !carry) || high == '1 || (high == -WIDE_W'(2) && carry);
   endfunction
 
-  function automatic logic man_fits(input logic signed [SLV_V_W:0] value);
-    man_fits = value >= (SLV_V_W + 1)'(MAN_BOTTOM) && value <= (SLV_V_W + 1)'(MAN_TOP);
+  // The rounding keeps WGT_M_W + 1 bits, and its sum wraps only for a part
+  // that does not fit, whose mantissa is never picked.
+  function automatic logic signed [WGT_M_W-1:0] round_part(input logic signed [SLV_V_W-1:0] value,
+                                                          input int unsigned shift);
+    logic signed [WGT_M_W:0] kept;
+    kept = (WGT_M_W + 1)'(WIDE_W'(value) >>> (shift - 1));
+    round_part = WGT_M_W'((kept + (WGT_M_W + 1)'(1)) >>> 1);
   endfunction
 
   // WEIGHT WORD
@@ -65,14 +79,10 @@ module ib_slv_out
   // bits, fit the mantissa. A part that fits at e fits at every larger e, so
   // the fit flags form a thermometer and its lowest set flag picks the word.
   function automatic ib_wgt_t weight_word(input ib_sgr_x_t v);
-    logic signed [EXP_TOP:0][SLV_V_W:0] re_at;
-    logic signed [EXP_TOP:0][SLV_V_W:0] im_at;
     logic [EXP_TOP:0] fits;
     logic [EXP_TOP:0] first;
     for (int e = 0; e <= EXP_TOP; e++) begin
-      re_at[e] = round_part(v.re, W_ROUND + e);
-      im_at[e] = round_part(v.im, W_ROUND + e);
-      fits[e]  = man_fits(re_at[e]) && man_fits(im_at[e]);
+      fits[e] = part_fits(v.re, W_ROUND + e) && part_fits(v.im, W_ROUND + e);
     end
     fits[EXP_TOP] = 1'b1;
     first = fits & ~(fits << 1);
@@ -81,8 +91,8 @@ module ib_slv_out
       if (first[e]) begin
         weight_word = weight_word | ib_wgt_t'{
             exp: WGT_EXP_W'(e),
-            im: WGT_M_W'(im_at[e]),
-            re: WGT_M_W'(re_at[e])
+            im: round_part(v.im, W_ROUND + e),
+            re: round_part(v.re, W_ROUND + e)
         };
       end
     end
