@@ -46,11 +46,11 @@ is narrowed, so each bit removed moves the LSB up by one.
      - 20
      - 17
      - 3
-   * - Weights w
-     - ``WGT_W``
-     - 16
-     - 15
-     - 1
+   * - Weight mantissa m
+     - ``WGT_M_W``
+     - 14
+     - 11
+     - 3
    * - Beam output Z
      - ``DP_W``
      - 20
@@ -85,7 +85,7 @@ Targets
   calibrated sub-bands. The total input is 0.2 rms in each part.
 
 The float64 chain reaches 8.92 dB SINR. At the specified widths the bit-exact
-chain reaches 72.4 dB reconstruction and 8.77 dB SINR, a loss of 0.16 dB.
+chain reaches 72.4 dB reconstruction and 8.83 dB SINR, a loss of 0.10 dB.
 
 Results per block
 -----------------
@@ -103,72 +103,104 @@ Each cell gives the reconstruction in dB and the SINR loss in dB.
      - 16 / 12
      - 15 / 11
    * - h and g
-     - 72.4, 0.16
-     - 72.0, 0.16
-     - 70.9, 0.17
-     - 68.8, 0.17
-     - 64.4, 0.16
-     - 58.6, 0.18
+     - 72.4, 0.10
+     - 72.0, 0.09
+     - 70.9, 0.11
+     - 68.8, 0.12
+     - 64.4, 0.11
+     - 58.6, 0.12
    * - v
-     - 72.4, 0.16
-     - 72.2, 0.16
-     - 72.4, 0.17
-     - 72.6, 0.16
-     - 71.9, 0.16
-     - 70.1, 0.19
+     - 72.4, 0.10
+     - 72.2, 0.12
+     - 72.4, 0.14
+     - 72.6, 0.11
+     - 71.9, 0.12
+     - 70.1, 0.15
    * - FFT
-     - 72.4, 0.16
-     - 66.7, 0.30
-     - 60.7, 0.76
-     - 54.7, 2.21
-     - 49.1, 5.51
+     - 72.4, 0.10
+     - 66.7, 0.26
+     - 60.7, 0.73
+     - 54.7, 2.19
+     - 49.1, 5.49
      - 42.8, 10.5
    * - Twiddles
-     - 72.4, 0.16
-     - 71.7, 0.16
-     - 68.6, 0.15
-     - 68.1, 0.15
-     - 64.5, 0.18
-     - 60.6, 0.16
+     - 72.4, 0.10
+     - 71.7, 0.10
+     - 68.6, 0.13
+     - 68.1, 0.10
+     - 64.5, 0.09
+     - 60.6, 0.10
    * - c
-     - 72.4, 0.16
-     - 72.4, 0.14
-     - 72.4, 0.15
-     - 72.4, 0.18
+     - 72.4, 0.10
+     - 72.4, 0.11
+     - 72.4, 0.11
      - 72.4, 0.13
-     - 72.4, 0.58
+     - 72.4, 0.10
+     - 72.4, 0.55
    * - X'
-     - 72.4, 0.16
-     - 67.6, 0.16
-     - 66.4, 0.15
-     - 62.9, 0.36
-     - 58.4, 0.79
+     - 72.4, 0.10
+     - 67.6, 0.11
+     - 66.4, 0.11
+     - 62.9, 0.33
+     - 58.4, 0.74
      - 52.8, 2.31
-   * - w
-     - 72.4, 0.16
-     - 72.4, 0.24
-     - 72.4, 0.62
-     - 72.4, 1.86
-     - 72.4, 4.16
-     - 72.4, 8.64
    * - Z
-     - 72.4, 0.16
-     - 67.6, 0.21
-     - 66.4, 0.43
+     - 72.4, 0.10
+     - 67.6, 0.17
+     - 66.4, 0.39
      - 62.9, 1.19
-     - 58.4, 3.33
-     - 52.8, 6.63
+     - 58.4, 3.27
+     - 52.8, 6.58
    * - Inverse FFT
-     - 72.4, 0.16
-     - 67.4, 0.32
-     - 65.7, 0.58
-     - 61.8, 1.54
-     - 56.9, 4.03
+     - 72.4, 0.10
+     - 67.4, 0.26
+     - 65.7, 0.60
+     - 61.8, 1.55
+     - 56.9, 3.98
      - 51.4, 7.48
 
 The column headings give the width of a 20-bit block and of a 16-bit block in
-that column. The v block passes down to 14 bits (66.7 dB, 0.32 dB). The twiddles
+that column. The v block passes down to 14 bits (66.7 dB, 0.30 dB). The twiddles
 fail at 10 bits and c at 11 bits.
+
+Weight mantissa
+---------------
+
+The weights keep their exponent rule when the mantissa is narrowed. Each
+weight of the scene takes the smallest EXP that holds both parts, with
+``WGT_BIAS = 17``, so every bit removed costs one significant bit of every
+weight. The unity weight of the reconstruction target is exact at every width.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mantissa width
+     - Reconstruction (dB)
+     - SINR loss (dB)
+   * - 14
+     - 72.4
+     - 0.10
+   * - 13
+     - 72.4
+     - 0.13
+   * - 12
+     - 72.4
+     - 0.17
+   * - 11
+     - 72.4
+     - 0.40
+   * - 10
+     - 72.4
+     - 1.06
+   * - 9
+     - 72.4
+     - 2.97
+   * - 8
+     - 72.4
+     - 6.44
+
+The mantissa passes down to 11 bits on this scene. The scenes of the adaptive
+core need all 14 bits (section Ranges of the adaptive core).
 
 Synthesis partial sums
 ----------------------
@@ -186,25 +218,25 @@ bits).
      - SINR loss (dB)
    * - 19
      - 72.4
-     - 0.16
+     - 0.10
    * - 18
      - 71.7
-     - 0.19
+     - 0.13
    * - 17
      - 70.7
-     - 0.20
+     - 0.16
    * - 16
      - 68.0
-     - 0.38
+     - 0.33
    * - 15
      - 63.5
-     - 0.91
+     - 0.94
    * - 14
      - 57.9
-     - 1.72
+     - 1.59
    * - 13
      - 52.4
-     - 3.90
+     - 3.86
 
 The SINR target sets the limit, because the output of the beamforming scene is
 small once the interferers are nulled. We chose 19 bits, three above the
@@ -215,18 +247,17 @@ Combination
 -----------
 
 The errors of the blocks add, so every block at its narrowest passing width
-fails (56.7 dB, 1.14 dB loss). One bit above that everywhere passes (61.5 dB,
-0.39 dB), and two bits above gives 66.8 dB and 0.12 dB. The specified widths
+fails (56.7 dB, 1.36 dB loss). One bit above that everywhere passes (61.5 dB,
+0.45 dB), and two bits above gives 66.8 dB and 0.17 dB. The specified widths
 are at least one bit above the narrowest everywhere.
 
 With every other block four bits wider than specified, the forward FFT alone
 limits the reconstruction to 73.2 dB. The SINR loss at the specified widths
-comes mostly from the forward FFT, the weights and the inverse FFT, in that
-order.
+comes mostly from the forward FFT, the inverse FFT and the synthesis partial
+sums, in that order.
 
-Note that the forward FFT, the inverse FFT and the weights have one bit of
-margin. The adaptive core must therefore not be given less than 16-bit weights,
-and any later increase of the required INR should first widen the two FFTs.
+Note that the forward FFT and the inverse FFT have one bit of margin, so any
+later increase of the required INR should first widen the two FFTs.
 The polyphase output has six bits of slack but shares the ``DP_W`` bus, so we
 keep it at 20.
 
