@@ -218,8 +218,9 @@ def main():
             gen_mask = int(rng.integers(0, 256))
             valid_mask = int(rng.integers(0, 256)) | int(rng.integers(0, 256))
             if extreme:
-                # every sample at the bottom, then at the top, then either
-                # at random; the first two frames read bank 0 for every beam
+                # Samples sit at the bottom of their range in the first
+                # frame, at the top in the second and at either after that.
+                # The first two frames read bank 0 for every beam.
                 corner = (X_LOW, X_HIGH, None)[min(extreme_frames, 2)]
                 if corner is None:
                     x = rng.choice([X_LOW, X_HIGH], size=(n_elem, bins, 2))
