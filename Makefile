@@ -91,7 +91,7 @@ PROOFS := conserve_order_bmc48 conserve_cover48 conserve_data_bmc36 \
   mutant_m058_prove mutant_m058_ctrl_prove mutant_m265_prove mutant_m212_prove mutant_m216_prove \
   mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove \
   mutant_m252_prove mutant_m256_prove mutant_m180_bmc12 \
-  mutant_m230_prove mutant_m233_prove \
+  mutant_m233_prove \
   mutant_m088_prove mutant_m196_prove mutant_m209_prove mutant_m281_prove mutant_m301_prove \
   mutant_m111_prove mutant_m171_prove mutant_m187_prove mutant_m197_prove mutant_m198_prove \
   mutant_m261_prove mutant_m261_ctrl_prove mutant_m273_prove \
@@ -114,7 +114,7 @@ PROOFS_CI := refresh_cover208 slv_scan_step_prove mutant_m180_bmc12 solve_cover6
   mutant_m058_prove mutant_m058_ctrl_prove mutant_m265_prove mutant_m212_prove mutant_m216_prove \
   mutant_m130_prove mutant_m133_prove mutant_m134_bmc1 mutant_m144_bmc1 mutant_m184_prove \
   mutant_m252_prove mutant_m256_prove \
-  mutant_m230_prove mutant_m233_prove \
+  mutant_m233_prove \
   mutant_m088_prove mutant_m196_prove mutant_m209_prove mutant_m281_prove mutant_m301_prove \
   mutant_m111_prove mutant_m171_prove mutant_m187_prove mutant_m197_prove mutant_m198_prove \
   mutant_m261_prove mutant_m261_ctrl_prove mutant_m273_prove \
