@@ -22,7 +22,7 @@ module ib_bwe_sum
   localparam int unsigned RND_W = ACC_W - BWE_SHIFT;
   localparam int unsigned LOW_W = ACC_W / 2;
   localparam int unsigned HIGH_W = ACC_W - LOW_W;
-  localparam int unsigned SCAN = 2;  // stage of the scan input
+  localparam int unsigned SCAN = 3;  // stage of the scan input
   localparam int unsigned PICK = SCAN + LEVELS;  // stage of the finished half-word scans
   localparam int unsigned STAGES = PICK + 4;
 
@@ -107,6 +107,25 @@ module ib_bwe_sum
     end
   end
 
+  // COMPLEX PRODUCTS
+  // The parts are registered before their 2^EXP shift, because the add and
+  // the shift together do not fit one clock.
+  logic [MACS-1:0][   PROD_W-1:0] part_re_q;
+  logic [MACS-1:0][   PROD_W-1:0] part_im_q;
+  logic [MACS-1:0][WGT_EXP_W-1:0] exp_part_q;
+  logic [MACS-1:0]                open_part_q;
+
+  always_ff @(posedge clk) begin
+    if (valid_q[1]) begin
+      for (int j = 0; j < MACS; j++) begin
+        part_re_q[j] <= $signed(k1_q[j]) + $signed(k3_q[j]);
+        part_im_q[j] <= $signed(k1_q[j]) + $signed(k2_q[j]);
+      end
+      exp_part_q  <= exp_k_q;
+      open_part_q <= open_in_q;
+    end
+  end
+
   // SEGMENTED SCAN
   // Sklansky prefix inside each half-word: at level d the upper half of every
   // 2^(d+1) block adds the last sum of the lower half unless a head lies
@@ -119,14 +138,10 @@ module ib_bwe_sum
 
     if (level == 0) begin : g_input
       always_ff @(posedge clk) begin
-        if (valid_q[1]) begin
+        if (valid_q[SCAN-1]) begin
           for (int j = 0; j < MACS; j++) begin
-            logic signed [PROD_W-1:0] re;
-            logic signed [PROD_W-1:0] im;
-            re = $signed(k1_q[j]) + $signed(k3_q[j]);
-            im = $signed(k1_q[j]) + $signed(k2_q[j]);
-            re_q[j] <= W'(re) << exp_k_q[j];
-            im_q[j] <= W'(im) << exp_k_q[j];
+            re_q[j] <= W'($signed(part_re_q[j])) << exp_part_q[j];
+            im_q[j] <= W'($signed(part_im_q[j])) << exp_part_q[j];
           end
         end
       end
@@ -155,8 +170,8 @@ module ib_bwe_sum
 
       if (level == 0) begin : g_first
         always_ff @(posedge clk) begin
-          if (valid_q[1]) begin
-            open_q <= open_in_q;
+          if (valid_q[SCAN-1]) begin
+            open_q <= open_part_q;
           end
         end
       end else begin : g_next
