@@ -213,8 +213,8 @@ These figures come from each unit's own test runs (``make test``).
    * - Beam weighting
      - Queue of 512 corner-turn beats in 24 macros; sample ring of 64 in 32
        banks and output ring of 64 in 16 banks, in flops
-     - An output beat leaves about 19 clocks after the last beat of the last
-       pair its words need (18 to 25 measured). Issue waits while the issued
+     - An output beat leaves about 20 clocks after the last beat of the last
+       pair its words need (19 to 26). Issue waits while the issued
        words are more than one pair ahead of the output, which sends one pair
        a clock, so the output ring holds at most 47 entries. After mode
        changes the engine can fall up to 496 clocks behind the corner turn.
