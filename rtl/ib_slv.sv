@@ -785,7 +785,6 @@ module ib_slv
       eps_q   <= ctrl_slv_eps;
       floor_q <= ctrl_slv_floor;
     end
-    n_elem_q <= n_elem_next;
     if (state_q == ST_DRAIN) begin
       k_log2_q <= sgr_slv_k_log2;
       if (sgr_slv_k_log2 - KLOG_W'(1) > KLOG_W'(SLOT_WC_W)) begin
@@ -795,6 +794,17 @@ module ib_slv
         group_last_q <= '0;
         slot_last_q  <= SLOT_WC_W'((1 << (sgr_slv_k_log2 - KLOG_W'(1))) - 1);
       end
+    end
+  end
+
+  // N is loaded before every job, yet it has a reset, because the room of the
+  // weight queues reads it from the first clock and a netlist started from X
+  // would carry the unknown into the room flags.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      n_elem_q <= '0;
+    end else begin
+      n_elem_q <= n_elem_next;
     end
   end
 
