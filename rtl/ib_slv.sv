@@ -128,6 +128,7 @@ module ib_slv
   state_e state_next;
   job_e job_q;
   job_e job_next;
+  logic fetch_scan_q;  // job_q == JOB_SCAN, a copy for the steering requests
   logic [BEAM_MAX-1:0] beams_q;
   logic [EPS_W-1:0] eps_q;
   logic [FLOOR_W-1:0] floor_q;
@@ -318,7 +319,7 @@ module ib_slv
       .k_log2(k_log2_q),
       .group_last(group_last_q),
       .slot_last(slot_last_q),
-      .scan(job_q == JOB_SCAN),
+      .scan(fetch_scan_q),
       .scan_group(scan_group),
       .scan_first_dir(scan_dir),
       .scan_first_slot(scan_slot),
@@ -667,6 +668,7 @@ module ib_slv
     if (!rst_n) begin
       state_q <= ST_IDLE;
       job_q <= JOB_REFRESH;
+      fetch_scan_q <= 1'b0;
       slv_trn_hold <= 1'b0;
       slv_trn_mark <= 1'b0;
       slv_sgr_hold <= 1'b0;
@@ -682,6 +684,7 @@ module ib_slv
     end else begin
       state_q <= state_next;
       job_q <= job_next;
+      fetch_scan_q <= job_next == JOB_SCAN;
       slv_trn_hold <= trn_hold_next;
       slv_trn_mark <= trn_mark_next;
       slv_sgr_hold <= sgr_hold_next;
