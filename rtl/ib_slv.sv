@@ -128,6 +128,7 @@ module ib_slv
   state_e state_next;
   job_e job_q;
   job_e job_next;
+  logic fetch_scan_q;  // job_q == JOB_SCAN, a copy for the steering requests
   logic [BEAM_MAX-1:0] beams_q;
   logic [EPS_W-1:0] eps_q;
   logic [FLOOR_W-1:0] floor_q;
@@ -318,7 +319,7 @@ module ib_slv
       .k_log2(k_log2_q),
       .group_last(group_last_q),
       .slot_last(slot_last_q),
-      .scan(job_q == JOB_SCAN),
+      .scan(fetch_scan_q),
       .scan_group(scan_group),
       .scan_first_dir(scan_dir),
       .scan_first_slot(scan_slot),
@@ -667,6 +668,7 @@ module ib_slv
     if (!rst_n) begin
       state_q <= ST_IDLE;
       job_q <= JOB_REFRESH;
+      fetch_scan_q <= 1'b0;
       slv_trn_hold <= 1'b0;
       slv_trn_mark <= 1'b0;
       slv_sgr_hold <= 1'b0;
@@ -682,6 +684,7 @@ module ib_slv
     end else begin
       state_q <= state_next;
       job_q <= job_next;
+      fetch_scan_q <= job_next == JOB_SCAN;
       slv_trn_hold <= trn_hold_next;
       slv_trn_mark <= trn_mark_next;
       slv_sgr_hold <= sgr_hold_next;
@@ -785,7 +788,6 @@ module ib_slv
       eps_q   <= ctrl_slv_eps;
       floor_q <= ctrl_slv_floor;
     end
-    n_elem_q <= n_elem_next;
     if (state_q == ST_DRAIN) begin
       k_log2_q <= sgr_slv_k_log2;
       if (sgr_slv_k_log2 - KLOG_W'(1) > KLOG_W'(SLOT_WC_W)) begin
@@ -795,6 +797,17 @@ module ib_slv
         group_last_q <= '0;
         slot_last_q  <= SLOT_WC_W'((1 << (sgr_slv_k_log2 - KLOG_W'(1))) - 1);
       end
+    end
+  end
+
+  // N is loaded before every job, yet it has a reset, because the room of the
+  // weight queues reads it from the first clock and a netlist started from X
+  // would carry the unknown into the room flags.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      n_elem_q <= '0;
+    end else begin
+      n_elem_q <= n_elem_next;
     end
   end
 
