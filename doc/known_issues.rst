@@ -69,31 +69,6 @@ Features not built
 Failing tests
 -------------
 
-Three model tests of ``dv/model/test_range.py`` fail, each because a word of
-the adaptive core is too narrow. The widths that pass them are given in
-``doc/wordlength.rst`` (section Ranges of the adaptive core).
-
-- ``test_interferer_near_the_look_direction`` (N = 2, K = 16, tones 0.15
-  samples off broadside): the float64 weights reach 15, v clamps at 8 and the
-  Q2.14 weights at 2, and ``|w^H a|`` misses by up to 84 dB.
-- ``test_fewer_rows_than_elements_with_large_inverse`` (N = 16, 12 rows):
-  the forward solve stream reaches 36 and clips at 32, and one bin misses the
-  float64 weights by 0.12 (2.6 dB on ``|w^H a|``).
-- ``test_two_interferers_at_sixteen_elements`` (N = 16, K = 32, two
-  interferers at 49.8 dB INR): u saturates at +-8, and the SINR is 12.6 dB
-  short of float64 with 14.1 dB more residual interference.
-
-The same limits fail four top-level tests of the same scenes, which are
-marked known issues (``dv/top/README.md``, Range scenarios):
-
-- ``top_refresh_near_look_n2``: ``|w^H a|`` misses by 84.3 dB.
-- ``top_refresh_few_rows_n10``: beam 1 misses ``|w^H a|`` by 0.43 dB and the
-  float64 weights of the stored state by 1,237 LSB.
-- ``top_refresh_few_rows_n16``: ``|w^H a|`` misses by 0.69 dB and the float64
-  weights of the stored state by 742 LSB.
-- ``top_refresh_interferers_n16``: the SINR on the output samples is 11.3 dB
-  short of float64 and the residual interference is 12.3 dB higher.
-
 Four seeds of the random regression failed in the testbench and pass now.
 
 ``top_rand_1248475971`` and ``top_rand_1223733912`` failed in the testbench.
@@ -140,21 +115,6 @@ Targets not measured or not met
 
    * - Target
      - Status
-   * - Output SINR within 0.5 dB of float64 MVDR, residual interference
-       within 1 dB and ``w^H a`` within 0.05 dB, over the required scenes
-     - Not met. Over the 76 scenes of ``make study-range`` (N from 2 to 16,
-       two interferers at 50 dB INR from well apart to inside the look
-       direction, fewer rows than N, an all-zero bin, a full-scale jammer) the
-       package widths fail 62, with a worst SINR loss of 20.8 dB and a worst
-       ``w^H a`` miss of 84 dB. The stored u clips at +-8, the forward solve
-       stream at +-32, v at +-8 and the Q2.14 weights at +-2. The widths that
-       pass every scene, and a weight format with one exponent per beam and
-       bin, are given in ``doc/wordlength.rst`` (Ranges of the adaptive core)
-       and are not yet in the RTL. A revision with an exponent inside each
-       weight word was reviewed and must change again (``doc/design_review.rst``,
-       R30 and R31). The figures of the grid of
-       ``make study-slv`` and the top-level refresh tests, which meet the
-       targets, are from scenes that reach none of these limits.
    * - CI within half an hour
      - Not met. The clean-clone run of ``90e19ad`` took 60 minutes 42 seconds
        (section CI). In the run of ``9722c19`` the tests ended 29 minutes
@@ -261,19 +221,19 @@ solver latency fails it.
 Weaknesses
 ----------
 
-- The u update stalls under slow forgetting. Once each row changes u by
-  less than half its LSB of 2^-20, about (1 - lambda) x'/x_j, and the noise
-  no longer dithers it, u stops short of its target. A float64 sketch of one
-  interferer at 50 dB INR at N = 4 puts the onset above LAMBDA 0xFFF5, and
-  at LAMBDA 0xFFFC the residual interference after the interferer moved came
-  out far above float64. The specification states no upper bound on LAMBDA,
-  and no test moves an interferer under slow forgetting.
-- The third product of the beam weighting engine, wi (xr + xi), reaches
-  +2^(MUL_W - 1) and wraps negative when the imaginary part of a weight is
-  -2 (the bottom of Q2.14, which a host can write) and both parts of the
-  sample sit at the bottom of their range. This was found by reading the
-  engine while it was reworked for a new weight word. It is not mended in
-  the present RTL, and no test reaches it.
+- Above LAMBDA = 0xFFFC the residual interference after an interferer moves
+  can miss the 1 dB target. With one interferer at 50 dB INR moving from 40
+  to 20 degrees at N = 2, the residual stays within 1 dB of float64 up to
+  0xFFFC and misses by 1.02 dB at 0xFFFD, because each row then changes u by
+  less than its LSB of 2^-20 (``make study-range``, option ``--stall``, one
+  seed and one bin). The specification states no upper bound on LAMBDA, and
+  no top-level test moves an interferer.
+- The weights keep +-64 of range (v at 7.20). Below EPS = 0x0010, which every
+  scene of the range study uses, an interferer very close to the look
+  direction can need more: at N = 2, EPS = 0x0001 and an interferer 0.019
+  samples from broadside the weight peak was estimated at about 90, so v
+  saturates and ``w^H a`` misses. The configuration checker accepts every
+  EPS, and no test runs EPS below 0x0010 with such a scene.
 - The weight store cannot tell a soft reset's abort from a mode command's by
   its ports alone. When a COMMIT's prepare is held back, a soft reset follows,
   and both the held prepare and the new mode's first frame reach the store
