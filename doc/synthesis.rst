@@ -228,7 +228,9 @@ counts include the macros.
 
 The rows of ``ib_axw``, ``ib_egress``, ``ib_dmp`` and ``ib_scn`` were run
 with the present budgets at ``0aa5a50``, ``ib_ingress`` at ``bc9a1ae``,
-``ib_ctrl`` at ``1dfb886`` and ``ib_slv`` at ``e0ca038``. The other rows are from the
+``ib_ctrl`` at ``1dfb886``, and ``ib_bwe``, ``ib_tst``, ``ib_sgr_pe`` and ``ib_slv`` with
+the weight word and the wider adaptive core (the ``ib_bwe`` internal figure is
+from ``ib_bwe_sum`` alone). The other rows are from the
 earlier budgets (833 ps input and 1,250 ps output maximum, -10 ps output
 minimum, no route allowance, driving cell or load) and have not been run
 again.
@@ -286,12 +288,12 @@ again.
      - 1,468
      - 64
    * - ``ib_bwe``
-     - 459,116
+     - 496,585
      - 24 ``fakeregfile_128x64``
-     - 17
-     - 17
-     - 17
-     - -20
+     - 44
+     - 44
+     - 130
+     - 1
    * - ``ib_wst``
      - 16,729
      - 32 ``fakeregfile_128x64``
@@ -328,12 +330,12 @@ again.
      - 519
      - -20
    * - ``ib_tst``
-     - 89,711
+     - 91,512
      - 96 ``fakeregfile_128x64``
-     - 138
-     - 138
-     - 564
-     - -20
+     - 7
+     - 7
+     - 578
+     - -13
    * - ``ib_sgr`` without PEs (see below)
      - 30,982
      - none
@@ -342,18 +344,18 @@ again.
      - 633
      - 11
    * - ``ib_sgr_pe`` (one of sixteen, see below)
-     - 107,837
+     - 123,641
      - 2 ``fakeregfile_128x64``
-     - 140
-     - 140
-     - 140
+     - 82
+     - 82
+     - 200
      - 11
    * - ``ib_slv`` (see below)
-     - 52,267
+     - 54,446
      - 4 ``fakeregfile_128x64``
-     - 12
-     - 12
-     - 859
+     - 10
+     - 10
+     - 880
      - 47
    * - ``ib_stg`` (see below)
      - 54,885
@@ -956,14 +958,21 @@ returning backward solve stream. These 114 entries a chain are the whole
 difference. We kept them, because a backward visit reserves room for its
 whole output and the solve pacing sets the refresh time.
 
-The array is therefore about 1.8 million cells: 30,982 for ``ib_sgr``
-without PEs (38,144 with the 24-bit mantissa), 16 PEs of 107,837 and 56,500
-for the deeper queues. That is 0.5 million over the budget. At the
-budget the PE must come to about 76,000 cells, about 32,000 below the
-present figure. The largest parts left are the complex products of the x
-stream and the u update, the delay lines in flops (the x_j line of the
-scalar path, 26 x 48 bits, and the u update line, 27 x 96 bits) and the
-deeper solve queues. Each delay line is below the 4,096 bits at which the
+The ranges of the adaptive core then grew (``doc/wordlength.rst``, Ranges of
+the adaptive core): the stream from 24 to 27 bits and u from 24 to 29. The
+x stream product is now 27 x 29 bits, formed as quarter products of about
+14 x 15 bits in the first stage and summed in the second, so the pipeline
+offsets stay. Splitting u alone into halves (27 x 15 bit products) saved about
+3,000 cells but missed the clock by 75 ps on the pop index path. The PE grew
+by 14.7% to 123,641 cells, 13,266 of them flops, and meets with 82 ps at its
+ports and 200 ps inside (``make synth-ib_sgr_pe``).
+
+The array is therefore about 2.07 million cells: 30,982 for ``ib_sgr``
+without PEs, 16 PEs of 123,641 and about 60,000 for the deeper queues at
+the wider stream. That is about 0.8 million over the budget, and we need a
+PE of about 76,000 cells to meet it. The largest parts are the complex
+products of the x stream and the u update, the delay lines in flops (the x_j
+line of the scalar path and the u update line) and the deeper solve queues. Each delay line is below the 4,096 bits at which the
 RAM wrapper maps to a macro.
 
 Findings
