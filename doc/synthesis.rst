@@ -968,7 +968,7 @@ by 14.7% to 123,641 cells, 13,266 of them flops, and meets with 82 ps at its
 ports and 200 ps inside (``make synth-ib_sgr_pe``).
 
 The array is therefore about 2.07 million cells: 30,982 for ``ib_sgr``
-without PEs, 16 PEs of 123,641 and about 60,000 for the deeper queues at
+without PEs, 16 PEs of 123,641 and about 63,000 (estimated) for the deeper queues at
 the wider stream. That is about 0.8 million over the budget, and we need a
 PE of about 76,000 cells to meet it. The largest parts are the complex
 products of the x stream and the u update, the delay lines in flops (the x_j
