@@ -131,22 +131,23 @@ Targets not measured or not met
        cells with the loop study's 18-bit PE mantissa, now in the RTL
        (reciprocal, multipliers, a 64-bit d and q word and so 96 state
        macros instead of 112, scan packing), ``make synth-ib_sgr_pe``. The
-       array is about 1.8 million cells (30,982 outside the PEs, 16 PEs and
-       about 56,500 in the solve queues), against 1.3 million. The largest
-       parts left are the x-stream and u-update complex products and the flop
-       delay lines of x_j and of the u update.
+       wider stream and u that the range study needs took the PE to 123,641
+       cells, so the array is about 2.07 million cells (30,982 outside the
+       PEs, 16 PEs and about 63,000 in the solve queues), against 1.3
+       million. The largest parts left are the x-stream and u-update complex
+       products and the flop delay lines of x_j and of the u update.
    * - Timing at 480 MHz, slow corner, before placement (``make synth``,
        unit by unit)
      - Not met. With the present budgets and route allowances ``ib_ctrl``
        fails by 59 ps on the flop that drives ``ctrl_dp_clear`` at the
        block-wide budget (``1dfb886``, it meets after routing), and
-       ``ib_slv`` meets with 12 ps (``e0ca038``), ``ib_ingress`` with 111 ps
-       (``bc9a1ae``), ``ib_axw`` 159 ps, ``ib_egress`` 220 ps, ``ib_dmp``
-       291 ps and ``ib_scn`` 4 ps (``0aa5a50``). The other units were last
-       run with the earlier budgets, which had no route allowance:
-       ``ib_sgr_pe`` 140 ps (107,837 cells), ``ib_sgr`` 382 ps, ``ib_tst``
-       138 ps, ``ib_bwe`` 17 ps (459,116 cells, 24 macros) and ``ib_stg``
-       590 ps. ``ib_trn`` changed and was not synthesized again. A full
+       ``ib_ingress`` meets with 111 ps (``bc9a1ae``), ``ib_axw`` 159 ps,
+       ``ib_egress`` 220 ps, ``ib_dmp`` 291 ps and ``ib_scn`` 4 ps
+       (``0aa5a50``). With the weight word and the wider core ``ib_bwe``
+       meets with 44 ps (496,585 cells), ``ib_sgr_pe`` with 82 ps (123,641
+       cells), ``ib_slv`` with 10 ps and ``ib_tst`` with 7 ps. The other
+       units were last run with the earlier budgets, which had no route
+       allowance: ``ib_sgr`` 382 ps and ``ib_stg`` 590 ps. ``ib_trn`` changed and was not synthesized again. A full
        ``make synth`` over every unit in one run was not done.
    * - Layout (``make pnr``)
      - Not met. Under the present budgets ``ib_axw``, ``ib_egress``,
