@@ -30,7 +30,7 @@ clocked near 480 MHz on ASAP7.
   at full rate without a gap.
 - Per element and bin calibration, corner turn to bin-major order.
 - 32 complex MACs, legal when 2 x (N/P) x M <= 32, with double-buffered
-  weights, frame-sync commit, per-beam freeze and host override, and hitless
+  weights (32-bit words of two 14-bit mantissas and a 4-bit exponent), frame-sync commit, per-beam freeze and host override, and hitless
   layout changes across modes.
 - Eight synthesis banks, four 64-bit output lanes carrying beams e and e + 4,
   drop counting on sink overrun.
@@ -110,7 +110,7 @@ NumPy, SciPy and pytest.
 | Dropped samples at full input rate | 0 | 0 in every top-level scenario that stays within the sink allowance, including N = 16 K = 64 M = 4 P = 4, N = 4 K = 128 M = 4 P = 1, N = 2 K = 16 M = 8 P = 1, N = 5 K = 32 M = 6 P = 2, N = 8 K = 64 M = 8 P = 4 and K changes under traffic | `make test` (`top_*`) |
 | Mode sweep at full input rate, every legal N, K and M with P at its smallest legal value, changed under traffic | 0 dropped, bit-exact | 0 dropped and bit-exact over all 396 legal modes: 28 modes and 27 changes (the M = 1 modes with N = 11 and 13 to 15, each followed by K = 16) in CI, and 368 modes and 360 changes in the eight parts of the rest; three more parts for long periods, R above 1 and training pass, and with the CI suite every legal mode cover bin is hit (432 of 432) | `make test` (`top_sweep_ci`), `make sweep`, `make sweep-coverage` |
 | Engine input queue over every sequence of legal modes at full rate | within its 512 beats | bound 496 beats from the frame-level front model; 475 beats on the RTL for the worst chain found (476 in the cycle model); 339 at the top level for the worst pair, N = 16 K = 128 M = 2 P = 4 to N = 16 K = 16 M = 5 P = 5 | `make queue-bound`, `make test` (`bwe_change_chain_worst`, `top_change_big_small`) |
-| Output SINR loss of the fixed-point chain against float64, two interferers at 50 dB INR | within 0.5 dB | 0.16 dB | `make study` |
+| Output SINR loss of the fixed-point chain against float64, two interferers at 50 dB INR | within 0.5 dB | 0.10 dB | `make study` |
 | Reconstruction of the bit-exact model at the specified widths, K = 16 to 128 | 60 dB | 77.8 dB to 72.4 dB | `make study` |
 | Training row interval, N = 16 | one row per 12 clocks | 10.9 clocks per row at K = 16 and 11.0 at K = 64 in the array testbench; 8.7 and 10.6 clocks per row while draining at the top level, with no skipped frame at R P = 2 T_row (K = 128 is refused at N = 16 by rule 9) | `make test` (`sgr_rate`, `top_train_rate_k16`, `top_train_rate_k64`) |
 | Trained state against the bit-exact model, N = 16 K = 64, N = 2 K = 128, N = 5 K = 16 and corner cases | bit-exact | bit-exact | `make test` (`top_train_*`, `sgr_*`) |
@@ -119,9 +119,9 @@ NumPy, SciPy and pytest.
 | Stream conservation, calibration through corner turn | proved | bounded proofs pass at depth 48 (order) and 36 (data, 6.5 minutes with Bitwuzla, over the CI budget on a loaded host) | `make formal-ci` (`conserve_order_bmc48`), `make formal` (`conserve_data_bmc36`) |
 | No row hazard in the bin interleave; every admitted row retires within 48 clocks (N <= 4, two PEs a chain) | proved | bounded proofs pass at depth 64 (hazard, 21 minutes) and 72 (retire bound, 19 minutes) with `abc bmc3` | `make formal` (`sgr_hazard_bmc64`, `sgr_retire_bmc72`) |
 | Weight refresh, N = 16 K = 64 M = 4, a training frame in progress at the boundary | last weight within 20,000 clocks of the update boundary | 19,067 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,785), also under traffic | `make test` (`top_refresh_target`, `top_refresh_target_traffic`) |
-| Output SINR with adapted weights against float64 MVDR weights from the same snapshots, two interferers at 50 dB INR (the look signal and the interference plus noise each pass alone through the adapted weights, and their powers are taken on the beam's output samples) | within 0.5 dB | 5.14 dB against 5.20 dB (0.06 dB) on the output samples, N = 8 K = 32; 0.13 dB at worst over the model's grid; not met over the required scenes: 20.8 dB at worst over the 76 scenes of the range study at the package widths | `make test` (`top_refresh_sinr`), `make study-slv`, `make study-range` |
-| Residual interference against float64, measured as the SINR row | within 1 dB | 0.06 dB at N/K = 16/16 on the output samples after the width change (2/128, 4/64 and 8/32 gave 0.00, 0.00 and 0.05 dB before it); 0.31 dB at worst over N in {2, 4, 8, 16} and every K in the model (N = 16, K = 128 is refused by rule 9); not met over the required scenes of the range study, where u clips at N = 16 with two interferers at 50 dB INR | `make test` (`top_refresh_residual_*`), `make study-slv`, `make study-range` |
-| w^H a for every beam and bin of every refresh | 1 within 0.05 dB | 0.0012 dB at worst in the top-level refresh tests before the width change, 0.0021 dB over the model's grid after it; not met with an interferer near the look direction or a large inverse factor, 84 dB at worst in the range study, where the weights clamp at the +-2 of Q2.14 | `make test` (`top_refresh_*`), `make study-range` |
+| Output SINR with adapted weights against float64 MVDR weights from the same snapshots, two interferers at 50 dB INR (the look signal and the interference plus noise each pass alone through the adapted weights, and their powers are taken on the beam's output samples) | within 0.5 dB | 5.14 dB against 5.20 dB (0.06 dB) on the output samples, N = 8 K = 32; 0.04 dB at N = 16 K = 32 with the interferers 35 to 60 degrees off the look at 49.8 dB INR; 0.13 dB at worst over the model's grid; 0.009 dB at worst over the 76 scenes of the range study | `make test` (`top_refresh_sinr`, `top_refresh_interferers_n16`), `make study-slv`, `make study-range` |
+| Residual interference against float64, measured as the SINR row | within 1 dB | 0.06 dB at N/K = 16/16 on the output samples after the width change (2/128, 4/64 and 8/32 gave 0.00, 0.00 and 0.05 dB before it); 0.31 dB at worst over N in {2, 4, 8, 16} and every K in the model (N = 16, K = 128 is refused by rule 9); 0.011 dB at worst over the 76 scenes of the range study | `make test` (`top_refresh_residual_*`), `make study-slv`, `make study-range` |
+| w^H a for every beam and bin of every refresh | 1 within 0.05 dB | 0.004 dB with an interferer 0.15 samples from the look direction at N = 2; 0.030 dB at worst over the 76 scenes of the range study, which include interferers inside the look direction and fewer rows than N | `make test` (`top_refresh_*`), `make study-range` |
 | Solved weights against the bit-exact model | bit-exact | bit-exact at N = 5, 16 and an all-zero factor, and at the top level with fewer random training rows than N at N = 8 (3 rows) and N = 16 (5 rows) | `make test` (`slv_exact_*`, `top_refresh_random_rows_*`) |
 | Steering generator against float64 | stated bounds 1.27e-5 rad and 1.39e-5 | 1.19e-5 rad phase and 1.32e-5 magnitude error at worst | `make test` (`stg_accuracy`) |
 | Solver rows (loading, frozen, backward) progress on the array, N <= 4, two PEs a chain | proved | the order and flight checks and the PE phase rule are proved by k-induction at depth 7 with helper invariants; a retire at least every 64 clocks while rows are in flight passes as a bounded proof at depth 72 (`abc bmc3`) | `make formal-ci` (`solve_retire_bmc72`), `make formal` (`solve_order_prove`) |
@@ -131,8 +131,8 @@ NumPy, SciPy and pytest.
 | Scan results against the bit-exact model, N = 16 K = 64, 256 directions, per bin and summed | bit-exact | bit-exact; 187,376 clocks per bin and 187,685 summed (`SCAN_CYCLES`) | `make test` (`top_scan_bins_n16`, `top_scan_sum_n16`) |
 | Weight refresh with a scan running at the boundary, N = 16 K = 64 M = 4 | last weight within 20,000 clocks of the update boundary | 18,327 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,045), scan results bit-exact after it | `make test` (`top_scan_refresh`) |
 | AXI4 writer throughput | one beat a clock | 1.000 beats a clock at up to 40 clocks of response latency | `make test` (`axw_rate`) |
-| Timing at 480 MHz, slow corner, unit port budgets with route allowance, before placement | no negative slack | not met: `ib_ctrl` -59 ps on the flop that drives `ctrl_dp_clear` (`1dfb886`, met after routing); `ib_slv` 12 ps (`e0ca038`), `ib_ingress` 111 ps (`bc9a1ae`), `ib_axw` 159 ps, `ib_egress` 220 ps, `ib_dmp` 291 ps, `ib_scn` 4 ps (`0aa5a50`). The other units were last run with the earlier budgets, which had no route allowance (`ib_sgr_pe` 140 ps, `ib_sgr` 382 ps, `ib_tst` 138 ps, `ib_bwe` 17 ps, `ib_stg` 590 ps) | `make synth-<unit>` |
-| Training array area, 16 PEs and glue | 1.3 million cells | about 1.8 million (107,837 cells a PE at the 18-bit mantissa); not met | `make synth-ib_sgr_pe`, `make synth-ib_sgr` |
+| Timing at 480 MHz, slow corner, unit port budgets with route allowance, before placement | no negative slack | not met: `ib_ctrl` -59 ps on the flop that drives `ctrl_dp_clear` (`1dfb886`, met after routing); `ib_ingress` 111 ps (`bc9a1ae`), `ib_axw` 159 ps, `ib_egress` 220 ps, `ib_dmp` 291 ps, `ib_scn` 4 ps (`0aa5a50`); with the weight word and the wider core `ib_bwe` 44 ps, `ib_sgr_pe` 82 ps, `ib_slv` 10 ps, `ib_tst` 7 ps. The other units were last run with the earlier budgets, which had no route allowance (`ib_sgr` 382 ps, `ib_stg` 590 ps) | `make synth-<unit>` |
+| Training array area, 16 PEs and glue | 1.3 million cells | about 2.07 million (123,641 cells a PE with the 27-bit stream and 29-bit u); not met | `make synth-ib_sgr_pe`, `make synth-ib_sgr` |
 | Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met where laid out | not met. Under the present budgets: `ib_axw` 102 / 16 ps, `ib_egress` 50 / 8 ps, `ib_dmp` 175 / 21 ps (`0aa5a50`), `ib_ctn` 197 / 22 ps, `ib_scn` 25 / 9 ps, FFT stage 0 237 / 29 ps and stage 1 54 / 26 ps (`2c45fe1`), `ib_ingress` 64 / 22 ps (`bc9a1ae`), `ib_ctrl` 4 / 30 ps (`1dfb886`), 0 DRC and 0 antenna each; `ib_slv` 0.05 ps of setup after global routing (`e0ca038`), not routed in detail. Under the earlier constraints, not laid out again: `ib_wst` 231 / 24 ps, `ib_stg` 326 / 31 ps, `ib_trn` 29 / 10 ps (its RTL changed since), the PE u update 53 / 24 ps and the reciprocal of `ib_sgr` 378 / 25 ps; the other parts of the units over about 60,000 cells are not laid out, and four are still over the limit (`doc/layout.rst`) | `make pnr UNIT=<unit or part>` |
 | Synthesized netlist in a top-level test, and from X through reset | passes, every control output known | `ib_ctrl` netlist passes `top_axi_err`, `top_refresh_regs` and `top_train_regs`; the netlists of `ib_ctrl`, `ib_ingress`, `ib_axw`, `ib_egress`, `ib_scn`, `ib_dmp`, `ib_wst`, `ib_stg`, `ib_trn`, `ib_ctn` and `ib_slv` keep every control output known in Icarus from reset through traffic | `make gate-top`, `make gate-reset-<unit>` |
 | Line and branch coverage of the RTL over the CI suite | 90% each | 99.5% lines, 99.4% branches; 588 of 767 cover bins hit, every unhit bin listed with its reason | `make coverage` |
