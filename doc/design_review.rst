@@ -30,9 +30,9 @@ bits (9.18, and 7.20 for v), u at 9.18 and an exponent inside each 32-bit
 weight word (two 14-bit mantissas and a 3-bit exponent) in place of the
 shared exponent per beam and bin. The exponent in the word removes R16, R17
 and R19 to R22, and the u range removes R23. R18 and R24 to R29 stand. The
-round added R30 and R31, both against the revision, which must change again
-before it is built. None of R16 to R31 is in the RTL yet, so every one of
-these rows is planned.
+round added R30 and R31, both against the revision. The RTL carries the
+revision with both fixes: u at 9.20 and a 4-bit exponent with a bias of 17.
+R18, R24, R25, R27 and R28 are still planned.
 
 .. list-table::
    :header-rows: 1
@@ -375,7 +375,7 @@ these rows is planned.
      - high
      - The copy writes each run's exponent in the frame of its word, and
        LAYOUT_READY rises only after both are copied.
-     - planned
+     - Not built: the exponent sits in each weight word, so there is no exponent table to copy
    * - R17
      - N = 2, K = 128, M = 8, P = 1. A 32-weight word holds 16 (beam, bin)
        runs and the engine reads a word a clock, so it needs 16 exponents a
@@ -386,7 +386,7 @@ these rows is planned.
        word are read with it and carried WST_RD_LAT clocks with the data, and
        each run end gets a shift by 14 - e. The cost table takes the arrays,
        multiplexers and 32 shifters.
-     - planned
+     - Not built: the engine reads each weight's exponent from its own word
    * - R18
      - N = 2, EPS = 0x0001, an interferer 0.019 samples from broadside. The
        weight peak grows as 1/sqrt(eps), about 90 here, so v saturates at +-64
@@ -404,7 +404,7 @@ these rows is planned.
      - medium
      - Each word's beats are followed by an exponent beat captured from the same
        engine read, with 0 for a beam that is not valid.
-     - planned
+     - Not built: the dump writes whole weight words
    * - R20
      - A beam adaptive earlier is overridden, and the host writes its Q2.14
        weights as today and commits. Its pending bank still holds a solver
@@ -414,7 +414,7 @@ these rows is planned.
      - Exponents reset to 0, a host write of element 0 of a (beam, bin) clears
        the run's pending exponent, and exponent writes follow the weight-write
        rules (override, lock, PREPARE to LAYOUT_READY, new-mode K and M).
-     - planned
+     - Not built: a host word carries its own exponent, and the word 0 is a zero weight
    * - R21
      - The exponent table has no address layout. With the weights' fields and
        the add-one rule, 16 writes at N = 4 walk elements 4 to 15 of bin 0 and
@@ -422,14 +422,14 @@ these rows is planned.
      - medium
      - TBL_SEL 6 with BIN in TBL_ADDR[6:0] and BEAM in [9:7] (reduced build
        [4:0] and [6:5]), e in TBL_DATA[2:0].
-     - planned
+     - Not built: there is no exponent table
    * - R22
      - A v part of 2 - 2^-20 fits e = 0 before rounding but rounds to 2^15,
        which the 16-bit mantissa cannot hold. A saturated v needs e = 6.
      - low
      - e is the smallest value for which every rounded part fits, 0 to 6, and the
        specification states the range and the rounding.
-     - planned
+     - ``slv_weight_word`` (both sides of every exponent boundary), ``test_slv.py`` of ``make model-test``
    * - R23
      - N = 16, K = 64, LAMBDA = 0xF000, two interferers at 50 dB INR: the study
        reports a stored u of 178, beyond the +-128 of 8.20, so rows that meet
@@ -437,7 +437,7 @@ these rows is planned.
      - medium
      - Take 9.20 for the stored and working-copy u, which fits the same 64-bit
        column, or make the clip a stated exception with its own test.
-     - planned
+     - ``top_refresh_interferers_n16``, ``make study-range`` (every scene at 9.20)
    * - R24
      - N = 3, two rows, element 0 about 50 dB down. The stored u reaches 244
        and clips at +-128, the loading stream then loses its cancellation and
@@ -467,7 +467,7 @@ these rows is planned.
      - medium
      - State the split and stage count, re-derive the PE delay constants, and
        rerun the row interval and refresh time measurements.
-     - planned
+     - The quarter products fit the two stages that the product had, so no stage was added and the PE offsets stay (``make synth-ib_sgr_pe``, 82 ps); ``sgr_*``, ``top_refresh_target``
    * - R27
      - The study's few-row threshold of 2 LSB was set after one bin reached
        1.05 LSB, and its float64 reference is built from the stored state, so
@@ -494,7 +494,7 @@ these rows is planned.
        slots, v hold, exponent multiplexers and shifters.
      - low
      - Carry e with every weight write and cost each wider word.
-     - planned
+     - The solver rounds each weight from its own two parts, so no run is held (``slv_weight_word``, ``slv_exact_*``)
    * - R30
      - N = 16, K = 64 and 128, FC_FS = 4, a half-wavelength line, two
        interferers at 50 dB INR, LAMBDA = 0xFF00, EPS = 0x0010. Every float64
@@ -506,7 +506,7 @@ these rows is planned.
      - Use bit 31 as a fourth exponent bit with a bias, so that the weight is
        the mantissa times 2^(EXP - 17) and small weights get an LSB down to
        2^-17. The engine's sums grow by about 8 bits.
-     - planned
+     - ``make study-range`` (every scene passes with the bias of 17), ``top_weight_exp_n4_k16``, ``bwe_exp``
    * - R31
      - N = 4, one interferer at 50 dB INR, LAMBDA = 0xFFF8. After the
        interferer moves and the array trains on, each row changes u by less
@@ -519,4 +519,4 @@ these rows is planned.
        64-bit column) and a 27 x 29 stream product. State the highest LAMBDA
        the widths hold and add a test that moves an interferer under slow
        forgetting.
-     - planned
+     - u keeps its LSB of 2^-20 at 9.20. ``make study-range --stall`` measures the highest LAMBDA (``doc/known_issues.rst``); no top-level test moves an interferer
