@@ -371,12 +371,22 @@ Refresh
      - ``cg_irq.cp_refresh_done``
    * - SINR, residual interference, w^H a
      - ``top_refresh_sinr``, ``top_refresh_residual_*``,
-       ``top_refresh_wha``, ``top_refresh_look_interferer``
+       ``top_refresh_wha``, ``top_refresh_look_interferer``,
+       ``top_refresh_near_look_n2`` (an interferer 0.15 samples from the
+       look, weights up to 15), ``top_refresh_interferers_n16`` (two
+       interferers at 49.8 dB INR, N = 16)
      - ``cg_jobs.cp_boundary``
    * - Fewer rows than N, all-zero bin, jammer with renormalization
-     - ``top_refresh_few_rows``, ``top_refresh_zero_bin``,
+     - ``top_refresh_few_rows``, ``top_refresh_few_rows_n10``,
+       ``top_refresh_few_rows_n16``, ``top_refresh_zero_bin``,
        ``top_refresh_jammer``
      - ``cg_renorm.cp_shift``
+   * - Weight word: every exponent, mantissas at both ends with full-scale
+       input, the solver's exponent choice
+     - ``top_weight_exp_n4_k16``, ``top_weight_pairs_n8_k16``,
+       ``top_weight_dump_n4_k16`` (host and solved words dumped),
+       ``bwe_exp``, ``slv_weight_word``
+     - None
    * - Solver weight queues full at N = 16 behind a slow weight store
      - ``slv_n16_k16``
      - None
