@@ -256,7 +256,7 @@ These figures come from each unit's own test runs (``make test``).
        is offered from clock t + 2.
    * - Training array
      - Per PE a forward queue of 16 - i and a backward queue of i + 1 stream
-       elements of 48 bits, a delay line of 27 x 96 bits for the delayed u update
+       elements of 54 bits, a delay line of 27 x 112 bits for the delayed u update
        and two reciprocal units. Per chain a row table of 8 rows and 64 busy
        flags. One more reciprocal unit forms 1/lambda.
      - A chain takes a row every N + 6 clocks at full offer. A row retires 37
