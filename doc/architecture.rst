@@ -263,7 +263,7 @@ These figures come from each unit's own test runs (``make test``).
        (N = 2) to 121 (N = 16) clocks after its take; see "Array and
        interleave".
    * - State store
-     - Per PE a d bank of 128 x 74 bits and a u bank of 640 x 48 bits; per
+     - Per PE a d bank of 128 x 74 bits and a u bank of 640 x 58 bits; per
        chain 64 exponents and traces in flops; 128 sweep flags
      - Admission answers 3 clocks after the request and e and T are written
        in that clock. Bank reads return in 2 clocks, and the table port acks 4
