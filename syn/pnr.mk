@@ -20,6 +20,12 @@ PNR_FLOW = $(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 PNR_UTIL_ib_ctn ?= 35
 PNR_DENSITY_ib_ctn ?= 0.50
 PNR_HALO_ib_ctn ?= 5 2
+# ib_wst has 32 such macros. With the default floorplan the router took the
+# clock to one macro the long way (387 ps of wire, 920 ps slew at rclk), which
+# failed setup and hold at once, so it gets the channels of ib_ctn.
+PNR_UTIL_ib_wst ?= 35
+PNR_DENSITY_ib_wst ?= 0.50
+PNR_HALO_ib_wst ?= 5 2
 
 .PHONY: pnr pnr-resume pnr-report
 
