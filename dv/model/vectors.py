@@ -132,6 +132,11 @@ def make_cal(kind, mode, rng, settings=()):
     return cal
 
 
+# Both pairs sum to -1 - j, and between them each part takes both ends.
+WEIGHT_PAIRS = (((-WGT_TOP, -WGT_TOP), (WGT_TOP - 1, WGT_TOP - 1)),
+                ((WGT_TOP - 1, -WGT_TOP), (-WGT_TOP, WGT_TOP - 1)))
+
+
 def make_weights(kind, beam, mode, rng):
     """Weights (K, N, 3) of (re, im, EXP) of one beam."""
     if isinstance(kind, list):
@@ -159,6 +164,32 @@ def make_weights(kind, beam, mode, rng):
         angle = np.radians(-60 + 120 * beam / max(1, mode.m - 1)) if mode.m > 1 else 0.0
         phase = np.pi * np.sin(angle) * np.arange(mode.n)
         w[:] = fixed.quantize_weights(np.exp(1j * phase) / mode.n)[None]
+    elif kind == "exp_sweep":
+        # Every exponent on every element, each mantissa drawn so that the weight stays near 1/N.
+        for k in range(mode.k):
+            for n in range(mode.n):
+                exp = (k + 3 * n + 5 * beam) % 16
+                limit = max(1, min(WGT_TOP - 1, int(2.0 ** (sgr.WGT_BIAS - exp) * 0.75 / mode.n)))
+                w[k, n, :2] = rng.integers(-limit, limit + 1, size=2)
+                w[k, n, 2] = exp
+    elif kind == "exp_extreme":
+        # Every exponent on every element, each part at one end of its range.
+        for k in range(mode.k):
+            for n in range(mode.n):
+                w[k, n, :2] = rng.choice([-WGT_TOP, WGT_TOP - 1], size=2)
+                w[k, n, 2] = (k + 3 * n + 5 * beam) % 16
+    elif kind == "exp_pairs":
+        # Elements 2i and 2i + 1 hold mantissas at the ends of their range that cancel to -1 - j at
+        # one exponent, so beams of equal inputs stay in range at every exponent. Pair i of beam b
+        # in bin k takes exponent 4 (b + k) + i, modulo 16.
+        if mode.n % 2:
+            raise ValueError("exp_pairs needs an even N")
+        for k in range(mode.k):
+            for pair in range(mode.n // 2):
+                first, second = WEIGHT_PAIRS[(pair + beam) % 2]
+                exp = (4 * (beam + k) + pair) % 16
+                w[k, 2 * pair] = (*first, exp)
+                w[k, 2 * pair + 1] = (*second, exp)
     else:
         raise ValueError(f"weight kind {kind}")
     return w

@@ -505,9 +505,8 @@ in phase and passes the interferer tones that fall in it.
 
 Host weights, the weight dump and the solver's weights all use the weight word
 of `doc/interface.rst` (re in bits 13:0, im in bits 27:14, EXP in bits 31:28).
-`dv/top/weight_words.py` runs `vectors.py` with three more weight kinds, so
-that every exponent and both ends of each mantissa reach the ports with
-expected values from the model:
+`dv/model/vectors.py` has three weight kinds that bring every exponent and
+both ends of each mantissa to the ports, with expected values from the model:
 
 | Kind | Words |
 | --- | --- |
