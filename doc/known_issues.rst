@@ -116,10 +116,8 @@ Targets not measured or not met
    * - Target
      - Status
    * - CI within half an hour
-     - Not met. The clean-clone run of ``90e19ad`` took 60 minutes 42 seconds
-       (section CI). In the run of ``9722c19`` the tests ended 29 minutes
-       after the start and the mutant table was still running after 43
-       minutes, so it gives no total.
+     - Not met. The clean-clone run of ``a07db72`` took 37 minutes 59
+       seconds (section CI).
    * - Training row interval at N = 16 and K = 128
      - Not measurable. K = 128 at N = 16 needs 17,408 state entries and rule 9
        refuses it, so the row interval is measured at K = 16 and K = 64.
@@ -184,19 +182,19 @@ Targets not measured or not met
 CI
 --
 
-``.ci/run`` runs lint, the tests on the coverage build, the coverage gate,
-the model tests, elaboration, the whole mutant table and, beside them, the
-proofs of ``make formal-ci``. The simulations run at a lower priority than
-the proofs. On a clean clone of ``90e19ad`` with an empty HOME it passed in
-60 minutes 42 seconds on the 8-core build host, which misses the half hour
-it aims at (304 tests of which the 17 known issues fail, 320 model tests of
-which 3 xfail, 253 mutants killed, 13 proved by the equivalence check and 39
-in ``formal-ci``, 62 proofs, the longest ``slv_scan_step_prove`` at 6
-minutes 39 seconds). The tests took about 30 minutes and the mutant table
-about 30. The earlier run of ``9aa006a`` took 26 minutes 34 seconds with 275
-tests. Two runs of this round without the lower priority failed when
-``slv_scan_step_prove`` and ``refresh_cover208`` passed their 10-minute
-budget on the loaded host. Later commits changed only documents. A proof joins ``formal-ci`` when it finishes within 10 minutes on
+``.ci/run`` runs the tests on the coverage build and, beside them, lint,
+elaboration, the model tests, the proofs of ``make formal-ci`` and the whole
+mutant table, then the coverage gate. The proofs run at normal priority, the
+tests at nice 10 and the mutant table at nice 19, so that a proof keeps to its
+time budget on the loaded host. On a clean clone of ``a07db72`` with an empty
+HOME it passed in 37 minutes 59 seconds on the 8-core build host, which misses
+the half hour it aims at. It ran 314 tests, 329 model tests, 61 proofs (the
+longest ``slv_scan_step_prove`` at 5 minutes 46 seconds) and 303 mutant rows
+(251 killed, 12 proved by the equivalence check, 38 in ``formal-ci``, 2
+waived). The proofs ended after 8 minutes and the tests after about 28, and the
+mutant table, which the tests starve, took the rest. The same run with a
+layout beside it failed when ``slv_scan_step_prove`` passed its 10-minute
+budget. A proof joins ``formal-ci`` when it finishes within 10 minutes on
 a loaded host. These stay under ``make formal`` only:
 
 .. list-table::

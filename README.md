@@ -115,7 +115,7 @@ NumPy, SciPy and pytest.
 | Training row interval, N = 16 | one row per 12 clocks | 10.9 clocks per row at K = 16 and 11.0 at K = 64 in the array testbench; 8.7 and 10.6 clocks per row while draining at the top level, with no skipped frame at R P = 2 T_row (K = 128 is refused at N = 16 by rule 9) | `make test` (`sgr_rate`, `top_train_rate_k16`, `top_train_rate_k64`) |
 | Trained state against the bit-exact model, N = 16 K = 64, N = 2 K = 128, N = 5 K = 16 and corner cases | bit-exact | bit-exact | `make test` (`top_train_*`, `sgr_*`) |
 | SINR loss of weights solved in float64 from the trained fixed-point factor, two interferers at 50 dB INR | within 0.5 dB | 0.04 dB | `make study-sgr` |
-| Mutants killed | 30, at most 2 waived; every mutant of the second campaign killed or proved equivalent | 307 rows over every RTL file, all run in CI: 253 killed, 52 proved equivalent on the real RTL (13 by the equivalence check, 39 by SymbiYosys proofs), 2 waived (M191, M262) | `make mutants`, `make formal-ci` (`mutant_*`) |
+| Mutants killed | 30, at most 2 waived; every mutant of the second campaign killed or proved equivalent | 303 rows over every RTL file, all run in CI: 251 killed, 50 proved equivalent on the real RTL (12 by the equivalence check, 38 by SymbiYosys proofs), 2 waived (M191, M262) | `make mutants`, `make formal-ci` (`mutant_*`) |
 | Stream conservation, calibration through corner turn | proved | bounded proofs pass at depth 48 (order) and 36 (data, 6.5 minutes with Bitwuzla, over the CI budget on a loaded host) | `make formal-ci` (`conserve_order_bmc48`), `make formal` (`conserve_data_bmc36`) |
 | No row hazard in the bin interleave; every admitted row retires within 48 clocks (N <= 4, two PEs a chain) | proved | bounded proofs pass at depth 64 (hazard, 21 minutes) and 72 (retire bound, 19 minutes) with `abc bmc3` | `make formal` (`sgr_hazard_bmc64`, `sgr_retire_bmc72`) |
 | Weight refresh, N = 16 K = 64 M = 4, a training frame in progress at the boundary | last weight within 20,000 clocks of the update boundary | 19,067 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,785), also under traffic | `make test` (`top_refresh_target`, `top_refresh_target_traffic`) |
@@ -135,8 +135,8 @@ NumPy, SciPy and pytest.
 | Training array area, 16 PEs and glue | 1.3 million cells | about 2.07 million (123,641 cells a PE with the 27-bit stream and 29-bit u); not met | `make synth-ib_sgr_pe`, `make synth-ib_sgr` |
 | Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met where laid out | not met. Under the present budgets: `ib_axw` 102 / 16 ps, `ib_egress` 50 / 8 ps, `ib_dmp` 175 / 21 ps (`0aa5a50`), `ib_ctn` 197 / 22 ps, `ib_scn` 25 / 9 ps, FFT stage 0 237 / 29 ps and stage 1 54 / 26 ps (`2c45fe1`), `ib_ingress` 64 / 22 ps (`bc9a1ae`), `ib_ctrl` 4 / 30 ps (`1dfb886`), 0 DRC and 0 antenna each; `ib_slv` 0.05 ps of setup after global routing (`e0ca038`), not routed in detail. Under the earlier constraints, not laid out again: `ib_wst` 231 / 24 ps, `ib_stg` 326 / 31 ps, `ib_trn` 29 / 10 ps (its RTL changed since), the PE u update 53 / 24 ps and the reciprocal of `ib_sgr` 378 / 25 ps; the other parts of the units over about 60,000 cells are not laid out, and four are still over the limit (`doc/layout.rst`) | `make pnr UNIT=<unit or part>` |
 | Synthesized netlist in a top-level test, and from X through reset | passes, every control output known | `ib_ctrl` netlist passes `top_axi_err`, `top_refresh_regs` and `top_train_regs`; the netlists of `ib_ctrl`, `ib_ingress`, `ib_axw`, `ib_egress`, `ib_scn`, `ib_dmp`, `ib_wst`, `ib_stg`, `ib_trn`, `ib_ctn` and `ib_slv` keep every control output known in Icarus from reset through traffic | `make gate-top`, `make gate-reset-<unit>` |
-| Line and branch coverage of the RTL over the CI suite | 90% each | 99.5% lines, 99.4% branches; 588 of 767 cover bins hit, every unhit bin listed with its reason | `make coverage` |
-| CI on a clean clone with an empty HOME, 8-core host | half an hour | not met: 60 minutes 42 seconds on `90e19ad`. On `9722c19` the tests (309, of which 4 known issues) ended 29 minutes after the start and the mutant table was still running after 43 minutes, so that run gives no total | `.ci/run` |
+| Line and branch coverage of the RTL over the CI suite | 90% each | 99.5% lines, 99.4% branches; 596 of 767 cover bins hit, every unhit bin listed with its reason | `make coverage` |
+| CI on a clean clone with an empty HOME, 8-core host | half an hour | not met: 37 minutes 59 seconds on `a07db72` (314 tests, 329 model tests, 61 proofs, 303 mutant rows) | `.ci/run` |
 
 Synthesis and timing are reported in `doc/synthesis.rst`, layout in
 `doc/layout.rst`, the test plan and coverage in `doc/verification.rst`, and
