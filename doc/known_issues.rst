@@ -69,6 +69,9 @@ Features not built
 Failing tests
 -------------
 
+No test of ``make test`` or ``make model-test`` fails. The two formal checks
+below fail and run under ``make formal-known``.
+
 Four seeds of the random regression failed in the testbench and pass now.
 
 ``top_rand_1248475971`` and ``top_rand_1223733912`` failed in the testbench.
@@ -152,10 +155,10 @@ Targets not measured or not met
        ``ib_dmp``, ``ib_ctrl`` (4 ps of setup), ``ib_ingress``, ``ib_scn``,
        ``ib_ctn`` and stages 0 and 1 of the FFT close setup and hold after
        routing with no DRC or antenna violation (``doc/layout.rst``).
-       ``ib_slv`` left global routing with 0.05 ps of setup, and its
-       detailed routing has not been run. ``ib_wst`` and ``ib_stg``
-       closed under the earlier constraints and have not been laid out
-       again. ``ib_trn`` closed under the earlier constraints, and its RTL
+       ``ib_slv``, ``ib_tst``, ``ib_bwe`` and the PE changed with the
+       weight word and the wider adaptive core and have not been laid out
+       since. ``ib_stg`` closed under the earlier constraints and has not
+       been laid out again. ``ib_trn`` closed under the earlier constraints, and its RTL
        has changed since. The units over about 60,000 cells are laid out by
        parts. The u update of a PE and the reciprocal of lambda closed under
        the earlier constraints. The other parts have not been run, a level
