@@ -269,6 +269,50 @@ def case_bottom(script):
     script.check()
 
 
+def case_clamp(script):
+    """Rows that meet a zero pivot with a small head, so the u step lies far outside +-2^SGR_U_W."""
+    rng = script.rng
+    u_limits = {-(1 << (sgr.SGR_U_W - 1)), (1 << (sgr.SGR_U_W - 1)) - 1}
+
+    def large():
+        return tuple(int(rng.choice([-1, 1]) * (FULL - rng.integers(0, 1 << 12))) for _ in range(2))
+
+    # |re| of 6 or more keeps the new pivot nonzero at the exponent of a full-scale row
+    def small():
+        return (int(rng.choice([-1, 1]) * rng.integers(6, 11)), int(rng.integers(-10, 11)))
+
+    # fresh bins, pivot at element 0, 1 or 2 behind zero heads
+    script.mode(5, 4)
+    rows = {}
+    for k in range(script.k):
+        pivot = k % 3
+        rows[k] = [(0, 0)] * pivot + [small()] + [large() for _ in range(4 - pivot)]
+    script.frame(rows)
+    for part in range(2):
+        seen = {script.state.u[k][k % 3][i][part] for k in rows for i in range(k % 3 + 1, 5)}
+        if not u_limits <= seen:
+            raise RuntimeError(f"part {part} of u reaches {sorted(seen & u_limits)} of the limits only")
+    script.noise_frames(2)
+    script.check()
+
+    # trained bins with element 4 muted, then a row that wakes it with a small head
+    script.mode(6, 4)
+    for _ in range(4):
+        rows = {}
+        for k in range(script.k):
+            rows[k] = script.row(2.0 ** rng.uniform(8, 14))
+            rows[k][4] = (0, 0)
+        script.frame(rows)
+    rows = {}
+    for k in range(script.k):
+        rows[k] = script.row(2.0 ** 10)
+        rows[k][4] = small()
+        rows[k][5] = large()
+    script.frame(rows)
+    script.noise_frames(3)
+    script.check()
+
+
 def case_idle(script):
     """Mode changes in which the new mode offers no row still sweep and flip."""
     script.mode(4, 4)
@@ -311,7 +355,8 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--case", required=True,
-                        choices=["low", "mid", "high", "rate", "corner", "idle", "bottom", "clear_take"])
+                        choices=["low", "mid", "high", "rate", "corner", "idle", "bottom", "clear_take",
+                                 "clamp"])
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
     script = Script(args.out, args.seed)
@@ -329,6 +374,8 @@ def main():
         case_bottom(script)
     elif args.case == "clear_take":
         case_clear_take(script)
+    elif args.case == "clamp":
+        case_clamp(script)
     else:
         case_corner(script)
     script.close()
