@@ -441,8 +441,11 @@ Training
    * - d = 0 with x_j != 0 absorbs, d = 0 with x_j = 0 passes
      - ``top_train_muted``, ``sgr_corner``, ``top_train_zero_bin``
      - ``cg_pe_d_zero.cp_case``
-   * - Stream part saturated at -2^23 as a visit head
+   * - Stream part saturated at -2^26 as a visit head
      - ``sgr_stream_bottom``
+     - None
+   * - u step clamped at +-2^SGR_U_W, both signs (a small pivot meeting d = 0)
+     - ``sgr_u_clamp``
      - None
    * - State table reads, busy read refused, TRAIN_BUSY, reads in modes with
        TRAIN = 0 (also over 8,704 entries)
