@@ -153,7 +153,7 @@ Targets not measured or not met
    * - Layout (``make pnr``)
      - Not met. Under the present budgets ``ib_axw``, ``ib_egress``,
        ``ib_dmp``, ``ib_ctrl`` (4 ps of setup), ``ib_ingress``, ``ib_scn``,
-       ``ib_ctn`` and stages 0 and 1 of the FFT close setup and hold after
+       ``ib_ctn``, ``ib_wst`` and stages 0 and 1 of the FFT close setup and hold after
        routing with no DRC or antenna violation (``doc/layout.rst``).
        ``ib_slv``, ``ib_tst``, ``ib_bwe`` and the PE changed with the
        weight word and the wider adaptive core and have not been laid out

@@ -190,17 +190,17 @@ unit output only to 10 ps, and have not been run again.
      - 0
      - 2026-12-23, ``0aa5a50``
    * - ``ib_wst``
-     - 21,639
+     - 30,482
      - 32
-     - 11,326
-     - 41.4%
-     - 297 / 0 (WC)
+     - 11,622
+     - 37.1%
+     - 130 / 0 (WC)
      - 20 / 0 (BC)
-     - 231 / 0 (WC)
-     - 24 / 0 (BC)
+     - 165 / 0 (WC)
+     - 15 / 0 (BC)
      - 0
      - 0
-     - 2026-12-21, ``11f4c77``
+     - 2026-12-23, ``c4e2747``
    * - ``ib_stg``
      - 57,068
      - 12
@@ -263,6 +263,16 @@ under the earlier constraints. Its worst path runs from ``ctrl_dp_hold`` at
 the block-wide budget into the output register. ``ib_scn`` closes in 24
 minutes with 25 ps, from ``ctrl_job_clear`` at the block-wide budget into
 ``pending_q``. Its hold slack is 9 ps at BC.
+
+``ib_wst`` has 32 register-file macros. With the default floorplan (43%
+utilization) its first run under the present budgets routed with no DRC but
+failed setup by 88 ps and hold by 65 ps on one path, because the router took
+the clock to one macro the long way (387 ps of wire and 920 ps of slew at
+``rclk``). With the channels of ``ib_ctn`` (``syn/pnr.mk``) it closes with
+165 ps of setup and 15 ps of hold. Its detailed routing was killed once by
+the host's memory limit while a CI run shared the host, and was resumed from
+global routing (``make pnr-resume UNIT=ib_wst``). It took 20 minutes, with the
+router at 13.6 GB.
 
 ``ib_stg`` closed on its
 second run, after the first was stopped in synthesis. It took 1 hour 14
