@@ -701,17 +701,17 @@ budgets.
      - 0
      - 2026-12-22, ``ed66b99``
    * - ``ib_sgr_pe_update``
-     - 23,141
+     - 27,098
      - 0
-     - 3,371
-     - 41.4%
-     - 64 / 0 (WC)
+     - 3,944
+     - 41.6%
+     - 7 / 0 (WC)
      - 20 / 0 (BC)
-     - 53 / 0 (WC)
-     - 24 / 0 (BC)
+     - 37 / 0 (WC)
+     - 22 / 0 (BC)
      - 0
      - 0
-     - 2026-12-22, ``36cce10``
+     - 2026-12-23, ``7bcbdb1``
    * - ``ib_part_fft_stage0``
      - 13,232
      - 0
@@ -740,8 +740,8 @@ budgets.
 Stage 1 of the FFT took 56 minutes on a host shared with other builds, and
 the detailed router peaked at 6.2 GB on a core of 6,366 um2. Its worst
 routed path runs from the read pointer of the size FIFO to ``out_k_log2``,
-within the early output budget of the stage. The u update took 30 minutes,
-with the router at 7.8 GB on a core of 8,147 um2. Its worst routed path
+within the early output budget of the stage. The u update at the 27-bit stream and 29-bit u took 48 minutes on a
+loaded host with two cores, with the router at about 7.7 GB. Its worst routed path
 runs from ``kx_im`` into a partial product. With the earlier unit input
 delay of 833 ps that path would have missed by about 380 ps, which is why kx
 has a budget of its own. Stage 0 took 20 minutes, with the router at 4.7 GB on a core of
