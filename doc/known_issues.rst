@@ -119,7 +119,7 @@ Targets not measured or not met
    * - Target
      - Status
    * - CI within half an hour
-     - Not met. The clean-clone run of ``a07db72`` took 37 minutes 59
+     - Not met. The clean-clone run of ``e532dd7`` took 37 minutes 56
        seconds (section CI).
    * - Training row interval at N = 16 and K = 128
      - Not measurable. K = 128 at N = 16 needs 17,408 state entries and rule 9
@@ -190,10 +190,10 @@ CI
 elaboration, the model tests, the proofs of ``make formal-ci`` and the whole
 mutant table, then the coverage gate. The proofs run at normal priority, the
 tests at nice 10 and the mutant table at nice 19, so that a proof keeps to its
-time budget on the loaded host. On a clean clone of ``a07db72`` with an empty
-HOME it passed in 37 minutes 59 seconds on the 8-core build host, which misses
-the half hour it aims at. It ran 314 tests, 329 model tests, 61 proofs (the
-longest ``slv_scan_step_prove`` at 5 minutes 46 seconds) and 303 mutant rows
+time budget on the loaded host. On a clean clone of ``e532dd7`` with an empty
+HOME it passed in 37 minutes 56 seconds on the 8-core build host, which misses
+the half hour it aims at. It ran 315 tests, 329 model tests, 61 proofs (the
+longest ``slv_scan_step_prove`` at 5 minutes 40 seconds) and 303 mutant rows
 (251 killed, 12 proved by the equivalence check, 38 in ``formal-ci``, 2
 waived). The proofs ended after 8 minutes and the tests after about 28, and the
 mutant table, which the tests starve, took the rest. The same run with a
