@@ -206,7 +206,7 @@ because they hold only instances and continuous assignments (``ib_afb``,
 reason. The missed lines sit in ``ib_bwe_sum``, the control files,
 the solver files, ``ib_trn``, ``ib_tst_adm`` and ``ib_wst`` and are listed
 in the report. The one in ``ib_bwe_sum`` is the in-range return of
-``round_sat``, which every unsaturated output takes; Verilator books those
+``round_sat``, which every unsaturated output takes. Verilator books those
 counts on the first lines of the function.
 
 Test plan
