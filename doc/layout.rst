@@ -489,7 +489,8 @@ needs no layout.
        (``ib_sgr_pfmul``, 2,313 each) and two reciprocals (``ib_sgr_rcp``,
        6,722 and 6,641)
      - 50,309
-     - Not run this session
+     - The multiplier and the reciprocal laid out alone (``ib_sgr_pfmul``,
+       ``ib_sgr_rcp``), the scalar path's own logic not run
    * -
      - x stream (``ib_sgr_pe_stream``), with y of the backward solve
        (``ib_sgr_pe_y``, 6,294)
@@ -729,13 +730,25 @@ budgets.
      - 0
      - 869
      - 40.5%
-     - 369 / 0 (WC)
-     - 25 / 0 (BC)
-     - 378 / 0 (WC)
-     - 25 / 0 (BC)
+     - 301 / 0 (WC)
+     - 22 / 0 (BC)
+     - 298 / 0 (WC)
+     - 24 / 0 (BC)
      - 0
      - 0
-     - 2026-12-22, ``410f0e4``
+     - 2026-12-23, ``da5f6e1``
+   * - ``ib_sgr_pfmul``
+     - 2,611
+     - 0
+     - 299
+     - 42.3%
+     - 44 / 0 (WC)
+     - 32 / 0 (BC)
+     - 43 / 0 (WC)
+     - 32 / 0 (BC)
+     - 0
+     - 0
+     - 2026-12-23, ``da5f6e1``
 
 Stage 1 of the FFT took 56 minutes on a host shared with other builds, and
 the detailed router peaked at 6.2 GB on a core of 6,366 um2. Its worst
@@ -747,8 +760,8 @@ delay of 833 ps that path would have missed by about 380 ps, which is why kx
 has a budget of its own. Stage 0 took 20 minutes, with the router at 4.7 GB on a core of
 3,937 um2. Its inputs reach the twiddle table with over 300 ps to spare,
 and its worst routed path is ``out_first``, again within the early output
-budget. The reciprocal took 6 minutes, with the router at 3.3 GB on a core
-of 2,144 um2. Its first run (``e841a05``) had the unit budget on its
+budget. The reciprocal took 10 minutes on three cores of a loaded host, and
+the float multiplier 4 minutes. Its first run (``e841a05``) had the unit budget on its
 operand and gave the same figures, because its worst path lies inside, from
 the Newton estimate to the remainder test. On these small cores the router
 needs about 1 MB per um2, against about 0.6 MB per um2 on the large units.
