@@ -160,8 +160,10 @@ Targets not measured or not met
        since. ``ib_stg`` closed under the earlier constraints and has not
        been laid out again. ``ib_trn`` closed under the earlier constraints, and its RTL
        has changed since. The units over about 60,000 cells are laid out by
-       parts. The u update of a PE, its float multiplier and the reciprocal
-       close under the present budgets at the new widths. The other parts have not been run, a level
+       parts. The u update of a PE, its float multiplier, its forward queue and
+       the reciprocal close under the present budgets at the new widths. Its
+       y part (``ib_sgr_pe_y``) fails by 354 ps on a port-to-port path that
+       has no part budget yet. The other parts have not been run, a level
        with logic of its own around its parts has no layout of its own, and
        four parts are still over the limit (``ib_cal``, ``ib_bwe_sum`` and
        the own logic of ``ib_bwe`` and ``ib_sfb_engine``). Only these parts

@@ -483,7 +483,7 @@ needs no layout.
    * -
      - Forward queue (``ib_sgr_queue``)
      - 3,965
-     - Not run this session
+     - Laid out at its default depth of 16 (``ib_sgr_queue``)
    * -
      - Scalar path (``ib_sgr_pe_scalar``), with four float multipliers
        (``ib_sgr_pfmul``, 2,313 each) and two reciprocals (``ib_sgr_rcp``,
@@ -749,6 +749,30 @@ budgets.
      - 0
      - 0
      - 2026-12-23, ``da5f6e1``
+   * - ``ib_sgr_queue``
+     - 4,655
+     - 0
+     - 706
+     - 41.6%
+     - 196 / 0 (WC)
+     - 30 / 0 (BC)
+     - 202 / 0 (WC)
+     - 27 / 0 (BC)
+     - 0
+     - 0
+     - 2026-12-23, ``d1a0279``
+   * - ``ib_sgr_pe_y``
+     - 7,172
+     - 0
+     - 786
+     - 41.9%
+     - -354 / -22,031 (WC)
+     - 11 / 0 (BC)
+     - -354 / -22,025 (WC)
+     - 11 / 0 (BC)
+     - 0
+     - 0
+     - 2026-12-23, ``d1a0279``
 
 Stage 1 of the FFT took 56 minutes on a host shared with other builds, and
 the detailed router peaked at 6.2 GB on a core of 6,366 um2. Its worst
@@ -761,7 +785,12 @@ has a budget of its own. Stage 0 took 20 minutes, with the router at 4.7 GB on a
 3,937 um2. Its inputs reach the twiddle table with over 300 ps to spare,
 and its worst routed path is ``out_first``, again within the early output
 budget. The reciprocal took 10 minutes on three cores of a loaded host, and
-the float multiplier 4 minutes. Its first run (``e841a05``) had the unit budget on its
+the float multiplier 4 minutes. The forward queue closes at its default depth. ``ib_sgr_pe_y`` routes
+with no DRC but fails setup by 354 ps on a path from its input ``start_q``
+straight to its output ``mul_a``, which the unit budgets time as a full
+input and a full output budget. Inside the PE that path feeds the scalar
+path's multiplier, so the part needs budgets of its own in the SDC, which
+it does not have yet. Its first run (``e841a05``) had the unit budget on its
 operand and gave the same figures, because its worst path lies inside, from
 the Newton estimate to the remainder test. On these small cores the router
 needs about 1 MB per um2, against about 0.6 MB per um2 on the large units.
