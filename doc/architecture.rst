@@ -566,9 +566,11 @@ Control handshakes
   owner's ack clock, then stays low for at least one clock. Each owner gives
   one ack per request, with err and data in the same clock, within 8 clocks; a
   later ack is ignored.
-- Ingress acks a mode or commit request while it is high, and
-  ``ing_ctrl_gen`` shows the new generation no later than the clock after the
-  mode ack. A request is low for at least one clock after every ack.
+- Ingress acks a mode request while it is high, and ``ing_ctrl_gen`` shows
+  the new generation no later than the clock after the mode ack. Ingress sees
+  a request two flops late, so it can still ack a commit request in the three
+  clocks after control has withdrawn it, and control counts every commit ack.
+  A request is low for at least one clock after every ack.
 - During a soft reset ``egr_ctrl_quiet`` is sampled from the second clock of
   hold, and the one-clock clear comes no sooner than the third.
 - The weight store pulses ``wst_ctrl_commit_seen`` for every frame carrying a
@@ -578,7 +580,7 @@ Control handshakes
 - ``ctrl_wst_abort`` comes one clock after control accepts a command that
   prepares, or after a soft reset starts. ``ctrl_wst_prepare`` comes in the
   same clock, or later when frames carrying a commit are still on their way
-  to the engine. The store drops solver writes and done masks from the abort
+  to the engine or a withdrawn commit request can still be acked. The store drops solver writes and done masks from the abort
   until the prepare or the clear, and from the prepare until the new mode's
   first frame or the clear. A prepare in the clock of the clear is ignored.
 

@@ -179,16 +179,41 @@ snapshots) and 0 on every other beat. Lanes l >= N hold tready low.
 
 Each lane has an alignment FIFO of 8 beats. A column is released when every lane
 it needs has its beat; column 0 of a snapshot is released no sooner than P
-clocks after column 0 of the previous snapshot. A lane whose FIFO is full holds
-tready low, so a source that runs ahead of P or of its sibling lanes is
-throttled and nothing is dropped. The permitted skew between lanes is therefore
-eight beats.
+clocks after column 0 of the previous snapshot. While ingress is locked, lane l
+holds tready low whenever its FIFO holds W S_l beats or more, where S_l is the
+number of columns c with 4c + l < N. Each lane therefore holds at most W
+snapshots of its own, and a source that runs ahead of P or of its sibling lanes
+is throttled and nothing is dropped. W depends on the mode only:
+
+.. list-table::
+   :header-rows: 1
+
+   * - S
+     - K = 16
+     - K >= 32
+     - Lane limit W S_l (beats)
+   * - 1
+     - 3
+     - 7
+     - 3 or 7
+   * - 2
+     - 3
+     - 3
+     - 3 or 6
+   * - 3 or 4
+     - 1
+     - 1
+     - 2 to 4
+
+W is the skew that a source may build between its lanes, counted in the
+snapshots that ingress has taken from each lane. A source whose lanes drift
+further apart is throttled on the lanes ahead.
 
 After rst_n, a soft reset, or ENABLE going from 0 to 1, ingress searches for
 frame sync. The search runs in steps of one snapshot. In each step every active
-lane takes the S_l beats it carries in a snapshot (S_l is the number of
-columns c with 4c + l < N), and a lane that has taken them holds tready low
-until every other active lane has taken its own. The step then ends.
+lane takes the S_l beats it carries in a snapshot, and a lane that has taken
+them holds tready low until every other active lane has taken its own. The step
+then ends.
 
 - A lane discards every beat at its head with tuser = 0.
 - A lane whose head beat has tuser = 1 holds that beat and keeps taking its
@@ -198,21 +223,34 @@ until every other active lane has taken its own. The step then ends.
   a step.
 - At the end of a step, while some active lane holds no sync beat, a lane that
   holds one and has more than T_l - S_l beats in its FIFO empties the FIFO and
-  searches on. T_l is 4 when K = 16 and S_l = 1, 6 when S_l = 3, and 8
-  otherwise.
+  searches on. T_l = (D_l + 1) S_l with D_l = min(K/4, floor(8 / S_l)) - 1.
 
-A held sync beat therefore waits through D_l = T_l / S_l - 1 steps after the
-step in which it was taken (3 at K = 16 with S_l = 1, 1 at S_l = 3 or 4, 3 at
-S_l = 2, 7 otherwise). Lanes lock on the same frame when, counted in these
-steps, every active lane takes the sync beat of a frame within D_l steps of
-each lane that took its own earlier. ``STATUS.LOCKED`` shows the state. A
-source that was not reset and keeps its lanes within that skew realigns at a
-frame sync, never shifts elements between slots and never pairs two frames.
-This also holds for a source that stalls all its lanes while one is not ready,
-where N < 4 or 4 divides N. SYNC_ERR is not counted during the search.
+A held sync beat therefore waits through D_l steps after the step in which it
+was taken (3 at K = 16 with S_l = 1 or 2, 7 at K >= 32 with S_l = 1, 3 with
+S_l = 2, and 1 with S_l = 3 or 4). W is the smallest D_l of the mode's lanes,
+so D_l >= W on every lane, and W + D_l is less than the K/2 snapshots of a
+frame. ``STATUS.LOCKED`` shows the state. SYNC_ERR is not counted during the
+search.
+
+A clear empties the FIFOs, and the steps of the search move every lane on by
+one snapshot each, so a source that is not reset leaves every clear, and every
+search, with its lanes at most W snapshots apart. A sync beat taken first
+waits until every lane has taken the sync beat of the same frame, and no lane
+holds a sync beat of the frame before while another takes its own. Ingress
+therefore locks on the first frame whose sync beat no lane had taken before
+the clear, never shifts elements between slots and never pairs two frames.
+This holds after rst_n, a soft reset and ENABLE alike, and also for a source
+that stalls all its lanes while one is not ready, where N < 4 or 4 divides N.
+A mode change that lowers W leaves a source that skews its own lanes up to
+the old W apart until the lanes ahead have drained to the new limit, which
+takes up to the old W snapshots after the new mode's first frame, and a clear
+in that time can find them further apart than the new W.
 
 A mode or weight commit request that control raises three or more clocks
-before a frame's column 0 is released rides that frame. A mode request pending
+before a frame's column 0 is released rides that frame. A request that control
+withdraws can still ride a frame released up to two clocks after the last
+clock in which it was high, and control counts that frame as one carrying the
+request. A mode request pending
 at lock applies to frame 0 after the lock, and the search uses that mode's
 lanes. Column 0 of a new mode's first frame follows the last snapshot of the
 old mode by at least the old mode's P. When N drops below 4, lanes l >= N
@@ -278,9 +316,11 @@ has reached the engine, so the host sees the following in between:
   or the store takes the PREPARE, which clears the rest. Bits set by a refresh
   clear at the abort, a few clocks after the PREPARE, so those beams do not
   flip.
-- A commit written before the PREPARE that no frame carries yet is dropped.
-  Its beams flip only if a frame of an earlier commit reaches the engine while
-  they are still ready.
+- A commit written before the PREPARE can still ride a frame whose column 0
+  is released up to three clocks after the first clock of the PREPARE's
+  access phase, and such a frame counts as one carrying a commit. A commit
+  that no frame released by then carries is dropped. Its beams flip only if a
+  frame of an earlier commit reaches the engine while they are still ready.
 - ``STATUS.LAYOUT_READY`` stays low, and a ``WCOMMIT`` returns PSLVERR.
 
 The wait is at most the few frames between a commit request and its frame
@@ -663,7 +703,9 @@ registers are ignored. RW registers honour pstrb per byte;
      - EPS
      - RW
      - 0x0010
-     - [15:0] loading eps as an unsigned fraction, eps = EPS / 2^16.
+     - [15:0] loading eps as an unsigned fraction, eps = EPS / 2^16. A
+       write that would leave EPS below 0x0010 returns PSLVERR and is
+       dropped.
    * - 0x08C
      - S_FLOOR
      - RW
