@@ -158,6 +158,20 @@ switch -glob $::env(IB_UNIT) {
     # The other side of the kx nets above.
     part_outputs {kx_*} [expr {$clk_period - 300}]
   }
+  ib_sgr_pe_y {
+    # The operands come from flops of the PE level and the products from
+    # flops of the scalar path, so each is given 300 ps like kx above. start
+    # is formed by the PE from its pop count and keeps the unit budget.
+    part_inputs {start_* mul_product* part_re* part_im*} [expr {300 + $part_allowance}]
+    # mul_a and mul_b pass the operands straight on to the kap multiplier of
+    # the scalar path, part_m passes the product on to its kx multiplier, and
+    # mul_valid passes start on to the multiplier's register enables. Such a
+    # path gets 100 ps in the part, and the scalar path gets the rest after
+    # its route.
+    set through 100
+    part_outputs {mul_a* mul_b* part_m*} [expr {$clk_period - 300 - $part_allowance - $through}]
+    part_outputs {mul_valid} [expr {$receiver_budget - $through}]
+  }
   ib_sgr_rcp {
     # In ib_sgr the operand of the lambda reciprocal passes the hold select
     # from a unit input (slv_sgr_rcp_value, at 983 ps), which takes about
