@@ -26,6 +26,11 @@ PNR_HALO_ib_ctn ?= 5 2
 PNR_UTIL_ib_wst ?= 35
 PNR_DENSITY_ib_wst ?= 0.50
 PNR_HALO_ib_wst ?= 5 2
+# With the default density the detailed placement in clock tree synthesis of
+# ib_trn found no site for three clock buffers near its 26 macros. A lower
+# density leaves room for them without a larger core, which would grow the
+# router past the host's memory (19.5 GB at the default).
+PNR_DENSITY_ib_trn ?= 0.50
 
 .PHONY: pnr pnr-resume pnr-report
 
