@@ -1145,7 +1145,11 @@ visit j:
 4. ``v_j = sat(A, SLV_V_W)`` per part, appended to the stream.
 
 ``SLV_V_W = 27`` and ``SLV_V_FRAC = 20``, so v has LSB 2^-20 and a range of
-+-64. The weight word of element n takes EXP as the smallest e from 0 to 11
++-64. This holds the MVDR weights of every loading that the registers accept.
+The loaded covariance R + s I has s >= eps tr(R)/N, so its condition number is
+at most N/eps + 1, and with |a_n| = 1 every weight obeys
+``|w_n| <= 1/N + sqrt((1 - 1/N)/eps)``. At the smallest EPS of 0x0010
+(eps = 2^-12) that is at most 62.03, reached at N = 16. The weight word of element n takes EXP as the smallest e from 0 to 11
 for which both ``rnd(re(v_n), 3 + e)`` and ``rnd(im(v_n), 3 + e)`` lie in
 [-8192, 8191], and those two values as re and im. Nothing saturates, because
 e = 11 holds every v. Small weights keep an LSB of 2^-17, and the largest v

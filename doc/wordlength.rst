@@ -576,7 +576,10 @@ weight below 1/16 keeps an LSB of 2^-17.
 Scenes
 ~~~~~~
 
-Every scene runs with EPS = 0x0010 and S_FLOOR = 1. The scenes with two
+Every scene runs with EPS = 0x0010, the smallest value the register takes,
+and S_FLOOR = 1. A larger EPS only adds loading, so the bound on the weights in
+``doc/architecture.rst`` (Backward solve and normalization) only falls. The other words were not
+measured at a larger EPS. The scenes with two
 interferers (the first four groups) use a line array with one sample of delay
 between elements (``tau_n = n sin theta``), FC_FS = 0 and unit calibration.
 Their look direction lies within 30 degrees of broadside and carries one tone
