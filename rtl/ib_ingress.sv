@@ -29,6 +29,8 @@ module ib_ingress
 );
 
   localparam int unsigned ALIGN_DEPTH = 8;
+  localparam int unsigned COUNT_W = $clog2(ALIGN_DEPTH + 1);
+  localparam int unsigned ROOM_W = $clog2(ALIGN_DEPTH);  // lane limit while locked, 0..7
   localparam int unsigned WAIT_W = PERIOD_W - 1;  // P - 1, 0..4095
 
   typedef struct packed {
@@ -92,6 +94,7 @@ module ib_ingress
   logic [         1:0][PAIR_W-1:0]            bank_last_snap_q;
   logic [         1:0][ LANES-1:0][ SLOT_W:0] bank_slots_q;  // beats a snapshot
   logic [         1:0][ LANES-1:0][      3:0] bank_limit_q;  // FIFO beats a held sync may keep
+  logic [         1:0][ LANES-1:0][ROOM_W-1:0] bank_room_q;  // FIFO beats a locked lane may hold
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,8 +103,21 @@ module ib_ingress
       bank_last_snap_q <= '0;
       bank_slots_q     <= '0;
       bank_limit_q     <= '0;
+      bank_room_q      <= '0;
     end else begin
       for (int bank = 0; bank < 2; bank++) begin
+        logic [ROOM_W-1:0] window;
+
+        // W, the snapshots a locked lane may run ahead, is the smallest search depth of the mode
+        if (slots_of(ctrl_mode[bank].n_elem) > NCNT_W'(2)) begin
+          window = ROOM_W'(1);
+        end else if (slots_of(ctrl_mode[bank].n_elem) == NCNT_W'(1)
+                     && ctrl_mode[bank].k_log2 != KLOG_W'(KLOG_MIN)) begin
+          window = ROOM_W'(7);
+        end else begin
+          window = ROOM_W'(3);
+        end
+
         bank_last_slot_q[bank] <= SLOT_W'(slots_of(ctrl_mode[bank].n_elem) - NCNT_W'(1));
         bank_last_snap_q[bank] <= PAIR_W'((BIN_W'(1) << (ctrl_mode[bank].k_log2 - KLOG_W'(1)))
             - BIN_W'(1));
@@ -124,6 +140,8 @@ module ib_ingress
           end else begin
             bank_limit_q[bank][lane] <= 4'(ALIGN_DEPTH);
           end
+
+          bank_room_q[bank][lane] <= window * ROOM_W'(slots);
         end
       end
     end
@@ -146,16 +164,18 @@ module ib_ingress
   lane_beat_t [LANES-1:0]                            head;
   logic       [LANES-1:0]                            head_user;
   logic       [LANES-1:0]                            lane_pop;
-  logic       [LANES-1:0][$clog2(ALIGN_DEPTH+1)-1:0] fifo_count;
+  logic       [LANES-1:0][              COUNT_W-1:0] fifo_count;
 
   logic       [LANES-1:0]                            step_open;
+  logic       [LANES-1:0]                            lane_room;
   logic       [LANES-1:0]                            lane_drop;
 
   assign lane_go = run_q && !ctrl_dp_hold && !ctrl_dp_clear;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     assign lane_take[lane] = take_q && lane_active[lane];
-    assign rx_tready[lane] = lane_take[lane] && fifo_in_ready[lane] && step_open[lane];
+    assign rx_tready[lane] = lane_take[lane] && fifo_in_ready[lane] && step_open[lane]
+        && lane_room[lane];
     assign head_user[lane] = head[lane].user;
 
     ib_fifo #(
@@ -165,7 +185,7 @@ module ib_ingress
         .clk(clk),
         .rst_n(rst_n),
         .clear(ctrl_dp_clear || lane_drop[lane]),
-        .in_valid(rx_tvalid[lane] && lane_take[lane] && step_open[lane]),
+        .in_valid(rx_tvalid[lane] && lane_take[lane] && step_open[lane] && lane_room[lane]),
         .in_ready(fifo_in_ready[lane]),
         .in_data({rx_tuser[lane], rx_tdata[lane]}),
         .out_valid(head_valid[lane]),
@@ -173,6 +193,18 @@ module ib_ingress
         .out_data(head[lane]),
         .count(fifo_count[lane])
     );
+  end
+
+  // LANE LIMIT WHILE LOCKED
+  // A locked lane holds at most W snapshots of its own, so a source that runs
+  // one lane ahead of its siblings leaves a clear with them at most W apart,
+  // which the search absorbs.
+  logic [LANES-1:0][ROOM_W-1:0] lock_room;
+
+  assign lock_room = bank_room_q[gen_q^mode_switch];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_room
+    assign lane_room[lane] = !locked_q || fifo_count[lane] < COUNT_W'(lock_room[lane]);
   end
 
   // RELEASE AND SEARCH

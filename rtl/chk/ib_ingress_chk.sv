@@ -13,6 +13,9 @@ module ib_ingress_chk
     input ib_mode_t [      1:0]      ctrl_mode,
     input logic                      ctrl_dp_hold,
     input logic                      ctrl_dp_clear,
+    input logic                      mode_switch,
+    input logic                      ing_ctrl_gen,
+    input logic                      ing_ctrl_locked,
     input logic                      ing_ctrl_mode_ack,
     input logic                      ing_ctrl_commit_ack,
     input logic                      ing_ctrl_frame,
@@ -38,9 +41,51 @@ module ib_ingress_chk
   a_pop_head :
   assert property ((lane_pop & ~head_valid) == '0);
 
+  // LANE LIMIT WHILE LOCKED
+  // Lane l holds at most W S_l beats, W = min(K/4, floor(8/S)) - 1. Ingress
+  // decodes its mode banks a clock ahead, so the limit is taken from the
+  // modes of the clock before.
+  logic [1:0][NCNT_W-1:0] n_elem_q;
+  logic [1:0][KLOG_W-1:0] k_log2_q;
+  logic      [NCNT_W-1:0] room_n_elem;
+  logic      [KLOG_W-1:0] room_k_log2;
+
+  always_ff @(posedge clk) begin
+    for (int bank = 0; bank < 2; bank++) begin
+      n_elem_q[bank] <= ctrl_mode[bank].n_elem;
+      k_log2_q[bank] <= ctrl_mode[bank].k_log2;
+    end
+  end
+
+  assign room_n_elem = n_elem_q[ing_ctrl_gen^mode_switch];
+  assign room_k_log2 = k_log2_q[ing_ctrl_gen^mode_switch];
+
+  function automatic int lock_room(input logic [NCNT_W-1:0] n_elem,
+                                   input logic [KLOG_W-1:0] k_log2, input int lane);
+    int slots;
+    int lane_slots;
+    int window;
+    slots = (int'(n_elem) + 3) / 4;
+    lane_slots = 0;
+    for (int column = 0; column < SLOTS; column++) begin
+      if (4 * column + lane < int'(n_elem)) begin
+        lane_slots++;
+      end
+    end
+    window = 1 << (int'(k_log2) - 2);
+    if (slots != 0 && 8 / slots < window) begin
+      window = 8 / slots;
+    end
+    return (window - 1) * lane_slots;
+  endfunction
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_room
     a_ready_room :
     assert property (rx_tready[lane] |-> fifo_count[lane] < 4'd8);
+    a_ready_locked :
+    assert property (
+        ing_ctrl_locked && rx_tready[lane] |->
+        int'(fifo_count[lane]) < lock_room(room_n_elem, room_k_log2, lane));
   end
 
   // COLUMN ORDER
@@ -126,6 +171,9 @@ bind ib_ingress ib_ingress_chk u_ib_ingress_chk (
     .ctrl_mode(ctrl_mode),
     .ctrl_dp_hold(ctrl_dp_hold),
     .ctrl_dp_clear(ctrl_dp_clear),
+    .mode_switch(mode_switch),
+    .ing_ctrl_gen(ing_ctrl_gen),
+    .ing_ctrl_locked(ing_ctrl_locked),
     .ing_ctrl_mode_ack(ing_ctrl_mode_ack),
     .ing_ctrl_commit_ack(ing_ctrl_commit_ack),
     .ing_ctrl_frame(ing_ctrl_frame),

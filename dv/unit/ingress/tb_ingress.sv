@@ -77,6 +77,7 @@ module tb_ingress;
   logic [32:0] lane_queue          [LANES][$];
   int          snapshot_count = 0;
   int          gap_percent = 0;
+  int          lane_gap            [LANES] = '{default: 0};  // added to gap_percent on each lane
   logic        source_pause = 1'b0;
   int          source_limit        [LANES] = '{default: 1 << 30};  // first snapshot not offered
   logic        source_flush = 1'b0;
@@ -148,7 +149,7 @@ module tb_ingress;
       if (!keep) begin
         if (lane_queue[lane].size() != 0 && !source_pause
             && int'(lane_queue[lane][0][31:16]) < source_limit[lane]
-            && ($urandom % 100) >= gap_percent) begin
+            && ($urandom % 100) >= gap_percent + lane_gap[lane]) begin
           source_valid[lane] <= 1'b1;
           {rx_tuser[lane], rx_tdata[lane]} <= lane_queue[lane][0];
         end else begin
@@ -188,6 +189,22 @@ module tb_ingress;
     end
   end
 
+  // Newest snapshot taken on each lane, and the beats taken at or after limit_from.
+  int taken_snapshot[LANES] = '{default: -1};
+  int limit_from = 1 << 30;
+  int limit_taken[LANES] = '{default: 0};
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (rx_tvalid[lane] && rx_tready[lane]) begin
+        taken_snapshot[lane] <= int'(rx_tdata[lane][31:16]);
+        if (int'(rx_tdata[lane][31:16]) >= limit_from) begin
+          limit_taken[lane] <= limit_taken[lane] + 1;
+        end
+      end
+    end
+  end
+
   // SCOREBOARD
   ib_mode_t [1:0] mode_tb;
   logic gen_exp = 1'b0;
@@ -220,6 +237,30 @@ module tb_ingress;
       lanes[lane] = 4 * slot + lane < n_elem;
     end
     return lanes;
+  endfunction
+
+  // W, the snapshots a locked lane may run ahead of its siblings
+  function automatic int skew_window(input int n_elem, input int k_log2);
+    int quarter;
+    int fit;
+    quarter = 1 << (k_log2 - 2);
+    fit = 8 / ((n_elem + 3) / 4);
+    return (quarter < fit ? quarter : fit) - 1;
+  endfunction
+
+  function automatic int lane_beats(input int n_elem, input int lane);
+    return lane < n_elem ? (n_elem - lane + 3) / 4 : 0;
+  endfunction
+
+  function automatic int newest_taken();
+    int newest;
+    newest = -1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (taken_snapshot[lane] > newest) begin
+        newest = taken_snapshot[lane];
+      end
+    end
+    return newest;
   endfunction
 
   always @(posedge clk) begin
@@ -568,9 +609,10 @@ module tb_ingress;
              columns);
   endtask
 
-  // Locks with one lane lead beats ahead of the others at the clear, at a
-  // random point of the stream, and checks the lock against the first frame
-  // whose sync the leading lane has not yet taken.
+  // Locks with the source running one lane lead snapshots ahead of the others,
+  // clears at a random point of the stream, and checks the lock against the
+  // first frame whose sync the leading lane has not yet taken. Ingress lets
+  // the lane get at most W snapshots ahead.
   task automatic search_lead(input int n_elem, input int k_log2, input int lead, input int leader,
                              input bit stall);
     int half;
@@ -578,7 +620,9 @@ module tb_ingress;
     int base;
     int expected;
     int waited;
+    int reach;
     half = 1 << (k_log2 - 1);
+    reach = lead < skew_window(n_elem, k_log2) ? lead : skew_window(n_elem, k_log2);
     rst_n <= 1'b0;
     set_mode(1'b0, n_elem, k_log2, (n_elem + 3) / 4 + 2);
     stall_lanes = lanes_exp(n_elem, 0);
@@ -598,7 +642,7 @@ module tb_ingress;
       placed = 1'b1;
       for (int lane = 0; lane < LANES && lane < n_elem; lane++) begin
         if (lane_queue[lane].size() == 0
-            || int'(lane_queue[lane][0][31:16]) != source_limit[lane]) begin
+            || int'(lane_queue[lane][0][31:16]) != base + (lane == leader ? reach : 0)) begin
           placed = 1'b0;
         end
       end
@@ -619,7 +663,7 @@ module tb_ingress;
     ctrl_dp_clear <= 1'b0;
     ctrl_dp_hold  <= 1'b0;
 
-    expected = frame_base + ((base + lead - frame_base + half - 1) / half) * half;
+    expected = frame_base + ((base + reach - frame_base + half - 1) / half) * half;
     lock_snapshot = -1;
     waited = 0;
     while (lock_snapshot < 0 && waited < 8000) begin
@@ -667,6 +711,188 @@ module tb_ingress;
     end
   endtask
 
+  // ALIGNED SOURCE ACROSS A CLEAR
+  // A lane without gaps offers its next beat as soon as the last is taken, so
+  // a lane that carries fewer beats a snapshot runs ahead of its siblings until
+  // the lane limit stops it. Each clear comes at a random point of locked
+  // traffic with the source running on, and every lane must then lock on the
+  // first frame whose sync no lane had taken before the clear.
+  task automatic clear_aligned(input int n_elem, input int k_log2, input int period,
+                               input string kind, input int clears);
+    int    half;
+    int    frame_clocks;
+    int    frame_base;
+    int    newest;
+    int    expected;
+    int    waited;
+    string clear_kind;
+    half = 1 << (k_log2 - 1);
+    frame_clocks = half * period;
+    set_mode(1'b0, n_elem, k_log2, period);
+    stall_all = 1'b0;
+    gap_percent = 0;
+    frame_base = snapshot_count;
+    send_frames(8 * clears + 4, n_elem, k_log2, 0);
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b1;
+
+    for (int clear = 0; clear < clears; clear++) begin
+      clear_kind = kind == "both" ? (clear % 2 == 0 ? "srst" : "rst") : kind;
+
+      // locked traffic for two to four frames
+      waited = 0;
+      while (locks <= clear && waited < 8 * frame_clocks) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (2 * frame_clocks + int'($urandom % (2 * frame_clocks))) @(posedge clk);
+      if (!ing_ctrl_locked || source_idle()) begin
+        fail($sformatf("clear %0d: not locked or source dry before the clear", clear));
+        break;
+      end
+
+      // clear with the source still offering
+      if (clear_kind == "rst") begin
+        rst_n <= 1'b0;
+        repeat (3) @(posedge clk);
+        newest = newest_taken();
+        rst_n <= 1'b1;
+      end else begin
+        ctrl_dp_hold <= 1'b1;
+        repeat (3) @(posedge clk);
+        ctrl_dp_clear <= 1'b1;
+        @(posedge clk);
+        ctrl_dp_clear <= 1'b0;
+        newest = newest_taken();
+        ctrl_dp_hold <= 1'b0;
+      end
+
+      expected = frame_base + ((newest - frame_base) / half + 1) * half;
+      lock_snapshot = -1;
+      waited = 0;
+      while (lock_snapshot < 0 && waited < 8 * frame_clocks) begin
+        @(posedge clk);
+        waited++;
+      end
+      $display("N %0d K %0d P %0d %s clear %0d: newest %0d, lock at %0d, frame %0d", n_elem,
+               1 << k_log2, period, clear_kind, clear, newest, lock_snapshot, expected);
+      if (lock_snapshot != expected) begin
+        fail($sformatf("%s clear %0d: locked at snapshot %0d, expected %0d", clear_kind, clear,
+                       lock_snapshot, expected));
+      end
+    end
+
+    waited = 0;
+    while (!source_idle() && waited < 100 * frame_clocks) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!source_idle()) begin
+      fail("source still busy after the last clear");
+    end
+    repeat (300) @(posedge clk);
+    $display("%0d columns, %0d locks, %0d sync errors", columns, locks, sync_err_seen);
+  endtask
+
+  // LANE LIMIT
+  // One lane stops at a snapshot in locked traffic, so the columns stop there,
+  // and every other lane must take exactly W S_l beats of that snapshot and
+  // later ones and then hold tready low against a source that still offers.
+  task automatic lane_limit(input int n_elem, input int k_log2, input int stalled);
+    int half;
+    int frame_base;
+    int window;
+    int quiet;
+    int waited;
+    half = 1 << (k_log2 - 1);
+    window = skew_window(n_elem, k_log2);
+    rst_n <= 1'b0;
+    set_mode(1'b0, n_elem, k_log2, (n_elem + 3) / 4 + 1);
+    stall_all = 1'b0;
+    gap_percent = 0;
+    frame_base = snapshot_count;
+    send_frames(6, n_elem, k_log2, 0);
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    waited = 0;
+    while (!(ing_ctrl_locked && last_snapshot >= frame_base + half) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!ing_ctrl_locked) begin
+      fail($sformatf("N %0d K %0d: no lock", n_elem, 1 << k_log2));
+    end
+
+    // Stop the lane after the newest snapshot that any lane offers, so that no
+    // lane has yet taken a beat past it, and wait until no lane takes.
+    @(negedge clk);
+    limit_from = 0;
+    for (int lane = 0; lane < LANES && lane < n_elem; lane++) begin
+      if (int'(lane_queue[lane][0][31:16]) >= limit_from) begin
+        limit_from = int'(lane_queue[lane][0][31:16]) + 1;
+      end
+    end
+    limit_taken = '{default: 0};
+    source_limit[stalled] = limit_from;
+    quiet = 0;
+    waited = 0;
+    while (quiet < 100 && waited < 20000) begin
+      @(negedge clk);
+      quiet = |(rx_tvalid & rx_tready) ? 0 : quiet + 1;
+      waited++;
+    end
+
+    for (int lane = 0; lane < LANES && lane < n_elem; lane++) begin
+      if (lane != stalled && limit_taken[lane] != window * lane_beats(n_elem, lane)) begin
+        fail($sformatf("N %0d K %0d lane %0d took %0d beats past the stalled lane %0d, limit %0d",
+                       n_elem, 1 << k_log2, lane, limit_taken[lane], stalled,
+                       window * lane_beats(n_elem, lane)));
+      end
+    end
+    repeat (50) begin
+      @(negedge clk);
+      for (int lane = 0; lane < LANES && lane < n_elem; lane++) begin
+        if (lane != stalled && (!rx_tvalid[lane] || rx_tready[lane])) begin
+          fail($sformatf("N %0d K %0d lane %0d not held at its limit", n_elem, 1 << k_log2,
+                         lane));
+        end
+      end
+    end
+    $display("N %0d K %0d lane %0d stalled: W %0d, beats taken past it %0d %0d %0d %0d", n_elem,
+             1 << k_log2, stalled, window, limit_taken[0], limit_taken[1], limit_taken[2],
+             limit_taken[3]);
+
+    // release the lane, and the columns must go on from where they stopped
+    source_limit = '{default: 1 << 30};
+    limit_from = 1 << 30;
+    waited = 0;
+    while (!source_idle() && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!source_idle()) begin
+      fail("source still busy after the release");
+    end
+    repeat (100) @(posedge clk);
+    if (last_snapshot != snapshot_count - 1) begin
+      fail($sformatf("last column of snapshot %0d, sent %0d", last_snapshot, snapshot_count));
+    end
+  endtask
+
+  // Both ends of every row of the W table, each with lane 0 and the last
+  // active lane stalled in turn.
+  task automatic lane_limits();
+    int modes[8][2] = '{'{3, 4}, '{2, 5}, '{4, 7}, '{6, 4}, '{8, 5}, '{11, 4}, '{13, 5}, '{16, 4}};
+    for (int mode = 0; mode < 8; mode++) begin
+      for (int turn = 0; turn < 2; turn++) begin
+        int n_elem;
+        n_elem = modes[mode][0];
+        lane_limit(n_elem, modes[mode][1], turn == 0 ? 0 : (n_elem < LANES ? n_elem : LANES) - 1);
+      end
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     int errors_before;
@@ -681,6 +907,39 @@ module tb_ingress;
     ctrl_dp_clear       = 1'b0;
     ctrl_ing_mode_req   = 1'b0;
     ctrl_ing_commit_req = 1'b0;
+
+    if ($value$plusargs("aligned=%s", search_kind) || $test$plusargs("limit")) begin
+      int seed;
+      int n_elem;
+      int k_log2;
+      int period;
+      int gap_lanes;
+      if ($value$plusargs("seed=%d", seed)) begin
+        void'($urandom(seed));
+      end
+      if ($test$plusargs("limit")) begin
+        lane_limits();
+      end else begin
+        n_elem = 6;
+        k_log2 = 4;
+        period = 6;
+        gap_lanes = 0;
+        void'($value$plusargs("n=%d", n_elem));
+        void'($value$plusargs("klog=%d", k_log2));
+        void'($value$plusargs("p=%d", period));
+        void'($value$plusargs("gap_lanes=%d", gap_lanes));
+        for (int lane = 0; lane < LANES; lane++) begin
+          lane_gap[lane] = gap_lanes[lane] ? 20 : 0;
+        end
+        clear_aligned(n_elem, k_log2, period, search_kind, 4);
+      end
+      if (errors == 0) begin
+        $display("TEST PASSED");
+      end else begin
+        $display("TEST FAILED: %0d errors", errors);
+      end
+      $finish;
+    end
 
     if ($value$plusargs("search=%s", search_kind)) begin
       if (search_kind == "lead") begin
