@@ -166,9 +166,11 @@ switch -glob $::env(IB_UNIT) {
     # mul_a and mul_b pass the operands straight on to the kap multiplier of
     # the scalar path, part_m passes the product on to its kx multiplier, and
     # mul_valid passes start on to the multiplier's register enables. Such a
-    # path gets 100 ps in the part, and the scalar path gets the rest after
-    # its route.
-    set through 100
+    # path gets 150 ps in the part, because the repeater at the input also
+    # drives the part's own loads of the operand (92 fF and 104 ps on
+    # start_q at WC in the first run, with a budget of 100 ps). The scalar
+    # path gets the rest after its route.
+    set through 150
     part_outputs {mul_a* mul_b* part_m*} [expr {$clk_period - 300 - $part_allowance - $through}]
     part_outputs {mul_valid} [expr {$receiver_budget - $through}]
   }
