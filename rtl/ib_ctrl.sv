@@ -335,6 +335,7 @@ module ib_ctrl
   logic mode_req_q;
   logic commit_pend_q;
   logic commit_req_q;
+  logic [1:0] commit_late_q;  // clocks in which ingress can still ack a withdrawn request
   logic [STAMP_W-1:0] stamp_cnt_q;
   logic wst_prepare_q;
   logic prepare_wait_q;  // store prepare held for stamped frames
@@ -397,7 +398,8 @@ module ib_ctrl
   logic cmd_accept;
   logic mode_ack;
   logic drain_done;
-  logic commit_ack;
+  logic commit_ack;  // every commit ack, counted
+  logic commit_taken;  // ack of the request control still raises
 
   mode_state_e mode_state_d;
   logic active_gen_d;
@@ -406,6 +408,7 @@ module ib_ctrl
   logic [3:0] reason_d;
   logic mode_req_d;
   logic commit_pend_d;
+  logic [1:0] commit_late_d;
   logic [STAMP_W-1:0] stamp_cnt_d;
   logic wst_prepare_d;
   logic prepare_take;  // accepted command that prepares
@@ -425,7 +428,8 @@ module ib_ctrl
 
     mode_ack = mode_req_q && ing_ctrl_mode_ack;
     drain_done = (mode_state_q == MODE_DRAIN) && egr_ctrl_sof && (egr_ctrl_gen == active_gen_q);
-    commit_ack = commit_req_q && ing_ctrl_commit_ack;
+    commit_ack = ing_ctrl_commit_ack;
+    commit_taken = commit_req_q && ing_ctrl_commit_ack;
     core_mode_done = mode_ack;
 
     mode_entry = regs_shadow_mode;
@@ -475,7 +479,7 @@ module ib_ctrl
     if (drain_done) begin
       mode_state_d = MODE_IDLE;
     end
-    if (commit_ack) begin
+    if (commit_taken) begin
       commit_pend_d = 1'b0;
     end
 
@@ -506,16 +510,31 @@ module ib_ctrl
       stamp_cnt_d = '0;
     end
 
+    // Late acks
+    // Ingress sees the request two flops late, so it can take a withdrawn
+    // request in a frame released up to two clocks after the last high clock
+    // and ack it one clock later. A clear empties those flops.
+    if (dp_clear_q || commit_ack) begin
+      commit_late_d = '0;
+    end else if (commit_req_q) begin
+      commit_late_d = 2'd3;
+    end else if (commit_late_q != '0) begin
+      commit_late_d = commit_late_q - 2'd1;
+    end else begin
+      commit_late_d = '0;
+    end
+
     // Store prepare
     // A frame that already carries a commit flips its beams when it reaches
-    // the store, so the store drops ready flags only after the last of them.
-    if (prepare_wait_d && (stamp_cnt_d == '0)) begin
+    // the store, so the store drops ready flags only after the last of them,
+    // and only once no withdrawn request can still be stamped on a frame.
+    if (prepare_wait_d && (stamp_cnt_d == '0) && (commit_late_d == '0)) begin
       wst_prepare_d  = 1'b1;
       prepare_wait_d = 1'b0;
     end
   end
 
-  assign wst_layout_ok = wst_ctrl_layout_ready && (stamp_cnt_q == '0);
+  assign wst_layout_ok = wst_ctrl_layout_ready && (stamp_cnt_q == '0) && !prepare_wait_q;
   assign layout_ready  = !layout_wait_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -528,6 +547,7 @@ module ib_ctrl
       mode_req_q <= 1'b0;
       commit_pend_q <= 1'b0;
       commit_req_q <= 1'b0;
+      commit_late_q <= '0;
       stamp_cnt_q <= '0;
       wst_prepare_q <= 1'b0;
       prepare_wait_q <= 1'b0;
@@ -542,8 +562,9 @@ module ib_ctrl
       reason_q <= reason_d;
       mode_req_q <= mode_req_d;
       commit_pend_q <= commit_pend_d;
-      commit_req_q <= commit_pend_d && !commit_ack && (mode_state_d != MODE_PREPARED)
+      commit_req_q <= commit_pend_d && !commit_taken && (mode_state_d != MODE_PREPARED)
           && !prepare_wait_d;
+      commit_late_q <= commit_late_d;
       stamp_cnt_q <= stamp_cnt_d;
       wst_prepare_q <= wst_prepare_d;
       prepare_wait_q <= prepare_wait_d;

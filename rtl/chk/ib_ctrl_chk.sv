@@ -160,8 +160,16 @@ module ib_ctrl_chk
   assert property (prepared |=> $stable(regs_shadow_mode));
 
   // WEIGHT COMMIT HANDSHAKE
+  // Ingress sees the request two flops late, so an ack may come up to three
+  // clocks after the last clock in which the request was high.
   a_commit_ack_req :
-  assert property (ing_ctrl_commit_ack |-> ctrl_ing_commit_req);
+  assert property (ing_ctrl_commit_ack |-> ctrl_ing_commit_req || $past(
+      ctrl_ing_commit_req
+  ) || $past(
+      ctrl_ing_commit_req, 2
+  ) || $past(
+      ctrl_ing_commit_req, 3
+  ));
   a_commit_req_held :
   assert property (ctrl_ing_commit_req && !ing_ctrl_commit_ack && !ctrl_dp_clear
       |=> ctrl_ing_commit_req || ctrl_wst_prepare || prepare_wait_q);
@@ -175,6 +183,21 @@ module ib_ctrl_chk
   assert property (!(stamp_cnt_q == '0 && wst_ctrl_commit_seen && !ctrl_dp_clear));
   a_prepare_pulse :
   assert property (ctrl_wst_prepare |=> !ctrl_wst_prepare);
+
+  // No ack may follow a store prepare until the request rises again, or the
+  // store would flip a frame after it has dropped the ready flags.
+  logic prepare_sent_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prepare_sent_q <= 1'b0;
+    end else begin
+      prepare_sent_q <= (prepare_sent_q || ctrl_wst_prepare) && !ctrl_ing_commit_req;
+    end
+  end
+
+  a_ack_before_prepare :
+  assert property (ing_ctrl_commit_ack |-> !ctrl_wst_prepare && !prepare_sent_q);
   a_commit_pulse :
   assert property (ctrl_wst_commit |=> !ctrl_wst_commit);
   a_masks_held :

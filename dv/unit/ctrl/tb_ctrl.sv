@@ -376,9 +376,12 @@ module tb_ctrl;
 
   // INGRESS STAND-IN
   // Frames start every frame_len clocks while hold is low. Requests are
-  // taken at a frame start, where the generation flips.
+  // taken at a frame start, where the generation flips. With ing_late_commit
+  // set, commit acks come from late_commit_ack alone, as a test drives it.
   bit   ing_run = 1'b1;
   bit   ing_hold_req = 1'b0;  // frames run but requests are not taken
+  bit   ing_late_commit = 1'b0;
+  logic late_commit_ack = 1'b0;
   int   frame_len = 24;
   int   frame_timer = 0;
   logic ing_gen_q = 1'b0;
@@ -387,7 +390,8 @@ module tb_ctrl;
   assign frame_start = rst_n && ing_run && !ctrl_dp_hold && (frame_timer == frame_len - 1);
   assign ing_ctrl_frame = frame_start;
   assign ing_ctrl_mode_ack = frame_start && ctrl_ing_mode_req && !ing_hold_req;
-  assign ing_ctrl_commit_ack = frame_start && ctrl_ing_commit_req && !ing_hold_req;
+  assign ing_ctrl_commit_ack = ing_late_commit ? late_commit_ack :
+      frame_start && ctrl_ing_commit_req && !ing_hold_req;
   assign ing_ctrl_gen = ing_gen_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -835,6 +839,10 @@ module tb_ctrl;
   int frames_in = 0;
   int sofs_out = 0;
   int seen_pulses = 0;
+  int commit_req_last = -1;  // last clock with the commit request high
+  int commit_ack_cycle = -1;
+  int seen_cycle = -1;
+  int prepare_cycle = -1;
   logic hold_prev = 1'b1;
   logic quiet_prev = 1'b0;
   logic mode_req_prev = 1'b0;
@@ -842,7 +850,10 @@ module tb_ctrl;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (ctrl_wst_prepare) prepare_pulses <= prepare_pulses + 1;
+      if (ctrl_wst_prepare) begin
+        prepare_pulses <= prepare_pulses + 1;
+        prepare_cycle  <= cyc;
+      end
       if (ctrl_wst_commit) begin
         commit_pulses <= commit_pulses + 1;
         commit_last_mask <= ctrl_wst_commit_mask;
@@ -856,10 +867,17 @@ module tb_ctrl;
       if (ctrl_ing_mode_req && !mode_req_prev) mode_req_rise <= cyc;
       if (ctrl_ing_commit_req && !commit_req_prev) commit_req_rise <= cyc;
       if (ing_ctrl_mode_ack) mode_acks <= mode_acks + 1;
-      if (ing_ctrl_commit_ack) commit_acks <= commit_acks + 1;
+      if (ctrl_ing_commit_req) commit_req_last <= cyc;
+      if (ing_ctrl_commit_ack) begin
+        commit_acks <= commit_acks + 1;
+        commit_ack_cycle <= cyc;
+      end
       if (ing_ctrl_frame) frames_in <= frames_in + 1;
       if (egr_ctrl_sof) sofs_out <= sofs_out + 1;
-      if (wst_ctrl_commit_seen) seen_pulses <= seen_pulses + 1;
+      if (wst_ctrl_commit_seen) begin
+        seen_pulses <= seen_pulses + 1;
+        seen_cycle  <= cyc;
+      end
     end
     hold_prev <= ctrl_dp_hold;
     quiet_prev <= egr_ctrl_quiet;
@@ -3425,6 +3443,8 @@ module tb_ctrl;
   task automatic restart();
     ing_run = 1'b1;
     ing_hold_req = 1'b0;
+    ing_late_commit = 1'b0;
+    late_commit_ack = 1'b0;
     frame_len = 24;
     quiet_delay = 3;
     layout_delay = 6;
@@ -3585,6 +3605,139 @@ module tb_ctrl;
     layout_delay = 6;
   endtask
 
+  // WITHDRAWN COMMIT REQUESTS
+  // The last clock of a commit request withdrawn by a command is the
+  // command's accept clock, two clocks after its setup clock. The ack comes
+  // delay clocks after that.
+  task automatic ack_after_command(input int delay);
+    @(posedge clk);
+    while (!(apb_psel && apb_pwrite && apb_paddr == A_MODE_CMD)) @(posedge clk);
+    repeat (delay + 1) @(posedge clk);
+    @(negedge clk);
+    late_commit_ack = 1'b1;
+    @(negedge clk);
+    late_commit_ack = 1'b0;
+  endtask
+
+  // The acked frame is counted, and the store is prepared only after it has
+  // seen that frame.
+  task automatic check_withdrawn(input string what, input int delay, input int acks,
+                                 input int prepares, input int seen);
+    int clocks = 0;
+    while (seen_pulses == seen && clocks < 4 * WST_LAT) begin
+      @(posedge clk);
+      clocks++;
+    end
+    check({what, " ack"}, commit_acks, acks + 1);
+    check({what, " ack clock"}, commit_ack_cycle - commit_req_last, delay);
+    check({what, " frame seen"}, seen_pulses, seen + 1);
+    idle(2);
+    check({what, " one store prepare"}, prepare_pulses, prepares + 1);
+    check({what, " prepare after the frame"}, 32'(prepare_cycle > seen_cycle), 1);
+    check({what, " count back to zero"}, 32'(dut.stamp_cnt_q), 0);
+    poll(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY, 40);
+    rd_check(A_IRQ_STATUS, 32'h10, 32'h10);
+  endtask
+
+  // A later PREPARE of the mode in use must not wait for a lost frame
+  task automatic prepare_again(input string what);
+    int begin_cycle;
+    begin_cycle = cyc;
+    command(CMD_PREPARE, 4'd0);
+    poll(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY, 40);
+    check({what, " second PREPARE ready within three frames"},
+          32'(cyc - begin_cycle <= 3 * frame_len), 1);
+    command(CMD_COMMIT, 4'd0);
+    settle();
+  endtask
+
+  task automatic test_commit_withdrawn();
+    logic [31:0] cmds[2] = '{CMD_PREPARE, CMD_COMMIT};
+    int acks;
+    int prepares;
+    int seen;
+    string what;
+
+    wr(A_CTRL, CTRL_ENABLE);
+    foreach (cmds[i]) begin
+      for (int delay = 0; delay < 4; delay++) begin
+        what = $sformatf("%s ack %0d", (cmds[i] == CMD_PREPARE) ? "PREPARE" : "COMMIT", delay);
+        wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+        ing_late_commit = 1'b1;
+        acks = commit_acks;
+        prepares = prepare_pulses;
+        seen = seen_pulses;
+        wr(A_WCOMMIT, 32'h01);
+        idle(2);
+        check({what, " request pending"}, 32'(ctrl_ing_commit_req), 1);
+        fork
+          ack_after_command(delay);
+        join_none
+        command(cmds[i], 4'd0);
+        check_withdrawn(what, delay, acks, prepares, seen);
+        ing_late_commit = 1'b0;
+        if (cmds[i] == CMD_PREPARE) command(CMD_COMMIT, 4'd0);
+        settle();
+        prepare_again(what);
+      end
+    end
+  endtask
+
+  // The refresh job's own commit, withdrawn by a PREPARE. The late ack comes
+  // with the job already idle and must leave it there.
+  task automatic test_refresh_withdrawn();
+    int acks;
+    int prepares;
+    int seen;
+    int base_dones;
+    int clocks;
+    string what;
+
+    refresh_mode(32'h0004_0404);
+    for (int delay = 0; delay < 4; delay++) begin
+      what = $sformatf("refresh ack %0d", delay);
+      wr(A_IRQ_STATUS, 32'hFFFF_FFFF);
+      ing_late_commit = 1'b1;
+      base_dones = dones;
+      boundary();
+      wait_done(base_dones + 1);
+      clocks = 0;
+      while (!ctrl_ing_commit_req && clocks < 100) begin
+        @(negedge clk);
+        clocks++;
+      end
+      check({what, " request pending"}, 32'(ctrl_ing_commit_req), 1);
+      idle(2);
+      acks = commit_acks;
+      prepares = prepare_pulses;
+      seen = seen_pulses;
+      fork
+        ack_after_command(delay);
+      join_none
+      command(CMD_PREPARE, 4'd0);
+      check({what, " job aborted"}, 32'(dut.u_job.job_q), 0);
+      check_withdrawn(what, delay, acks, prepares, seen);
+      check({what, " job still idle"}, 32'(dut.u_job.job_q), 0);
+      rd_check(A_JOB_STATUS, 0);
+      ing_late_commit = 1'b0;
+      command(CMD_COMMIT, 4'd0);
+      settle();
+
+      // The next refresh runs through its commit
+      acks = commit_acks;
+      boundary();
+      wait_done(base_dones + 2);
+      clocks = 0;
+      while (dut.u_job.job_q != 0 && clocks < 20 * frame_len) begin
+        @(negedge clk);
+        clocks++;
+      end
+      check({what, " next refresh committed"}, commit_acks, acks + 1);
+      check({what, " next refresh ended"}, 32'(dut.u_job.job_q), 0);
+      prepare_again(what);
+    end
+  endtask
+
   // The delay table copy is taken with every refresh start and nothing else.
   always @(posedge clk) begin
     if (rst_n && ctrl_stg_take !== ctrl_slv_start) fail("delay table take apart from a start");
@@ -3606,12 +3759,13 @@ module tb_ctrl;
     void'($value$plusargs("build=%s", build));
     void'($value$plusargs("test=%s", test_name));
     if (!(test_name == "all" || test_name == "regs" || test_name == "table" || test_name == "mode" || test_name == "legal" || test_name == "field_range" || test_name == "first_new" || test_name == "irq" || test_name == "srst" || test_name == "first" || test_name == "train" || test_name == "shadow" || test_name == "refresh" || test_name == "scan" || test_name == "dump" || test_name == "jobs_abort" || test_name == "prepare_commit"
-        || test_name == "first_cmd" || test_name == "scan_period")) begin
+        || test_name == "first_cmd" || test_name == "scan_period" || test_name == "commit_withdrawn"
+        || test_name == "refresh_withdrawn")) begin
       fail({"unknown test ", test_name});
     end
     reset_dut();
     turn = 1;
-    wait (turn == 19);
+    wait (turn == 21);
     idle(10);
     if (log.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d mismatches)", log.errors);
@@ -3796,6 +3950,26 @@ module tb_ctrl;
       ran = 1'b1;
     end
     turn = 19;
+  end
+
+  initial begin
+    wait (turn == 19);
+    if (chosen("commit_withdrawn", 1'b0)) begin
+      if (ran) restart();
+      test_commit_withdrawn();
+      ran = 1'b1;
+    end
+    turn = 20;
+  end
+
+  initial begin
+    wait (turn == 20);
+    if (chosen("refresh_withdrawn", 1'b0)) begin
+      if (ran) restart();
+      test_refresh_withdrawn();
+      ran = 1'b1;
+    end
+    turn = 21;
   end
 
   // WATCHDOG
