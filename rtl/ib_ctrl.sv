@@ -501,7 +501,9 @@ module ib_ctrl
       prepare_wait_d = 1'b0;
     end
 
-    if (wcommit || job_commit_req) begin
+    // A refresh commit raised in the clock of an abort goes with the aborted
+    // refresh. Taking it would undo the clear of pending commits above.
+    if (wcommit || (job_commit_req && !prepare_take && !regs_srst_start)) begin
       commit_pend_d = 1'b1;
     end
 

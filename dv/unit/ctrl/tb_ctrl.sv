@@ -3738,6 +3738,45 @@ module tb_ctrl;
     end
   endtask
 
+  // A refresh commit raised in the clock a PREPARE is accepted is aborted
+  // with the refresh and never rides a frame later.
+  int abort_commit_hits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.abort && dut.u_job.job_q == 3'd3 && !wst_ctrl_slv_busy) begin
+      abort_commit_hits <= abort_commit_hits + 1;
+    end
+  end
+
+  task automatic test_refresh_commit_abort();
+    int acks;
+    int base_dones;
+    int mark;
+    string what;
+
+    refresh_mode(32'h0004_0404);
+    for (int offset = 0; offset < 12; offset++) begin
+      what = $sformatf("offset %0d", offset);
+      base_dones = dones;
+      ing_hold_req = 1'b1;
+      boundary();
+      wait_done(base_dones + 1);
+      idle(offset);
+      command(CMD_PREPARE, 4'd0);
+      mark = cyc;
+      acks = commit_acks;
+      ing_hold_req = 1'b0;
+      poll(A_STATUS, ST_LAYOUT_READY, ST_LAYOUT_READY, 40);
+      command(CMD_COMMIT, 4'd0);
+      settle();
+      idle(2 * frame_len);
+      check({what, " no commit request after the PREPARE"}, 32'(commit_req_rise < mark), 1);
+      check({what, " no commit ack after the PREPARE"}, commit_acks, acks);
+      check({what, " job idle"}, 32'(dut.u_job.job_q), 0);
+    end
+    check("a commit met the abort clock", 32'(abort_commit_hits > 0), 1);
+  endtask
+
   // The delay table copy is taken with every refresh start and nothing else.
   always @(posedge clk) begin
     if (rst_n && ctrl_stg_take !== ctrl_slv_start) fail("delay table take apart from a start");
@@ -3760,12 +3799,12 @@ module tb_ctrl;
     void'($value$plusargs("test=%s", test_name));
     if (!(test_name == "all" || test_name == "regs" || test_name == "table" || test_name == "mode" || test_name == "legal" || test_name == "field_range" || test_name == "first_new" || test_name == "irq" || test_name == "srst" || test_name == "first" || test_name == "train" || test_name == "shadow" || test_name == "refresh" || test_name == "scan" || test_name == "dump" || test_name == "jobs_abort" || test_name == "prepare_commit"
         || test_name == "first_cmd" || test_name == "scan_period" || test_name == "commit_withdrawn"
-        || test_name == "refresh_withdrawn")) begin
+        || test_name == "refresh_withdrawn" || test_name == "refresh_commit_abort")) begin
       fail({"unknown test ", test_name});
     end
     reset_dut();
     turn = 1;
-    wait (turn == 21);
+    wait (turn == 22);
     idle(10);
     if (log.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d mismatches)", log.errors);
@@ -3970,6 +4009,16 @@ module tb_ctrl;
       ran = 1'b1;
     end
     turn = 21;
+  end
+
+  initial begin
+    wait (turn == 21);
+    if (chosen("refresh_commit_abort", 1'b0)) begin
+      if (ran) restart();
+      test_refresh_commit_abort();
+      ran = 1'b1;
+    end
+    turn = 22;
   end
 
   // WATCHDOG
