@@ -159,6 +159,7 @@ module ib_ctrl_regs
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
   localparam logic [LAMBDA_W-1:0] LAMBDA_RESET = 16'hFF00;
   localparam logic [EPS_W-1:0] EPS_RESET = EPS_W'(16'h0010);
+  localparam logic [EPS_W-1:0] EPS_MIN = EPS_W'(16'h0010);  // smallest that keeps w in +-64
   localparam logic [FLOOR_W-1:0] FLOOR_RESET = FLOOR_W'(1);
   localparam logic [3:0] REASON_BASE = 4'd12;  // job base not 16-byte aligned
   localparam logic [3:0] REASON_JOB = 4'd13;  // START or STATE refused
@@ -257,6 +258,7 @@ module ib_ctrl_regs
   logic scan_trigger;
   logic sdump_trigger;
   logic job_refused;
+  logic [EPS_W-1:0] eps_written;  // EPS as this write would leave it
 
   assign word = apb_paddr[WORD_W+1:2];
   assign in_range = apb_paddr[15:WORD_W+2] == '0;
@@ -267,6 +269,12 @@ module ib_ctrl_regs
       (word == ADDR_SDUMP_BASE);
   assign prepared = core_status[1];
   assign layout_ready = core_status[4];
+
+  always_comb begin
+    for (int bit_index = 0; bit_index < EPS_W; bit_index++) begin
+      eps_written[bit_index] = apb_pstrb[bit_index/8] ? apb_pwdata[bit_index] : eps_q[bit_index];
+    end
+  end
 
   always_comb begin
     unique case (word)
@@ -310,6 +318,9 @@ module ib_ctrl_regs
       dec_err = 1'b1;
     end
     if (mapped && apb_pwrite && is_base && apb_pstrb[0] && (apb_pwdata[BASE_LSB-1:0] != '0)) begin
+      dec_err = 1'b1;
+    end
+    if (mapped && apb_pwrite && (word == ADDR_EPS) && (eps_written < EPS_MIN)) begin
       dec_err = 1'b1;
     end
     dec_cmd   = mapped && !dec_err && apb_pwrite && (word == ADDR_MODE_CMD);
@@ -588,7 +599,7 @@ module ib_ctrl_regs
       end
 
       if (write_eps) begin
-        eps_q <= (eps_q & ~write_mask[EPS_W-1:0]) | (apb_pwdata[EPS_W-1:0] & write_mask[EPS_W-1:0]);
+        eps_q <= eps_written;
       end
 
       if (write_floor) begin

@@ -242,6 +242,7 @@
 /* REFRESH PARAMETERS */
 #define IB_MVDR_UPDATE_PERIOD_MASK 0x0000FFFFu /* frames, 0 stops refreshes */
 #define IB_MVDR_EPS_MASK           0x0000FFFFu /* eps = EPS / 2^16 */
+#define IB_MVDR_EPS_MIN            0x00000010u /* a write leaving less is refused */
 #define IB_MVDR_S_FLOOR_MASK       0x0000FFFFu /* LSB 2^-36 */
 #define IB_MVDR_FC_FS_MASK         0xFFFFFFFFu /* signed, LSB 2^-24 */
 

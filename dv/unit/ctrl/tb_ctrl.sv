@@ -3777,6 +3777,49 @@ module tb_ctrl;
     check("a commit met the abort clock", 32'(abort_commit_hits > 0), 1);
   endtask
 
+  // EPS MINIMUM
+  // A write that would leave EPS below 0x0010, after its byte strobes, is
+  // refused and changes nothing.
+  task automatic eps_write(input logic [31:0] data, input logic [3:0] strb, input bit refused,
+                           input logic [31:0] expected);
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    apb(1'b1, A_EPS, data, strb, rdata, err, waits);
+    check($sformatf("EPS write %08h strb %h error", data, strb), 32'(err), 32'(refused));
+    check($sformatf("EPS write %08h strb %h wait states", data, strb), waits, 0);
+    rd_check(A_EPS, expected);
+    idle(2);
+    check($sformatf("EPS write %08h strb %h port", data, strb), 32'(ctrl_slv_eps), expected);
+  endtask
+
+  task automatic test_eps_min();
+    rd_check(A_EPS, 32'h0010);
+    wr(A_EPS, 32'h0123);
+    eps_write(32'h0000_0000, 4'hF, 1'b1, 32'h0123);
+    eps_write(32'h0000_0001, 4'hF, 1'b1, 32'h0123);
+    eps_write(32'h0000_000F, 4'hF, 1'b1, 32'h0123);
+    eps_write(32'hABCD_000F, 4'hF, 1'b1, 32'h0123);
+    eps_write(32'h0000_0010, 4'hF, 1'b0, 32'h0010);
+    eps_write(32'h0000_FFFF, 4'hF, 1'b0, 32'hFFFF);
+    eps_write(32'h0001_0010, 4'hF, 1'b0, 32'h0010);
+
+    // Byte strobes on each side of the limit
+    wr(A_EPS, 32'h0110);
+    eps_write(32'h0000_0000, 4'h2, 1'b0, 32'h0010);
+    eps_write(32'h0000_0005, 4'h1, 1'b1, 32'h0010);
+    eps_write(32'h0000_0000, 4'h0, 1'b0, 32'h0010);
+    wr(A_EPS, 32'h0110);
+    eps_write(32'h0000_0005, 4'h1, 1'b0, 32'h0105);
+    eps_write(32'h0000_0000, 4'h2, 1'b1, 32'h0105);
+    eps_write(32'h0000_0000, 4'hC, 1'b0, 32'h0105);
+    eps_write(32'h0000_1200, 4'h2, 1'b0, 32'h1205);
+
+    // A refused write raises no event
+    rd_check(A_IRQ_STATUS, 0);
+    rd_check(A_MODE_STATUS, 0);
+  endtask
+
   // The delay table copy is taken with every refresh start and nothing else.
   always @(posedge clk) begin
     if (rst_n && ctrl_stg_take !== ctrl_slv_start) fail("delay table take apart from a start");
@@ -3799,12 +3842,13 @@ module tb_ctrl;
     void'($value$plusargs("test=%s", test_name));
     if (!(test_name == "all" || test_name == "regs" || test_name == "table" || test_name == "mode" || test_name == "legal" || test_name == "field_range" || test_name == "first_new" || test_name == "irq" || test_name == "srst" || test_name == "first" || test_name == "train" || test_name == "shadow" || test_name == "refresh" || test_name == "scan" || test_name == "dump" || test_name == "jobs_abort" || test_name == "prepare_commit"
         || test_name == "first_cmd" || test_name == "scan_period" || test_name == "commit_withdrawn"
-        || test_name == "refresh_withdrawn" || test_name == "refresh_commit_abort")) begin
+        || test_name == "refresh_withdrawn" || test_name == "refresh_commit_abort"
+        || test_name == "eps_min")) begin
       fail({"unknown test ", test_name});
     end
     reset_dut();
     turn = 1;
-    wait (turn == 22);
+    wait (turn == 23);
     idle(10);
     if (log.errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d mismatches)", log.errors);
@@ -4019,6 +4063,16 @@ module tb_ctrl;
       ran = 1'b1;
     end
     turn = 22;
+  end
+
+  initial begin
+    wait (turn == 22);
+    if (chosen("eps_min", 1'b0)) begin
+      if (ran) restart();
+      test_eps_min();
+      ran = 1'b1;
+    end
+    turn = 23;
   end
 
   // WATCHDOG
