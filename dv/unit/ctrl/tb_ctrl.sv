@@ -1095,9 +1095,12 @@ module tb_ctrl;
   endtask
 
   task automatic test_regs();
+    localparam logic [31:0] EPS_MIN = 32'h0010;  // a write leaving less is refused
     logic [31:0] data;
     logic [31:0] previous;
     logic [31:0] expected;
+    logic [31:0] candidate;
+    bit refused;
     logic [3:0] strb;
     bit err;
     int waits;
@@ -1152,9 +1155,11 @@ module tb_ctrl;
         strb = (round == 0) ? 4'hF : 4'($urandom);
         if (reg_map[i].access != "RW") data &= reg_map[i].mask;
         apb(1'b1, reg_map[i].offset, data, strb, previous, err, waits);
-        check({reg_map[i].name, " write error"}, 32'(err), 0);
+        candidate = ((expected & ~strobe_mask(strb)) | (data & strobe_mask(strb))) & reg_map[i].mask;
+        refused = reg_map[i].name == "EPS" && candidate < EPS_MIN;
+        check({reg_map[i].name, " write error"}, 32'(err), 32'(refused));
         check({reg_map[i].name, " write wait states"}, waits, 0);
-        expected = ((expected & ~strobe_mask(strb)) | (data & strobe_mask(strb))) & reg_map[i].mask;
+        if (!refused) expected = candidate;
         rd_check(reg_map[i].offset, expected);
       end
       wr(reg_map[i].offset, reg_map[i].reset);
@@ -1533,6 +1538,8 @@ module tb_ctrl;
     stamps   = commit_acks;
     set_mode(mode_b0, mode_b1);
     command(CMD_COMMIT, 4'd0);
+    // The withdrawn request can still be acked for three clocks.
+    idle(3);
     check("prepare pulse with commit", prepare_pulses, prepares + 1);
     check("pending commit dropped", 32'(ctrl_ing_commit_req), 0);
     check("mode requested", 32'(ctrl_ing_mode_req), 1);
