@@ -163,8 +163,18 @@ module tb_top;
   // REALIGNMENT
   int lane_lag;  // lanes 1 to 3 trail lane 0 by this many beats
   bit lockstep;  // the source stalls every lane while one lane waits
-  int realign_frame = -1;  // the reset comes as lane 0 takes this frame's sync beat
+  int realign_frame = -1;  // the reset comes at this frame's sync beat
   tx_beat_t realigned[LANES][$];  // output from the frame after realign_frame on
+  bit realign_free;  // the reset meets a source that runs on with no lane held
+  int lane_rate;  // percent of clocks in which a paced lane starts its next beat
+  logic [LANES-1:0] rate_lanes;  // lanes paced at lane_rate
+  logic [31:0] rate_state[LANES];
+  logic [LANES-1:0] offer_valid = '0;  // rx handshake signals at the last falling edge
+  logic [LANES-1:0] offer_ready;
+  logic [31:0] offer_data[LANES];
+  logic [LANES-1:0] offer_user;
+  longint offer_chances[LANES];  // clocks that began with no beat pending
+  longint offers_started[LANES];  // and of those, the clocks with a new beat offered
 
   // SOFT RESET SWEEP
   int refreshes_before;  // refreshes completed in passes ahead of the last
@@ -494,6 +504,10 @@ module tb_top;
         tb_log::error($sformatf("rtx%0d.txt missing in %s", lane, build_dir));
         return 1'b0;
       end
+    end
+    if (realign_free && realign_frame < 0) begin
+      tb_log::error("+realign_free needs a scenario with realign");
+      return 1'b0;
     end
     if (lane_lag > 0 || lockstep) link_lanes();
     for (int lane = 0; lane < LANES; lane++) begin
@@ -1633,7 +1647,71 @@ module tb_top;
     source[lane].allowed = lockstep ? step[lane] == current : lane == 0 || after[0] >= step[lane];
   endfunction
 
-  always @(negedge clk) if (lane_lag > 0 || lockstep) couple_lanes();
+  // SOURCE PACING
+  // Each paced lane draws once a clock from its own generator, so the pattern
+  // depends on the seed alone and not on the order in which processes run.
+  function automatic bit rate_draw(int lane);
+    logic [31:0] state = rate_state[lane];
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    rate_state[lane] = state;
+    return state % 100 < lane_rate;
+  endfunction
+
+  function automatic void pace_lanes();
+    for (int lane = 0; lane < LANES; lane++)
+    if (rate_lanes[lane]) begin
+      bit draw = rate_draw(lane);
+      source[lane].allowed = (lane_lag > 0 || lockstep ? source[lane].allowed : 1'b1) && draw;
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (lane_lag > 0 || lockstep) couple_lanes();
+    if (rate_lanes != '0) pace_lanes();
+  end
+
+  // SOURCE RULES
+  // A beat stays offered, unchanged, until it is taken, also through a reset
+  // of the block. A clock that begins with no beat pending is a chance to
+  // offer the next one, which a free-running lane takes every time.
+  function automatic void watch_source();
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (offer_valid[lane] && !offer_ready[lane] &&
+          (!bus.rx_tvalid[lane] || bus.rx_tdata[lane] !== offer_data[lane] ||
+           bus.rx_tuser[lane] !== offer_user[lane]))
+        tb_log::error($sformatf("rx%0d: beat withdrawn or changed before it was taken", lane));
+      if (realign_free && source[lane].accepted > 0 && (!offer_valid[lane] || offer_ready[lane]) &&
+          source[lane].pos < source[lane].beat_data.size()) begin
+        offer_chances[lane]++;
+        if (bus.rx_tvalid[lane]) offers_started[lane]++;
+      end
+    end
+  endfunction
+
+  always @(negedge clk) begin
+    if (realign_frame >= 0) watch_source();
+    offer_valid = bus.rx_tvalid;
+    offer_ready = bus.rx_tready;
+    offer_user  = bus.rx_tuser;
+    for (int lane = 0; lane < LANES; lane++) offer_data[lane] = bus.rx_tdata[lane];
+  end
+
+  function automatic void check_pacing();
+    for (int lane = 0; lane < segments[0].n && lane < LANES; lane++) begin
+      longint chances = offer_chances[lane];
+      longint percent = chances > 0 ? 100 * offers_started[lane] / chances : 0;
+      tb_log::note($sformatf("rx%0d offered its next beat in %0d of %0d clocks with none pending",
+                             lane, offers_started[lane], chances));
+      if (!rate_lanes[lane] && offers_started[lane] != chances)
+        tb_log::error($sformatf("rx%0d is free-running but held back its next beat", lane));
+      else if (rate_lanes[lane] && chances >= 500 && (percent < lane_rate - 6 ||
+                                                      percent > lane_rate + 6))
+        tb_log::error($sformatf("rx%0d offered in %0d%% of its chances, paced at %0d%%", lane,
+                                percent, lane_rate));
+    end
+  endfunction
 
   // Stops lane 0 just after the sync beat of realign_frame and every other lane
   // just before its own, so the reset meets the lanes one frame apart.
@@ -1652,6 +1730,64 @@ module tb_top;
     tb_log::note($sformatf("lane 0 holds the sync beat of frame %0d, the other lanes do not",
                            realign_frame));
   endtask
+
+  // W, the skew in snapshots that the lane limit allows while locked
+  function automatic int lane_window();
+    int columns = (segments[0].n + 3) / 4;
+    int depth = segments[0].k / 4 < 8 / columns ? segments[0].k / 4 : 8 / columns;
+    return depth - 1;
+  endfunction
+
+  function automatic int sync_beat(int lane, int frame);
+    for (int beat = 0; beat < source[lane].beat_data.size(); beat++)
+    if (source[lane].beat_frame[beat] == frame) return beat;
+    return -1;
+  endfunction
+
+  // Lets every lane run on until each active lane has had its sync beat of
+  // realign_frame taken. The lanes ahead are then at most W snapshots into
+  // that frame, short of the next sync beat.
+  task automatic approach_free();
+    int sync[LANES];
+    bit behind;
+    for (int lane = 0; lane < LANES; lane++) sync[lane] = sync_beat(lane, realign_frame);
+    do begin
+      @(posedge clk);
+      behind = 1'b0;
+      for (int lane = 0; lane < LANES; lane++)
+      behind |= sync[lane] >= 0 && source[lane].pos <= sync[lane];
+    end while (behind);
+    if (board[0].index == 0) tb_log::error("no output before the reset");
+    tb_log::note($sformatf("every lane has had its sync beat of frame %0d taken, tx0 beat %0d",
+                           realign_frame, board[0].index));
+  endtask
+
+  // A locked lane holds at most W snapshots beyond those that ingress has
+  // begun to release, so the snapshots begun on two lanes differ by W at
+  // most. The output expected from here on starts at the frame after
+  // realign_frame, so no lane may have taken that frame's sync beat yet.
+  function automatic void check_clear_lanes();
+    int lowest = NEVER;
+    int highest = -1;
+    string where = "";
+    for (int lane = 0; lane < LANES; lane++) begin
+      int columns = frame_columns(realign_frame, lane);
+      int next_sync = sync_beat(lane, realign_frame + 1);
+      int begun;
+      if (columns == 0) continue;
+      begun = (source[lane].pos + columns - 1) / columns;
+      if (begun < lowest) lowest = begun;
+      if (begun > highest) highest = begun;
+      where = {where, $sformatf(" %0d.%0d", source[lane].pos / columns, source[lane].pos % columns)};
+      if (next_sync >= 0 && source[lane].pos > next_sync)
+        tb_log::error($sformatf("rx%0d: sync beat of frame %0d taken before the clear", lane,
+                                realign_frame + 1));
+    end
+    tb_log::note({"lanes offer snapshot.column", where, " at the clear"});
+    if (highest - lowest > lane_window())
+      tb_log::error($sformatf("lanes %0d snapshots apart at the clear, W = %0d", highest - lowest,
+                              lane_window()));
+  endfunction
 
   function automatic void release_lanes();
     for (int lane = 0; lane < LANES; lane++) source[lane].hold_before = NEVER;
@@ -1796,11 +1932,13 @@ module tb_top;
 
   task automatic hard_reset_mid_traffic();
     int rerun_end;
-    if (realign_frame >= 0) approach_realign();
+    if (realign_free) approach_free();
+    else if (realign_frame >= 0) approach_realign();
     else approach_mid_traffic();
     tb_log::note("rst_n asserted in mid-traffic");
     assert_reset();
     if (realign_frame >= 0) begin
+      check_clear_lanes();
       release_lanes();
       expect_realigned();
     end else begin
@@ -1834,16 +1972,21 @@ module tb_top;
     int busy_clocks;
 
     // A beat held on an output lane keeps the clear busy until the sink takes it.
-    if (realign_frame >= 0) approach_realign();
+    if (realign_free) approach_free();
+    else if (realign_frame >= 0) approach_realign();
     else approach_mid_traffic();
     for (int lane = 0; lane < LANES; lane++) sink[lane].force_low = 1'b1;
 
     // The sinks drop tready only after the next edge, and a beat taken at that
     // edge may leave its lane empty, so tvalid is judged from the edge after.
-    // The output can be idle at the input frame that a realignment needs.
-    repeat (2) @(posedge clk);
-    while (bus.tx_tvalid == '0 && realign_frame < 0) @(posedge clk);
-    repeat ($urandom_range(1, 4)) @(posedge clk);
+    // The output can be idle at the input frame that a realignment needs. A
+    // free-running source gets the write at once, because at K = 16 the lanes
+    // ahead are only a few snapshots short of the next frame sync.
+    if (!realign_free) begin
+      repeat (2) @(posedge clk);
+      while (bus.tx_tvalid == '0 && realign_frame < 0) @(posedge clk);
+      repeat ($urandom_range(1, 4)) @(posedge clk);
+    end
     tb_log::note(
         via_enable ? "ENABLE cleared in mid-traffic" : "soft reset written in mid-traffic");
     host.write(REG_CTRL, via_enable ? ctrl_shadow & ~32'h1 : ctrl_shadow | 32'h3);
@@ -1865,6 +2008,7 @@ module tb_top;
       taken_at_write[lane] = board[lane].taken;
       any_held |= held_valid[lane];
     end
+    if (realign_frame >= 0) check_clear_lanes();
     tb_log::note($sformatf("output lanes holding a beat: %b", bus.tx_tvalid));
     @(posedge clk);
 
@@ -2363,6 +2507,7 @@ module tb_top;
       host.check(REG_OUT_FRAME_CNT, meta["realign_out_frames"], '1,
                  "OUT_FRAME_CNT after the reset");
     end
+    if (realign_free) check_pacing();
     repeat (4 * FIFO_BEATS + 200) @(posedge clk);
 
     // COUNTS AND DROPS
@@ -2883,6 +3028,13 @@ module tb_top;
     prepare_clear = $test$plusargs("prepare_clear");
     if (!$value$plusargs("lane_lag=%d", lane_lag)) lane_lag = 0;
     lockstep = $test$plusargs("lockstep");
+    realign_free = $test$plusargs("realign_free");
+    if (!$value$plusargs("lane_rate=%d", lane_rate)) lane_rate = 100;
+    if (!$value$plusargs("rate_lanes=%h", rate_lanes)) rate_lanes = lane_rate < 100 ? '1 : '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      rate_state[lane] = (32'(seed) + 1) * 32'h9E37_79B9 ^ 32'(lane + 1) * 32'h85EB_CA6B;
+      if (rate_state[lane] == 0) rate_state[lane] = 32'h1;
+    end
     if (!$value$plusargs("free_from_frame=%d", free_from_frame)) free_from_frame = -1;
     if (!$value$plusargs("gap=%d", gap_pct)) gap_pct = 0;
     if (!$value$plusargs("stall_window=%d", stall_window)) stall_window = 4000;

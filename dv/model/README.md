@@ -59,7 +59,7 @@ A scenario is a JSON file in `dv/tests/cases`. Every mode starts with its tables
 | `train_skips` | `min` and `max`: the skip count of the last segment is read from TRAIN_SKIP_CNT at the end |
 | `float_check` | `bins` (also in `state_readback`) whose factor is compared with the float64 weighted factor |
 | `table_probes` | Paused frames at which tables 6 and 7 are written and read, and the shadow tables read and written while a change is in flight. Every access answers PSLVERR |
-| `realign` | `frame`: the testbench resets the block while lane 0 holds the sync beat of this frame and the other lanes do not, and the source runs on. The model also computes the output of a block configured as at ENABLE that starts at the next frame (`rtx<l>.txt`). Only one mode without training, refreshes, jobs, pauses, commits, sync faults or lead beats, with at least 16 frames on each side |
+| `realign` | `frame`: the testbench resets the block once lane 0 has taken the sync beat of this frame and before any lane takes that of the next frame, and the source runs on. The model also computes the output of a block configured as at ENABLE that starts at the next frame (`rtx<l>.txt`). Only one mode without training, refreshes, jobs, pauses, commits, sync faults or lead beats, with at least 16 frames on each side |
 
 Every lane file has an `F <frame>` line for every frame, also where the lane carries no element in that frame's mode. `meta.txt` also gives `rx<l>_count`, `sink`, `segments` and one `segment<i> <first frame> <N> <K> <M> <P>` line per mode. With `realign` it adds `realign_frame`, `rtx<l>_count`, and the IN_FRAME_CNT and OUT_FRAME_CNT of the restarted block as `realign_in_frames` and `realign_out_frames`.
 

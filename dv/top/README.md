@@ -415,8 +415,46 @@ Two plusargs tie the lanes of the source together:
 | `+lockstep` | Beats are offered in steps, and no lane offers the next step until every lane has had its beat taken, so one lane that is not ready stalls them all. With `+lane_lag=d`, lanes 1 to 3 offer each beat d steps after lane 0 |
 
 Both are evaluated on the falling edge, so every lane sees one decision.
-The `top_realign_*` tests use `+lane_lag=1`, and the `top_realign_lockstep_*`
-tests add `+lockstep`.
+The `top_realign_srst_*`, `top_realign_disable_*` and `top_realign_reset_*`
+tests use `+lane_lag=1`, and the `top_realign_lockstep_*` tests add
+`+lockstep`.
+
+### Free-running source
+
+With `+realign_free` no lane is stopped. Each lane offers its next beat as
+soon as the one before is taken, and the reset comes once every
+active lane has had its sync beat of `realign_frame` taken. The soft reset and
+ENABLE writes follow at once, without the random delay of the other tests,
+because at K = 16 a lane that runs ahead can already be W snapshots into the
+frame. No lane has then taken the sync beat of the next frame, so `rtx<e>.txt`
+applies as before.
+
+| Plusarg | Meaning |
+| --- | --- |
+| `+lane_rate=r` | A paced lane with no beat pending offers its next one in r percent of clocks, drawn each clock on the falling edge from a generator per lane seeded with `+seed` |
+| `+rate_lanes=m` | Hex mask of the paced lanes, every lane by default |
+
+At each clear of a realignment scenario the testbench prints the snapshot and
+column that every lane offers. The snapshots begun on any two active lanes
+(beats taken over S_l, rounded up) must differ by at most W of the mode, and no
+lane may have taken the sync beat of the frame after `realign_frame`. Every
+lane must hold a beat it has offered, unchanged, until it is taken, also
+through rst_n. With `+realign_free` the testbench counts the clocks that begin
+with no beat pending on a lane after its first beat. A free-running lane must
+offer its next beat in each of them, and a paced lane in r percent of them,
+within 6 points, once there are at least 500.
+
+| Tests | Mode | Paced lanes |
+| --- | --- | --- |
+| `top_realign_free_*_n6` | N = 6, K = 16, M = 1, P = 6 (W = 3) | none |
+| `top_realign_rate_*_n7` | N = 7, K = 16, M = 5, P = 3 (W = 3) | 0 to 2 at 80% |
+| `top_realign_rate_*_n5` | N = 5, K = 16, M = 5, P = 3 (W = 3) | 0 at 80% |
+| `top_realign_free_*_n2` | N = 2, K = 32, M = 4, P = 2 (W = 7) | none |
+| `top_realign_rate_*_n16` | N = 16, K = 16, M = 4, P = 4 (W = 1) | 0 and 2 at 80% |
+| `top_realign_free_*_n10` | N = 10, K = 32, M = 4, P = 3 (W = 1) | none |
+
+Each runs with `srst`, `disable` and `reset` in its name for the three kinds
+of clear. All take host weights without training and reset at frame 40 of 60.
 
 ## Soft reset sweep after a refresh
 
