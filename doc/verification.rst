@@ -235,16 +235,29 @@ Modes and data path
      - ``ib_top_chk``, ``conserve_order_bmc48``, ``conserve_data_bmc36``,
        ``conserve_cover48``
      - ``cg_mode.cp_n``
-   * - Ingress lane skew, pacing and backpressure
-     - ``top_n5_k32_m6_p2_gaps``, ``ingress_lanes``, ``ib_ingress_chk``
+   * - Ingress lane skew, pacing and backpressure, the lane limit W S_l
+       while locked
+     - ``top_n5_k32_m6_p2_gaps``, ``ingress_lanes``, ``ingress_lane_limit``
+       (eight modes over every row of the W table, each lane stalled in
+       turn), ``a_ready_locked`` and the other properties of
+       ``ib_ingress_chk``
      - ``cg_streams.cp_rx_stall``
    * - Frame sync search, lock and sync errors
      - ``top_sync_errors``, ``top_reset``, ``top_soft_reset``, the
        ``top_realign_*`` tests (a source that is not reset, its lanes one beat
        apart across a frame sync, with independent lanes and with lanes that
        stall together), ``ingress_search_*`` (the same at unit level, and a
-       lead of up to six beats at N = 2, 4, 5, 7 and 16)
+       lead of up to six beats, clipped to W, at N = 2, 4, 5, 7 and 16)
      - ``cg_irq.cp_sync_err``
+   * - Realignment of a source that keeps running through a clear
+     - ``top_realign_free_*`` (every lane offered as soon as its last beat is
+       taken, at N = 6 K = 16, N = 2 K = 32 and N = 10 K = 32),
+       ``top_realign_rate_*`` (some lanes offered in 80% of clocks, at N = 7
+       K = 16, N = 5 K = 16 and N = 16 K = 16), each by soft reset, ENABLE
+       and rst_n, with the lanes' skew at the clear checked against W and the
+       output bit-exact from the relock frame on; ``ingress_aligned_*`` and
+       ``ingress_gaps_*`` (the same at unit level, four clears a run)
+     - None
    * - Filter bank reconstruction below -60 dB
      - ``top_recon``, ``afb_*``, ``sfb_*``, ``fft_*``
      - ``cg_mode.x_n_k``
@@ -567,12 +580,14 @@ Registers, resets and interrupts
      - ``cg_soft_reset.*``
    * - Clearing ENABLE
      - ``top_disable``, ``top_realign_disable_*``,
-       ``top_realign_lockstep_disable_*``
+       ``top_realign_lockstep_disable_*``, ``top_realign_free_disable_*``,
+       ``top_realign_rate_disable_*``
      - ``cg_soft_reset.cp_traffic``
    * - rst_n in mid-traffic, mid-refresh and mid-burst, access in the first
        clock after reset
      - ``top_reset``, ``top_reset_n5``, ``top_refresh_reset``,
        ``top_realign_reset_*``, ``top_realign_lockstep_reset_*``,
+       ``top_realign_free_reset_*``, ``top_realign_rate_reset_*``,
        ``top_axi_reset``, ``top_jobs_wdump_srst`` (during a state dump),
        ``top_rand_1223733912`` (during a summed scan, after a reset in a
        refresh), ``bwe_reset``, ``ctrl_first_clock``,
