@@ -206,7 +206,7 @@ is throttled and nothing is dropped. W depends on the mode only:
      - 2 to 4
 
 W is the skew that a source may build between its lanes, counted in the
-snapshots that ingress has taken from each lane. A source whose lanes drift
+snapshots that ingress has begun to take from each lane. A source whose lanes drift
 further apart is throttled on the lanes ahead.
 
 After rst_n, a soft reset, or ENABLE going from 0 to 1, ingress searches for

@@ -232,12 +232,13 @@ Weaknesses
   less than its LSB of 2^-20 (``make study-range``, option ``--stall``, one
   seed and one bin). The specification states no upper bound on LAMBDA, and
   no top-level test moves an interferer.
-- The weights keep +-64 of range (v at 7.20). Below EPS = 0x0010, which every
-  scene of the range study uses, an interferer very close to the look
-  direction can need more: at N = 2, EPS = 0x0001 and an interferer 0.019
-  samples from broadside the weight peak was estimated at about 90, so v
-  saturates and ``w^H a`` misses. The configuration checker accepts every
-  EPS, and no test runs EPS below 0x0010 with such a scene.
+- A mode change that lowers W (for example from N = 4 at K = 32, W = 7, to
+  N = 16, W = 1) leaves a source that skews its own lanes up to the old W
+  apart until the lanes ahead have drained to the new limit. A clear in the
+  first few snapshots of the new mode can then find the lanes further apart
+  than the search absorbs, and ingress may lock them on different frames. A
+  source that never holds one lane back is not affected, and no test makes a
+  clear follow such a change.
 - The weight store cannot tell a soft reset's abort from a mode command's by
   its ports alone. When a COMMIT's prepare is held back, a soft reset follows,
   and both the held prepare and the new mode's first frame reach the store
