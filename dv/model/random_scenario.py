@@ -259,7 +259,7 @@ class Draw:
         refresh = {"update_period": period, "fc_fs": round(rng.uniform(-8, 8), 3), "beams": beams,
                    "override": override, "freeze": freeze, "wait": []}
         if rng.random() < 0.4:
-            refresh["eps"] = rng.choice([0x0000, 0x0004, 0x0100, 0x1000])
+            refresh["eps"] = rng.choice([0x0010, 0x0020, 0x0100, 0x1000])
         if rng.random() < 0.4:
             refresh["s_floor"] = rng.choice([0x0000, 0x0001, 0x0040, 0x0800])
         windows = not self.paused_reset

@@ -26,6 +26,7 @@ UNITY = 1 << 14  # calibration
 WEIGHT_UNITY = (1 << 12, 0, 5)  # TBL_DATA 0x5000_1000
 WGT_TOP = 1 << (sgr.WGT_M_W - 1)
 DRAIN_CLOCKS = 2000  # a paused frame has left calibration by then
+EPS_MIN = 0x0010  # a write that would leave EPS lower answers PSLVERR and is dropped
 VARIANTS_MAX = 6
 REFRESH_CLOCKS = 60000  # refresh time bound where a scenario gives none, three times the target
 GAIN_DB = 0.05  # w^H a = 1 within this
@@ -210,8 +211,18 @@ class Host:
         self.switches = {}  # name: {beat: data from the switch on}
 
     def w(self, addr, data):
+        if addr == im.EPS and data & 0xFFFF < EPS_MIN:
+            raise ValueError(f"EPS {data & 0xFFFF:04X} is below {EPS_MIN:04X}, which the block refuses")
         err = self.model.write(addr, data)
         self.lines.append(f"{'WE' if err else 'W'} {addr:04X} {data & 0xFFFFFFFF:08X}")
+        self.writes += 1
+
+    def eps_refused(self, data):
+        """An EPS write below the minimum. The block answers PSLVERR and keeps its EPS, so the
+        model never sees the write."""
+        if data & 0xFFFF >= EPS_MIN:
+            raise ValueError(f"EPS {data & 0xFFFF:04X} is not below {EPS_MIN:04X}")
+        self.lines.append(f"WE {im.EPS:04X} {data & 0xFFFFFFFF:08X}")
         self.writes += 1
 
     def r(self, addr, mask=0xFFFFFFFF):
@@ -827,7 +838,10 @@ class Scenario:
         if not self.refreshing:
             return
         host.w(im.FC_FS, int(round(self.fc_fs * (1 << mvdr.FCFS_FRAC))) & 0xFFFFFFFF)
-        if "eps" in refresh:
+        if refresh.get("eps_refused"):
+            host.eps_refused(refresh["eps"])
+            host.r(im.EPS)
+        elif "eps" in refresh:
             host.w(im.EPS, refresh["eps"])
         if "s_floor" in refresh:
             host.w(im.S_FLOOR, refresh["s_floor"])

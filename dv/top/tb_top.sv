@@ -2762,6 +2762,12 @@ module tb_top;
     return {{8{word[23]}}, word[23:0]};
   endfunction
 
+  task automatic eps_write(logic [31:0] data, logic [3:0] strb, bit refused, logic [15:0] want,
+                           string what);
+    host.write(REG_EPS, data, refused, strb);
+    host.check(REG_EPS, 32'(want), '1, $sformatf("EPS after %s", what));
+  endtask
+
   task automatic run_refresh_regs();
     logic [31:0] rdata;
     int rows[4] = '{0, BEAM_MAX - 1, BEAM_MAX, BEAM_MAX + 255};
@@ -2789,6 +2795,26 @@ module tb_top;
     host.check(REG_EPS, 32'hFFFF, 32'hFFFF, "EPS all ones");
     host.write(REG_EPS, 32'h0000_0000, 1'b0, 4'b0010);
     host.check(REG_EPS, 32'h00FF, 32'hFFFF, "EPS after a byte 1 write");
+
+    // EPS minimum, judged on the value the write would leave
+    eps_write(32'h0000_000F, 4'b1111, 1'b1, 16'h00FF, "a full write of 0x000F");
+    eps_write(32'h0000_0000, 4'b1111, 1'b1, 16'h00FF, "a full write of 0");
+    eps_write(32'hFFFF_0005, 4'b1111, 1'b1, 16'h00FF, "a full write of 0x0005 with bits 31:16 set");
+    eps_write(32'h0000_0010, 4'b1111, 1'b0, 16'h0010, "a full write of the minimum");
+    eps_write(32'hA5A5_0011, 4'b1111, 1'b0, 16'h0011, "a full write of 0x0011");
+    eps_write(32'h0000_000F, 4'b0001, 1'b1, 16'h0011, "a byte 0 write of 0x0F");
+    eps_write(32'h0000_0010, 4'b0001, 1'b0, 16'h0010, "a byte 0 write of 0x10");
+    eps_write(32'h0000_0100, 4'b0010, 1'b0, 16'h0110, "a byte 1 write of 0x01");
+    eps_write(32'h0000_FF00, 4'b0001, 1'b0, 16'h0100, "a byte 0 write of 0 with byte 1 at 0x01");
+    eps_write(32'h0000_0000, 4'b0010, 1'b1, 16'h0100, "a byte 1 write of 0 with byte 0 at 0");
+    eps_write(32'h0000_0020, 4'b0001, 1'b0, 16'h0120, "a byte 0 write of 0x20");
+    eps_write(32'h0000_0000, 4'b0010, 1'b0, 16'h0020, "a byte 1 write of 0 with byte 0 at 0x20");
+    eps_write(32'h0000_0000, 4'b0000, 1'b0, 16'h0020, "a write without strobes");
+    eps_write(32'h0000_0000, 4'b1100, 1'b0, 16'h0020, "a write of bytes 3 and 2");
+    eps_write(32'h0000_000F, 4'b0011, 1'b1, 16'h0020, "a write of bytes 1 and 0 of 0x000F");
+    eps_write(32'h0000_0010, 4'b0011, 1'b0, 16'h0010, "a write of bytes 1 and 0 of the minimum");
+    eps_write(32'h0000_00FF, 4'b1111, 1'b0, 16'h00FF, "a full write of 0x00FF");
+
     host.write(REG_S_FLOOR, 32'h0000_C3A5);
     host.check(REG_S_FLOOR, 32'hC3A5, 32'hFFFF, "S_FLOOR");
     host.write(REG_FC_FS, 32'h8765_4321);

@@ -67,7 +67,7 @@ besides those of `dv/model/README.md`:
 
 | Key | Meaning |
 | --- | --- |
-| `refresh` | `update_period`, `eps`, `s_floor`, `fc_fs` (a real, written as round(x 2^24)) and the `override` and `freeze` masks are written before ENABLE. `beams` gives delay row b as an `angle` (half-wavelength line at f_c) or as `delays` in sample periods. At each `wait` frame the source pauses and the host waits for the refresh of the frame before (`REFRESH` with `limit`) and clears REFRESH_DONE. `period_at` changes UPDATE_PERIOD at a paused frame, `window` is the number of candidate commit frames under traffic, and `watch` (`limit`, `min`, `frame`) and `counts` give `RWATCH` and `RCOUNT` |
+| `refresh` | `update_period`, `eps`, `s_floor`, `fc_fs` (a real, written as round(x 2^24)) and the `override` and `freeze` masks are written before ENABLE. With `eps_refused` the EPS write must answer PSLVERR and EPS must read back unchanged, and without it the vector writer refuses an EPS below 0x0010. `beams` gives delay row b as an `angle` (half-wavelength line at f_c) or as `delays` in sample periods. At each `wait` frame the source pauses and the host waits for the refresh of the frame before (`REFRESH` with `limit`) and clears REFRESH_DONE. `period_at` changes UPDATE_PERIOD at a paused frame, `window` is the number of candidate commit frames under traffic, and `watch` (`limit`, `min`, `frame`) and `counts` give `RWATCH` and `RCOUNT` |
 | `signal` kind `array` | Wideband `sources`, each with an `angle` or `delays`, a `power_db` over the element noise (`noise: true` adds the noise) and an optional `name`. The sum is scaled to `peak_rms`. Inside each of the `windows` (`frames` first to end, exclusive) only the named sources listed in `on` are present |
 | `measure`, `compare` | `POWER` of a beam over output frames, and `DB` of `num` over `den` (or `num` alone) against the model's float64 figure |
 | `figures` | `wha` (w^H a in dB, worst bin per beam, within 0.05 dB) and `weights_a_over_n` (largest distance of any weight from a/N over its tolerance, which must be at most 1) |
@@ -488,6 +488,7 @@ whose weight dump is checked. They need these keys:
 | Test | Scene | Check |
 | --- | --- | --- |
 | `top_refresh_near_look_n2` | N = 2, K = 16, P = 18, LAMBDA = 0xF000, tones of 0.2 full scale in bins 1, 2, 14 and 15 reaching element 1 0.15 samples late, noise of 0.0003, 60 frames trained, broadside beam | `wha` |
+| `top_refresh_eps_min_n2` | The near-look scene with the tones reaching element 1 0.022, 0.03, 0.035 and 0.022 samples late, and an EPS write of 0x0001 that must answer PSLVERR and leave 0x0010 | `wha`, weight dump |
 | `top_refresh_few_rows_n10`, `top_refresh_few_rows_n16` | K = 16, M = 2, P = 2 T_row(N), random calibration, complex noise rising from 0.05 to 0.6 rms across the elements, TRAIN_EN set for 5 (N = 10) or 12 (N = 16) frames from frame 8, two beams of a line with half a sample of spacing | `wha`, `weights_stored`, the state of every bin read back |
 | `top_refresh_interferers_n16` | N = 16, K = 32, P = 24, a line with one sample of spacing, the look at 18.3 degrees as tones on the bin centres at 0 dB SNR, interferers at 73.5 and -29.6 degrees at 49.8 dB INR, 96 frames trained from frame 16 | SINR within 0.5 dB and residual interference within 1 dB of the float64 chain |
 
