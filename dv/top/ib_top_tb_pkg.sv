@@ -132,6 +132,7 @@ package ib_top_tb_pkg;
     OP_RESUME,
     OP_SHOW,
     OP_NEAREND,
+    OP_PRACE,
     OP_AT,
     OP_IDLE,
     OP_END

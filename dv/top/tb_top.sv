@@ -6,6 +6,8 @@ module tb_top;
   localparam int PERIOD = 2;  // ns, one rising edge at every odd ns
   localparam int FIFO_BEATS = 64;
   localparam int PREROLL_FRAME = -1000;  // first frame ahead of a scenario, as vectors.py numbers it
+  localparam int STATUS_LAYOUT_READY = 4;
+  localparam int RACE_DROPPED = 2;  // switch candidate of a race whose commit rides no frame
 
   // CLOCK AND DUT
   logic clk = 1'b0;
@@ -182,6 +184,7 @@ module tb_top;
 
   switch_t switches[$];
   logic [63:0] switch_data[int][LANES][$];  // by switch, then variant-major beats
+  int switch_chosen[int];  // candidate every changed beam matched, by switch number
   real powers[int];
   bit watch_request;
   bit watch_started;
@@ -196,6 +199,18 @@ module tb_top;
   int free_from_frame;
   int axi_bdelay;
   longint refresh_span = -1;  // clocks from boundary frame to REFRESH_DONE, last timed
+
+  // PREPARE MEETING A WEIGHT COMMIT
+  typedef struct {
+    int round;
+    int frame;  // the WCOMMIT follows the sync beat of this frame on lane 0
+    int offset;  // clocks from the WCOMMIT setup phase to the PREPARE setup phase
+    bit rode;  // COMMIT_DONE once LAYOUT_READY is back
+    longint layout_clocks;
+  } race_t;
+
+  race_t races[$];
+  bit raced[int];  // switch numbers that check_races reports
 
   // SCAN AND MEMORY CHECKS
   longint scan_started = -1;  // clock of the last SCAN_CTRL write with START
@@ -454,6 +469,12 @@ module tb_top;
           op.kind = OP_NEAREND;
           void'($sscanf(line, "%s %d %d", word, op.first, op.count));
         end
+        "PRACE": begin
+          op.kind = OP_PRACE;
+          void'($sscanf(
+              line, "%s %d %d %d %d %d %h", word, op.count, op.first, op.data, op.addr, op.high, op.mask
+          ));
+        end
         "AT": begin
           op.kind = OP_AT;
           void'($sscanf(line, "%s %d", word, op.count));
@@ -588,6 +609,7 @@ module tb_top;
           $display("SHOW %04h %08h at clock %0d %s", op.addr, rdata, cycles, where);
         end
         OP_NEAREND: near_refresh_end(op.first, op.count);
+        OP_PRACE: prepare_race(op, where);
         OP_IDLE: repeat (op.count) @(posedge clk);
         default: ;
       endcase
@@ -897,6 +919,7 @@ module tb_top;
       int changed = 0;
       int chosen = -1;
       int agreeing = 0;
+      bit unmatched = 1'b0;
       foreach (common[variant]) common[variant] = 1'b1;
       for (int lane = 0; lane < LANES; lane++) begin
         int first = entry.first_beat[lane];
@@ -938,6 +961,7 @@ module tb_top;
 
           if (!any) begin
             int index = run[best];
+            unmatched = 1'b1;
             tb_log::error($sformatf(
                           "refresh %0d: beam %0d matches no whole-frame commit at frames %0d to %0d; frame %0d differs first at beat %0d, expected %08h, seen %08h",
                           entry.refresh,
@@ -962,11 +986,12 @@ module tb_top;
         if (chosen < 0) chosen = variant;
         agreeing++;
       end
+      switch_chosen[entry.refresh] = changed > 0 && !unmatched ? chosen : -1;
       if (changed > 0 && chosen < 0)
         tb_log::error(
             $sformatf(
             "refresh %0d: its %0d beams switched at different frames", entry.refresh, changed));
-      else if (changed > 0)
+      else if (changed > 0 && !raced.exists(entry.refresh))
         $display(
             "SWITCH refresh %0d: %0d beams switched at frame %0d (%0d of %0d candidates match)",
             entry.refresh,
@@ -1056,6 +1081,142 @@ module tb_top;
     if (skipped < min_skips)
       tb_log::error($sformatf("%0d boundaries skipped, at least %0d expected", skipped, min_skips));
   endtask
+
+  // PREPARE MEETING A WEIGHT COMMIT
+  // The source runs on from the pause. The WCOMMIT follows the sync beat of the given frame on
+  // lane 0 by a fixed number of clocks and the PREPARE follows the WCOMMIT by the round's offset,
+  // so every round puts the PREPARE at another clock of the commit frame's release.
+  task automatic prepare_race(host_op_t op, string where);
+    race_t race = '{round: op.count, frame: op.first, offset: int'(op.data), rode: 1'b0,
+                    layout_clocks: -1};
+    logic [31:0] ahead;
+    logic [31:0] status;
+    logic [31:0] ready;
+    logic [31:0] expected;
+    logic [31:0] mask;
+    logic [7:0] valid;
+    logic [7:0] bank;
+    longint written;
+    longint prepared;
+
+    raced[race.round] = 1'b1;
+    host.read(REG_WSTATUS, ahead);
+    valid = ahead[15:8];
+    bank  = ahead[23:16] & valid;
+    if (ahead[7:0] != '0 || valid == '0 || (bank != '0 && bank != valid))
+      tb_log::error($sformatf(
+                    "round %0d: WSTATUS %08h ahead of the race, expected valid beams in one bank",
+                    race.round,
+                    ahead
+                    ));
+    set_pause(pause_ahead());
+    while (!source[0].frame_time.exists(race.frame)) @(posedge clk);
+    repeat (int'(op.addr)) @(posedge clk);
+
+    // WCOMMIT, then PREPARE at the offset
+    written = cycles;
+    host.write(REG_WCOMMIT, op.mask);
+    while (cycles < written + race.offset) @(posedge clk);
+    host.write(REG_MODE_CMD, 32'h1);
+    prepared = cycles;
+    host.check(REG_MODE_STATUS, 32'h0, 32'hF, $sformatf("after the PREPARE %s", where));
+
+    do host.read(REG_STATUS, status);
+    while (!status[STATUS_LAYOUT_READY] && cycles - prepared < longint'(op.high));
+    if (!status[STATUS_LAYOUT_READY]) begin
+      tb_log::error($sformatf("round %0d: LAYOUT_READY still low %0d clocks after the PREPARE",
+                              race.round, cycles - prepared));
+      races.push_back(race);
+      return;
+    end
+    race.layout_clocks = cycles - prepared;
+
+    // A commit that rode leaves valid beams in both banks, and the store then moves every beam to
+    // bank 0. Otherwise the beams stay where they were.
+    host.read(REG_IRQ_STATUS, status);
+    race.rode = status[IRQ_COMMIT_DONE];
+    host.read(REG_WSTATUS, ready);
+    expected = {8'h0, race.rode ? 8'h0 : bank, valid, 8'h0};
+    mask = {8'h0, valid, 8'hFF, 8'hFF};
+    if ((ready & mask) != expected)
+      tb_log::error($sformatf(
+                    "round %0d: WSTATUS %08h with COMMIT_DONE %0d, expected %08h under mask %08h",
+                    race.round,
+                    ready,
+                    race.rode,
+                    expected,
+                    mask
+                    ));
+    races.push_back(race);
+  endtask
+
+  // The output, COMMIT_DONE and the banks must agree on each round's outcome. The release of the
+  // commit frame is not seen at the ports, so a PREPARE less than a frame period after the
+  // WCOMMIT may find the commit dropped or riding, and both are accepted as long as the outcome
+  // changes once over the sweep, from dropped to riding one and the same frame. A later PREPARE
+  // must find it riding, because frames are released once a period and the first one released
+  // four or more clocks after the WCOMMIT carries it.
+  function automatic void check_races();
+    int columns;
+    int period;
+    int ride = -1;
+    int last_drop = -1;
+    int first_ride = NEVER;
+    longint slowest = 0;
+    if (races.size() == 0) return;
+    columns = (segments[0].n + 3) / 4;
+    period  = segments[0].k / 2 * (segments[0].p > columns ? segments[0].p : columns);
+    foreach (races[index]) begin
+      race_t race = races[index];
+      int chosen = switch_chosen.exists(race.round) ? switch_chosen[race.round] : -1;
+      string outcome = chosen < 0 ? "no candidate matches" : chosen == RACE_DROPPED ?
+          "commit dropped" : $sformatf("commit rode frame %0d", race.frame + chosen);
+      $display(
+          "PREPARE RACE round %0d: PREPARE %0d clocks after the WCOMMIT, %s, COMMIT_DONE %0d, LAYOUT_READY after %0d clocks",
+          race.round, race.offset, outcome, race.rode, race.layout_clocks);
+      if (race.layout_clocks > slowest) slowest = race.layout_clocks;
+      if (chosen < 0) continue;
+      if ((chosen != RACE_DROPPED) != race.rode)
+        tb_log::error($sformatf(
+                      "round %0d: the output shows the %s, but COMMIT_DONE reads %0d",
+                      race.round,
+                      outcome,
+                      race.rode
+                      ));
+      if (chosen == RACE_DROPPED) begin
+        if (race.offset > last_drop) last_drop = race.offset;
+        if (race.offset >= period)
+          tb_log::error($sformatf(
+                        "round %0d: a PREPARE %0d clocks after the WCOMMIT dropped it, a frame period is %0d clocks",
+                        race.round,
+                        race.offset,
+                        period
+                        ));
+      end else begin
+        if (race.offset < first_ride) first_ride = race.offset;
+        if (ride < 0) ride = chosen;
+        else if (chosen != ride)
+          tb_log::error($sformatf(
+                        "round %0d: the commit rode frame %0d after the aligning one, earlier rounds %0d",
+                        race.round,
+                        chosen,
+                        ride
+                        ));
+      end
+    end
+    if (last_drop > first_ride)
+      tb_log::error($sformatf(
+                    "the commit was dropped at a PREPARE %0d clocks after the WCOMMIT and rode at %0d",
+                    last_drop,
+                    first_ride
+                    ));
+    if (last_drop < 0 || first_ride == NEVER)
+      tb_log::error("the offsets never crossed the release of the commit frame");
+    else
+      $display(
+          "PREPARE RACE: the commit rides frame %0d after the aligning one from a PREPARE %0d clocks after the WCOMMIT on, dropped up to %0d, LAYOUT_READY within %0d clocks",
+          ride, first_ride, last_drop, slowest);
+  endfunction
 
   // REFRESH BOUND UNDER TRAFFIC
   // The watch stops while the host program runs at a pause and picks up the
@@ -2353,6 +2514,7 @@ module tb_top;
     // counters keep counting through a soft reset.
     finish_watch();
     if (test_name != "overflow") resolve_switches();
+    check_races();
     if (next_op < ops.size() && ops[next_op].kind == OP_END) next_op++;
     if (test_name == "soft_reset" || test_name == "disable") skip_frame_counts = 1'b1;
     if (prepare_clear)

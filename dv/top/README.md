@@ -146,6 +146,60 @@ with the boundary frame and the one after it waiting in the training buffers
 and the source resumed 2 to 33 clocks after the COMMIT. The last segment
 waits for its refresh and reads back the state.
 
+## PREPARE meeting a commit
+
+`dv/top/prepare_race.py` expands a scenario with the `prepare_race` key into
+rounds of its first segment and writes the vectors. Each round takes one
+PREPARE offset, and `kind` selects what the PREPARE meets.
+
+With `kind` `host` every round has two segments of the same mode, and a
+segment like the second of a round comes first, so that every round meets the
+block in the same state. At the pause of local frame `at` of the first segment
+of a round, the host writes new weights for beam 0, MODE0 and MODE1, and then
+runs this operation:
+
+| Operation | Meaning |
+| --- | --- |
+| `PRACE r f d p c m` | Let the source run on, write WCOMMIT = m p clocks after the sync beat of frame f is taken on lane 0 and PREPARE d clocks after the WCOMMIT (setup phase to setup phase), then poll STATUS.LAYOUT_READY for at most c clocks and read IRQ_STATUS and WSTATUS |
+
+At the start of the second segment the host polls LAYOUT_READY, writes the
+weights of both beams and WCOMMIT, and commits the mode. Under traffic in that
+segment it then polls MODE_BUSY low, waits `idle` clocks, writes a PREPARE of
+the same mode with no commit in flight and polls LAYOUT_READY for at most c
+clocks again, and the next segment commits that PREPARE. `offsets` gives the
+first and last d, `phase` gives p, `hold` the length of the second segment
+and `layout_frames` the bound c in frames.
+
+The commit can ride frame f, ride frame f + 1 or be dropped, and the model
+runs the scenario once for each. `switch.txt` lists the three outputs of every
+round as `SWITCH r f 3`, with the dropped commit as candidate 2. Each round's
+candidate must agree with COMMIT_DONE. After a commit that rode, WSTATUS must
+show every valid beam in bank 0, because the store copies them there, and
+otherwise in the bank they were in before. The ports do not show when column
+0 of the commit frame is released, so the test does not fix the offset at
+which the outcome changes. It must change once over the sweep, from dropped to
+riding, every commit that rides must ride the same frame, and a PREPARE a
+frame period or more after the WCOMMIT must find the commit riding, because
+the frame that carries it is released within one period.
+
+With `kind` `refresh` the first segment is repeated once for every delay from
+the first to the last of `delays`, and once more with `last_frames` frames.
+Each repetition from the second on is entered through `prepare_live` at frame
+`at` of the one before, with the PREPARE written the round's delay after the
+host sees REFRESH_DONE and LAYOUT_READY polled right after it for at most
+`layout_frames` frames. The `train_en_at`, `jobs` and refresh `wait`,
+`settle_at` and `period_at` items of the first segment are repeated in every
+repetition.
+
+| Test | Sweep |
+| --- | --- |
+| `top_prepare_race_n4` | N = 4, K = 16, M = 2, P = 2, TRAIN = 0. The WCOMMIT follows the sync beat of frame f by 8 clocks and the PREPARE follows the WCOMMIT by 2 to 41 clocks, one offset in each of 40 rounds |
+| `top_prepare_race_refresh_n4` | N = 4, K = 16, M = 2, P = 2, R = 6. Each segment waits for its refresh at frame 40 and checks its weight dump and WSTATUS, and at frame 80 sets UPDATE_PERIOD = 1 and clears TRAIN_EN. The PREPARE follows REFRESH_DONE of the refresh at frame 80 by 0 to 40 clocks, one delay in each of 41 rounds |
+
+Both allow LAYOUT_READY 16 frames (256 clocks) after the PREPARE. In this
+mode a commit frame reaches the engine about ten frames after its column 0 is
+released, and the copy into bank 0 takes up to two more frames.
+
 ## AXI4 memory and port checks
 
 `ib_axi_mem` is the write slave behind the block's AXI4 master. It keeps every
