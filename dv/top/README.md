@@ -67,7 +67,7 @@ besides those of `dv/model/README.md`:
 
 | Key | Meaning |
 | --- | --- |
-| `refresh` | `update_period`, `eps`, `s_floor`, `fc_fs` (a real, written as round(x 2^24)) and the `override` and `freeze` masks are written before ENABLE. `beams` gives delay row b as an `angle` (half-wavelength line at f_c) or as `delays` in sample periods. At each `wait` frame the source pauses and the host waits for the refresh of the frame before (`REFRESH` with `limit`) and clears REFRESH_DONE. `period_at` changes UPDATE_PERIOD at a paused frame, `window` is the number of candidate commit frames under traffic, and `watch` (`limit`, `min`, `frame`) and `counts` give `RWATCH` and `RCOUNT` |
+| `refresh` | `update_period`, `eps`, `s_floor`, `fc_fs` (a real, written as round(x 2^24)) and the `override` and `freeze` masks are written before ENABLE. With `eps_refused` the EPS write must answer PSLVERR and EPS must read back unchanged, and without it the vector writer refuses an EPS below 0x0010. `beams` gives delay row b as an `angle` (half-wavelength line at f_c) or as `delays` in sample periods. At each `wait` frame the source pauses and the host waits for the refresh of the frame before (`REFRESH` with `limit`) and clears REFRESH_DONE. `period_at` changes UPDATE_PERIOD at a paused frame, `window` is the number of candidate commit frames under traffic, and `watch` (`limit`, `min`, `frame`) and `counts` give `RWATCH` and `RCOUNT` |
 | `signal` kind `array` | Wideband `sources`, each with an `angle` or `delays`, a `power_db` over the element noise (`noise: true` adds the noise) and an optional `name`. The sum is scaled to `peak_rms`. Inside each of the `windows` (`frames` first to end, exclusive) only the named sources listed in `on` are present |
 | `measure`, `compare` | `POWER` of a beam over output frames, and `DB` of `num` over `den` (or `num` alone) against the model's float64 figure |
 | `figures` | `wha` (w^H a in dB, worst bin per beam, within 0.05 dB) and `weights_a_over_n` (largest distance of any weight from a/N over its tolerance, which must be at most 1) |
@@ -145,6 +145,60 @@ segment is entered by a COMMIT 90 to 140 clocks before its refresh would end,
 with the boundary frame and the one after it waiting in the training buffers
 and the source resumed 2 to 33 clocks after the COMMIT. The last segment
 waits for its refresh and reads back the state.
+
+## PREPARE meeting a commit
+
+`dv/top/prepare_race.py` expands a scenario with the `prepare_race` key into
+rounds of its first segment and writes the vectors. Each round takes one
+PREPARE offset, and `kind` selects what the PREPARE meets.
+
+With `kind` `host` every round has two segments of the same mode, and a
+segment like the second of a round comes first, so that every round meets the
+block in the same state. At the pause of local frame `at` of the first segment
+of a round, the host writes new weights for beam 0, MODE0 and MODE1, and then
+runs this operation:
+
+| Operation | Meaning |
+| --- | --- |
+| `PRACE r f d p c m` | Let the source run on, write WCOMMIT = m p clocks after the sync beat of frame f is taken on lane 0 and PREPARE d clocks after the WCOMMIT (setup phase to setup phase), then poll STATUS.LAYOUT_READY for at most c clocks and read IRQ_STATUS and WSTATUS |
+
+At the start of the second segment the host polls LAYOUT_READY, writes the
+weights of both beams and WCOMMIT, and commits the mode. Under traffic in that
+segment it then polls MODE_BUSY low, waits `idle` clocks, writes a PREPARE of
+the same mode with no commit in flight and polls LAYOUT_READY for at most c
+clocks again, and the next segment commits that PREPARE. `offsets` gives the
+first and last d, `phase` gives p, `hold` the length of the second segment
+and `layout_frames` the bound c in frames.
+
+The commit can ride frame f, ride frame f + 1 or be dropped, and the model
+runs the scenario once for each. `switch.txt` lists the three outputs of every
+round as `SWITCH r f 3`, with the dropped commit as candidate 2. Each round's
+candidate must agree with COMMIT_DONE. After a commit that rode, WSTATUS must
+show every valid beam in bank 0, because the store copies them there, and
+otherwise in the bank they were in before. The ports do not show when column
+0 of the commit frame is released, so the test does not fix the offset at
+which the outcome changes. It must change once over the sweep, from dropped to
+riding, every commit that rides must ride the same frame, and a PREPARE a
+frame period or more after the WCOMMIT must find the commit riding, because
+the frame that carries it is released within one period.
+
+With `kind` `refresh` the first segment is repeated once for every delay from
+the first to the last of `delays`, and once more with `last_frames` frames.
+Each repetition from the second on is entered through `prepare_live` at frame
+`at` of the one before, with the PREPARE written the round's delay after the
+host sees REFRESH_DONE and LAYOUT_READY polled right after it for at most
+`layout_frames` frames. The `train_en_at`, `jobs` and refresh `wait`,
+`settle_at` and `period_at` items of the first segment are repeated in every
+repetition.
+
+| Test | Sweep |
+| --- | --- |
+| `top_prepare_race_n4` | N = 4, K = 16, M = 2, P = 2, TRAIN = 0. The WCOMMIT follows the sync beat of frame f by 8 clocks and the PREPARE follows the WCOMMIT by 2 to 41 clocks, one offset in each of 40 rounds |
+| `top_prepare_race_refresh_n4` | N = 4, K = 16, M = 2, P = 2, R = 6. Each segment waits for its refresh at frame 40 and checks its weight dump and WSTATUS, and at frame 80 sets UPDATE_PERIOD = 1 and clears TRAIN_EN. The PREPARE follows REFRESH_DONE of the refresh at frame 80 by 0 to 40 clocks, one delay in each of 41 rounds |
+
+Both allow LAYOUT_READY 16 frames (256 clocks) after the PREPARE. In this
+mode a commit frame reaches the engine about ten frames after its column 0 is
+released, and the copy into bank 0 takes up to two more frames.
 
 ## AXI4 memory and port checks
 
@@ -526,6 +580,7 @@ whose weight dump is checked. They need these keys:
 | Test | Scene | Check |
 | --- | --- | --- |
 | `top_refresh_near_look_n2` | N = 2, K = 16, P = 18, LAMBDA = 0xF000, tones of 0.2 full scale in bins 1, 2, 14 and 15 reaching element 1 0.15 samples late, noise of 0.0003, 60 frames trained, broadside beam | `wha` |
+| `top_refresh_eps_min_n2` | The near-look scene with the tones reaching element 1 0.022, 0.03, 0.035 and 0.022 samples late, and an EPS write of 0x0001 that must answer PSLVERR and leave 0x0010 | `wha`, weight dump |
 | `top_refresh_few_rows_n10`, `top_refresh_few_rows_n16` | K = 16, M = 2, P = 2 T_row(N), random calibration, complex noise rising from 0.05 to 0.6 rms across the elements, TRAIN_EN set for 5 (N = 10) or 12 (N = 16) frames from frame 8, two beams of a line with half a sample of spacing | `wha`, `weights_stored`, the state of every bin read back |
 | `top_refresh_interferers_n16` | N = 16, K = 32, P = 24, a line with one sample of spacing, the look at 18.3 degrees as tones on the bin centres at 0 dB SNR, interferers at 73.5 and -29.6 degrees at 49.8 dB INR, 96 frames trained from frame 16 | SINR within 0.5 dB and residual interference within 1 dB of the float64 chain |
 
