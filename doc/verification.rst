@@ -342,6 +342,19 @@ Mode change
      - ``top_legality``, ``top_train_mode_change``, ``ctrl_shadow``
      - ``cg_apb_error.cp_cause`` (mode_prepared), ``cg_reject_cmd.cp_code``
        (in_flight)
+   * - PREPARE just before or after the frame that a commit request rides
+     - ``top_prepare_race_n4`` (a WCOMMIT and a PREPARE of the mode in use,
+       the PREPARE swept clock by clock over two frame periods, then COMMIT
+       and a later PREPARE, LAYOUT_READY within 16 frames, both outcomes of
+       the commit checked against the model where the ports cannot tell
+       them apart), ``top_prepare_race_refresh_n4`` (the same after
+       REFRESH_DONE, then the next refresh's weights and dump),
+       ``ctrl_commit_withdrawn``, ``ctrl_refresh_withdrawn`` (the late ack
+       in each of the clocks after the request falls),
+       ``ctrl_refresh_commit_abort``, ``a_commit_ack_req``,
+       ``a_ack_before_prepare``, ``a_stamp_under`` and ``a_stamp_over`` of
+       ``ib_ctrl_chk``
+     - ``cg_mode_cmd.cp_refresh``
    * - LAYOUT_READY and weight writes between PREPARE and LAYOUT_READY
      - ``ctrl_mode``, ``ctrl_table``, ``wst_modes``, ``top_mode_commands`` (a
        PREPARE with valid beams in both banks at a pause, weight writes and
@@ -388,7 +401,9 @@ Refresh
      - ``top_refresh_sinr``, ``top_refresh_residual_*``,
        ``top_refresh_wha``, ``top_refresh_look_interferer``,
        ``top_refresh_near_look_n2`` (an interferer 0.15 samples from the
-       look, weights up to 15), ``top_refresh_interferers_n16`` (two
+       look, weights up to 15), ``top_refresh_eps_min_n2`` (interferers 0.02
+       to 0.04 samples from the look, a write of EPS = 0x0001 refused and the
+       weights at EPS = 0x0010 checked), ``top_refresh_interferers_n16`` (two
        interferers at 49.8 dB INR, N = 16)
      - ``cg_jobs.cp_boundary``
    * - Fewer rows than N, all-zero bin, jammer with renormalization
@@ -548,8 +563,9 @@ Registers, resets and interrupts
    * - Every register field, reset values, pstrb, counters saturating and
        clear on write
      - ``ctrl_regs``, ``ctrl_irq_counters``, ``ctrl_all``, ``top_smoke``,
-       ``top_train_regs``, ``top_refresh_regs``; counter saturation at
-       2^32 - 1 is checked at unit level only
+       ``top_train_regs``, ``top_refresh_regs`` (with EPS writes on both
+       sides of its minimum, full and by byte), ``ctrl_eps_min``; counter
+       saturation at 2^32 - 1 is checked at unit level only
      - None
    * - Configuration checker, codes 1 to 11
      - ``top_legality``, ``ctrl_legal``, ``ctrl_mode``
