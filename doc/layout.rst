@@ -142,17 +142,17 @@ unit output only to 10 ps, and have not been run again.
      - 0
      - 2026-12-23, ``1dfb886``
    * - ``ib_ingress``
-     - 7,822
+     - 7,958
      - 0
-     - 1,074
-     - 42.9%
-     - 62 / 0 (WC)
-     - 25 / 0 (WC)
-     - 64 / 0 (WC)
-     - 22 / 0 (WC)
+     - 1,093
+     - 42.8%
+     - 86 / 0 (WC)
+     - 31 / 0 (BC)
+     - 103 / 0 (WC)
+     - 33 / 0 (BC)
      - 0
      - 0
-     - 2026-12-23, ``bc9a1ae``
+     - 2026-12-24, ``60c3f34``
    * - ``ib_egress``
      - 11,045
      - 4
@@ -258,9 +258,9 @@ fell from 311 to 175 ps, and its worst path now runs from the read pointer
 of the scan queue to ``job_axw_data``, an output under the 733 ps driver
 budget.
 
-``ib_ingress`` closes in 18 minutes with 64 ps of setup, down from 275 ps
-under the earlier constraints. Its worst path runs from ``ctrl_dp_hold`` at
-the block-wide budget into the output register. ``ib_scn`` closes in 24
+``ib_ingress`` with the lane limit closes in 21 minutes with 103 ps of
+setup and 33 ps of hold. Its worst path runs from ``ctrl_dp_clear`` at the
+block-wide budget into the output register. ``ib_scn`` closes in 24
 minutes with 25 ps, from ``ctrl_job_clear`` at the block-wide budget into
 ``pending_q``. Its hold slack is 9 ps at BC.
 
@@ -428,6 +428,24 @@ far this covers:
      - 908 ps
      - 1,175 ps
      - none
+   * - ``ib_sgr_pe_y``
+     - ``start_*``, ``mul_product``, ``part_re``, ``part_im``
+     - 300 ps
+     - rest of the period
+     - 375 ps
+     - none
+   * - ``ib_sgr_pe_y``
+     - ``mul_a``, ``mul_b``, ``part_m`` (through the part)
+     - 375 ps plus 150 ps in the part
+     - 1,483 ps
+     - none
+     - 1,558 ps
+   * - ``ib_sgr_pe_y``
+     - ``mul_valid`` (through the part from ``start``)
+     - 983 ps plus 150 ps in the part
+     - 875 ps
+     - none
+     - 950 ps
 
 The reasons are:
 
@@ -445,6 +463,13 @@ The reasons are:
 - The reciprocal of lambda in ``ib_sgr``, whose operand passes the hold
   select of ``ib_sgr`` (about 117 ps) from a unit input at 983 ps, and so
   arrives later than the unit budget.
+- The y part of a PE. Its operands come from flops of the PE level and its
+  products from flops of the scalar path. It passes the operands and the
+  product's mantissa straight on to the multipliers of the scalar path, and
+  start on to their register enables, so those paths cross the part with no
+  register. They get 150 ps in the part, because the repeater at the input
+  also drives the part's own loads of the same net. The scalar path, which
+  holds the other side of these nets, has not been laid out.
 
 The boundaries of the other parts have not been worked through yet. A part
 run with none of its ports listed uses the unit budgets, which is correct
@@ -762,17 +787,17 @@ budgets.
      - 0
      - 2026-12-23, ``d1a0279``
    * - ``ib_sgr_pe_y``
-     - 7,172
+     - 7,008
      - 0
-     - 786
-     - 41.9%
-     - -354 / -22,031 (WC)
-     - 11 / 0 (BC)
-     - -354 / -22,025 (WC)
-     - 11 / 0 (BC)
+     - 771
+     - 41.1%
+     - 46 / 0 (WC)
+     - 27 / 0 (BC)
+     - 46 / 0 (WC)
+     - 29 / 0 (BC)
      - 0
      - 0
-     - 2026-12-23, ``d1a0279``
+     - 2026-12-24, ``529fb69``
 
 Stage 1 of the FFT took 56 minutes on a host shared with other builds, and
 the detailed router peaked at 6.2 GB on a core of 6,366 um2. Its worst
@@ -785,14 +810,14 @@ has a budget of its own. Stage 0 took 20 minutes, with the router at 4.7 GB on a
 3,937 um2. Its inputs reach the twiddle table with over 300 ps to spare,
 and its worst routed path is ``out_first``, again within the early output
 budget. The reciprocal took 10 minutes on three cores of a loaded host, and
-the float multiplier 4 minutes. The forward queue closes at its default depth. ``ib_sgr_pe_y`` routes
-with no DRC but fails setup by 354 ps on a path from its input ``start_q``
-straight to its output ``mul_a``, which the unit budgets time as a full
-input and a full output budget. Inside the PE that path feeds the scalar
-path's multiplier, so the part needs budgets of its own in the SDC, which
-it does not have yet. Its first run (``e841a05``) had the unit budget on its
-operand and gave the same figures, because its worst path lies inside, from
-the Newton estimate to the remainder test. On these small cores the router
+the float multiplier 4 minutes. The forward queue closes at its default depth. ``ib_sgr_pe_y`` closes in
+24 minutes with 46 ps of setup under the part budgets of its own (Part
+boundaries). Its worst path is still the operand passed from ``start_q`` to
+``mul_a``. Under the unit budgets, which time that path as a full input and a
+full output budget, it failed by 354 ps (``d1a0279``), and with a through
+budget of 100 ps it failed by 4 ps (``851f7a7``), because the repeater at
+the input also drives the part's own loads of the operand (92 fF and 104 ps).
+On these small cores the router
 needs about 1 MB per um2, against about 0.6 MB per um2 on the large units.
 
 Gate-level runs
