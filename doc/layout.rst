@@ -695,9 +695,9 @@ Results of the parts
 ~~~~~~~~~~~~~~~~~~~~
 
 The figures are read as for the units above, with ``make pnr UNIT=<part>``
-on a clean copy of the tree at the commit given. Every row is from the
-earlier constraints and has not been run again with the present part
-budgets.
+on a clean copy of the tree at the commit given. The row of stage 1 of the
+FFT is from the earlier constraints. The other rows were run with the
+present unit and part budgets.
 
 .. list-table::
    :header-rows: 1
