@@ -202,17 +202,17 @@ unit output only to 10 ps, and have not been run again.
      - 0
      - 2026-12-23, ``c4e2747``
    * - ``ib_stg``
-     - 57,068
+     - 57,070
      - 12
-     - 10,590
+     - 10,594
      - 41.0%
-     - 316 / 0 (WC)
+     - 220 / 0 (WC)
      - 20 / 0 (BC)
-     - 326 / 0 (WC)
-     - 31 / 0 (BC)
+     - 207 / 0 (WC)
+     - 32 / 0 (BC)
      - 0
      - 0
-     - 2026-12-21, ``16b7a54``
+     - 2026-12-24, ``6244bd0``
    * - ``ib_trn``
      - 64,287
      - 26
@@ -274,9 +274,11 @@ the host's memory limit while a CI run shared the host, and was resumed from
 global routing (``make pnr-resume UNIT=ib_wst``). It took 20 minutes, with the
 router at 13.6 GB.
 
-``ib_stg`` closed on its
-second run, after the first was stopped in synthesis. It took 1 hour 14
-minutes, and the detailed router peaked at about 17.8 GB. ``ib_trn`` closed on
+``ib_stg`` closes under the present budgets with 207 ps of setup, down from
+326 ps under the earlier constraints. Its worst path runs from the solver's
+request (``slv_stg_req``) into the address of a delay table macro. The run
+took 1 hour 37 minutes beside other layouts, and the detailed router peaked
+at 18.2 GB. ``ib_trn`` closed on
 its first run in 1 hour 9 minutes, with the detailed router at about 19.5 GB.
 It left clock tree synthesis 90 ps short of hold at BC (TNS -178 ps), and the
 hold repair after global routing closed it.
