@@ -42,7 +42,8 @@ clocked near 480 MHz on ASAP7.
   through the table port.
 - Adaptive refresh: at every update boundary a job scheduler hands the array
   to the weight solver, which loads a working copy of each bin's factor
-  relative to its trace, solves the MVDR weights of every beam that is neither
+  relative to its trace (EPS of at least 2^-12, so every weight stays within
+  its word), solves the MVDR weights of every beam that is neither
   frozen nor overridden on the same PEs, and commits them hitlessly at a frame
   sync. A steering generator forms exp(-j 2 pi f tau) for arbitrary geometry
   from a delay table of 8 beam sets and 256 scan directions. Beam-set delays
@@ -121,7 +122,7 @@ NumPy, SciPy and pytest.
 | Weight refresh, N = 16 K = 64 M = 4, a training frame in progress at the boundary | last weight within 20,000 clocks of the update boundary | 19,067 clocks from the boundary frame's first input beat (`REFRESH_CYCLES` 18,785), also under traffic | `make test` (`top_refresh_target`, `top_refresh_target_traffic`) |
 | Output SINR with adapted weights against float64 MVDR weights from the same snapshots, two interferers at 50 dB INR (the look signal and the interference plus noise each pass alone through the adapted weights, and their powers are taken on the beam's output samples) | within 0.5 dB | 5.14 dB against 5.20 dB (0.06 dB) on the output samples, N = 8 K = 32; 0.04 dB at N = 16 K = 32 with the interferers 35 to 60 degrees off the look at 49.8 dB INR; 0.13 dB at worst over the model's grid; 0.009 dB at worst over the 76 scenes of the range study | `make test` (`top_refresh_sinr`, `top_refresh_interferers_n16`), `make study-slv`, `make study-range` |
 | Residual interference against float64, measured as the SINR row | within 1 dB | 0.06 dB at N/K = 16/16 on the output samples after the width change (2/128, 4/64 and 8/32 gave 0.00, 0.00 and 0.05 dB before it); 0.31 dB at worst over N in {2, 4, 8, 16} and every K in the model (N = 16, K = 128 is refused by rule 9); 0.011 dB at worst over the 76 scenes of the range study | `make test` (`top_refresh_residual_*`), `make study-slv`, `make study-range` |
-| w^H a for every beam and bin of every refresh | 1 within 0.05 dB | 0.004 dB with an interferer 0.15 samples from the look direction at N = 2; 0.030 dB at worst over the 76 scenes of the range study, which include interferers inside the look direction and fewer rows than N | `make test` (`top_refresh_*`), `make study-range` |
+| w^H a for every beam and bin of every refresh | 1 within 0.05 dB | 0.004 dB with an interferer 0.15 samples from the look direction at N = 2; 0.002 dB with interferers 0.02 to 0.04 samples from it at the smallest EPS (a smaller EPS is refused); 0.030 dB at worst over the 76 scenes of the range study, which include interferers inside the look direction and fewer rows than N | `make test` (`top_refresh_*`), `make study-range` |
 | Solved weights against the bit-exact model | bit-exact | bit-exact at N = 5, 16 and an all-zero factor, and at the top level with fewer random training rows than N at N = 8 (3 rows) and N = 16 (5 rows) | `make test` (`slv_exact_*`, `top_refresh_random_rows_*`) |
 | Steering generator against float64 | stated bounds 1.27e-5 rad and 1.39e-5 | 1.19e-5 rad phase and 1.32e-5 magnitude error at worst | `make test` (`stg_accuracy`) |
 | Solver rows (loading, frozen, backward) progress on the array, N <= 4, two PEs a chain | proved | the order and flight checks and the PE phase rule are proved by k-induction at depth 7 with helper invariants; a retire at least every 64 clocks while rows are in flight passes as a bounded proof at depth 72 (`abc bmc3`) | `make formal-ci` (`solve_retire_bmc72`), `make formal` (`solve_order_prove`) |
