@@ -130,17 +130,17 @@ unit output only to 10 ps, and have not been run again.
      - 0
      - 2026-12-23, ``0aa5a50``
    * - ``ib_ctrl``
-     - 10,164
+     - 10,115
      - 0
-     - 1,270
-     - 46.2%
-     - 2 / 0 (WC)
-     - 27 / 0 (BC)
-     - 4 / 0 (WC)
-     - 30 / 0 (BC)
+     - 1,265
+     - 46.0%
+     - 7 / 0 (WC)
+     - 21 / 0 (WC)
+     - 8 / 0 (WC)
+     - 23 / 0 (WC)
      - 0
      - 0
-     - 2026-12-23, ``1dfb886``
+     - 2026-12-24, ``6e4d7b0``
    * - ``ib_ingress``
      - 7,958
      - 0
@@ -239,12 +239,12 @@ unit output only to 10 ps, and have not been run again.
      - 0
      - 2026-12-23, ``2c45fe1``
 
-``ib_ctrl`` closes with 4 ps of setup at WC. The job take into
-``ctrl_trn_take``, the datapath hold and the job clear now leave from flops,
-and the worst path is now the flop of ``ctrl_mode`` that drives the
-block-wide output, against the 200 ps that the block-wide budget gives a
-driver. The run took 55 minutes on a loaded host, with the detailed router at
-4.0 GB. ``ib_axw`` closes in 11 minutes with 102 ps of setup, down from
+``ib_ctrl`` with the late commit acks and the EPS check closes with 8 ps of
+setup at WC. The job take into ``ctrl_trn_take``, the datapath hold and the
+job clear leave from flops, and the worst path is the flop of ``ctrl_mode``
+that drives the block-wide output, against the 200 ps that the block-wide
+budget gives a driver. The run took 25 minutes beside other layouts and a CI
+run. ``ib_axw`` closes in 11 minutes with 102 ps of setup, down from
 505 ps under the earlier constraints, because its worst path now runs from
 ``ctrl_axw_clear`` at the block-wide budget into the credit counter
 (``credit_q``). Its worst hold paths are the reset removal of
