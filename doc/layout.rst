@@ -897,14 +897,16 @@ top-level run therefore takes the one flop of the ``ib_ctrl`` netlist,
 like an RTL flop, and every other cell from the library. Icarus orders the
 primitives correctly, so the runs from X use the library models unchanged.
 
-``make gate-top`` passed on 2026-12-21, and again once the two register tests
-were added. It was not run again for the runs from X below. Each run from X
-passed with its own ``make gate-reset-<unit>`` on 2026-12-22, one unit at a
-time, and those of ``ib_ctrl``, ``ib_axw``, ``ib_egress`` and ``ib_dmp`` passed again at
-``0aa5a50``. Cells are standard cells without the macros. Flops with an
+``make gate-top`` and every ``make gate-reset-<unit>`` passed on 2026-12-24,
+one target at a time: ``ib_trn``, ``ib_wst``, ``ib_slv``, ``ib_axw``,
+``ib_egress``, ``ib_scn``, ``ib_dmp``, ``ib_ctn`` and ``ib_stg`` at
+``6244bd0``, and ``ib_ctrl``, ``ib_ingress`` and ``make gate-top`` at
+``f65eae9``, which holds the RTL of the lane limit, the late commit acks and
+the EPS check. Cells are standard cells without the macros. Flops with an
 asynchronous reset are ``DFFASRHQNx1`` and the others ``DFFHQx4``. Each
 result gives the simulated time and the wall time of a separate ``vvp``
-run on the shared build host, where ``ib_slv`` is the slowest at 30 s.
+run on the shared build host, where ``ib_slv`` is the slowest at 30 s. The
+wall times are from the runs of 2026-12-22 and were not measured again.
 
 .. list-table::
    :header-rows: 1
@@ -914,20 +916,21 @@ run on the shared build host, where ``ib_slv`` is the slowest at 30 s.
      - Stimulus after reset
      - Result
    * - ``make gate-top``
-     - ``ib_ctrl``, 7,514 cells, 1,329 flops with asynchronous reset or set
+     - ``ib_ctrl``, 7,612 cells, 1,334 flops with asynchronous reset or set
      - ``top_axi_err``: four failed and two clean jobs, 78 bursts with four
        error responses, interrupt pin checks
-     - Passes, bit-exact with the model as on the RTL (137 us simulated).
-       ``top_refresh_regs`` and ``top_train_regs`` pass.
+     - Passes, bit-exact with the model as on the RTL (138 us simulated).
+       ``top_refresh_regs`` (with the EPS writes on both sides of its
+       minimum) and ``top_train_regs`` pass.
    * - ``make gate-reset-ib_ctrl``
-     - ``ib_ctrl``, 7,670 cells, 1,329 flops with asynchronous reset
+     - ``ib_ctrl``, 7,612 cells, 1,334 flops with asynchronous reset
      - 200 idle clocks, an APB read of every offset from 0x000 to 0x0FC,
        reset values of ID, VERSION, LAMBDA, EPS and S_FLOOR, 200 idle clocks
      - Passes. All 43 outputs, ``apb_prdata`` included, are known at every
        clock from the first clock of reset with known inputs (1.17 us
        simulated, 5 s in Icarus).
    * - ``make gate-reset-ib_ingress``
-     - ``ib_ingress``, 6,432 cells, 75 flops with asynchronous reset and
+     - ``ib_ingress``, 7,095 cells, 200 flops with asynchronous reset and
        1,195 without, most of them in the alignment FIFOs
      - 100 idle clocks, then ``ctrl_dp_hold`` low and six frames at N = 4,
        K = 16 and P = 1 on all four lanes, with the frame sync on the first
@@ -972,7 +975,7 @@ run on the shared build host, where ``ib_slv`` is the slowest at 30 s.
      - Passes. 4 writer jobs of 239 beats in all, 806 table reads, one dump
        error (5.90 us, 10 s).
    * - ``make gate-reset-ib_wst``
-     - ``ib_wst``, 16,676 cells, 83 and 1,492 flops, 32
+     - ``ib_wst``, 16,596 cells, 83 and 1,492 flops, 32
        ``fakeregfile_128x64``
      - An engine frame every 24 clocks with a read of all four words, two
        solver rounds of 128 weights at N = 4, K = 16 and M = 2 committed
@@ -991,7 +994,7 @@ run on the shared build host, where ``ib_slv`` is the slowest at 30 s.
      - Passes. 64 steering values out, the reads return the entries written,
        and both refusals answer with an error (0.81 us, 8 s).
    * - ``make gate-reset-ib_trn``
-     - ``ib_trn``, 54,965 cells, 338 and 2,790 flops, 20
+     - ``ib_trn``, 52,946 cells, 340 and 2,790 flops, 20
        ``fakeregfile_128x64`` and 6 ``fakeregfile_64x64``
      - A frame without training, five training frames at N = 4, K = 16 and
        R = 1 with an update period of 2, an array that takes every row and
@@ -1008,7 +1011,7 @@ run on the shared build host, where ``ib_slv`` is the slowest at 30 s.
      - Passes. 138 beats out, with every frame complete before the clear
        and after it (1.24 us, 1 s).
    * - ``make gate-reset-ib_slv``
-     - ``ib_slv``, 52,316 cells, 385 and 8,234 flops, 4
+     - ``ib_slv``, 54,442 cells, 508 and 8,357 flops, 4
        ``fakeregfile_128x64``
      - A refresh of beams 0 and 1 at N = 4 and K = 16, a scan of four
        directions, a hold for a state dump, a refresh cut by an abort, and
