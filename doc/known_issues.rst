@@ -140,16 +140,19 @@ Targets not measured or not met
    * - Timing at 480 MHz, slow corner, before placement (``make synth``,
        unit by unit)
      - Not met. With the present budgets and route allowances ``ib_ctrl``
-       fails by 59 ps on the flop that drives ``ctrl_dp_clear`` at the
-       block-wide budget (``1dfb886``, it meets after routing), and
-       ``ib_ingress`` meets with 111 ps (``bc9a1ae``), ``ib_axw`` 159 ps,
-       ``ib_egress`` 220 ps, ``ib_dmp`` 291 ps and ``ib_scn`` 4 ps
-       (``0aa5a50``). With the weight word and the wider core ``ib_bwe``
-       meets with 44 ps (496,585 cells), ``ib_sgr_pe`` with 82 ps (123,641
-       cells), ``ib_slv`` with 10 ps and ``ib_tst`` with 7 ps. The other
-       units were last run with the earlier budgets, which had no route
-       allowance: ``ib_sgr`` 382 ps and ``ib_stg`` 590 ps. ``ib_trn`` changed and was not synthesized again. A full
-       ``make synth`` over every unit in one run was not done.
+       fails by 71 ps on the flop that drives ``ctrl_dp_clear`` at the
+       block-wide budget, and ``ib_ingress`` meets with 143 ps
+       (``f65eae9``). ``ib_trn`` fails by 315 ps from ``older_q`` to
+       ``trn_sgr_gen_valid``, through a buffer of the netlist that drives 33
+       loads (435 ps), which placement buffers again. ``ib_stg`` meets with
+       359 ps, ``ib_wst`` 243 ps, ``ib_ctn`` 262 ps, ``ib_slv`` 10 ps,
+       ``ib_axw`` 159 ps, ``ib_egress`` 220 ps, ``ib_dmp`` 291 ps and
+       ``ib_scn`` 4 ps (``6244bd0``). ``ib_ctrl`` meets after routing. With
+       the weight word and the wider core ``ib_bwe`` meets with 44 ps
+       (496,585 cells), ``ib_sgr_pe`` with 82 ps (123,641 cells) and
+       ``ib_tst`` with 7 ps. ``ib_sgr`` was last run with the earlier
+       budgets, which had no route allowance (382 ps). A full ``make synth``
+       over every unit in one run was not done.
    * - Layout (``make pnr``)
      - Not met. Under the present budgets ``ib_axw``, ``ib_egress``,
        ``ib_dmp``, ``ib_ctrl`` (4 ps of setup), ``ib_ingress``, ``ib_scn``,
