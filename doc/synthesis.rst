@@ -226,14 +226,14 @@ number ``make synth`` checks. "Internal" is the worst path from a register to a
 register, free of the port budgets. Hold is taken from the last report. Cell
 counts include the macros.
 
-The rows of ``ib_axw``, ``ib_egress``, ``ib_dmp`` and ``ib_scn`` were run
-with the present budgets at ``0aa5a50``, ``ib_ingress`` at ``bc9a1ae``,
-``ib_ctrl`` at ``1dfb886``, and ``ib_bwe``, ``ib_tst``, ``ib_sgr_pe`` and ``ib_slv`` with
-the weight word and the wider adaptive core (the ``ib_bwe`` internal figure is
-from ``ib_bwe_sum`` alone). The other rows are from the
-earlier budgets (833 ps input and 1,250 ps output maximum, -10 ps output
-minimum, no route allowance, driving cell or load) and have not been run
-again.
+The rows of ``ib_axw``, ``ib_egress``, ``ib_dmp``, ``ib_scn``, ``ib_ctn``,
+``ib_wst``, ``ib_trn``, ``ib_stg`` and ``ib_slv`` were run with the present
+budgets at ``6244bd0``, ``ib_ingress`` and ``ib_ctrl`` at ``f65eae9``, and
+``ib_bwe``, ``ib_tst`` and ``ib_sgr_pe`` with the weight word and the wider
+adaptive core (the ``ib_bwe`` internal figure is from ``ib_bwe_sum`` alone).
+The other rows are from the earlier budgets (833 ps input and 1,250 ps output
+maximum, -10 ps output minimum, no route allowance, driving cell or load) and
+have not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -246,19 +246,19 @@ again.
      - Internal (ps)
      - Hold (ps)
    * - ``ib_ctrl``
-     - 7,566
+     - 7,612
      - none
-     - -59
-     - -59
-     - 1,050
+     - -71
+     - -71
+     - 1,120
      - 26
    * - ``ib_ingress``
-     - 6,991
+     - 7,095
      - none
-     - 112
-     - 112
-     - 1,234
-     - 19
+     - 143
+     - 143
+     - 1,253
+     - 16
    * - ``ib_afb``
      - 448,043
      - 128 ``fakeregfile_128x64``
@@ -283,10 +283,10 @@ again.
    * - ``ib_ctn``
      - 8,700
      - 20 ``fakeregfile_128x64``
-     - 734
-     - 734
+     - 262
+     - 262
      - 1,468
-     - 64
+     - 68
    * - ``ib_bwe``
      - 496,585
      - 24 ``fakeregfile_128x64``
@@ -295,12 +295,12 @@ again.
      - 130
      - 1
    * - ``ib_wst``
-     - 16,729
+     - 16,628
      - 32 ``fakeregfile_128x64``
-     - 511
-     - 511
-     - 512
-     - -20
+     - 243
+     - 243
+     - 544
+     - 38
    * - ``ib_sfb`` without engines
      - 201,879
      - 28 ``fakeregfile_128x64``
@@ -323,12 +323,12 @@ again.
      - 1,565
      - -13
    * - ``ib_trn`` (see below)
-     - 53,997
+     - 52,972
      - 20 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``
-     - 46
-     - 46
-     - 519
-     - -20
+     - -90
+     - -90
+     - 476
+     - -6
    * - ``ib_tst``
      - 91,512
      - 96 ``fakeregfile_128x64``
@@ -360,10 +360,10 @@ again.
    * - ``ib_stg`` (see below)
      - 54,885
      - 12 ``fakeregfile_128x64``
-     - 590
-     - 590
+     - 433
+     - 433
      - 729
-     - 11
+     - 16
    * - ``ib_axw``
      - 2,055
      - 3 ``fakeregfile_32x46``
@@ -1069,10 +1069,10 @@ unless the row says so.
        that the array reads, which the unit budgets leave no time. Fixed in
        the RTL: the decimator masks late buffers with a registered copy of
        the hold (``architecture.rst``, Update boundaries, gives the reason it
-       admits nothing late), and the solver is unchanged. The worst path of
-       ``make synth-ib_trn`` is now ``cal_ctn_blk`` to ``since_q`` at 46 ps.
-       The offer has 253 ps from ``older_q``, and the hold input has 1,107 ps
-       to its flops. Before ``repair_design`` the offer is at -62 ps, because
+       admits nothing late), and the solver is unchanged. Under the present
+       budgets the worst path of ``make synth-ib_trn`` runs from
+       ``ctrl_dp_clear``, at the block-wide 1,450 ps, into ``avail_q`` at
+       -90 ps. Before ``repair_design`` the offer is at -315 ps, because
        ``older_q`` drives its 33 loads unbuffered.
    * - ``ib_tst``
      - ``sgr_tst_adm_req`` to ``energy_bits_s1_q`` in ``ib_tst_adm``
@@ -1198,7 +1198,7 @@ unless the row says so.
        the take leaves ``ib_ctrl`` from a register, and ``ib_trn`` marks the
        boundary a clock later. ``ctrl_dp_hold`` and ``ctrl_job_clear`` also
        leave from flops loaded from their next state. The worst path is now
-       the flop of ``ctrl_dp_clear`` to its port at -59 ps, which meets
+       the flop of ``ctrl_dp_clear`` to its port at -71 ps, which meets
        after routing.
    * - ``ib_slv``
      - ``ctrl_dp_clear`` through the drop into the weight queue room, and
