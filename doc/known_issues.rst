@@ -142,10 +142,9 @@ Targets not measured or not met
      - Not met. With the present budgets and route allowances ``ib_ctrl``
        fails by 71 ps on the flop that drives ``ctrl_dp_clear`` at the
        block-wide budget, and ``ib_ingress`` meets with 143 ps
-       (``f65eae9``). ``ib_trn`` fails by 315 ps from ``older_q`` to
-       ``trn_sgr_gen_valid``, through a buffer of the netlist that drives 33
-       loads (435 ps), which placement buffers again. ``ib_stg`` meets with
-       359 ps, ``ib_wst`` 243 ps, ``ib_ctn`` 262 ps, ``ib_slv`` 10 ps,
+       (``f65eae9``). ``ib_trn`` fails by 90 ps from ``ctrl_dp_clear`` at
+       the block-wide budget into ``avail_q``. ``ib_stg`` meets with
+       433 ps, ``ib_wst`` 243 ps, ``ib_ctn`` 262 ps, ``ib_slv`` 10 ps,
        ``ib_axw`` 159 ps, ``ib_egress`` 220 ps, ``ib_dmp`` 291 ps and
        ``ib_scn`` 4 ps (``6244bd0``). ``ib_ctrl`` meets after routing. With
        the weight word and the wider core ``ib_bwe`` meets with 44 ps
