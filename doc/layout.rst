@@ -697,9 +697,8 @@ Results of the parts
 ~~~~~~~~~~~~~~~~~~~~
 
 The figures are read as for the units above, with ``make pnr UNIT=<part>``
-on a clean copy of the tree at the commit given. The row of stage 1 of the
-FFT is from the earlier constraints. The other rows were run with the
-present unit and part budgets.
+on a clean copy of the tree at the commit given, with the present unit and
+part budgets.
 
 .. list-table::
    :header-rows: 1
@@ -717,17 +716,17 @@ present unit and part budgets.
      - Antenna
      - Tree
    * - ``ib_part_fft_stage1``
-     - 16,766
+     - 16,743
      - 0
-     - 2,669
+     - 2,665
      - 41.9%
-     - 81 / 0 (WC)
+     - 51 / 0 (WC)
      - 21 / 0 (BC)
-     - 89 / 0 (WC)
-     - 24 / 0 (BC)
+     - 54 / 0 (WC)
+     - 26 / 0 (BC)
      - 0
      - 0
-     - 2026-12-22, ``ed66b99``
+     - 2026-12-24, ``6248cde``
    * - ``ib_sgr_pe_update``
      - 27,098
      - 0
@@ -801,8 +800,8 @@ present unit and part budgets.
      - 0
      - 2026-12-24, ``529fb69``
 
-Stage 1 of the FFT took 56 minutes on a host shared with other builds, and
-the detailed router peaked at 6.2 GB on a core of 6,366 um2. Its worst
+Stage 1 of the FFT took 29 minutes on a host shared with other builds, and
+the detailed router peaked at about 6 GB on a core of 6,366 um2. Its worst
 routed path runs from the read pointer of the size FIFO to ``out_k_log2``,
 within the early output budget of the stage. The u update at the 27-bit stream and 29-bit u took 48 minutes on a
 loaded host with two cores, with the router at about 7.7 GB. Its worst routed path
