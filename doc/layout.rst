@@ -801,7 +801,7 @@ part budgets.
      - 2026-12-24, ``529fb69``
 
 Stage 1 of the FFT took 29 minutes on a host shared with other builds, and
-the detailed router peaked at about 6 GB on a core of 6,366 um2. Its worst
+the detailed router peaked at 5.6 GB on a core of 6,366 um2. Its worst
 routed path runs from the read pointer of the size FIFO to ``out_k_log2``,
 within the early output budget of the stage. The u update at the 27-bit stream and 29-bit u took 48 minutes on a
 loaded host with two cores, with the router at about 7.7 GB. Its worst routed path
