@@ -119,8 +119,8 @@ Targets not measured or not met
    * - Target
      - Status
    * - CI within half an hour
-     - Not met. The clean-clone run of ``e532dd7`` took 37 minutes 56
-       seconds (section CI).
+     - Not met. The clean-clone run of ``517eecc`` took 44 minutes 47
+       seconds with layouts beside it (section CI).
    * - Training row interval at N = 16 and K = 128
      - Not measurable. K = 128 at N = 16 needs 17,408 state entries and rule 9
        refuses it, so the row interval is measured at K = 16 and K = 64.
@@ -193,13 +193,15 @@ CI
 elaboration, the model tests, the proofs of ``make formal-ci`` and the whole
 mutant table, then the coverage gate. The proofs run at normal priority, the
 tests at nice 10 and the mutant table at nice 19, so that a proof keeps to its
-time budget on the loaded host. On a clean clone of ``e532dd7`` with an empty
-HOME it passed in 37 minutes 56 seconds on the 8-core build host, which misses
-the half hour it aims at. It ran 315 tests, 329 model tests, 61 proofs (the
-longest ``slv_scan_step_prove`` at 5 minutes 40 seconds) and 303 mutant rows
-(251 killed, 12 proved by the equivalence check, 38 in ``formal-ci``, 2
-waived). The proofs ended after 8 minutes and the tests after about 28, and the
-mutant table, which the tests starve, took the rest. The same run with a
+time budget on the loaded host. On a clean clone of ``517eecc`` with an empty
+HOME it passed in 44 minutes 47 seconds on the 8-core build host, while two
+layout runs shared the host, which misses the half hour it aims at (the run of
+``e532dd7`` alone took 37 minutes 56 seconds). It ran 347 tests, 338 model
+tests, 61 proofs (the longest ``slv_scan_step_prove`` at 6 minutes 53
+seconds) and 303 mutant rows (251 killed, 12 proved by the equivalence check,
+38 in ``formal-ci``, 2 waived). The proofs ended after about 10 minutes and
+the tests after about 26, and the mutant table, which the tests starve, took
+the rest. The same run with a
 layout beside it failed when ``slv_scan_step_prove`` passed its 10-minute
 budget. A proof joins ``formal-ci`` when it finishes within 10 minutes on
 a loaded host. These stay under ``make formal`` only:

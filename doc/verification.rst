@@ -198,14 +198,14 @@ cover bin that no test can hit. It holds no line or branch exclusion yet,
 because none can be judged before a whole-suite run.
 
 The latest whole-suite run on the coverage build (the CI suite of
-``make test`` on ``e532dd7``, 315 tests with data) gave 99.5% of lines (5,600
-of 5,626) and 99.5% of branches (6,803 of 6,840) against the gate of 90%
+``make test`` on ``517eecc``, 347 tests with data) gave 99.5% of lines (5,626
+of 5,652) and 99.5% of branches (6,834 of 6,871) against the gate of 90%
 (``make coverage``). Three files carry no line or branch point at all,
 because they hold only instances and continuous assignments (``ib_afb``,
 ``ib_top`` and the generated ``ib_stg_table``), and are excluded for that
 reason. The missed lines sit in ``ib_bwe_sum``, the control files,
-the solver files, ``ib_trn``, ``ib_tst_adm`` and ``ib_wst`` and are listed
-in the report. The one in ``ib_bwe_sum`` is the in-range return of
+the solver files, ``ib_trn`` and ``ib_wst``, and one missed branch in
+``ib_tst_adm``, and all are listed in the report. The one in ``ib_bwe_sum`` is the in-range return of
 ``round_sat``, which every unsaturated output takes. Verilator books those
 counts on the first lines of the function.
 
