@@ -531,6 +531,20 @@ module tb_ingress;
     end
   endtask
 
+  // Bounded, so a source that never drains fails the test rather than the
+  // watchdog.
+  task automatic drain_source(input string after, input int settle);
+    int waited = 0;
+    while (!source_idle() && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!source_idle()) begin
+      fail($sformatf("source still busy after %s", after));
+    end
+    repeat (settle) @(posedge clk);
+  endtask
+
   task automatic run_until_empty();
     while (!source_idle()) begin
       @(posedge clk);
@@ -595,15 +609,7 @@ module tb_ingress;
       if (lock_snapshot != 384) begin
         fail($sformatf("locked at snapshot %0d, expected 384", lock_snapshot));
       end
-      waited = 0;
-      while (!source_idle() && waited < 20000) begin
-        @(posedge clk);
-        waited++;
-      end
-      if (!source_idle()) begin
-        fail("source still busy after the lock");
-      end
-      repeat (300) @(posedge clk);
+      drain_source("the lock", 300);
     end
     $display("%s clear: %0d locks, last at snapshot %0d, %0d columns", kind, locks, lock_snapshot,
              columns);
@@ -866,15 +872,7 @@ module tb_ingress;
     // release the lane, and the columns must go on from where they stopped
     source_limit = '{default: 1 << 30};
     limit_from = 1 << 30;
-    waited = 0;
-    while (!source_idle() && waited < 20000) begin
-      @(posedge clk);
-      waited++;
-    end
-    if (!source_idle()) begin
-      fail("source still busy after the release");
-    end
-    repeat (100) @(posedge clk);
+    drain_source("the release", 100);
     if (last_snapshot != snapshot_count - 1) begin
       fail($sformatf("last column of snapshot %0d, sent %0d", last_snapshot, snapshot_count));
     end
