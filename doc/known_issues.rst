@@ -154,34 +154,37 @@ Targets not measured or not met
        over every unit in one run was not done.
    * - Layout (``make pnr``)
      - Not met. Under the present budgets ``ib_axw``, ``ib_egress``,
-       ``ib_dmp``, ``ib_ctrl`` (4 ps of setup), ``ib_ingress``, ``ib_scn``,
-       ``ib_ctn``, ``ib_wst`` and stages 0 and 1 of the FFT close setup and hold after
-       routing with no DRC or antenna violation (``doc/layout.rst``).
-       ``ib_slv``, ``ib_tst``, ``ib_bwe`` and the PE changed with the
-       weight word and the wider adaptive core and have not been laid out
-       since. ``ib_stg`` closed under the earlier constraints and has not
-       been laid out again. ``ib_trn`` closed under the earlier constraints, and its RTL
-       has changed since. The units over about 60,000 cells are laid out by
-       parts. The u update of a PE, its float multiplier, its forward queue and
-       the reciprocal close under the present budgets at the new widths. Its
-       y part (``ib_sgr_pe_y``) fails by 354 ps on a port-to-port path that
-       has no part budget yet. The other parts have not been run, a level
-       with logic of its own around its parts has no layout of its own, and
-       four parts are still over the limit (``ib_cal``, ``ib_bwe_sum`` and
-       the own logic of ``ib_bwe`` and ``ib_sfb_engine``). Only these parts
-       have budgets of their own in the SDC, so the other part boundaries
-       would use the unit budgets until they are worked through. The route
-       allowances assume that units which exchange data are within 300 um
-       of route of each other and that the block-wide nets run at most
-       1,400 um, and no top-level layout checks either. The flow reports the
-       worst slack over WC and BC together, so the setup figures are bounds
-       on the slow corner and the hold figures on the fast corner, not
-       per-corner values. ``make gate`` runs the ``ib_ctrl`` netlist in
-       ``top_axi_err``, ``top_refresh_regs`` and ``top_train_regs``. It also
-       starts the Yosys netlists of the laid-out units, ``ib_ctn`` and
-       ``ib_slv`` from X in Icarus and runs them through traffic, and every
-       control output stays known; these runs were not repeated for the RTL
-       of this round. No placed or routed netlist has been simulated.
+       ``ib_dmp``, ``ib_ctrl`` (8 ps of setup), ``ib_ingress``, ``ib_scn``,
+       ``ib_ctn``, ``ib_wst``, ``ib_stg`` and stages 0 and 1 of the FFT close
+       setup and hold after routing with no DRC or antenna violation
+       (``doc/layout.rst``). ``ib_trn`` misses setup by 33 ps at WC after two attempts (``c2558f4``,
+       0 DRC, 34 ps of hold), on the paths from the generation tag of
+       ``cal_ctn_blk`` through the update period compare into ``since_q``.
+       Comparing ``since_q`` with the period ahead of the tag, so that the
+       tag only selects the result, would shorten them, but it has not been
+       built or laid out. ``ib_slv`` (stopped after global routing
+       in an earlier run) and ``ib_tst`` have no layout. The units over
+       about 60,000 cells are laid out by parts. The u update of a PE, its
+       float multiplier, its forward queue, its y part and the reciprocal
+       close under the present budgets at the new widths. The other parts
+       have not been run, a level with logic of its own around its parts has
+       no layout of its own, and four parts are still over the limit
+       (``ib_cal``, ``ib_bwe_sum`` and the own logic of ``ib_bwe`` and
+       ``ib_sfb_engine``). Only the parts in ``doc/layout.rst`` (Part
+       boundaries) have budgets of their own in the SDC, so the other part
+       boundaries would use the unit budgets until they are worked through.
+       The scalar path of the PE, which holds the other side of the y part's
+       through paths, has not been laid out. The route allowances assume
+       that units which exchange data are within 300 um of route of each
+       other and that the block-wide nets run at most 1,400 um, and no
+       top-level layout checks either. The flow reports the worst slack over
+       WC and BC together, so the setup figures are bounds on the slow corner
+       and the hold figures on the fast corner, not per-corner values.
+       ``make gate`` runs the ``ib_ctrl`` netlist in ``top_axi_err``,
+       ``top_refresh_regs`` and ``top_train_regs``, and starts the Yosys
+       netlists of the laid-out units, ``ib_ctn`` and ``ib_slv`` from X in
+       Icarus and runs them through traffic, and every control output stays
+       known. No placed or routed netlist has been simulated.
    * - Whole-block synthesis
      - Not run. The block is about 5 million cells and 590 macros, too large
        for one run here, so ``make synth`` works unit by unit.

@@ -214,17 +214,17 @@ unit output only to 10 ps, and have not been run again.
      - 0
      - 2026-12-24, ``6244bd0``
    * - ``ib_trn``
-     - 64,287
+     - 60,736
      - 26
-     - 14,467
-     - 41.9%
-     - 14 / 0 (WC)
-     - -90 / -178 (BC)
-     - 29 / 0 (WC)
-     - 10 / 0 (BC)
+     - 14,157
+     - 41.6%
+     - -32 / -483 (WC)
+     - 20 / 0 (BC)
+     - -33 / -319 (WC)
+     - 34 / 0 (BC)
      - 0
      - 0
-     - 2026-12-21, ``16b7a54``
+     - 2026-12-24, ``c2558f4``
 
    * - ``ib_ctn``
      - 18,652
@@ -278,10 +278,16 @@ router at 13.6 GB.
 326 ps under the earlier constraints. Its worst path runs from the solver's
 request (``slv_stg_req``) into the address of a delay table macro. The run
 took 1 hour 37 minutes beside other layouts, and the detailed router peaked
-at 18.2 GB. ``ib_trn`` closed on
-its first run in 1 hour 9 minutes, with the detailed router at about 19.5 GB.
-It left clock tree synthesis 90 ps short of hold at BC (TNS -178 ps), and the
-hold repair after global routing closed it.
+at 18.2 GB. ``ib_trn`` does not close under the present budgets. Its first run
+(``6244bd0``) stopped in clock tree synthesis, because the detailed placement
+found no site for three clock buffers near its 26 macros. With a placement
+density of 0.50 (``syn/pnr.mk``) the second run routes with no DRC and 34 ps
+of hold but misses setup by 33 ps (TNS -319 ps) at WC. The failing paths run
+from the generation tag of ``cal_ctn_blk``, at the unit budget of 983 ps,
+through the mode select and the compare of the frame count with the update
+period into ``since_q``, about 1,100 ps of logic. Under the earlier
+constraints, with 833 ps on that input, it closed with 29 ps. The run took 1
+hour 4 minutes, with the detailed router at 19.7 GB.
 
 ``ib_ctn`` closes under the present budgets with 197 ps of setup, down from
 574 ps under the earlier constraints. Every signal pin of a register-file
