@@ -395,7 +395,9 @@ R18, R24, R25, R27 and R28 are still planned.
      - high
      - State the lowest EPS the widths hold, have the checker refuse lower
        values, and run the study at that EPS.
-     - planned
+     - Built: a write that would leave EPS below 0x0010 returns PSLVERR, and
+       the range study runs at 0x0010. ``ctrl_eps_min``,
+       ``top_refresh_eps_min_n2``, ``top_refresh_regs``
    * - R19
      - A weight dump runs while a host commit flips an overridden beam between
        two captured words. Exponents appended after the last word come from
