@@ -32,7 +32,7 @@ shared exponent per beam and bin. The exponent in the word removes R16, R17
 and R19 to R22, and the u range removes R23. R18 and R24 to R29 stand. The
 round added R30 and R31, both against the revision. The RTL carries the
 revision with both fixes: u at 9.20 and a 4-bit exponent with a bias of 17.
-R18, R24, R25, R27 and R28 are still planned.
+R18 is built (the EPS minimum), and R24, R25, R27 and R28 are still planned.
 
 .. list-table::
    :header-rows: 1
