@@ -205,6 +205,14 @@ is throttled and nothing is dropped. W depends on the mode only:
      - 1
      - 2 to 4
 
+While locked, lane l also holds tready low whenever its FIFO holds A_l beats
+or more past its own last beat of the frame being released. While ingress
+waits for column 0 of a frame, every beat in the FIFO counts. A_l is 3 on lane
+0 and 2 on lanes 1 to 3, the smallest W S_l of any mode on that lane. A mode
+change can be requested after a lane has taken beats of the frame that it
+applies to, so this limit makes every lane enter every frame within the W of
+any mode that the frame can carry.
+
 W is the skew that a source may build between its lanes, counted in the
 snapshots that ingress has begun to take from each lane. A source whose lanes drift
 further apart is throttled on the lanes ahead.
@@ -234,17 +242,15 @@ search.
 
 A clear empties the FIFOs, and the steps of the search move every lane on by
 one snapshot each, so a source that is not reset leaves every clear, and every
-search, with its lanes at most W snapshots apart. A sync beat taken first
-waits until every lane has taken the sync beat of the same frame, and no lane
-holds a sync beat of the frame before while another takes its own. Ingress
+search, with its lanes at most W snapshots of the mode in use apart. A sync
+beat taken first waits until every lane has taken the sync beat of the same
+frame, and no lane holds a sync beat of the frame before while another takes
+its own. Ingress
 therefore locks on the first frame whose sync beat no lane had taken before
 the clear, never shifts elements between slots and never pairs two frames.
 This holds after rst_n, a soft reset and ENABLE alike, and also for a source
-that stalls all its lanes while one is not ready, where N < 4 or 4 divides N.
-A mode change that lowers W leaves a source that skews its own lanes up to
-the old W apart until the lanes ahead have drained to the new limit, which
-takes up to the old W snapshots after the new mode's first frame, and a clear
-in that time can find them further apart than the new W.
+that stalls all its lanes while one is not ready, where N < 4 or 4 divides N,
+and at every clock after a mode change.
 
 A mode or weight commit request that control raises three or more clocks
 before a frame's column 0 is released rides that frame. A request that control

@@ -239,13 +239,6 @@ Weaknesses
   less than its LSB of 2^-20 (``make study-range``, option ``--stall``, one
   seed and one bin). The specification states no upper bound on LAMBDA, and
   no top-level test moves an interferer.
-- A mode change that lowers W (for example from N = 4 at K = 32, W = 7, to
-  N = 16, W = 1) leaves a source that skews its own lanes up to the old W
-  apart until the lanes ahead have drained to the new limit. A clear in the
-  first few snapshots of the new mode can then find the lanes further apart
-  than the search absorbs, and ingress may lock them on different frames. A
-  source that never holds one lane back is not affected, and no test makes a
-  clear follow such a change.
 - The weight store cannot tell a soft reset's abort from a mode command's by
   its ports alone. When a COMMIT's prepare is held back, a soft reset follows,
   and both the held prepare and the new mode's first frame reach the store

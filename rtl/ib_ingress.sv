@@ -32,6 +32,15 @@ module ib_ingress
   localparam int unsigned COUNT_W = $clog2(ALIGN_DEPTH + 1);
   localparam int unsigned ROOM_W = $clog2(ALIGN_DEPTH);  // lane limit while locked, 0..7
   localparam int unsigned WAIT_W = PERIOD_W - 1;  // P - 1, 0..4095
+  localparam int unsigned FRAME_W = $clog2(HALF_MAX * SLOTS);  // beats of a lane a frame, less one
+
+  // Beats of the next frame that a locked lane may take, the smallest W S_l
+  // of any mode on that lane. A mode change can be requested after a lane
+  // has run into the frame it applies to, so the lanes must enter every frame
+  // within the W of any mode it may carry.
+  localparam logic [LANES-1:0][ROOM_W-1:0] AHEAD_ROOM = {
+    ROOM_W'(2), ROOM_W'(2), ROOM_W'(2), ROOM_W'(3)
+  };
 
   typedef struct packed {
     logic   user;
@@ -95,6 +104,7 @@ module ib_ingress
   logic [         1:0][ LANES-1:0][ SLOT_W:0] bank_slots_q;  // beats a snapshot
   logic [         1:0][ LANES-1:0][      3:0] bank_limit_q;  // FIFO beats a held sync may keep
   logic [         1:0][ LANES-1:0][ROOM_W-1:0] bank_room_q;  // FIFO beats a locked lane may hold
+  logic [         1:0][ LANES-1:0][FRAME_W-1:0] bank_frame_q;  // beats of a frame after column 0
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,6 +114,7 @@ module ib_ingress
       bank_slots_q     <= '0;
       bank_limit_q     <= '0;
       bank_room_q      <= '0;
+      bank_frame_q     <= '0;
     end else begin
       for (int bank = 0; bank < 2; bank++) begin
         logic [ROOM_W-1:0] window;
@@ -142,6 +153,8 @@ module ib_ingress
           end
 
           bank_room_q[bank][lane] <= window * ROOM_W'(slots);
+          bank_frame_q[bank][lane] <= FRAME_W'(((FRAME_W + 1)'(slots) << (ctrl_mode[bank].k_log2
+              - KLOG_W'(1))) - (FRAME_W + 1)'(slots != '0));
         end
       end
     end
@@ -203,8 +216,14 @@ module ib_ingress
 
   assign lock_room = bank_room_q[gen_q^mode_switch];
 
+  // A lane also stops once it holds AHEAD_ROOM beats past the end of the
+  // frame being released.
+  logic [LANES-1:0][FRAME_W-1:0] frame_left_q;  // beats of the grid's frame not yet released
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_room
-    assign lane_room[lane] = !locked_q || fifo_count[lane] < COUNT_W'(lock_room[lane]);
+    assign lane_room[lane] = !locked_q || (fifo_count[lane] < COUNT_W'(lock_room[lane])
+        && (FRAME_W + 1)'(fifo_count[lane])
+        < (FRAME_W + 1)'(frame_left_q[lane]) + (FRAME_W + 1)'(AHEAD_ROOM[lane]));
   end
 
   // RELEASE AND SEARCH
@@ -306,6 +325,20 @@ module ib_ingress
   end
 
   // GRID
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_left_q <= '0;
+    end else if (release_col) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (at_frame_start) begin
+          frame_left_q[lane] <= bank_frame_q[gen_q^mode_switch][lane];
+        end else if (lane_need[lane]) begin
+          frame_left_q[lane] <= frame_left_q[lane] - FRAME_W'(1);
+        end
+      end
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gen_q <= 1'b0;
