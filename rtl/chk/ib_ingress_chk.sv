@@ -88,6 +88,48 @@ module ib_ingress_chk
         int'(fifo_count[lane]) < lock_room(room_n_elem, room_k_log2, lane));
   end
 
+  // NEXT FRAME LIMIT WHILE LOCKED
+  // Lane l takes at most A_l beats past its last beat of the frame being
+  // released. The checker counts the released columns at the output, a clock
+  // after their release, so the check looks back one clock.
+  localparam int AHEAD_ROOM[LANES] = '{3, 2, 2, 2};
+  int frame_left[LANES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frame_left <= '{default: 0};
+    end else if (ing_afb_valid) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (ing_afb_col.tag.sof) begin
+          frame_left[lane] <= frame_beats(
+              ctrl_mode[ing_afb_col.tag.gen].n_elem, ctrl_mode[ing_afb_col.tag.gen].k_log2, lane
+          ) - int'(ing_afb_col.lane_en[lane]);
+        end else begin
+          frame_left[lane] <= frame_left[lane] - int'(ing_afb_col.lane_en[lane]);
+        end
+      end
+    end
+  end
+
+  function automatic int frame_beats(input logic [NCNT_W-1:0] n_elem,
+                                     input logic [KLOG_W-1:0] k_log2, input int lane);
+    int lane_slots;
+    lane_slots = 0;
+    for (int column = 0; column < SLOTS; column++) begin
+      if (4 * column + lane < int'(n_elem)) begin
+        lane_slots++;
+      end
+    end
+    return lane_slots << (int'(k_log2) - 1);
+  endfunction
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_ahead
+    a_ready_ahead :
+    assert property (
+        ing_ctrl_locked && rx_tready[lane] |=>
+        int'($past(fifo_count[lane])) < frame_left[lane] + AHEAD_ROOM[lane]);
+  end
+
   // COLUMN ORDER
   logic                col_seen_q;
   logic                col_last_q;

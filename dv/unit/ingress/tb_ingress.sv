@@ -891,6 +891,148 @@ module tb_ingress;
     end
   endtask
 
+  // CLEAR AFTER A MODE CHANGE
+  // Every lane but the leader stops at the last snapshot of mode A while the
+  // leader runs on into the first frame of mode B, with the request raised
+  // before the leader gets there or after it has stopped. The held lanes then
+  // resume, at full pace or with gaps, the grid takes the change, and a clear
+  // follows some clocks after the change. Every lane must then lock on the
+  // first frame of B whose sync no lane had taken before the clear.
+  task automatic mode_clear(input int n_a, input int k_a, input int n_b, input int k_b,
+                            input int leader, input bit late_request, input int resume_gap,
+                            input int delay);
+    int half_a;
+    int half_b;
+    int b_start;
+    int newest;
+    int lowest;
+    int expected;
+    int waited;
+    int quiet;
+    half_a = 1 << (k_a - 1);
+    half_b = 1 << (k_b - 1);
+    rst_n <= 1'b0;
+    source_flush = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_queue[lane].delete();
+    end
+    repeat (2) @(posedge clk);
+    source_flush = 1'b0;
+    snapshot_count = 0;
+    taken_snapshot = '{default: -1};
+    last_snapshot = -1;
+    stall_all = 1'b0;
+    gap_percent = 0;
+    lane_gap = '{default: 0};
+    set_mode(1'b0, n_a, k_a, (n_a + 3) / 4 + 1);
+    send_frames(3, n_a, k_a, 0);
+    b_start = snapshot_count;
+    send_frames(6, n_b, k_b, 0);
+    source_limit = '{default: b_start};
+    source_limit[leader] = 1 << 30;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // request during the last frame of A, or once the leader has stopped
+    waited = 0;
+    while (!(ing_ctrl_locked && last_snapshot >= b_start - half_a) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (late_request) begin
+      quiet = 0;
+      while (quiet < 20 && waited < 20000) begin
+        @(posedge clk);
+        quiet = rx_tvalid[leader] && rx_tready[leader] ? 0 : quiet + 1;
+        waited++;
+      end
+    end
+    set_mode(1'b1, n_b, k_b, (n_b + 3) / 4 + 2);
+    ctrl_ing_mode_req <= 1'b1;
+    mode_pending   = 1'b1;
+    mode_req_cycle = cycle;
+    repeat (40) @(posedge clk);
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_gap[lane] = lane == leader ? 0 : resume_gap;
+    end
+    source_limit = '{default: 1 << 30};
+
+    // clear some clocks after the change
+    waited = 0;
+    while (mode_pending && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    ctrl_ing_mode_req <= 1'b0;
+    if (mode_pending) begin
+      fail("mode change not taken");
+      mode_pending = 1'b0;
+    end
+    repeat (delay) @(posedge clk);
+    ctrl_dp_hold <= 1'b1;
+    repeat (3) @(posedge clk);
+    ctrl_dp_clear <= 1'b1;
+    @(posedge clk);
+    ctrl_dp_clear <= 1'b0;
+    ctrl_dp_hold  <= 1'b0;
+
+    // lanes of both modes at most W of B apart
+    newest = newest_taken();
+    lowest = newest;
+    for (int lane = 0; lane < LANES && lane < n_a && lane < n_b; lane++) begin
+      if (taken_snapshot[lane] < lowest) begin
+        lowest = taken_snapshot[lane];
+      end
+    end
+    if (newest - lowest > skew_window(n_b, k_b)) begin
+      fail($sformatf("N %0d K %0d to N %0d K %0d: lanes %0d snapshots apart at the clear, W %0d",
+                     n_a, 1 << k_a, n_b, 1 << k_b, newest - lowest, skew_window(n_b, k_b)));
+    end
+
+    expected = b_start + ((newest - b_start) / half_b + 1) * half_b;
+    lock_snapshot = -1;
+    waited = 0;
+    while (lock_snapshot < 0 && waited < 16 * half_b * ((n_b + 3) / 4 + 2)) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("%s%s", $sformatf("N %0d K %0d to N %0d K %0d, lane %0d leads, %s request, ", n_a,
+                               1 << k_a, n_b, 1 << k_b, leader, late_request ? "late" : "early"),
+             $sformatf("%0d%% gaps, clear %0d after: lanes at %0d to %0d, lock at %0d, frame %0d",
+                       resume_gap, delay, lowest, newest, lock_snapshot, expected));
+    if (lock_snapshot != expected) begin
+      fail($sformatf("N %0d K %0d to N %0d K %0d: locked at snapshot %0d, expected %0d", n_a,
+                     1 << k_a, n_b, 1 << k_b, lock_snapshot, expected));
+    end
+  endtask
+
+  // Pairs that lower W, change S or the active lanes, and one that raises W,
+  // each with the first and the last lane of both modes leading.
+  task automatic mode_clears();
+    int pairs[10][4] = '{
+        '{4, 5, 4, 4},
+        '{2, 6, 16, 4},
+        '{4, 7, 9, 4},
+        '{5, 5, 9, 5},
+        '{8, 6, 13, 4},
+        '{3, 5, 12, 6},
+        '{2, 5, 6, 4},
+        '{6, 5, 2, 4},
+        '{7, 7, 11, 4},
+        '{16, 4, 4, 4}
+    };
+    for (int pair = 0; pair < 10; pair++) begin
+      int common;
+      common = pairs[pair][0] < pairs[pair][2] ? pairs[pair][0] : pairs[pair][2];
+      common = common < LANES ? common : LANES;
+      for (int turn = 0; turn < 8; turn++) begin
+        mode_clear(pairs[pair][0], pairs[pair][1], pairs[pair][2], pairs[pair][3],
+                   turn % 2 == 0 ? 0 : common - 1, turn % 4 >= 2, turn >= 4 ? 75 : 0,
+                   turn >= 4 ? int'($urandom % 24) : 0);
+      end
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     int errors_before;
@@ -931,6 +1073,20 @@ module tb_ingress;
         end
         clear_aligned(n_elem, k_log2, period, search_kind, 4);
       end
+      if (errors == 0) begin
+        $display("TEST PASSED");
+      end else begin
+        $display("TEST FAILED: %0d errors", errors);
+      end
+      $finish;
+    end
+
+    if ($test$plusargs("mode_clear")) begin
+      int seed;
+      if ($value$plusargs("seed=%d", seed)) begin
+        void'($urandom(seed));
+      end
+      mode_clears();
       if (errors == 0) begin
         $display("TEST PASSED");
       end else begin
