@@ -104,7 +104,6 @@ module ib_ingress
   logic [         1:0][ LANES-1:0][ SLOT_W:0] bank_slots_q;  // beats a snapshot
   logic [         1:0][ LANES-1:0][      3:0] bank_limit_q;  // FIFO beats a held sync may keep
   logic [         1:0][ LANES-1:0][ROOM_W-1:0] bank_room_q;  // FIFO beats a locked lane may hold
-  logic [         1:0][ LANES-1:0][FRAME_W-1:0] bank_frame_q;  // beats of a frame after column 0
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,7 +113,6 @@ module ib_ingress
       bank_slots_q     <= '0;
       bank_limit_q     <= '0;
       bank_room_q      <= '0;
-      bank_frame_q     <= '0;
     end else begin
       for (int bank = 0; bank < 2; bank++) begin
         logic [ROOM_W-1:0] window;
@@ -153,8 +151,6 @@ module ib_ingress
           end
 
           bank_room_q[bank][lane] <= window * ROOM_W'(slots);
-          bank_frame_q[bank][lane] <= FRAME_W'(((FRAME_W + 1)'(slots) << (ctrl_mode[bank].k_log2
-              - KLOG_W'(1))) - (FRAME_W + 1)'(slots != '0));
         end
       end
     end
@@ -331,7 +327,9 @@ module ib_ingress
     end else if (release_col) begin
       for (int lane = 0; lane < LANES; lane++) begin
         if (at_frame_start) begin
-          frame_left_q[lane] <= bank_frame_q[gen_q^mode_switch][lane];
+          frame_left_q[lane] <= FRAME_W'((FRAME_W + 1)'(lane_slots[lane])
+              * ((FRAME_W + 1)'(bank_last_snap_q[gen_q^mode_switch]) + (FRAME_W + 1)'(1))
+              - (FRAME_W + 1)'(lane_need[lane]));
         end else if (lane_need[lane]) begin
           frame_left_q[lane] <= frame_left_q[lane] - FRAME_W'(1);
         end
