@@ -141,8 +141,8 @@ Targets not measured or not met
        unit by unit)
      - Not met. With the present budgets and route allowances ``ib_ctrl``
        fails by 71 ps on the flop that drives ``ctrl_dp_clear`` at the
-       block-wide budget, and ``ib_ingress`` meets with 143 ps
-       (``f65eae9``). ``ib_trn`` fails by 90 ps from ``ctrl_dp_clear`` at
+       block-wide budget (``f65eae9``), and ``ib_ingress`` meets with 78 ps
+       (``8d46acb``). ``ib_trn`` fails by 90 ps from ``ctrl_dp_clear`` at
        the block-wide budget into ``avail_q``. ``ib_stg`` meets with
        433 ps, ``ib_wst`` 243 ps, ``ib_ctn`` 262 ps, ``ib_slv`` 10 ps,
        ``ib_axw`` 159 ps, ``ib_egress`` 220 ps, ``ib_dmp`` 291 ps and

@@ -228,9 +228,9 @@ counts include the macros.
 
 The rows of ``ib_axw``, ``ib_egress``, ``ib_dmp``, ``ib_scn``, ``ib_ctn``,
 ``ib_wst``, ``ib_trn``, ``ib_stg`` and ``ib_slv`` were run with the present
-budgets at ``6244bd0``, ``ib_ingress`` and ``ib_ctrl`` at ``f65eae9``, and
-``ib_bwe``, ``ib_tst`` and ``ib_sgr_pe`` with the weight word and the wider
-adaptive core (the ``ib_bwe`` internal figure is from ``ib_bwe_sum`` alone).
+budgets at ``6244bd0``, ``ib_ctrl`` at ``f65eae9``, ``ib_ingress`` at
+``8d46acb``, and ``ib_bwe``, ``ib_tst`` and ``ib_sgr_pe`` with the weight word
+and the wider adaptive core (the ``ib_bwe`` internal figure is from ``ib_bwe_sum`` alone).
 The other rows are from the earlier budgets (833 ps input and 1,250 ps output
 maximum, -10 ps output minimum, no route allowance, driving cell or load) and
 have not been run again.
@@ -253,11 +253,11 @@ have not been run again.
      - 1,120
      - 26
    * - ``ib_ingress``
-     - 7,095
+     - 8,105
      - none
-     - 143
-     - 143
-     - 1,253
+     - 78
+     - 78
+     - 1,174
      - 16
    * - ``ib_afb``
      - 448,043

@@ -236,11 +236,11 @@ Modes and data path
        ``conserve_cover48``
      - ``cg_mode.cp_n``
    * - Ingress lane skew, pacing and backpressure, the lane limit W S_l
-       while locked
+       and the next-frame limit A_l while locked
      - ``top_n5_k32_m6_p2_gaps``, ``ingress_lanes``, ``ingress_lane_limit``
        (eight modes over every row of the W table, each lane stalled in
-       turn), ``a_ready_locked`` and the other properties of
-       ``ib_ingress_chk``
+       turn), ``a_ready_locked``, ``a_ready_ahead`` and the other
+       properties of ``ib_ingress_chk``
      - ``cg_streams.cp_rx_stall``
    * - Frame sync search, lock and sync errors
      - ``top_sync_errors``, ``top_reset``, ``top_soft_reset``, the
