@@ -60,23 +60,28 @@ module ib_ingress_chk
   assign room_n_elem = n_elem_q[ing_ctrl_gen^mode_switch];
   assign room_k_log2 = k_log2_q[ing_ctrl_gen^mode_switch];
 
+  // S_l, the columns c with 4c + l < N
+  function automatic int lane_slots(input logic [NCNT_W-1:0] n_elem, input int lane);
+    int slots;
+    slots = 0;
+    for (int column = 0; column < SLOTS; column++) begin
+      if (4 * column + lane < int'(n_elem)) begin
+        slots++;
+      end
+    end
+    return slots;
+  endfunction
+
   function automatic int lock_room(input logic [NCNT_W-1:0] n_elem,
                                    input logic [KLOG_W-1:0] k_log2, input int lane);
     int slots;
-    int lane_slots;
     int window;
     slots = (int'(n_elem) + 3) / 4;
-    lane_slots = 0;
-    for (int column = 0; column < SLOTS; column++) begin
-      if (4 * column + lane < int'(n_elem)) begin
-        lane_slots++;
-      end
-    end
     window = 1 << (int'(k_log2) - 2);
     if (slots != 0 && 8 / slots < window) begin
       window = 8 / slots;
     end
-    return (window - 1) * lane_slots;
+    return (window - 1) * lane_slots(n_elem, lane);
   endfunction
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_room
@@ -113,14 +118,7 @@ module ib_ingress_chk
 
   function automatic int frame_beats(input logic [NCNT_W-1:0] n_elem,
                                      input logic [KLOG_W-1:0] k_log2, input int lane);
-    int lane_slots;
-    lane_slots = 0;
-    for (int column = 0; column < SLOTS; column++) begin
-      if (4 * column + lane < int'(n_elem)) begin
-        lane_slots++;
-      end
-    end
-    return lane_slots << (int'(k_log2) - 1);
+    return lane_slots(n_elem, lane) << (int'(k_log2) - 1);
   endfunction
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_ahead

@@ -552,6 +552,26 @@ module tb_ingress;
     repeat (300) @(posedge clk);
   endtask
 
+  // Holds the block in reset and drops every beat the source still has.
+  task automatic flush_source(input int clocks);
+    rst_n <= 1'b0;
+    source_flush = 1'b1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      lane_queue[lane].delete();
+    end
+    repeat (clocks) @(posedge clk);
+    source_flush = 1'b0;
+  endtask
+
+  task automatic finish_run();
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  endtask
+
   // SEARCH AFTER A CLEAR
   // Lane 0 has taken the sync beat of snapshot 320 (frame 5 at K = 128) and
   // lane 1 only snapshot 319 when ingress is cleared. The source runs on, so
@@ -684,13 +704,7 @@ module tb_ingress;
     end
 
     // drop what is left, in step or not
-    rst_n <= 1'b0;
-    source_flush = 1'b1;
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_queue[lane].delete();
-    end
-    repeat (4) @(posedge clk);
-    source_flush = 1'b0;
+    flush_source(4);
   endtask
 
   // Leads of up to six beats and less than half a frame.
@@ -911,13 +925,7 @@ module tb_ingress;
     int quiet;
     half_a = 1 << (k_a - 1);
     half_b = 1 << (k_b - 1);
-    rst_n <= 1'b0;
-    source_flush = 1'b1;
-    for (int lane = 0; lane < LANES; lane++) begin
-      lane_queue[lane].delete();
-    end
-    repeat (2) @(posedge clk);
-    source_flush = 1'b0;
+    flush_source(2);
     snapshot_count = 0;
     taken_snapshot = '{default: -1};
     last_snapshot = -1;
@@ -1073,12 +1081,7 @@ module tb_ingress;
         end
         clear_aligned(n_elem, k_log2, period, search_kind, 4);
       end
-      if (errors == 0) begin
-        $display("TEST PASSED");
-      end else begin
-        $display("TEST FAILED: %0d errors", errors);
-      end
-      $finish;
+      finish_run();
     end
 
     if ($test$plusargs("mode_clear")) begin
@@ -1087,12 +1090,7 @@ module tb_ingress;
         void'($urandom(seed));
       end
       mode_clears();
-      if (errors == 0) begin
-        $display("TEST PASSED");
-      end else begin
-        $display("TEST FAILED: %0d errors", errors);
-      end
-      $finish;
+      finish_run();
     end
 
     if ($value$plusargs("search=%s", search_kind)) begin
@@ -1101,12 +1099,7 @@ module tb_ingress;
       end else begin
         search_after_clear(search_kind);
       end
-      if (errors == 0) begin
-        $display("TEST PASSED");
-      end else begin
-        $display("TEST FAILED: %0d errors", errors);
-      end
-      $finish;
+      finish_run();
     end
 
     // reset with a source that offers beats from the start
@@ -1225,12 +1218,7 @@ module tb_ingress;
       fail($sformatf("sync errors seen %0d expected %0d", sync_err_seen, sync_err_expected));
     end
     $display("%0d columns, %0d locks, %0d sync errors", columns, locks, sync_err_seen);
-    if (errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED: %0d errors", errors);
-    end
-    $finish;
+    finish_run();
   end
 
 endmodule
