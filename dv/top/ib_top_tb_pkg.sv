@@ -133,6 +133,9 @@ package ib_top_tb_pkg;
     OP_SHOW,
     OP_NEAREND,
     OP_PRACE,
+    OP_AHEAD,
+    OP_CLEAR,
+    OP_RELOCK,
     OP_AT,
     OP_IDLE,
     OP_END

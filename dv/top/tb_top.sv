@@ -8,6 +8,7 @@ module tb_top;
   localparam int PREROLL_FRAME = -1000;  // first frame ahead of a scenario, as vectors.py numbers it
   localparam int STATUS_LAYOUT_READY = 4;
   localparam int RACE_DROPPED = 2;  // switch candidate of a race whose commit rides no frame
+  localparam int AHEAD_WAIT = 2000;  // clocks for the lanes ahead to meet their limit
 
   // CLOCK AND DUT
   logic clk = 1'b0;
@@ -485,6 +486,16 @@ module tb_top;
               line, "%s %d %d %d %d %d %h", word, op.count, op.first, op.data, op.addr, op.high, op.mask
           ));
         end
+        "AHEAD": begin
+          int lead = -1;
+          op.kind = OP_AHEAD;
+          void'($sscanf(
+              line, "%s %d %h %d %d %h", word, op.first, op.mask, op.count, lead, op.data
+          ));
+          op.high = lead;
+        end
+        "CLEAR": op.kind = OP_CLEAR;
+        "RELOCK": op.kind = OP_RELOCK;
         "AT": begin
           op.kind = OP_AT;
           void'($sscanf(line, "%s %d", word, op.count));
@@ -624,6 +635,9 @@ module tb_top;
         end
         OP_NEAREND: near_refresh_end(op.first, op.count);
         OP_PRACE: prepare_race(op, where);
+        OP_AHEAD: run_ahead(op.first, op.mask[LANES-1:0], op.count, int'(op.high), op.data);
+        OP_CLEAR: clear_from_program();
+        OP_RELOCK: relock();
         OP_IDLE: repeat (op.count) @(posedge clk);
         default: ;
       endcase
@@ -1892,10 +1906,18 @@ module tb_top;
                            realign_frame));
   endtask
 
+  // Mode of realign_frame, which is the mode in use at the clear
+  function automatic segment_t clear_segment();
+    segment_t found = segments[0];
+    foreach (segments[index]) if (segments[index].first <= realign_frame) found = segments[index];
+    return found;
+  endfunction
+
   // W, the skew in snapshots that the lane limit allows while locked
   function automatic int lane_window();
-    int columns = (segments[0].n + 3) / 4;
-    int depth = segments[0].k / 4 < 8 / columns ? segments[0].k / 4 : 8 / columns;
+    segment_t mode = clear_segment();
+    int columns = (mode.n + 3) / 4;
+    int depth = mode.k / 4 < 8 / columns ? mode.k / 4 : 8 / columns;
     return depth - 1;
   endfunction
 
@@ -1927,6 +1949,7 @@ module tb_top;
   // begun to release, so the snapshots begun on two lanes differ by W at
   // most. The output expected from here on starts at the frame after
   // realign_frame, so no lane may have taken that frame's sync beat yet.
+  // Snapshots are counted from the first frame of the mode in use.
   function automatic void check_clear_lanes();
     int lowest = NEVER;
     int highest = -1;
@@ -1934,12 +1957,14 @@ module tb_top;
     for (int lane = 0; lane < LANES; lane++) begin
       int columns = frame_columns(realign_frame, lane);
       int next_sync = sync_beat(lane, realign_frame + 1);
+      int taken;
       int begun;
       if (columns == 0) continue;
-      begun = (source[lane].pos + columns - 1) / columns;
+      taken = source[lane].pos - sync_beat(lane, clear_segment().first);
+      begun = (taken + columns - 1) / columns;
       if (begun < lowest) lowest = begun;
       if (begun > highest) highest = begun;
-      where = {where, $sformatf(" %0d.%0d", source[lane].pos / columns, source[lane].pos % columns)};
+      where = {where, $sformatf(" %0d.%0d", taken / columns, taken % columns)};
       if (next_sync >= 0 && source[lane].pos > next_sync)
         tb_log::error($sformatf("rx%0d: sync beat of frame %0d taken before the clear", lane,
                                 realign_frame + 1));
@@ -1967,8 +1992,9 @@ module tb_top;
   task automatic wait_locked();
     logic [31:0] status;
     longint start = cycles;
-    int columns = (segments[0].n + 3) / 4;
-    int frame_clocks = segments[0].k / 2 * (segments[0].p > columns ? segments[0].p : columns);
+    segment_t mode = clear_segment();
+    int columns = (mode.n + 3) / 4;
+    int frame_clocks = mode.k / 2 * (mode.p > columns ? mode.p : columns);
     int limit = 4 * frame_clocks + 2000;
     do host.read(REG_STATUS, status); while (!status[STATUS_LOCKED] && cycles - start < limit);
     if (!status[STATUS_LOCKED])
@@ -1978,6 +2004,131 @@ module tb_top;
     watchdog_cycles = cycles + 4 * (meta["frames"] - realign_frame) * frame_clocks +
         40 * (ops.size() - next_op) + 20000;
   endtask
+
+  // CLEAR AFTER A MODE CHANGE
+  // The source runs on from a pause. Only the lanes in the mask go on into the
+  // given frame, and the others are held before its sync beat. With a lead,
+  // the command is written to MODE_CMD once lane 0 has that many beats left
+  // before its sync beat. Ingress then waits for column 0 of the frame, so
+  // every beat in a lane's FIFO counts towards A_l, and a lane ahead stops at
+  // A_l beats of the frame at most.
+  task automatic run_ahead(int frame, logic [LANES-1:0] lanes, int clocks, int lead,
+                           logic [31:0] command);
+    int sync[LANES];
+    int stalled[LANES];
+    longint start;
+    bit waiting;
+    for (int lane = 0; lane < LANES; lane++) begin
+      sync[lane] = sync_beat(lane, frame);
+      stalled[lane] = 0;
+      if (!lanes[lane] && sync[lane] >= 0) source[lane].hold_before = sync[lane];
+    end
+    set_pause(pause_ahead());
+
+    if (lead >= 0) begin
+      do @(negedge clk); while (source[0].pos < sync[0] - lead);
+      @(posedge clk);
+      tb_log::note($sformatf("MODE_CMD %08h written with %0d beats of rx0 left before frame %0d",
+                             command, sync[0] - source[0].pos, frame));
+      host.write(REG_MODE_CMD, command);
+    end
+    start = cycles;
+
+    do begin
+      @(negedge clk);
+      waiting = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (!lanes[lane] || sync[lane] < 0) continue;
+        stalled[lane] = bus.rx_tvalid[lane] && !bus.rx_tready[lane] ? stalled[lane] + 1 : 0;
+        waiting |= stalled[lane] < clocks;
+      end
+    end while (waiting && cycles - start < AHEAD_WAIT);
+    @(posedge clk);
+    if (waiting)
+      tb_log::error($sformatf("lanes %b still take beats of frame %0d after %0d clocks", lanes,
+                              frame, AHEAD_WAIT));
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      int limit = lane == 0 ? 3 : 2;  // A_l
+      int taken = source[lane].pos - sync[lane];
+      if (!lanes[lane] || sync[lane] < 0) continue;
+      tb_log::note($sformatf("rx%0d took %0d beats of frame %0d ahead of the held lanes", lane,
+                             taken, frame));
+      if (taken > limit)
+        tb_log::error($sformatf(
+                      "rx%0d took %0d beats of frame %0d ahead of its column 0, A_l = %0d",
+                      lane,
+                      taken,
+                      frame,
+                      limit
+                      ));
+    end
+  endtask
+
+  // The held lanes take their sync beats of realign_frame and are held again
+  // behind them, so the clear meets the lanes as far apart as the lanes ahead
+  // have run. It returns at the edge at which the last sync beat is taken,
+  // and a clear written from there has its setup phase in the next clock. A
+  // clear whose setup phase ends at that edge can stop ingress before column 0
+  // of the frame is released, and the change is then dropped.
+  task automatic approach_change();
+    bit behind;
+    @(negedge clk);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int sync = sync_beat(lane, realign_frame);
+      if (sync >= 0 && source[lane].hold_before == sync) source[lane].hold_before = sync + 1;
+    end
+    do begin
+      @(negedge clk);
+      behind = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        int sync = sync_beat(lane, realign_frame);
+        bit taking = source[lane].offering && bus.rx_tready[lane];
+        if (sync >= 0 && source[lane].pos + int'(taking) <= sync) behind = 1'b1;
+      end
+    end while (behind);
+    @(posedge clk);
+    if (board[0].index == 0) tb_log::error("no output before the clear");
+  endtask
+
+  // Ingress must have taken the change, which needs column 0 of realign_frame.
+  function automatic void check_syncs_taken();
+    for (int lane = 0; lane < LANES; lane++) begin
+      int sync = sync_beat(lane, realign_frame);
+      if (sync >= 0 && source[lane].pos <= sync)
+        tb_log::error($sformatf("rx%0d: sync beat of frame %0d not taken before the clear", lane,
+                                realign_frame));
+    end
+  endfunction
+
+  // A beat on offer stays offered until it is taken, and no lane starts another.
+  function automatic void hold_lanes();
+    for (int lane = 0; lane < LANES; lane++) source[lane].hold_before = source[lane].pos;
+  endfunction
+
+  // The clear of a soft reset or disable test at its place in the host
+  // program, written as the held lanes take their sync beats. The source then
+  // holds every lane until RELOCK, so that the operations in between come
+  // before the lock.
+  task automatic clear_from_program();
+    if (realign_frame < 0 || (test_name != "soft_reset" && test_name != "disable")) begin
+      tb_log::error("CLEAR needs a realignment scenario and +test=soft_reset or +test=disable");
+      return;
+    end
+    skip_frame_counts = 1'b1;
+    soft_reset_mid_traffic(test_name == "disable", 1'b1);
+  endtask
+
+  task automatic relock();
+    if (test_name == "disable") host.write(REG_CTRL, ctrl_shadow | 32'h1);
+    release_lanes();
+    wait_locked();
+  endtask
+
+  function automatic bit program_clears();
+    foreach (ops[index]) if (ops[index].kind == OP_CLEAR) return 1'b1;
+    return 1'b0;
+  endfunction
 
   // RESET
   // rst_n is asserted a quarter period after a rising edge and released on a
@@ -2120,8 +2271,9 @@ module tb_top;
     end
   endtask
 
-  // Clearing ENABLE clears the datapath as a soft reset does.
-  task automatic soft_reset_mid_traffic(bit via_enable);
+  // Clearing ENABLE clears the datapath as a soft reset does. A clear from the
+  // host program leaves ENABLE and the lock to RELOCK.
+  task automatic soft_reset_mid_traffic(bit via_enable, bit from_program = 1'b0);
     longint write_time;
     tx_beat_t held[LANES];
     bit held_valid[LANES];
@@ -2133,7 +2285,8 @@ module tb_top;
     int busy_clocks;
 
     // A beat held on an output lane keeps the clear busy until the sink takes it.
-    if (realign_free) approach_free();
+    if (from_program) approach_change();
+    else if (realign_free) approach_free();
     else if (realign_frame >= 0) approach_realign();
     else approach_mid_traffic();
     for (int lane = 0; lane < LANES; lane++) sink[lane].force_low = 1'b1;
@@ -2143,7 +2296,7 @@ module tb_top;
     // The output can be idle at the input frame that a realignment needs. A
     // free-running source gets the write at once, because at K = 16 the lanes
     // ahead are only a few snapshots short of the next frame sync.
-    if (!realign_free) begin
+    if (!realign_free && !from_program) begin
       repeat (2) @(posedge clk);
       while (bus.tx_tvalid == '0 && realign_frame < 0) @(posedge clk);
       repeat ($urandom_range(1, 4)) @(posedge clk);
@@ -2152,6 +2305,7 @@ module tb_top;
         via_enable ? "ENABLE cleared in mid-traffic" : "soft reset written in mid-traffic");
     host.write(REG_CTRL, via_enable ? ctrl_shadow & ~32'h1 : ctrl_shadow | 32'h3);
     write_time = $time;
+    if (from_program) hold_lanes();
     quiet_from = write_time + 2 * PERIOD;
     if (realign_frame < 0) restart_stream();
     if (prepare_clear) for (int lane = 0; lane < LANES; lane++) source[lane].hold_sync = 1'b1;
@@ -2170,11 +2324,12 @@ module tb_top;
       any_held |= held_valid[lane];
     end
     if (realign_frame >= 0) check_clear_lanes();
+    if (from_program) check_syncs_taken();
     tb_log::note($sformatf("output lanes holding a beat: %b", bus.tx_tvalid));
     @(posedge clk);
 
     // The source runs on from the second clock after the access phase.
-    if (realign_frame >= 0) release_lanes();
+    if (realign_frame >= 0 && !from_program) release_lanes();
 
     // The clear waits for every held beat. With none held it can end at once,
     // and the quiet window then closes a clock before the last read that still
@@ -2201,7 +2356,7 @@ module tb_top;
     end while (rdata[via_enable?STATUS_SRST_BUSY : CTRL_SOFT_RESET] && busy_clocks < 4000);
     if (busy_clocks >= 4000) tb_log::error("datapath clear never finished");
     if (!window_closed) quiet_until = busy_seen;
-    if (via_enable) host.write(REG_CTRL, ctrl_shadow | 32'h1);
+    if (via_enable && !from_program) host.write(REG_CTRL, ctrl_shadow | 32'h1);
     host.check(REG_STATUS, 32'h0, 32'h1 << STATUS_SRST_BUSY, "SRST_BUSY after the clear");
     if (quiet_breach != 0 && quiet_breach < quiet_until)
       tb_log::error(
@@ -2229,7 +2384,7 @@ module tb_top;
     host.check(REG_IRQ_STATUS, 32'h1 << IRQ_SRST_DONE, 32'h1 << IRQ_SRST_DONE, "SRST_DONE");
     host.write(REG_IRQ_STATUS, 32'h1 << IRQ_SRST_DONE);
     if (prepare_clear) prepare_after_clear();
-    if (realign_frame >= 0) wait_locked();
+    if (realign_frame >= 0 && !from_program) wait_locked();
 
     // Refresh aborted by the reset
     if (refresh_busy)
@@ -2608,7 +2763,7 @@ module tb_top;
     if (test_name == "srst_sweep") srst_sweep();
 
     if (test_name != "vectors" && test_name != "prepare_first" && test_name != "srst_race" &&
-        test_name != "srst_sweep") begin
+        test_name != "srst_sweep" && !program_clears()) begin
       // A drawn reset may come ahead of the first pause, and the replay then
       // reaches it as the first run would have.
       for (int index = next_op; index < ops.size(); index++)

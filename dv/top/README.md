@@ -510,6 +510,48 @@ within 6 points, once there are at least 500.
 Each runs with `srst`, `disable` and `reset` in its name for the three kinds
 of clear. All take host weights without training and reset at frame 40 of 60.
 
+### Clear after a mode change
+
+`dv/top/realign_mode.py` writes the vectors of a scenario with two modes and
+the `realign_change` key. The second mode is prepared at the pause before the
+last frame of the first (`prepare_at`), and the source then runs on without a
+pause at the change. Only the lanes listed in `ahead` go on into the new
+mode's first frame, and the others are held before its sync beat. The COMMIT
+is written under traffic, `lead` beats before lane 0 reaches that frame, or
+with `late` once the lanes ahead have stopped. The held lanes then take their
+sync beats and nothing more, and the soft reset or the ENABLE write follows.
+After the clear the host reads ACTIVE0, ACTIVE1 and STATUS, writes new
+weights for beam 0 and commits them, and only then does the source offer
+every lane again. `realign_frame` is the new mode's first frame, and
+`rtx<e>.txt` holds the output of the new mode from the frame after it, with
+the new weights from that frame on.
+
+| Operation | Meaning |
+| --- | --- |
+| `AHEAD f m c [d v]` | Let the source run on from the pause with only the lanes in hex mask m going on into frame f, and wait until each of them has had a beat on offer and not taken for c clocks in a row. With d, MODE_CMD = v is written once lane 0 has d beats left before its sync beat of frame f. Each lane ahead may take at most A_l beats of frame f, 3 on lane 0 and 2 on the others |
+| `CLEAR` | Let the held lanes take their sync beats of `realign_frame`, then write CTRL.SOFT_RESET (`+test=soft_reset`) or clear ENABLE (`+test=disable`), and hold every lane |
+| `RELOCK` | Set ENABLE again for `+test=disable`, let every lane offer beats and wait for STATUS.LOCKED |
+
+The clear is checked as for the free-running source, with W of the new mode
+and snapshots counted from its first frame. Every lane must also have taken
+its sync beat of that frame, and ACTIVE0 must show the new mode, which shows
+that ingress took the change. The write starts in the clock after the last
+sync beat is taken. A clear whose setup phase ends at that edge can stop
+ingress before column 0 is released, and the change is then dropped.
+
+| Test | Change | Lanes ahead | COMMIT |
+| --- | --- | --- | --- |
+| `top_realign_mode_disable_n4`, `top_realign_mode_srst_n4` | N = 4, K = 32, P = 2 (W = 7) to K = 16, P = 3 (W = 3) | 0 | 4 beats (8 clocks) ahead |
+| `top_realign_mode_late_srst_n4` | The same | 0 | Late |
+| `top_realign_mode_disable_n4_n9` | N = 4, K = 32, P = 2 (W = 7) to N = 9, K = 16, P = 3 (W = 1) | 1 to 3 | 4 beats ahead |
+| `top_realign_mode_srst_n2_n16` | N = 2, K = 64, P = 2 (W = 7) to N = 16, K = 16, P = 4 (W = 1) | 0 and 1 | 4 beats ahead |
+
+All run M = 1 with random host weights and calibration, and the change comes
+at frame 24 (frame 20 from N = 2). Without A_l a lane ahead can take up to
+its old W S_l beats. At N = 16 seven beats begin only two snapshots of four
+columns, so `top_realign_mode_srst_n2_n16` stays within W = 1 at the clear
+even then and checks A_l and the lanes that the change turns on.
+
 ## Soft reset sweep after a refresh
 
 `+test=srst_sweep` takes a scenario whose first pause is the `wait` frame of a
