@@ -258,6 +258,19 @@ Modes and data path
        output bit-exact from the relock frame on; ``ingress_aligned_*`` and
        ``ingress_gaps_*`` (the same at unit level, four clears a run)
      - None
+   * - Realignment after a mode change that lowers W
+     - ``top_realign_mode_disable_n4``, ``top_realign_mode_srst_n4`` (N = 4
+       from K = 32 to K = 16, lane 0 run into the new mode's first frame and
+       the clear as soon as the held lanes have taken its sync beats),
+       ``top_realign_mode_late_srst_n4`` (the COMMIT written after lane 0 has
+       run in), ``top_realign_mode_disable_n4_n9`` and
+       ``top_realign_mode_srst_n2_n16`` (N changes too), each with the beats
+       taken ahead checked against A_l, the lanes at the clear against the
+       new W and the output bit-exact from the relock frame on;
+       ``ingress_mode_clear`` (ten mode pairs at unit level, each lane order,
+       early and late request, held lanes resuming at full pace or with 75%
+       gaps)
+     - None
    * - Filter bank reconstruction below -60 dB
      - ``top_recon``, ``afb_*``, ``sfb_*``, ``fft_*``
      - ``cg_mode.x_n_k``
