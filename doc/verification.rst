@@ -957,8 +957,10 @@ as follows:
        about 30
    * - ``slv_scan_step_prove``
      - k-induction, 10
-     - 8 minutes 54 seconds (2 minutes 56 seconds of processor time) at a
-       load of about 30
+     - 1 minute 18 seconds with bitwuzla in ``make formal-ci`` on an
+       otherwise idle host. With boolector the same proof took from 3 to
+       12 minutes of processor time from run to run, and once passed the
+       10-minute budget of ``formal-ci``, so it runs on bitwuzla
    * - ``sched_step_prove``
      - k-induction, 4
      - 1 second

@@ -3,7 +3,7 @@ mode prove
 depth 10
 
 [engines]
-smtbmc boolector
+smtbmc bitwuzla
 
 [script]
 read_slang -D IB_REDUCED -G SCAN=1 -G RETIRE_SPACE=4 --top ib_slv_step_fv ib_pkg.sv ib_sgr_pkg.sv ib_fifo.sv ib_ram_1r1w.sv ib_sgr_pfmul.sv ib_slv_outq.sv ib_slv_out.sv ib_slv_fetch.sv ib_slv_values.sv ib_slv_scan.sv ib_slv.sv ib_slv_step_fv.sv
