@@ -196,17 +196,20 @@ CI
 elaboration, the model tests, the proofs of ``make formal-ci`` and the whole
 mutant table, then the coverage gate. The proofs run at normal priority, the
 tests at nice 10 and the mutant table at nice 19, so that a proof keeps to its
-time budget on the loaded host. On a clean clone of ``517eecc`` with an empty
-HOME it passed in 44 minutes 47 seconds on the 8-core build host, while two
-layout runs shared the host, which misses the half hour it aims at (the run of
-``e532dd7`` alone took 37 minutes 56 seconds). It ran 347 tests, 338 model
-tests, 61 proofs (the longest ``slv_scan_step_prove`` at 6 minutes 53
-seconds) and 303 mutant rows (251 killed, 12 proved by the equivalence check,
-38 in ``formal-ci``, 2 waived). The proofs ended after about 10 minutes and
-the tests after about 26, and the mutant table, which the tests starve, took
-the rest. The same run with a
-layout beside it failed when ``slv_scan_step_prove`` passed its 10-minute
-budget. A proof joins ``formal-ci`` when it finishes within 10 minutes on
+time budget on the loaded host. On a clean clone of ``fe5c380`` with an empty
+HOME it passed in 79 minutes 22 seconds on the 8-core build host with nothing
+else running, which misses the half hour it aims at and the 45 minutes it must
+stay under. It ran 353 tests, 342 model tests, 61 proofs (the longest
+``commit_write_bmc24`` at 7 minutes 50 seconds) and 303 mutant rows (251
+killed, 12 proved by the equivalence check, 38 in ``formal-ci``, 2 waived).
+The proofs ended after about 14 minutes and the tests after about 42, and the
+mutant table, which the tests starve, took the rest. The same suite took 38
+to 45 minutes in earlier runs (``e532dd7`` alone in 37 minutes 56 seconds,
+``517eecc`` with two layouts beside it in 44 minutes 47 seconds). The six
+tests added since then add well under a minute of simulation, and the whole
+test suite alone, five tests at a time, took 30 minutes on the same host that
+day. The cause of the longer run was not investigated. ``commit_write_bmc24`` is close to its 10-minute
+budget under that load. A proof joins ``formal-ci`` when it finishes within 10 minutes on
 a loaded host. These stay under ``make formal`` only:
 
 .. list-table::
