@@ -554,8 +554,23 @@ module tb_top;
   endfunction
 
   // HOST OPERATIONS
-  // Runs operations up to the next AT or END mark, which is left in place.
+  // Every caller hands the operations to one process, because Verilator
+  // expands a task at each of its calls and these expand to most of the model.
+  bit ops_wanted;
+
   task automatic run_ops();
+    ops_wanted = 1'b1;
+    wait (!ops_wanted);
+  endtask
+
+  initial forever begin
+    wait (ops_wanted);
+    serve_ops();
+    ops_wanted = 1'b0;
+  end
+
+  // Runs operations up to the next AT or END mark, which is left in place.
+  task automatic serve_ops();
     bit found;
     while (next_op < ops.size() && ops[next_op].kind != OP_AT && ops[next_op].kind != OP_END) begin
       host_op_t op = ops[next_op];
