@@ -338,11 +338,16 @@ module ib_top_chk
   logic [SLOT_W-1:0] turn_wr_slot;
   logic [PAIR_W-1:0] turn_wr_pair;
   logic [FRAME_W-1:0] turn_rd_frame;
+  ib_pair_t [LANES-1:0] turn_expect;
 
   assign turn_wr_frame = cal_ctn_first && cal_ctn_blk.tag.sof ? turn_wr_frame_q + 1'b1 : turn_wr_frame_q;
   assign turn_wr_slot = cal_ctn_first ? cal_ctn_blk.slot : turn_wr_slot_q;
   assign turn_wr_pair = cal_ctn_first ? '0 : turn_wr_pair_q + 1'b1;
   assign turn_rd_frame = ctn_bwe_beat.tag.sof ? turn_rd_frame_q + 1'b1 : turn_rd_frame_q;
+
+  // The assertion reads one entry, because Verilator copies every array that
+  // an assertion names at every evaluation, and the store is large.
+  assign turn_expect = turn_store[turn_rd_frame][ctn_bwe_beat.slot][ctn_bwe_beat.pair];
 
   always_ff @(posedge clk or negedge rst_n)
     if (!rst_n) begin
@@ -367,8 +372,7 @@ module ib_top_chk
     a_ctn_data :
     assert property (disable iff (!live || ctrl_dp_clear)
         ctn_bwe_valid && ctn_bwe_beat.lane_en[lane] |->
-        ctn_bwe_data[lane] ==
-        turn_store[turn_rd_frame][ctn_bwe_beat.slot][ctn_bwe_beat.pair][lane]);
+        ctn_bwe_data[lane] == turn_expect[lane]);
   end
 
 endmodule
