@@ -119,8 +119,8 @@ Targets not measured or not met
    * - Target
      - Status
    * - CI within half an hour
-     - Not met. The clean-clone run of ``517eecc`` took 44 minutes 47
-       seconds with layouts beside it (section CI).
+     - Not met. The clean-clone run of ``109a8de`` took 57 minutes 41
+       seconds alone (section CI).
    * - Training row interval at N = 16 and K = 128
      - Not measurable. K = 128 at N = 16 needs 17,408 state entries and rule 9
        refuses it, so the row interval is measured at K = 16 and K = 64.
@@ -196,20 +196,42 @@ CI
 elaboration, the model tests, the proofs of ``make formal-ci`` and the whole
 mutant table, then the coverage gate. The proofs run at normal priority, the
 tests at nice 10 and the mutant table at nice 19, so that a proof keeps to its
-time budget on the loaded host. On a clean clone of ``fe5c380`` with an empty
-HOME it passed in 79 minutes 22 seconds on the 8-core build host with nothing
-else running, which misses the half hour it aims at and the 45 minutes it must
-stay under. It ran 353 tests, 342 model tests, 61 proofs (the longest
-``commit_write_bmc24`` at 7 minutes 50 seconds) and 303 mutant rows (251
-killed, 12 proved by the equivalence check, 38 in ``formal-ci``, 2 waived).
-The proofs ended after about 14 minutes and the tests after about 42, and the
-mutant table, which the tests starve, took the rest. The same suite took 38
-to 45 minutes in earlier runs (``e532dd7`` alone in 37 minutes 56 seconds,
-``517eecc`` with two layouts beside it in 44 minutes 47 seconds). The six
-tests added since then add well under a minute of simulation, and the whole
-test suite alone, five tests at a time, took 30 minutes on the same host that
-day. The cause of the longer run was not investigated. ``commit_write_bmc24`` is close to its 10-minute
-budget under that load. A proof joins ``formal-ci`` when it finishes within 10 minutes on
+time budget on the loaded host. Each job's log ends with the second at which
+it finished.
+
+On a clean clone of ``109a8de`` with an empty HOME it passed in 57 minutes 41
+seconds on the 8-core build host with nothing else running, which misses the
+half hour it aims at and the 45 minutes it must stay under. It ran 353 tests,
+342 model tests, 61 proofs (the longest ``commit_write_bmc24`` at 8 minutes 38
+seconds) and 303 mutant rows (251 killed, 12 proved by the equivalence check,
+38 in ``formal-ci``, 2 waived). The model tests finished after 4 minutes, the
+proofs after 13, lint and elaboration after 14, and the tests with the
+coverage gate after 29. The mutant table finished last. The tests starve it,
+so its simulated rows ran in the last 29 minutes, and its 17 rows that rebuild
+the top-level model took 5,206 of its 13,881 row-seconds. The load stayed
+above 8 until the last minute, so the run is bound by its work and not by the
+order of its jobs.
+
+Clean-clone runs of ``fe5c380`` and ``cf8fed0`` took 79 and 77 minutes.
+The top-level model then compiled one C++ function of 62,000 lines for the
+host operations, and an assertion of ``ib_top_chk`` made Verilator copy the
+whole corner-turn store at every evaluation. Both are mended in
+``109a8de``. We also tried these, and they did not help:
+
+- ``-O2`` for the models: one top-level test ran 17% faster, another none,
+  and the builds were slower.
+- No line counters in the checkers: no change in a top-level test.
+- ``-O0`` for the mutant builds: 30% less work, but the simulations ran five
+  to seven times slower and three sample rows took as long as before.
+- No precompiled header for the mutant builds: twice the work.
+
+One clean-clone CI run of ``cf8fed0`` failed with exit status 1 after 82
+minutes. Only the proofs' log of that run was seen, and the proofs passed.
+The cause is not known. Clean-clone runs here of ``fe5c380``, ``cf8fed0``
+and ``109a8de`` passed.
+
+``commit_write_bmc24`` is close to its 10-minute budget under load.
+A proof joins ``formal-ci`` when it finishes within 10 minutes on
 a loaded host. These stay under ``make formal`` only:
 
 .. list-table::

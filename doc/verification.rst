@@ -660,7 +660,7 @@ simulation that contains the array.
 Bins no test hits
 -----------------
 
-The clean-clone CI run on fe5c380 hit 602 of the 767 cover bins. The bins below can never be
+The clean-clone CI run on 109a8de hit 602 of the 767 cover bins. The bins below can never be
 hit, and ``dv/coverage_waivers.tsv`` carries their reasons.
 
 - ``cg_mode.x_n_p``: every pair with P < ceil(N/4), which rule 6 refuses
