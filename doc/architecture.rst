@@ -649,7 +649,7 @@ Update boundaries
 
 The decimator counts the frames of a training mode from the mode's start or
 the last boundary. Frame f is an update boundary when the count is at least
-U, the ``UPDATE_PERIOD`` value at the frame's first calibrated beat, and the
+U, the ``UPDATE_PERIOD`` value in the clock before the frame's first calibrated beat, and the
 count then restarts, so lowering U below the count gives a boundary at the
 next frame, so with a fixed U the boundaries are frames U, 2U and
 so on. U = 0 gives none. ``trn_ctrl_boundary`` pulses in the clock after
@@ -1387,11 +1387,16 @@ Solver interfaces
      - Start and abort are one-clock pulses. A start while busy is ignored.
        Done is a one-clock pulse after the last write was accepted.
    * - slv and trn
-     - ``slv_trn_hold``, ``slv_trn_mark``; ``trn_slv_early``
+     - ``slv_trn_hold``, ``slv_trn_mark``; ``trn_slv_early``,
+       ``trn_slv_gen_valid``, ``trn_slv_gen``
      - From the clock after the hold rises until the clock after it falls, no
        buffer filled at or after the last boundary or mark is offered. The
        mark is one clock, given with the rise of the hold for a scan group or
        a dump hold. Early is high while a buffer filled before it holds rows.
+       The generation pair is the one the decimator gives the array. While
+       the array is not held and it names another generation than the
+       array's, the solver takes no job, because the array will start a
+       change in the next clock.
    * - slv and sgr
      - ``slv_sgr_hold``, ``slv_sgr_back``, ``slv_sgr_avail``,
        ``slv_sgr_row``, ``slv_sgr_weight``, ``slv_sgr_rd_data``,

@@ -17,6 +17,8 @@ module ib_mutant_eq_m252_fv
     input logic ctrl_slv_hold,
     input logic ctrl_slv_gen,
     input logic trn_slv_early,
+    input logic trn_slv_gen_valid,
+    input logic trn_slv_gen,
     input ib_sgr_pf_t sgr_slv_rcp_value,
     input logic [CHAINS-1:0] sgr_slv_take,
     input logic [CHAINS-1:0] sgr_slv_rd_en,

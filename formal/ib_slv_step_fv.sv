@@ -137,6 +137,8 @@ module ib_slv_step_fv
       .slv_trn_hold(slv_trn_hold),
       .slv_trn_mark(slv_trn_mark),
       .trn_slv_early(trn_slv_early),
+      .trn_slv_gen_valid(1'b0),
+      .trn_slv_gen(1'b0),
       .slv_sgr_hold(slv_sgr_hold),
       .slv_sgr_back(slv_sgr_back),
       .slv_sgr_avail(slv_sgr_avail),

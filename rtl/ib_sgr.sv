@@ -67,7 +67,7 @@ module ib_sgr
     output logic                          sgr_tst_sweep,
     output logic                          sgr_tst_gen,
     output logic                          sgr_tst_idle,
-    output logic                          sgr_slv_settled,     // no change pending or settling
+    output logic                          sgr_slv_settled,     // no change registered or settling
     output logic [CHAINS-1:0]             sgr_ctrl_row
 );
 
@@ -138,7 +138,7 @@ module ib_sgr
   assign sgr_tst_sweep = sweep_q;
   assign sgr_tst_gen = gen_q;
   assign sgr_tst_idle = idle_q;
-  assign sgr_slv_settled = !change_wanted && !change_q && !sweep_q && settle_q == '0;
+  assign sgr_slv_settled = !change_q && !sweep_q && settle_q == '0;
 
   // LAMBDA RECIPROCAL
   // linv = sh(rcp(pf(L)), 16) is formed continuously from the register, and

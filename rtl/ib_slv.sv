@@ -28,6 +28,8 @@ module ib_slv
     output logic slv_trn_hold,
     output logic slv_trn_mark,
     input  logic trn_slv_early,
+    input  logic trn_slv_gen_valid,
+    input  logic trn_slv_gen,
 
     // TRAINING ARRAY
     output logic                                   slv_sgr_hold,
@@ -481,14 +483,21 @@ module ib_slv
   logic setup_issue_next;
   logic early_next;
   logic drained;
+  logic sgr_change_wanted;
   logic store_ready;
 
   assign drained = drain_settle_q == '0 && !early_q && !trn_slv_early && sgr_tst_idle;
 
+  // The array takes a generation change that the decimator names in the
+  // clock after it, unless the array is held. That wait is formed here from
+  // our own hold flop rather than in the array, to keep it off a path through
+  // both units.
+  assign sgr_change_wanted = !slv_sgr_hold && trn_slv_gen_valid && trn_slv_gen != sgr_tst_gen;
+
   // Every job waits until the store has swept into the active mode, because
   // control sizes scans, dumps and weight writes from that mode while the
   // rows and the state table follow the store.
-  assign store_ready = sgr_tst_gen == ctrl_slv_gen && sgr_slv_settled;
+  assign store_ready = sgr_tst_gen == ctrl_slv_gen && sgr_slv_settled && !sgr_change_wanted;
   assign wait_done = settle_q == 2'd3 && array_empty && recip_idle && values_quiet && fetch_quiet
       && !slv_scn_valid && forward_left_q[0] == '0 && forward_left_q[1] == '0;
   assign scan_group_end = state_q == ST_SCAN_WAIT && wait_done && !stop && scan_steps_done;

@@ -723,6 +723,8 @@ module ib_top
       .slv_trn_hold(slv_trn_hold),
       .slv_trn_mark(slv_trn_mark),
       .trn_slv_early(trn_slv_early),
+      .trn_slv_gen_valid(trn_sgr_gen_valid),
+      .trn_slv_gen(trn_sgr_gen),
       .slv_sgr_hold(slv_sgr_hold),
       .slv_sgr_back(slv_sgr_back),
       .slv_sgr_avail(slv_sgr_avail),

@@ -49,6 +49,8 @@ module tb_gate_slv;
   logic slv_trn_hold;
   logic slv_trn_mark;
   logic trn_slv_early;
+  logic trn_slv_gen_valid;
+  logic trn_slv_gen;
   logic slv_sgr_hold;
   logic slv_sgr_back;
   logic [CHAINS-1:0][CBIN_MAX-1:0] slv_sgr_avail;
@@ -116,6 +118,8 @@ module tb_gate_slv;
       .slv_trn_hold(slv_trn_hold),
       .slv_trn_mark(slv_trn_mark),
       .trn_slv_early(trn_slv_early),
+      .trn_slv_gen_valid(trn_slv_gen_valid),
+      .trn_slv_gen(trn_slv_gen),
       .slv_sgr_hold(slv_sgr_hold),
       .slv_sgr_back(slv_sgr_back),
       .slv_sgr_avail(slv_sgr_avail),
@@ -181,6 +185,8 @@ module tb_gate_slv;
     ctrl_slv_hold = low;
     ctrl_slv_gen = low;
     trn_slv_early = low;
+    trn_slv_gen_valid = low;
+    trn_slv_gen = low;
     sgr_slv_rcp_value = 'x;
     sgr_slv_take = {CHAINS{low}};
     sgr_slv_rd_en = {CHAINS{low}};
