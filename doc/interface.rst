@@ -378,8 +378,9 @@ Beams that are neither frozen nor overridden belong to the adaptive core, and a
 refresh solves and commits their weights. Refreshes start at update
 boundaries. In a mode with TRAIN set the training decimator counts analysis
 frames from the start of the mode or from the last boundary. Frame f is an
-update boundary when the count is at least U, the ``UPDATE_PERIOD`` value at
-the frame's first calibrated beat, and the count then restarts. U = 0 gives no
+update boundary when the count is at least U, the ``UPDATE_PERIOD`` value in
+the clock before the frame's first calibrated beat, and the count then
+restarts. U = 0 gives no
 boundary.
 
 At a boundary control decides once:

@@ -144,13 +144,28 @@ module ib_trn
   // Frames of a training mode are counted from its start or the last
   // boundary, and the frame at which the count reaches the period is a
   // boundary. The pulse comes the clock after the frame's first beat.
+  // The count is compared with the period ahead of the frame's tag, which
+  // arrives late and only selects the result. A new mode starts from zero,
+  // which never reaches a period above zero. The period is registered first,
+  // because the compare is a carry chain behind a unit input.
+  logic [UPD_W-1:0] period_q;
   logic [UPD_W-1:0] since_q;
-  logic [UPD_W-1:0] in_since;
+  logic [UPD_W-1:0] since_step;
+  logic since_reached;
   logic in_boundary;
   logic boundary_q;
 
-  assign in_since = in_new_mode ? '0 : since_q;
-  assign in_boundary = in_frame && in_train && ctrl_trn_period != '0 && in_since >= ctrl_trn_period;
+  assign since_step = (since_q != '1) ? since_q + UPD_W'(1) : since_q;
+  assign since_reached = period_q != '0 && since_q >= period_q;
+  assign in_boundary = in_frame && in_train && !in_new_mode && since_reached;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      period_q <= '0;
+    end else begin
+      period_q <= ctrl_trn_period;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -162,10 +177,10 @@ module ib_trn
     end else begin
       boundary_q <= in_boundary;
       if (in_frame) begin
-        if (in_boundary || !in_train) begin
+        if (in_boundary || !in_train || in_new_mode) begin
           since_q <= UPD_W'(1);
-        end else if (in_since != '1) begin
-          since_q <= in_since + UPD_W'(1);
+        end else begin
+          since_q <= since_step;
         end
       end
     end
@@ -230,6 +245,8 @@ module ib_trn
   logic frame_done;
   logic frame_done_buf;
   logic take_any;
+  logic in_sof;
+  logic [BUFFERS-1:0] rows_stale;
 
   // A take arrives the clock after the offer it was chosen from, and a frame
   // of another generation can clear that offer in between. The buffer on
@@ -246,6 +263,18 @@ module ib_trn
         || buf_mode_q[buffer].gen != frame_gen_q);
     assign free_now[buffer] = state_q[buffer] == BUF_FREE || release_now[buffer]
         || drop_now[buffer];
+  end
+
+  // Rows of an older mode are dropped once a frame of another generation
+  // arrives, selected or not, so they cannot outlive a mode that trains
+  // nothing and alias the generation after it. The clear has priority over
+  // the drop, so the frame start is taken here without it, which keeps the
+  // block-wide clear off the drop logic.
+  assign in_sof = cal_ctn_valid && cal_ctn_first && cal_ctn_blk.tag.sof;
+
+  for (genvar buffer = 0; buffer < BUFFERS; buffer++) begin : g_stale
+    assign rows_stale[buffer] = (in_sof && cal_ctn_blk.tag.gen != buf_mode_q[buffer].gen)
+        || (started_q && frame_gen_q != buf_mode_q[buffer].gen);
   end
 
   assign alloc_en  = pick_s1_q && free_now != '0;
@@ -354,7 +383,7 @@ module ib_trn
       skip_q  <= pick_s1_q && free_now == '0;
 
       for (int buffer = 0; buffer < BUFFERS; buffer++) begin
-        if (state_next[buffer] != BUF_FULL) begin
+        if (rows_stale[buffer] || state_next[buffer] != BUF_FULL) begin
           avail_q[buffer] <= '0;
         end else if (state_q[buffer] != BUF_FULL) begin
           for (int chain = 0; chain < CHAINS; chain++) begin
@@ -367,14 +396,6 @@ module ib_trn
             end
           end
         end
-        // Rows of an older mode are dropped once a frame of another
-        // generation arrives, selected or not, so they cannot outlive a
-        // mode that trains nothing and alias the generation after it.
-        if ((in_frame && cal_ctn_blk.tag.gen != buf_mode_q[buffer].gen)
-            || (started_q && frame_gen_q != buf_mode_q[buffer].gen)) begin
-          avail_q[buffer] <= '0;
-        end
-
         if (state_next[buffer] == BUF_FREE || state_q[buffer] == BUF_FREE) begin
           owed_q[buffer] <= '0;
         end else if (older_q == 1'(buffer)) begin
