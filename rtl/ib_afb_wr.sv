@@ -81,19 +81,34 @@ module ib_afb_wr
   logic [BANK_W-1:0] bank_next;
   logic [KLOG_W-1:0] k_log2_next;
   logic tbl_sel_next;
-  logic [NCNT_W-1:0] slots_next;
   logic [HIST_AW-1:1] frame_words;
   logic [BANK_W-1:0] age_next;
+
+  // ctrl_mode arrives late in the clock, so the frame geometry of each
+  // generation is taken from a registered copy. The mode entry of a
+  // generation is written several clocks before ingress tags a frame with it,
+  // so these registers need no reset or enable.
+  logic [1:0][KLOG_W-1:0] gen_k_log2_q;
+  logic [1:0] gen_tbl_sel_q;
+  logic [1:0][HIST_AW-1:1] gen_words_q;
+
+  always_ff @(posedge clk) begin
+    for (int gen = 0; gen < 2; gen++) begin
+      gen_k_log2_q[gen]  <= ctrl_mode[gen].k_log2;
+      gen_tbl_sel_q[gen] <= ctrl_mode[gen].tbl_sel;
+      gen_words_q[gen]   <= (HIST_AW - 1)'(slots_of(ctrl_mode[gen].n_elem))
+          << (ctrl_mode[gen].k_log2 - KLOG_W'(2));
+    end
+  end
 
   assign frame_start = valid_s1 && col_s1.tag.sof;
   assign new_mode = !started_q || (col_s1.tag.gen != gen_q);
   assign even_next = new_mode || !even_q;
   assign bank_step = bank_q + BANK_W'(1);
   assign bank_next = (bank_step[0] == even_next) ? bank_step + BANK_W'(1) : bank_step;
-  assign k_log2_next = ctrl_mode[col_s1.tag.gen].k_log2;
-  assign tbl_sel_next = ctrl_mode[col_s1.tag.gen].tbl_sel;
-  assign slots_next = slots_of(ctrl_mode[col_s1.tag.gen].n_elem);
-  assign frame_words = (HIST_AW - 1)'(slots_next) << (k_log2_next - KLOG_W'(2));
+  assign k_log2_next = gen_k_log2_q[col_s1.tag.gen];
+  assign tbl_sel_next = gen_tbl_sel_q[col_s1.tag.gen];
+  assign frame_words = gen_words_q[col_s1.tag.gen];
   assign age_next = new_mode ? '0 : ((age_q == '1) ? age_q : age_q + BANK_W'(1));
 
   always_ff @(posedge clk or negedge rst_n) begin

@@ -23,6 +23,7 @@ module ib_afb_chk
     input logic host_busy,
     input logic host_collision,
     input logic frame_start,
+    input logic frame_gen,
     input logic frame_rot,
     input logic frame_even,
     input logic column_accept,
@@ -202,6 +203,17 @@ module ib_afb_chk
     assert property (afb_fft_valid && !afb_fft_blk.lane_en[lane] |-> afb_fft_data[lane] == '0);
   end
 
+  // MODE COPIES
+  // The writer reads a generation's geometry from a copy one clock old.
+  ib_mode_t [1:0] mode_last_q;
+
+  always_ff @(posedge clk) begin
+    mode_last_q <= ctrl_mode;
+  end
+
+  a_frame_mode_steady :
+  assert property (frame_start |-> ctrl_mode[frame_gen] == mode_last_q[frame_gen]);
+
   // TABLE PORT
   logic [2:0] host_age_q;
 
@@ -246,6 +258,7 @@ bind ib_afb ib_afb_chk u_ib_afb_chk (
     .host_busy(u_coef.host_busy_q),
     .host_collision(u_coef.host_valid_h1 && u_coef.host_rd_h1 && u_coef.dp_rd[u_coef.host_tbl_h1]),
     .frame_start(u_wr.frame_start),
+    .frame_gen(u_wr.col_s1.tag.gen),
     .frame_rot(u_wr.col_s1.tag.rot),
     .frame_even(u_wr.even_next),
     .column_accept(u_wr.accept),
