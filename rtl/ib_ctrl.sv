@@ -849,23 +849,35 @@ module ib_ctrl
 
   assign core_srst_done = dp_clear_q && !regs_srst_start;
 
-  // BLOCK-WIDE HOLD AND JOB CLEAR
-  // These nets leave from flops with no gate behind them. Each flop is loaded
-  // from the next state of ENABLE, the drain and the abort, so it changes at
-  // the same edge as the terms it stands for.
+  // BLOCK-WIDE DRIVERS
+  // The mode, the datapath hold and clear and the job clear leave from flops
+  // of their own with no gate behind them. The hold and the job clear are
+  // loaded from the next state of ENABLE, the drain and the abort, and the
+  // mode and the clear copies from the next state of the flops they copy,
+  // so each changes at the same edge as the terms it stands for.
+  // These flops hold the inverse of their nets. The only library flop with an
+  // asynchronous reset has an inverted output of single drive, so each net
+  // leaves straight from that output rather than through an inverter.
   logic srst_busy_next;
-  logic dp_hold_q;
-  logic job_clear_q;
+  logic dp_hold_n_q;
+  logic job_clear_n_q;
+  ib_mode_t [1:0] mode_port_n_q;
+  logic dp_clear_port_n_q;
 
   assign srst_busy_next = regs_srst_start || (srst_busy_q && !dp_clear_q);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      dp_hold_q   <= 1'b1;
-      job_clear_q <= 1'b0;
+      dp_hold_n_q       <= 1'b0;
+      job_clear_n_q     <= 1'b1;
+      mode_port_n_q     <= ~{RESET_MODE, RESET_MODE};
+      dp_clear_port_n_q <= 1'b1;
     end else begin
-      dp_hold_q   <= !regs_enable || srst_busy_next;
-      job_clear_q <= abort || srst_busy_next;
+      dp_hold_n_q       <= regs_enable && !srst_busy_next;
+      job_clear_n_q     <= !abort && !srst_busy_next;
+      mode_port_n_q     <= ~mode_d;
+      dp_clear_port_n_q <= regs_srst_start || dp_clear_q || !srst_busy_q || !srst_armed_q
+          || !egr_ctrl_quiet || !axw_ctrl_idle;
     end
   end
 
@@ -898,9 +910,9 @@ module ib_ctrl
   assign core_active_mode = newest_mode;
 
   // OUTPUTS
-  assign ctrl_mode = mode_q;
-  assign ctrl_dp_hold = dp_hold_q;
-  assign ctrl_dp_clear = dp_clear_q;
+  assign ctrl_mode = ~mode_port_n_q;
+  assign ctrl_dp_hold = !dp_hold_n_q;
+  assign ctrl_dp_clear = !dp_clear_port_n_q;
   assign ctrl_ing_mode_req = mode_req_q;
   assign ctrl_ing_commit_req = commit_req_q;
   assign ctrl_tbl_req = tbl_req_q;
@@ -917,7 +929,7 @@ module ib_ctrl
   assign ctrl_wst_abort = abort_q;
   assign ctrl_wst_first_new = (mode_state_q == MODE_DRAIN) && !old_ahead_q;
   assign ctrl_stg_take = ctrl_slv_start;
-  assign ctrl_job_clear = job_clear_q;
+  assign ctrl_job_clear = !job_clear_n_q;
   assign ctrl_dmp_mode = active_mode;
   assign ctrl_slv_gen = active_gen_q;
   assign ctrl_trn_take = trn_take_q;
