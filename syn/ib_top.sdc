@@ -66,8 +66,8 @@ set_output_delay -min [expr {-$earliest_change}] -clock clk {*}$port_reference $
 # ib_axw names the job clear ctrl_axw_clear, and the FFT and PE parts name
 # the datapath clear clear. Other submodules use clear for local clears, so
 # the name is taken only where it is known to be the datapath clear.
-set broadcast_ports {ctrl_mode* ctrl_dp_hold ctrl_dp_clear ctrl_job_clear ctrl_axw_clear}
-if {$::env(IB_UNIT) ne "ib_top"} {
+set broadcast_ports {ctrl_mode* ctrl_dp_hold ctrl_dp_clear ctrl_job_clear ctrl_axw_clear rst_sync_n}
+if {$::env(IB_UNIT) ni {ib_top ib_rst_sync}} {
   lappend broadcast_ports rst_n
 }
 if {[string match ib_fft* $::env(IB_UNIT)] || [string match ib_part_fft_* $::env(IB_UNIT)]
@@ -197,7 +197,8 @@ if {!$time_reset && [llength $async_pins] > 0} {
 }
 
 # The chip's rst_n is asynchronous and is read only by the synchronizer,
-# which releases it on the clock, so it is never timed at ib_top.
-if {!$time_reset || $::env(IB_UNIT) eq "ib_top"} {
+# which releases it on the clock, so it is never timed at ib_top or in the
+# synchronizer's own layout.
+if {!$time_reset || $::env(IB_UNIT) in {ib_top ib_rst_sync}} {
   set_false_path -from [get_ports rst_n]
 }

@@ -1,5 +1,16 @@
 # LAYOUT
-# One unit from synthesis through detailed routing and the final report.
+# Each run takes one unit or part from synthesis through detailed routing and
+# the final report. A unit of up to about 60,000 cells is laid out whole, and
+# a larger one through its parts. ib_rst_sync is the only logic of ib_top
+# outside its units. PNR_UNLAID lists the units and levels that have no run
+# yet, and the report fails on each of them.
+PNR_WHOLE = ib_rst_sync ib_ctrl ib_ingress ib_egress ib_axw ib_scn ib_dmp ib_wst ib_stg \
+  ib_trn ib_ctn ib_slv
+PNR_PARTS = ib_part_fft_stage0 ib_part_fft_stage1 ib_sgr_pe_update ib_sgr_pfmul ib_sgr_rcp \
+  ib_sgr_queue ib_sgr_pe_y ib_sgr_pe_stream ib_sgr_pe_scalar ib_sgr_adm ib_tst_adm ib_tst_tbl \
+  ib_bwe_mode ib_bwe_out
+PNR_UNLAID = ib_sgr ib_sgr_pe ib_fft ib_cal ib_tst ib_afb ib_bwe ib_bwe_sum ib_sfb_engine ib_sfb
+PNR_UNITS ?= $(or $(UNIT),$(PNR_WHOLE) $(PNR_PARTS))
 PNR_BUILD ?= $(abspath $(BUILD))/pnr
 # Two runs share the build host.
 PNR_CORES ?= 4
@@ -34,12 +45,19 @@ PNR_DENSITY_ib_trn ?= 0.50
 
 .PHONY: pnr pnr-resume pnr-report
 
+# Every run is tried even when one fails, one at a time because a large run
+# takes most of the host's memory. The report then fails for a run without
+# results, with negative slack or with DRC errors, and, unless UNIT names one
+# run, for every unit of PNR_UNLAID.
 pnr:
-	test -n "$(UNIT)"
-	rm -rf $(PNR_BUILD)/$(UNIT)
-	mkdir -p $(PNR_BUILD)/$(UNIT)
-	$(PNR_FLOW) finish
-	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) pnr-report UNIT=$(UNIT)
+	-$(MAKE) -k -f $(firstword $(MAKEFILE_LIST)) $(addprefix pnr-unit-,$(PNR_UNITS))
+	/usr/bin/python3 syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS) \
+	  $(if $(UNIT),,$(addprefix --unlaid=,$(PNR_UNLAID)))
+
+pnr-unit-%:
+	rm -rf $(PNR_BUILD)/$*
+	mkdir -p $(PNR_BUILD)/$*
+	$(MAKE) -f $(firstword $(MAKEFILE_LIST)) pnr-resume UNIT=$* PNR_STEP=finish
 
 # A run stopped after a flow step (PNR_STEP=grt, say) goes on from there, so
 # the detailed router can wait for a host with the memory it needs.
@@ -48,7 +66,6 @@ pnr-resume:
 	test -n "$(UNIT)"
 	mkdir -p $(PNR_BUILD)/$(UNIT)
 	$(PNR_FLOW) $(PNR_STEP)
-	$(if $(filter finish,$(PNR_STEP)),$(MAKE) -f $(firstword $(MAKEFILE_LIST)) pnr-report UNIT=$(UNIT))
 
 pnr-report:
-	/usr/bin/python3 syn/pnr_report.py $(PNR_BUILD) $(UNIT)
+	/usr/bin/python3 syn/pnr_report.py $(PNR_BUILD) $(PNR_UNITS)

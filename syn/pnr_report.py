@@ -94,15 +94,17 @@ def unit_figures(build, unit):
 
 
 def main():
-    if len(sys.argv) < 3:
-        sys.exit("usage: pnr_report.py BUILD UNIT...")
-    build = Path(sys.argv[1])
+    args = [arg for arg in sys.argv[1:] if not arg.startswith("--unlaid=")]
+    unlaid = [arg.split("=", 1)[1] for arg in sys.argv[1:] if arg.startswith("--unlaid=")]
+    if len(args) < 2:
+        sys.exit("usage: pnr_report.py BUILD UNIT... [--unlaid=UNIT]...")
+    build = Path(args[0])
     failed = False
     header = ("unit", "cells", "macros", "area um2", "util %",
               "cts setup ws/tns", "cts hold ws/tns",
               "route setup ws/tns", "route hold ws/tns", "drc", "antenna")
     print(" | ".join(header))
-    for unit in sys.argv[2:]:
+    for unit in args[1:]:
         try:
             f = unit_figures(build, unit)
         except ReportError as error:
@@ -125,6 +127,9 @@ def main():
             row.append("FAIL " + ", ".join(problems))
             failed = True
         print(" | ".join(row))
+    for unit in unlaid:
+        print(f"{unit} | FAIL no layout run")
+        failed = True
     return 1 if failed else 0
 
 

@@ -4,7 +4,7 @@
 # size, so ib_sfb is run with its engines as black boxes and one engine is
 # run on its own.
 FLOW_HOME ?= /opt/orfs/flow
-SYN_UNITS ?= ib_ctrl ib_ingress ib_fft ib_cal ib_ctn ib_afb ib_bwe ib_wst ib_sfb \
+SYN_UNITS ?= ib_rst_sync ib_ctrl ib_ingress ib_fft ib_cal ib_ctn ib_afb ib_bwe ib_wst ib_sfb \
   ib_sfb_engine ib_egress ib_trn ib_tst ib_sgr ib_sgr_pe ib_slv ib_stg ib_axw ib_scn \
   ib_dmp
 SYN_BUILD ?= $(abspath $(BUILD))/syn
