@@ -139,52 +139,45 @@ Targets not measured or not met
        products and the flop delay lines of x_j and of the u update.
    * - Timing at 480 MHz, slow corner, before placement (``make synth``,
        unit by unit)
-     - Not met. With the present budgets and route allowances ``ib_ctrl``
-       fails by 71 ps on the flop that drives ``ctrl_dp_clear`` at the
-       block-wide budget (``f65eae9``), and ``ib_ingress`` meets with 78 ps
-       (``8d46acb``). ``ib_trn`` fails by 90 ps from ``ctrl_dp_clear`` at
-       the block-wide budget into ``avail_q``. ``ib_stg`` meets with
-       433 ps, ``ib_wst`` 243 ps, ``ib_ctn`` 262 ps, ``ib_slv`` 10 ps,
-       ``ib_axw`` 159 ps, ``ib_egress`` 220 ps, ``ib_dmp`` 291 ps and
-       ``ib_scn`` 4 ps (``6244bd0``). ``ib_ctrl`` meets after routing. With
-       the weight word and the wider core ``ib_bwe`` meets with 44 ps
-       (496,585 cells), ``ib_sgr_pe`` with 82 ps (123,641 cells) and
-       ``ib_tst`` with 7 ps. ``ib_sgr`` was last run with the earlier
-       budgets, which had no route allowance (382 ps). A full ``make synth``
-       over every unit in one run was not done.
+     - Not met by 1 ps. ``ib_ctrl`` drives each block-wide net (``ctrl_mode``,
+       ``ctrl_dp_hold``, ``ctrl_dp_clear``, ``ctrl_job_clear``) straight from
+       the inverted output of the library's only flop with an asynchronous
+       reset, which takes 201 ps into the 18.5 fF port load against the
+       200 ps driver budget (``make synth-ib_ctrl``). The flow's timing
+       repair sizes such drivers after placement, which the synthesis check
+       does not model. Every other unit meets (``doc/synthesis.rst``), the
+       least being ``ib_scn`` with 4 ps and ``ib_tst`` with 7 ps. The units
+       whose RTL changed last were each run alone, and plain ``make synth``
+       over every unit in one command was not run after that change.
    * - Layout (``make pnr``)
-     - Not met. Under the present budgets ``ib_axw``, ``ib_egress``,
-       ``ib_dmp``, ``ib_ctrl`` (8 ps of setup), ``ib_ingress``, ``ib_scn``,
-       ``ib_ctn``, ``ib_wst``, ``ib_stg`` and stages 0 and 1 of the FFT close
-       setup and hold after routing with no DRC or antenna violation
-       (``doc/layout.rst``). ``ib_trn`` misses setup by 33 ps at WC after two attempts (``c2558f4``,
-       0 DRC, 34 ps of hold), on the paths from the generation tag of
-       ``cal_ctn_blk`` through the update period compare into ``since_q``.
-       Comparing ``since_q`` with the period ahead of the tag, so that the
-       tag only selects the result, would shorten them, but it has not been
-       built or laid out. ``ib_slv`` (stopped after global routing
-       in an earlier run) and ``ib_tst`` have no layout. The units over
-       about 60,000 cells are laid out by parts. The u update of a PE, its
-       float multiplier, its forward queue, its y part and the reciprocal
-       close under the present budgets at the new widths. The other parts
-       have not been run, a level with logic of its own around its parts has
-       no layout of its own, and four parts are still over the limit
-       (``ib_cal``, ``ib_bwe_sum`` and the own logic of ``ib_bwe`` and
-       ``ib_sfb_engine``). Only the parts in ``doc/layout.rst`` (Part
-       boundaries) have budgets of their own in the SDC, so the other part
-       boundaries would use the unit budgets until they are worked through.
-       The scalar path of the PE, which holds the other side of the y part's
-       through paths, has not been laid out. The route allowances assume
-       that units which exchange data are within 300 um of route of each
-       other and that the block-wide nets run at most 1,400 um, and no
-       top-level layout checks either. The flow reports the worst slack over
-       WC and BC together, so the setup figures are bounds on the slow corner
-       and the hold figures on the fast corner, not per-corner values.
-       ``make gate`` runs the ``ib_ctrl`` netlist in ``top_axi_err``,
-       ``top_refresh_regs`` and ``top_train_regs``, and starts the Yosys
-       netlists of the laid-out units, ``ib_ctn`` and ``ib_slv`` from X in
-       Icarus and runs them through traffic, and every control output stays
-       known. No placed or routed netlist has been simulated.
+     - Not met. Plain ``make pnr`` lays out every run of ``syn/pnr.mk`` one
+       after the other and fails, because ten units or levels have no layout
+       run (``PNR_UNLAID``: the levels of ``ib_sgr``, ``ib_sgr_pe``,
+       ``ib_fft``, ``ib_tst``, ``ib_afb``, ``ib_bwe`` and ``ib_sfb`` around
+       their parts, ``ib_sfb_engine``, ``ib_cal`` and ``ib_bwe_sum``). Their
+       part boundaries have no budgets of their own yet, and four of them are
+       over the limit of one run here. A trial of the level of ``ib_sgr``
+       with its PEs cut out and their pins made ports missed by 1,309 ps,
+       because the chains pass PE outputs to PE inputs without a register,
+       which the unit budgets do not allow. ``ib_rst_sync`` stops in detailed
+       placement (DPL-0036), because its two flops give a core too small for
+       the flow's default floorplan. Of the runs of the list, ``ib_axw``,
+       ``ib_egress``, ``ib_dmp``, ``ib_ingress``, ``ib_scn``, ``ib_ctn``,
+       ``ib_wst``, ``ib_stg``, stages 0 and 1 of the FFT and the PE parts in
+       ``doc/layout.rst`` close setup and hold after routing with no DRC or
+       antenna violation on older RTL and were not run again. ``ib_trn``
+       with the registered update period closes after clock tree synthesis
+       with 36 ps of setup and 20 ps of hold (-32 ps before); its detailed
+       routing was stopped so that the CI run had the host's memory, and it
+       has no routed figure. ``ib_ctrl``, ``ib_slv``, ``ib_sgr_pe_stream``,
+       ``ib_sgr_pe_scalar``, ``ib_sgr_adm``, ``ib_tst_adm``, ``ib_tst_tbl``,
+       ``ib_bwe_mode`` and ``ib_bwe_out`` were not laid out with their
+       present RTL. The flow reports the worst slack over WC and BC
+       together, so the setup figures are bounds on the slow corner and the
+       hold figures on the fast corner. ``make gate`` runs the ``ib_ctrl``
+       netlist in three top-level tests and starts the Yosys netlists of
+       several units from X in Icarus. No placed or routed netlist has been
+       simulated.
    * - Whole-block synthesis
      - Not run. The block is about 5 million cells and 590 macros, too large
        for one run here, so ``make synth`` works unit by unit.

@@ -12,12 +12,19 @@ the large units).
 Running
 -------
 
-``make pnr UNIT=<unit>`` (for example ``make pnr UNIT=ib_ctrl``) empties
-``build/pnr/<unit>``, runs the flow's ``finish`` target there and then prints
-the unit's figures with ``syn/pnr_report.py``. ``make pnr-report UNIT=<unit>``
-prints them again. The script fails on a missing report, metric or section, on
-a line it cannot read, on negative setup or hold slack after routing, and on a
-router DRC violation. Antenna violations are printed but do not fail it.
+``make pnr`` lays out every run listed in ``syn/pnr.mk`` one after the
+other: the units of up to about 60,000 cells whole (``PNR_WHOLE``, with
+``ib_rst_sync``, the only logic of ``ib_top`` outside its units) and the parts
+of the larger ones (``PNR_PARTS``). Each run empties ``build/pnr/<unit>`` and
+runs the flow's ``finish`` target there, and every run is tried even when one
+fails. ``syn/pnr_report.py`` then prints the figures of every run and fails on
+a missing report, metric or section, on a line it cannot read, on negative
+setup or hold slack after routing, on a router DRC violation, and on every
+unit or level of ``PNR_UNLAID``, which have no layout run yet.
+``make pnr UNIT=<unit>`` (for example ``make pnr UNIT=ib_ctrl``) lays out one
+run and reports it alone, and ``make pnr-report UNIT=<unit>`` prints its
+figures again. The flow itself stops on a net it could not route.
+Antenna violations are printed but do not fail it.
 
 .. list-table::
    :header-rows: 1

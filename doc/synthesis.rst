@@ -226,14 +226,14 @@ number ``make synth`` checks. "Internal" is the worst path from a register to a
 register, free of the port budgets. Hold is taken from the last report. Cell
 counts include the macros.
 
-The rows of ``ib_axw``, ``ib_egress``, ``ib_dmp``, ``ib_scn``, ``ib_ctn``,
-``ib_wst``, ``ib_trn``, ``ib_stg`` and ``ib_slv`` were run with the present
-budgets at ``6244bd0``, ``ib_ctrl`` at ``f65eae9``, ``ib_ingress`` at
-``8d46acb``, and ``ib_bwe``, ``ib_tst`` and ``ib_sgr_pe`` with the weight word
-and the wider adaptive core (the ``ib_bwe`` internal figure is from ``ib_bwe_sum`` alone).
-The other rows are from the earlier budgets (833 ps input and 1,250 ps output
-maximum, -10 ps output minimum, no route allowance, driving cell or load) and
-have not been run again.
+Every row was run with the present budgets. The rows of ``ib_ctrl``,
+``ib_trn``, ``ib_sgr``, ``ib_slv`` and ``ib_afb`` are from the RTL of this
+change (the ``ib_trn`` row from ``make synth-ib_trn`` with the registered
+update period), and the other rows from ``make synth-<unit>`` at
+``0f3f4c8``, whose RTL of those units is unchanged. The ``ib_bwe`` internal
+figure is from ``ib_bwe_sum`` alone. Plain ``make synth`` was not run over
+every unit in one command after the change. It still fails, on ``ib_ctrl``
+(-1 ps, below).
 
 .. list-table::
    :header-rows: 1
@@ -245,12 +245,19 @@ have not been run again.
      - Logic (ps)
      - Internal (ps)
      - Hold (ps)
-   * - ``ib_ctrl``
-     - 7,612
+   * - ``ib_rst_sync``
+     - 5
      - none
-     - -71
-     - -71
-     - 1,120
+     - 50
+     - 50
+     - 1,944
+     - 74
+   * - ``ib_ctrl``
+     - 7,669
+     - none
+     - -1
+     - -1
+     - 1,003
      - 26
    * - ``ib_ingress``
      - 8,105
@@ -260,26 +267,26 @@ have not been run again.
      - 1,174
      - 16
    * - ``ib_afb``
-     - 448,043
+     - 447,889
      - 128 ``fakeregfile_128x64``
-     - 352
-     - 352
-     - 352
-     - 42
+     - 320
+     - 320
+     - 335
+     - 16
    * - ``ib_fft`` (one of four)
-     - 72,771
+     - 72,634
      - 2 ``fakeregfile_128x64``
-     - 576
-     - 576
-     - 576
+     - 213
+     - 213
+     - 516
      - 48
    * - ``ib_cal``
-     - 92,451
+     - 92,591
      - 16 ``fakeram7_256x32``
-     - 373
-     - 373
-     - 373
-     - 52
+     - 171
+     - 171
+     - 317
+     - 40
    * - ``ib_ctn``
      - 8,700
      - 20 ``fakeregfile_128x64``
@@ -302,19 +309,19 @@ have not been run again.
      - 544
      - 38
    * - ``ib_sfb`` without engines
-     - 201,879
+     - 201,120
      - 28 ``fakeregfile_128x64``
-     - 734
-     - 734
-     - 1,256
-     - 57
+     - 143
+     - 143
+     - 1,249
+     - 66
    * - ``ib_sfb_engine`` (one of eight)
-     - 153,287
+     - 153,730
      - 4 ``fakeregfile_128x64``, 18 ``fakeregfile_64x64``
-     - 489
-     - 489
-     - 489
-     - -20
+     - 233
+     - 233
+     - 555
+     - -13
    * - ``ib_egress``
      - 8,866
      - 4 ``fakeregfile_64x64``
@@ -323,11 +330,11 @@ have not been run again.
      - 1,565
      - -13
    * - ``ib_trn`` (see below)
-     - 52,972
+     - 53,541
      - 20 ``fakeregfile_128x64``, 6 ``fakeregfile_64x64``
-     - -90
-     - -90
-     - 476
+     - 94
+     - 94
+     - 441
      - -6
    * - ``ib_tst``
      - 91,512
@@ -337,12 +344,12 @@ have not been run again.
      - 578
      - -13
    * - ``ib_sgr`` without PEs (see below)
-     - 30,982
+     - 30,844
      - none
-     - 382
-     - 382
-     - 633
-     - 11
+     - 207
+     - 207
+     - 604
+     - 16
    * - ``ib_sgr_pe`` (one of sixteen, see below)
      - 123,641
      - 2 ``fakeregfile_128x64``
@@ -351,11 +358,11 @@ have not been run again.
      - 200
      - 11
    * - ``ib_slv`` (see below)
-     - 54,446
+     - 54,504
      - 4 ``fakeregfile_128x64``
-     - 10
-     - 10
-     - 880
+     - 129
+     - 129
+     - 898
      - 47
    * - ``ib_stg`` (see below)
      - 54,885
@@ -1070,10 +1077,15 @@ unless the row says so.
        the RTL: the decimator masks late buffers with a registered copy of
        the hold (``architecture.rst``, Update boundaries, gives the reason it
        admits nothing late), and the solver is unchanged. Under the present
-       budgets the worst path of ``make synth-ib_trn`` runs from
+       budgets the worst path of ``make synth-ib_trn`` ran from
        ``ctrl_dp_clear``, at the block-wide 1,450 ps, into ``avail_q`` at
-       -90 ps. Before ``repair_design`` the offer is at -315 ps, because
-       ``older_q`` drives its 33 loads unbuffered.
+       -90 ps, because the row drop took the frame start with the clear in
+       it. The clear has priority there, so the drop now uses the frame
+       start without it. The update period then reached ``since_q`` through
+       a 16-bit carry chain behind the unit input (-11 ps), and the period
+       is now registered before the compare. The unit meets with 94 ps.
+       Before ``repair_design`` the netlist is at -247 ps, because
+       ``older_q`` drives its loads unbuffered.
    * - ``ib_tst``
      - ``sgr_tst_adm_req`` to ``energy_bits_s1_q`` in ``ib_tst_adm``
      - +138 ps
@@ -1197,9 +1209,13 @@ unless the row says so.
        arrive, and ``ib_trn`` acted on it in the same clock. Fixed in the RTL:
        the take leaves ``ib_ctrl`` from a register, and ``ib_trn`` marks the
        boundary a clock later. ``ctrl_dp_hold`` and ``ctrl_job_clear`` also
-       leave from flops loaded from their next state. The worst path is now
-       the flop of ``ctrl_dp_clear`` to its port at -71 ps, which meets
-       after routing.
+       leave from flops loaded from their next state. The block-wide nets
+       then missed their 200 ps driver budget by up to 71 ps, because the
+       only library flop with an asynchronous reset has a single-drive
+       inverted output and the inverter behind it drove the port. Each such
+       net now leaves straight from a flop that holds its inverse. That
+       flop's own drive into the 18.5 fF port load takes 201 ps, so the unit
+       still misses by 1 ps (``doc/known_issues.rst``).
    * - ``ib_slv``
      - ``ctrl_dp_clear`` through the drop into the weight queue room, and
        through the fetch count to ``slv_stg_req_valid``
