@@ -117,12 +117,11 @@ module ib_ingress
       for (int bank = 0; bank < 2; bank++) begin
         logic [ROOM_W-1:0] window;
 
-        // W, the snapshots a locked lane may run ahead, is the smallest search depth of the mode
+        // W, the snapshots a locked lane may run ahead, is the smallest search depth of the mode.
+        // Both follow N alone, so a K committed between a clear and the lock searches as deep
+        // as the skew that the mode before the clear allowed.
         if (slots_of(ctrl_mode[bank].n_elem) > NCNT_W'(2)) begin
           window = ROOM_W'(1);
-        end else if (slots_of(ctrl_mode[bank].n_elem) == NCNT_W'(1)
-                     && ctrl_mode[bank].k_log2 != KLOG_W'(KLOG_MIN)) begin
-          window = ROOM_W'(7);
         end else begin
           window = ROOM_W'(3);
         end
@@ -141,8 +140,8 @@ module ib_ingress
           end
           bank_slots_q[bank][lane] <= slots;
 
-          // whole snapshots within a quarter frame and the FIFO
-          if (slots == (SLOT_W + 1)'(1) && ctrl_mode[bank].k_log2 == KLOG_W'(KLOG_MIN)) begin
+          // whole snapshots within the FIFO and a quarter of the shortest frame
+          if (slots == (SLOT_W + 1)'(1)) begin
             bank_limit_q[bank][lane] <= 4'd4;
           end else if (slots == (SLOT_W + 1)'(3)) begin
             bank_limit_q[bank][lane] <= 4'd6;

@@ -42,23 +42,19 @@ module ib_ingress_chk
   assert property ((lane_pop & ~head_valid) == '0);
 
   // LANE LIMIT WHILE LOCKED
-  // Lane l holds at most W S_l beats, W = min(K/4, floor(8/S)) - 1. Ingress
+  // Lane l holds at most W S_l beats, W = min(4, floor(8/S)) - 1. Ingress
   // decodes its mode banks a clock ahead, so the limit is taken from the
   // modes of the clock before.
   logic [1:0][NCNT_W-1:0] n_elem_q;
-  logic [1:0][KLOG_W-1:0] k_log2_q;
   logic      [NCNT_W-1:0] room_n_elem;
-  logic      [KLOG_W-1:0] room_k_log2;
 
   always_ff @(posedge clk) begin
     for (int bank = 0; bank < 2; bank++) begin
       n_elem_q[bank] <= ctrl_mode[bank].n_elem;
-      k_log2_q[bank] <= ctrl_mode[bank].k_log2;
     end
   end
 
   assign room_n_elem = n_elem_q[ing_ctrl_gen^mode_switch];
-  assign room_k_log2 = k_log2_q[ing_ctrl_gen^mode_switch];
 
   // S_l, the columns c with 4c + l < N
   function automatic int lane_slots(input logic [NCNT_W-1:0] n_elem, input int lane);
@@ -72,12 +68,11 @@ module ib_ingress_chk
     return slots;
   endfunction
 
-  function automatic int lock_room(input logic [NCNT_W-1:0] n_elem,
-                                   input logic [KLOG_W-1:0] k_log2, input int lane);
+  function automatic int lock_room(input logic [NCNT_W-1:0] n_elem, input int lane);
     int slots;
     int window;
     slots = (int'(n_elem) + 3) / 4;
-    window = 1 << (int'(k_log2) - 2);
+    window = 4;
     if (slots != 0 && 8 / slots < window) begin
       window = 8 / slots;
     end
@@ -90,7 +85,7 @@ module ib_ingress_chk
     a_ready_locked :
     assert property (
         ing_ctrl_locked && rx_tready[lane] |->
-        int'(fifo_count[lane]) < lock_room(room_n_elem, room_k_log2, lane));
+        int'(fifo_count[lane]) < lock_room(room_n_elem, lane));
   end
 
   // NEXT FRAME LIMIT WHILE LOCKED

@@ -240,12 +240,10 @@ module tb_ingress;
   endfunction
 
   // W, the snapshots a locked lane may run ahead of its siblings
-  function automatic int skew_window(input int n_elem, input int k_log2);
-    int quarter;
+  function automatic int skew_window(input int n_elem);
     int fit;
-    quarter = 1 << (k_log2 - 2);
     fit = 8 / ((n_elem + 3) / 4);
-    return (quarter < fit ? quarter : fit) - 1;
+    return (fit < 4 ? fit : 4) - 1;
   endfunction
 
   function automatic int lane_beats(input int n_elem, input int lane);
@@ -648,7 +646,7 @@ module tb_ingress;
     int waited;
     int reach;
     half = 1 << (k_log2 - 1);
-    reach = lead < skew_window(n_elem, k_log2) ? lead : skew_window(n_elem, k_log2);
+    reach = lead < skew_window(n_elem) ? lead : skew_window(n_elem);
     rst_n <= 1'b0;
     set_mode(1'b0, n_elem, k_log2, (n_elem + 3) / 4 + 2);
     stall_lanes = lanes_exp(n_elem, 0);
@@ -825,7 +823,7 @@ module tb_ingress;
     int quiet;
     int waited;
     half = 1 << (k_log2 - 1);
-    window = skew_window(n_elem, k_log2);
+    window = skew_window(n_elem);
     rst_n <= 1'b0;
     set_mode(1'b0, n_elem, k_log2, (n_elem + 3) / 4 + 1);
     stall_all = 1'b0;
@@ -992,9 +990,9 @@ module tb_ingress;
         lowest = taken_snapshot[lane];
       end
     end
-    if (newest - lowest > skew_window(n_b, k_b)) begin
+    if (newest - lowest > skew_window(n_b)) begin
       fail($sformatf("N %0d K %0d to N %0d K %0d: lanes %0d snapshots apart at the clear, W %0d",
-                     n_a, 1 << k_a, n_b, 1 << k_b, newest - lowest, skew_window(n_b, k_b)));
+                     n_a, 1 << k_a, n_b, 1 << k_b, newest - lowest, skew_window(n_b)));
     end
 
     expected = b_start + ((newest - b_start) / half_b + 1) * half_b;
@@ -1041,6 +1039,119 @@ module tb_ingress;
     end
   endtask
 
+  // COMMIT AFTER A CLEAR
+  // The other lanes stop in the last frame of mode A, either halfway or just
+  // before its sync beat, and the leader runs on as far as the lane limits let
+  // it. After the clear (a hold and a clear pulse, or rst_n) the change to
+  // mode B, with the same N, is requested before the source offers the held
+  // lanes again. Every lane must lock on the first frame of B, whose sync
+  // beat no lane had taken before the clear.
+  task automatic commit_clear(input int n_elem, input int k_a, input int k_b, input int leader,
+                              input bit at_sync, input bit hard);
+    int half_a;
+    int b_start;
+    int hold_at;
+    int newest;
+    int lowest;
+    int quiet;
+    int waited;
+    half_a = 1 << (k_a - 1);
+    flush_source(2);
+    snapshot_count = 0;
+    taken_snapshot = '{default: -1};
+    last_snapshot = -1;
+    lock_snapshot = -1;
+    stall_all = 1'b0;
+    gap_percent = 0;
+    lane_gap = '{default: 0};
+    mode_pending = 1'b0;
+    set_mode(1'b0, n_elem, k_a, (n_elem + 3) / 4 + 1);
+    send_frames(3, n_elem, k_a, 0);
+    b_start = snapshot_count;
+    send_frames(4, n_elem, k_b, 0);
+    hold_at = at_sync ? b_start - half_a : b_start - half_a / 2 - 1;
+    source_limit = '{default: hold_at};
+    source_limit[leader] = 1 << 30;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // the held lanes at their stop, the leader at its limit
+    waited = 0;
+    quiet = 0;
+    while (quiet < 40 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+      quiet = ing_ctrl_locked && last_snapshot == hold_at - 1
+          && !(rx_tvalid[leader] && rx_tready[leader]) ? quiet + 1 : 0;
+    end
+    if (quiet < 40) begin
+      fail($sformatf("N %0d K %0d: lanes not settled before the clear", n_elem, 1 << k_a));
+    end
+    newest = newest_taken();
+    lowest = hold_at - 1;
+
+    if (hard) begin
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+    end else begin
+      ctrl_dp_hold <= 1'b1;
+      repeat (3) @(posedge clk);
+      ctrl_dp_clear <= 1'b1;
+      @(posedge clk);
+      ctrl_dp_clear <= 1'b0;
+    end
+    repeat (4) @(posedge clk);
+    lock_snapshot = -1;
+    set_mode(!gen_exp, n_elem, k_b, (n_elem + 3) / 4 + 2);
+    ctrl_ing_mode_req <= 1'b1;
+    mode_pending   = 1'b1;
+    mode_req_cycle = cycle;
+    repeat (8) @(posedge clk);
+    ctrl_dp_hold <= 1'b0;
+    source_limit = '{default: 1 << 30};
+
+    waited = 0;
+    while (lock_snapshot < 0 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+      if (ing_ctrl_mode_ack) begin
+        ctrl_ing_mode_req <= 1'b0;
+      end
+    end
+    ctrl_ing_mode_req <= 1'b0;
+    drain_source("the lock", 100);
+    $display("N %0d K %0d to K %0d, lane %0d leads %s, %s: lanes at %0d to %0d, lock at %0d, frame %0d",
+             n_elem, 1 << k_a, 1 << k_b, leader, at_sync ? "into the last frame" : "inside it",
+             hard ? "rst_n" : "clear", lowest, newest, lock_snapshot, b_start);
+    if (newest - lowest > skew_window(n_elem)) begin
+      fail($sformatf("N %0d K %0d: lanes %0d snapshots apart at the clear, W %0d", n_elem,
+                     1 << k_a, newest - lowest, skew_window(n_elem)));
+    end
+    if (lock_snapshot != b_start) begin
+      fail($sformatf("N %0d K %0d to K %0d: locked at snapshot %0d, expected %0d", n_elem,
+                     1 << k_a, 1 << k_b, lock_snapshot, b_start));
+    end
+    if (mode_pending) begin
+      fail("change not taken at the lock");
+      mode_pending = 1'b0;
+    end
+  endtask
+
+  // Pairs that lower and raise K at S = 1, 2 and 4, each with the first and
+  // the last lane leading, both stops and both kinds of clear.
+  task automatic commit_clears();
+    int pairs[6][3] = '{'{4, 5, 4}, '{2, 7, 4}, '{4, 4, 6}, '{3, 4, 7}, '{6, 6, 4}, '{16, 4, 5}};
+    for (int pair = 0; pair < 6; pair++) begin
+      int last;
+      last = (pairs[pair][0] < LANES ? pairs[pair][0] : LANES) - 1;
+      for (int turn = 0; turn < 8; turn++) begin
+        commit_clear(pairs[pair][0], pairs[pair][1], pairs[pair][2], turn % 2 == 0 ? 0 : last,
+                     turn % 4 >= 2, turn >= 4);
+      end
+    end
+  endtask
+
   // SEQUENCE
   initial begin
     int errors_before;
@@ -1081,6 +1192,11 @@ module tb_ingress;
         end
         clear_aligned(n_elem, k_log2, period, search_kind, 4);
       end
+      finish_run();
+    end
+
+    if ($test$plusargs("commit_clear")) begin
+      commit_clears();
       finish_run();
     end
 
