@@ -287,10 +287,10 @@ command), then writes ``MODE_CMD``.
 - ``COMMIT`` checks the shadow (again) and, if legal, requests the change. It
   applies to the first frame whose column 0 is released four or more clocks
   after the first clock of the write's access phase, and never to a frame
-  released earlier. Note that ingress can still hold a whole frame when the
-  source stops (K = 16 and N <= 4 at a P above one), so a COMMIT written then
-  can apply to that frame. Without a prior PREPARE it behaves as PREPARE
-  followed by COMMIT, so no beam keeps weights into the new mode.
+  released earlier. Note that ingress can still hold the first beats of a
+  frame when the source stops, so a COMMIT written then can apply to that
+  frame. Without a prior PREPARE it behaves as PREPARE followed by COMMIT, so
+  no beam keeps weights into the new mode.
 - ``TABLE_SWAP``, written together with COMMIT, makes the new mode read the
   shadow banks of both prototypes and the calibration table.
 

@@ -83,24 +83,6 @@ the solver idle, the store in the active mode). The block did not wait for
 input in either run. A summed scan is now aborted 100 clocks after its START,
 while the array computes, and both seeds pass.
 
-``top_rand_92485137`` and ``top_rand_188875556`` failed earlier in a mode with
-N = 4, K = 16 and P = 8. At that size a whole frame fits the eight-beat
-alignment FIFOs, so when the source paused after the last frame of the mode,
-that frame could still wait in ingress. The testbench wrote the COMMIT at once,
-and the change took that frame as the first frame of the new mode, as the
-specification requires. The old mode's last 16 output blocks then lacked that
-frame's share (one LSB and up), every later frame was counted one frame off,
-and the runs stopped on the watchdog. In ``top_rand_92485137`` each lane put
-out 8 samples fewer than the model expects. The testbench now waits at every
-pause until ingress has released every beat it took, and both seeds pass. The
-near-full-scale weights of both modes are not involved.
-
-``top_sweep_period_a`` of ``make sweep`` failed on the testbench of
-``0c8bb95`` by one to a few LSB from its P = 4096 mode on (N = 2, K = 16).
-It is the same testbench fault: a mode change written at a pause while a
-whole K = 16 frame still waited in ingress. On ``2fc10cc``, with the
-testbench's wait for ingress, it passes.
-
 ``top_rand_101`` and ``top_rand_1669517862`` failed earlier because the store
 kept the old N and K when the new mode trained no row. The store now sweeps
 into the active mode at every mode change, and both pass.

@@ -1134,8 +1134,8 @@ The 19 bins that only ``top_sweep_period_a`` enters are the N and P pairs
 of N = 2 to 9 at P = 4096, N = 2 to 4 at P = 3, N = 5 at P = 4 and N = 2 and
 6 to 8 at P from 5 to 16, with M = 4 at P from 5 to 16, M = 7 at P = 4096
 and R = 4096 with training off. That run failed on 6f41356 by the testbench
-fault of the random seeds 92485137 and 188875556 (``doc/known_issues.rst``),
-and we ran it again on the coverage build of 2fc10cc, where it passes.
+fault of the random seeds 92485137 and 188875556, and we ran it again on
+the coverage build of 2fc10cc, where it passes.
 
 The merge of record takes the eight runs of bbc3711, ``top_sweep_period_b``
 and ``top_sweep_train`` of 6f41356, ``top_sweep_period_a`` of 2fc10cc and the
