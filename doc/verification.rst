@@ -258,7 +258,7 @@ Modes and data path
        output bit-exact from the relock frame on; ``ingress_aligned_*`` and
        ``ingress_gaps_*`` (the same at unit level, four clears a run)
      - None
-   * - Realignment after a mode change that lowers W
+   * - Realignment after a mode change taken before the clear
      - ``top_realign_mode_disable_n4``, ``top_realign_mode_srst_n4`` (N = 4
        from K = 32 to K = 16, lane 0 run into the new mode's first frame and
        the clear as soon as the held lanes have taken its sync beats),
@@ -270,6 +270,16 @@ Modes and data path
        ``ingress_mode_clear`` (ten mode pairs at unit level, each lane order,
        early and late request, held lanes resuming at full pace or with 75%
        gaps)
+     - None
+   * - A mode with the same N committed between a clear and the lock
+     - ``top_realign_commit_*_k32_k16`` (N = 4 from K = 32 to K = 16, lanes
+       1 to 3 held halfway through the last old frame and lane 0 run on to
+       its limit) and ``top_realign_commit_*_k16_k64`` (K = 16 to K = 64,
+       lanes 1 to 3 held before the sync beat of the last old frame), each
+       by ENABLE, soft reset and rst_n, with the lanes at the clear checked
+       against W and the output bit-exact from the first frame of the new
+       mode on; ``ingress_commit_clear`` (six pairs at S = 1, 2 and 4 at unit
+       level, each end lane leading, both stops, a clear and rst_n)
      - None
    * - Filter bank reconstruction below -60 dB
      - ``top_recon``, ``afb_*``, ``sfb_*``, ``fft_*``

@@ -134,6 +134,7 @@ package ib_top_tb_pkg;
     OP_NEAREND,
     OP_PRACE,
     OP_AHEAD,
+    OP_HOLD,
     OP_CLEAR,
     OP_RELOCK,
     OP_AT,

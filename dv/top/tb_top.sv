@@ -169,6 +169,7 @@ module tb_top;
   int realign_frame = -1;  // the reset comes at this frame's sync beat
   tx_beat_t realigned[LANES][$];  // output from the frame after realign_frame on
   bit realign_free;  // the reset meets a source that runs on with no lane held
+  logic [LANES-1:0] clear_syncs;  // lanes that take their sync beat of realign_frame before CLEAR
   int lane_rate;  // percent of clocks in which a paced lane starts its next beat
   logic [LANES-1:0] rate_lanes;  // lanes paced at lane_rate
   logic [31:0] rate_state[LANES];
@@ -494,7 +495,14 @@ module tb_top;
           ));
           op.high = lead;
         end
-        "CLEAR": op.kind = OP_CLEAR;
+        "HOLD": begin
+          op.kind = OP_HOLD;
+          void'($sscanf(line, "%s %d %d %h %d", word, op.first, op.high, op.mask, op.count));
+        end
+        "CLEAR": begin
+          op.kind = OP_CLEAR;
+          void'($sscanf(line, "%s %h", word, op.mask));
+        end
         "RELOCK": op.kind = OP_RELOCK;
         "AT": begin
           op.kind = OP_AT;
@@ -651,7 +659,8 @@ module tb_top;
         OP_NEAREND: near_refresh_end(op.first, op.count);
         OP_PRACE: prepare_race(op, where);
         OP_AHEAD: run_ahead(op.first, op.mask[LANES-1:0], op.count, int'(op.high), op.data);
-        OP_CLEAR: clear_from_program();
+        OP_HOLD: run_hold(op.first, int'(op.high), op.mask[LANES-1:0], op.count);
+        OP_CLEAR: clear_from_program(op.mask[LANES-1:0]);
         OP_RELOCK: relock();
         OP_IDLE: repeat (op.count) @(posedge clk);
         default: ;
@@ -1761,10 +1770,10 @@ module tb_top;
     for (int lane = 0; lane < LANES; lane++) source[lane].pause_frame = frame;
   endfunction
 
-  // A paused source can leave up to a whole small frame (K = 16, N <= 4) in
-  // the alignment FIFOs at large P, and a command written before that frame's
-  // column 0 is released would ride it. Wait until ingress has released every
-  // beat it took, unless it is stopped and releases nothing.
+  // A paused source can leave the first beats of a frame in the alignment
+  // FIFOs at large P, and a command written before that frame's column 0 is
+  // released would ride it. Wait until ingress has released every beat it
+  // took, unless it is stopped and releases nothing.
   function automatic bit sources_paused();
     for (int lane = 0; lane < LANES; lane++) if (!source[lane].paused()) return 1'b0;
     return !u_dut.u_ingress.lane_go || u_dut.u_ingress.fifo_count == '0;
@@ -1921,18 +1930,22 @@ module tb_top;
                            realign_frame));
   endtask
 
+  function automatic segment_t frame_segment(int frame);
+    segment_t found = segments[0];
+    foreach (segments[index]) if (segments[index].first <= frame) found = segments[index];
+    return found;
+  endfunction
+
   // Mode of realign_frame, which is the mode in use at the clear
   function automatic segment_t clear_segment();
-    segment_t found = segments[0];
-    foreach (segments[index]) if (segments[index].first <= realign_frame) found = segments[index];
-    return found;
+    return frame_segment(realign_frame);
   endfunction
 
   // W, the skew in snapshots that the lane limit allows while locked
   function automatic int lane_window();
     segment_t mode = clear_segment();
     int columns = (mode.n + 3) / 4;
-    int depth = mode.k / 4 < 8 / columns ? mode.k / 4 : 8 / columns;
+    int depth = 8 / columns < 4 ? 8 / columns : 4;
     return depth - 1;
   endfunction
 
@@ -2007,7 +2020,7 @@ module tb_top;
   task automatic wait_locked();
     logic [31:0] status;
     longint start = cycles;
-    segment_t mode = clear_segment();
+    segment_t mode = frame_segment(realign_frame + 1);
     int columns = (mode.n + 3) / 4;
     int frame_clocks = mode.k / 2 * (mode.p > columns ? mode.p : columns);
     int limit = 4 * frame_clocks + 2000;
@@ -2021,39 +2034,34 @@ module tb_top;
   endtask
 
   // CLEAR AFTER A MODE CHANGE
-  // The source runs on from a pause. Only the lanes in the mask go on into the
-  // given frame, and the others are held before its sync beat. With a lead,
-  // the command is written to MODE_CMD once lane 0 has that many beats left
-  // before its sync beat. Ingress then waits for column 0 of the frame, so
-  // every beat in a lane's FIFO counts towards A_l, and a lane ahead stops at
-  // A_l beats of the frame at most.
-  task automatic run_ahead(int frame, logic [LANES-1:0] lanes, int clocks, int lead,
-                           logic [31:0] command);
-    int sync[LANES];
-    int stalled[LANES];
-    longint start;
-    bit waiting;
+  // Holds the lanes outside the mask before the given snapshot of a frame and
+  // lets the source run on from a pause. It gives the first held beat of each
+  // lane and returns the lanes ahead that carry the frame.
+  function automatic logic [LANES-1:0] run_on(int frame, int snapshot, logic [LANES-1:0] lanes,
+                                              output int stop[LANES]);
+    logic [LANES-1:0] ahead = '0;
     for (int lane = 0; lane < LANES; lane++) begin
-      sync[lane] = sync_beat(lane, frame);
-      stalled[lane] = 0;
-      if (!lanes[lane] && sync[lane] >= 0) source[lane].hold_before = sync[lane];
+      int sync = sync_beat(lane, frame);
+      stop[lane] = sync + snapshot * frame_columns(frame, lane);
+      if (sync < 0) continue;
+      if (lanes[lane]) ahead[lane] = 1'b1;
+      else source[lane].hold_before = stop[lane];
     end
     set_pause(pause_ahead());
+    return ahead;
+  endfunction
 
-    if (lead >= 0) begin
-      do @(negedge clk); while (source[0].pos < sync[0] - lead);
-      @(posedge clk);
-      tb_log::note($sformatf("MODE_CMD %08h written with %0d beats of rx0 left before frame %0d",
-                             command, sync[0] - source[0].pos, frame));
-      host.write(REG_MODE_CMD, command);
-    end
-    start = cycles;
-
+  // Waits until each lane in the mask has had a beat on offer and not taken
+  // for the given number of clocks in a row.
+  task automatic wait_stalled(logic [LANES-1:0] lanes, int clocks, int frame);
+    int stalled[LANES] = '{default: 0};
+    longint start = cycles;
+    bit waiting;
     do begin
       @(negedge clk);
       waiting = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (!lanes[lane] || sync[lane] < 0) continue;
+        if (!lanes[lane]) continue;
         stalled[lane] = bus.rx_tvalid[lane] && !bus.rx_tready[lane] ? stalled[lane] + 1 : 0;
         waiting |= stalled[lane] < clocks;
       end
@@ -2062,11 +2070,32 @@ module tb_top;
     if (waiting)
       tb_log::error($sformatf("lanes %b still take beats of frame %0d after %0d clocks", lanes,
                               frame, AHEAD_WAIT));
+  endtask
+
+  // Only the lanes in the mask go on into the given frame, and the others are
+  // held before its sync beat. With a lead, the command is written to MODE_CMD
+  // once lane 0 has that many beats left before its sync beat. Ingress then
+  // waits for column 0 of the frame, so every beat in a lane's FIFO counts
+  // towards A_l, and a lane ahead stops at A_l beats of the frame at most.
+  task automatic run_ahead(int frame, logic [LANES-1:0] lanes, int clocks, int lead,
+                           logic [31:0] command);
+    int sync[LANES];
+    logic [LANES-1:0] ahead;
+    ahead = run_on(frame, 0, lanes, sync);
+
+    if (lead >= 0) begin
+      do @(negedge clk); while (source[0].pos < sync[0] - lead);
+      @(posedge clk);
+      tb_log::note($sformatf("MODE_CMD %08h written with %0d beats of rx0 left before frame %0d",
+                             command, sync[0] - source[0].pos, frame));
+      host.write(REG_MODE_CMD, command);
+    end
+    wait_stalled(ahead, clocks, frame);
 
     for (int lane = 0; lane < LANES; lane++) begin
       int limit = lane == 0 ? 3 : 2;  // A_l
       int taken = source[lane].pos - sync[lane];
-      if (!lanes[lane] || sync[lane] < 0) continue;
+      if (!ahead[lane]) continue;
       tb_log::note($sformatf("rx%0d took %0d beats of frame %0d ahead of the held lanes", lane,
                              taken, frame));
       if (taken > limit)
@@ -2080,24 +2109,40 @@ module tb_top;
     end
   endtask
 
-  // The held lanes take their sync beats of realign_frame and are held again
-  // behind them, so the clear meets the lanes as far apart as the lanes ahead
-  // have run. It returns at the edge at which the last sync beat is taken,
-  // and a clear written from there has its setup phase in the next clock. A
-  // clear whose setup phase ends at that edge can stop ingress before column 0
-  // of the frame is released, and the change is then dropped.
+  // The lanes outside the mask stop before the given snapshot of a frame, and
+  // the lanes in it run on until ingress throttles them.
+  task automatic run_hold(int frame, int snapshot, logic [LANES-1:0] lanes, int clocks);
+    int stop[LANES];
+    logic [LANES-1:0] ahead;
+    ahead = run_on(frame, snapshot, lanes, stop);
+    wait_stalled(ahead, clocks, frame);
+    for (int lane = 0; lane < LANES; lane++) begin
+      int taken = source[lane].pos - stop[lane];
+      if (!ahead[lane]) continue;
+      tb_log::note($sformatf("rx%0d took %0d beats past snapshot %0d of frame %0d", lane, taken,
+                             snapshot, frame));
+      if (taken <= 0) tb_log::error($sformatf("rx%0d did not run ahead of the held lanes", lane));
+    end
+  endtask
+
+  // The held lanes in clear_syncs take their sync beats of realign_frame and
+  // are held again behind them, so the clear meets the lanes as far apart as
+  // the lanes ahead have run. It returns at the edge at which the last sync
+  // beat is taken, and a clear written from there has its setup phase in the
+  // next clock. A clear whose setup phase ends at that edge can stop ingress
+  // before column 0 of the frame is released, and the change is then dropped.
   task automatic approach_change();
     bit behind;
     @(negedge clk);
     for (int lane = 0; lane < LANES; lane++) begin
-      int sync = sync_beat(lane, realign_frame);
+      int sync = clear_syncs[lane] ? sync_beat(lane, realign_frame) : -1;
       if (sync >= 0 && source[lane].hold_before == sync) source[lane].hold_before = sync + 1;
     end
     do begin
       @(negedge clk);
       behind = 1'b0;
       for (int lane = 0; lane < LANES; lane++) begin
-        int sync = sync_beat(lane, realign_frame);
+        int sync = clear_syncs[lane] ? sync_beat(lane, realign_frame) : -1;
         bit taking = source[lane].offering && bus.rx_tready[lane];
         if (sync >= 0 && source[lane].pos + int'(taking) <= sync) behind = 1'b1;
       end
@@ -2109,7 +2154,7 @@ module tb_top;
   // Ingress must have taken the change, which needs column 0 of realign_frame.
   function automatic void check_syncs_taken();
     for (int lane = 0; lane < LANES; lane++) begin
-      int sync = sync_beat(lane, realign_frame);
+      int sync = clear_syncs[lane] ? sync_beat(lane, realign_frame) : -1;
       if (sync >= 0 && source[lane].pos <= sync)
         tb_log::error($sformatf("rx%0d: sync beat of frame %0d not taken before the clear", lane,
                                 realign_frame));
@@ -2121,21 +2166,37 @@ module tb_top;
     for (int lane = 0; lane < LANES; lane++) source[lane].hold_before = source[lane].pos;
   endfunction
 
-  // The clear of a soft reset or disable test at its place in the host
-  // program, written as the held lanes take their sync beats. The source then
-  // holds every lane until RELOCK, so that the operations in between come
+  // The clear of the test at its place in the host program, written once the
+  // lanes in the mask have taken their sync beats of realign_frame. The source
+  // then holds every lane until RELOCK, so that the operations in between come
   // before the lock.
-  task automatic clear_from_program();
-    if (realign_frame < 0 || (test_name != "soft_reset" && test_name != "disable")) begin
-      tb_log::error("CLEAR needs a realignment scenario and +test=soft_reset or +test=disable");
+  task automatic clear_from_program(logic [LANES-1:0] lanes);
+    if (realign_frame < 0 ||
+        (test_name != "soft_reset" && test_name != "disable" && test_name != "reset")) begin
+      tb_log::error("CLEAR needs a realignment scenario and +test=soft_reset, disable or reset");
       return;
     end
+    clear_syncs = lanes;
     skip_frame_counts = 1'b1;
-    soft_reset_mid_traffic(test_name == "disable", 1'b1);
+    if (test_name == "reset") reset_held();
+    else soft_reset_mid_traffic(test_name == "disable", 1'b1);
+  endtask
+
+  // The registers come back at their reset values, and the operations after
+  // CLEAR set the block up again.
+  task automatic reset_held();
+    approach_change();
+    hold_lanes();
+    tb_log::note("rst_n asserted with the source held");
+    assert_reset();
+    check_clear_lanes();
+    check_syncs_taken();
+    expect_realigned();
+    reset_cycle($urandom_range(2, 9));
   endtask
 
   task automatic relock();
-    if (test_name == "disable") host.write(REG_CTRL, ctrl_shadow | 32'h1);
+    if (test_name != "soft_reset") host.write(REG_CTRL, ctrl_shadow | 32'h1);
     release_lanes();
     wait_locked();
   endtask

@@ -561,6 +561,22 @@ module tb_ingress;
     source_flush = 1'b0;
   endtask
 
+  // rst_n for three clocks, or a hold and a clear pulse with the hold left
+  // raised for the caller to drop
+  task automatic clear_ingress(input bit hard);
+    if (hard) begin
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+    end else begin
+      ctrl_dp_hold <= 1'b1;
+      repeat (3) @(posedge clk);
+      ctrl_dp_clear <= 1'b1;
+      @(posedge clk);
+      ctrl_dp_clear <= 1'b0;
+    end
+  endtask
+
   task automatic finish_run();
     if (errors == 0) begin
       $display("TEST PASSED");
@@ -770,20 +786,9 @@ module tb_ingress;
       end
 
       // clear with the source still offering
-      if (clear_kind == "rst") begin
-        rst_n <= 1'b0;
-        repeat (3) @(posedge clk);
-        newest = newest_taken();
-        rst_n <= 1'b1;
-      end else begin
-        ctrl_dp_hold <= 1'b1;
-        repeat (3) @(posedge clk);
-        ctrl_dp_clear <= 1'b1;
-        @(posedge clk);
-        ctrl_dp_clear <= 1'b0;
-        newest = newest_taken();
-        ctrl_dp_hold <= 1'b0;
-      end
+      clear_ingress(clear_kind == "rst");
+      newest = newest_taken();
+      ctrl_dp_hold <= 1'b0;
 
       expected = frame_base + ((newest - frame_base) / half + 1) * half;
       lock_snapshot = -1;
@@ -1090,17 +1095,7 @@ module tb_ingress;
     newest = newest_taken();
     lowest = hold_at - 1;
 
-    if (hard) begin
-      rst_n <= 1'b0;
-      repeat (3) @(posedge clk);
-      rst_n <= 1'b1;
-    end else begin
-      ctrl_dp_hold <= 1'b1;
-      repeat (3) @(posedge clk);
-      ctrl_dp_clear <= 1'b1;
-      @(posedge clk);
-      ctrl_dp_clear <= 1'b0;
-    end
+    clear_ingress(hard);
     repeat (4) @(posedge clk);
     lock_snapshot = -1;
     set_mode(!gen_exp, n_elem, k_b, (n_elem + 3) / 4 + 2);

@@ -8,10 +8,10 @@ of the main path and training are described in `dv/model/README.md`, and those
 of the weight refresh below.
 
 At an `AT f` pause the testbench runs the host operations only once the source
-has sent frame f - 1 and ingress has released every beat it took. At K = 16
-with N <= 4 a whole frame fits the alignment FIFOs, so a command written as
-soon as the source stops could still ride frame f - 1. Waiting for the FIFOs
-to drain makes a command at the pause apply to frame f, as the model assumes.
+has sent frame f - 1 and ingress has released every beat it took. Ingress can
+still hold the first beats of a frame when the source stops, so a command
+written at once could ride that frame. Waiting for the FIFOs to drain makes a
+command at the pause apply to frame f, as the model assumes.
 
 ## Refresh operations
 
@@ -503,7 +503,7 @@ within 6 points, once there are at least 500.
 | `top_realign_free_*_n6` | N = 6, K = 16, M = 1, P = 6 (W = 3) | none |
 | `top_realign_rate_*_n7` | N = 7, K = 16, M = 5, P = 3 (W = 3) | 0 to 2 at 80% |
 | `top_realign_rate_*_n5` | N = 5, K = 16, M = 5, P = 3 (W = 3) | 0 at 80% |
-| `top_realign_free_*_n2` | N = 2, K = 32, M = 4, P = 2 (W = 7) | none |
+| `top_realign_free_*_n2` | N = 2, K = 32, M = 4, P = 2 (W = 3) | none |
 | `top_realign_rate_*_n16` | N = 16, K = 16, M = 4, P = 4 (W = 1) | 0 and 2 at 80% |
 | `top_realign_free_*_n10` | N = 10, K = 32, M = 4, P = 3 (W = 1) | none |
 
@@ -529,8 +529,8 @@ the new weights from that frame on.
 | Operation | Meaning |
 | --- | --- |
 | `AHEAD f m c [d v]` | Let the source run on from the pause with only the lanes in hex mask m going on into frame f, and wait until each of them has had a beat on offer and not taken for c clocks in a row. With d, MODE_CMD = v is written once lane 0 has d beats left before its sync beat of frame f. Each lane ahead may take at most A_l beats of frame f, 3 on lane 0 and 2 on the others |
-| `CLEAR` | Let the held lanes take their sync beats of `realign_frame`, then write CTRL.SOFT_RESET (`+test=soft_reset`) or clear ENABLE (`+test=disable`), and hold every lane |
-| `RELOCK` | Set ENABLE again for `+test=disable`, let every lane offer beats and wait for STATUS.LOCKED |
+| `CLEAR [m]` | Let the held lanes in hex mask m (every lane without m) take their sync beats of `realign_frame`, then write CTRL.SOFT_RESET (`+test=soft_reset`), clear ENABLE (`+test=disable`) or assert rst_n (`+test=reset`), and hold every lane |
+| `RELOCK` | Set ENABLE again for `+test=disable` and `+test=reset`, let every lane offer beats and wait for STATUS.LOCKED |
 
 The clear is checked as for the free-running source, with W of the new mode
 and snapshots counted from its first frame. Every lane must also have taken
@@ -541,16 +541,60 @@ ingress before column 0 is released, and the change is then dropped.
 
 | Test | Change | Lanes ahead | COMMIT |
 | --- | --- | --- | --- |
-| `top_realign_mode_disable_n4`, `top_realign_mode_srst_n4` | N = 4, K = 32, P = 2 (W = 7) to K = 16, P = 3 (W = 3) | 0 | 4 beats (8 clocks) ahead |
+| `top_realign_mode_disable_n4`, `top_realign_mode_srst_n4` | N = 4, K = 32, P = 2 (W = 3) to K = 16, P = 3 (W = 3) | 0 | 4 beats (8 clocks) ahead |
 | `top_realign_mode_late_srst_n4` | The same | 0 | Late |
-| `top_realign_mode_disable_n4_n9` | N = 4, K = 32, P = 2 (W = 7) to N = 9, K = 16, P = 3 (W = 1) | 1 to 3 | 4 beats ahead |
-| `top_realign_mode_srst_n2_n16` | N = 2, K = 64, P = 2 (W = 7) to N = 16, K = 16, P = 4 (W = 1) | 0 and 1 | 4 beats ahead |
+| `top_realign_mode_disable_n4_n9` | N = 4, K = 32, P = 2 (W = 3) to N = 9, K = 16, P = 3 (W = 1) | 1 to 3 | 4 beats ahead |
+| `top_realign_mode_srst_n2_n16` | N = 2, K = 64, P = 2 (W = 3) to N = 16, K = 16, P = 4 (W = 1) | 0 and 1 | 4 beats ahead |
 
 All run M = 1 with random host weights and calibration, and the change comes
 at frame 24 (frame 20 from N = 2). Without A_l a lane ahead can take up to
-its old W S_l beats. At N = 16 seven beats begin only two snapshots of four
+its old W S_l beats. At N = 16 three beats begin only one snapshot of four
 columns, so `top_realign_mode_srst_n2_n16` stays within W = 1 at the clear
 even then and checks A_l and the lanes that the change turns on.
+
+### Commit after a clear
+
+With the `realign_commit` key, `realign_mode.py` writes a scenario in which
+the second mode is committed only after the clear. The source pauses before
+the last frame of the first mode and then runs on into it. The lanes not
+listed in `ahead` stop before snapshot `snapshot` of that frame, and the lanes
+ahead go on until ingress throttles them, which leaves them up to W snapshots
+ahead. The clear that `+test` selects comes there (`CLEAR 0`), with every
+lane where it stopped. After it the host loads the second
+mode's tables, writes MODE0, MODE1 and MODE_CMD = COMMIT with TABLE_SWAP and
+no PREPARE (the segment's `command` is `commit`), and then writes and commits
+the weights of beam 0. RELOCK sets ENABLE where the clear cleared it and lets
+every lane go on from where it stopped. `realign_frame` is the last frame of
+the first mode, and `rtx<e>.txt` holds the output of the second mode from its
+first frame on.
+
+| Operation | Meaning |
+| --- | --- |
+| `HOLD f s m c` | Let the source run on from the pause with the lanes outside hex mask m held before snapshot s of frame f, and wait until each lane in m has had a beat on offer and not taken for c clocks in a row. Each lane in m must have taken beats past snapshot s |
+
+The clear is checked as for the free-running source, with W of the first mode
+and snapshots counted from its first frame. The programs for the three clears
+differ only in the values read back, and `realign_mode.py --reset` writes the
+one for rst_n. Rerunning the start-up program after rst_n would leave its
+COMMIT in flight until the first frame, and the COMMIT of the second mode
+would then be refused with code 11. The operations after CLEAR therefore set
+the block up in the second mode as a start-up program does, and `meta.txt`
+gives `realign_in_frames` and `realign_out_frames` of a block that starts
+there.
+
+| Tests | Change | Held lanes stop |
+| --- | --- | --- |
+| `top_realign_commit_*_k32_k16` | N = 4, K = 32, P = 2 to K = 16, P = 4 | Halfway through the frame, at snapshot 8 |
+| `top_realign_commit_*_k16_k64` | N = 4, K = 16, P = 2 to K = 64, P = 2 | Before its sync beat, with lane 0 up to 3 beats into the frame |
+
+Each runs with `disable`, `srst` and `reset` in its name for the three kinds
+of clear, with M = 1, random host weights and calibration and lane 0 ahead.
+The clear comes in frame 31 at K = 32 and in frame 47 at K = 16, so that
+output is flowing by then. W = 3 in every mode with N = 4, and every lane
+must lock on the next frame. With W and the search depth taken from K, lane 0
+would be 7 snapshots ahead at K = 32 and lose its sync beat in a search of
+depth 3, and at K = 64 the held lanes would keep their sync beats of the last
+old frame until lane 0 took its own of the next.
 
 ## Soft reset sweep after a refresh
 
