@@ -183,25 +183,21 @@ clocks after column 0 of the previous snapshot. While ingress is locked, lane l
 holds tready low whenever its FIFO holds W S_l beats or more, where S_l is the
 number of columns c with 4c + l < N. Each lane therefore holds at most W
 snapshots of its own, and a source that runs ahead of P or of its sibling lanes
-is throttled and nothing is dropped. W depends on the mode only:
+is throttled and nothing is dropped. W depends on N only:
 
 .. list-table::
    :header-rows: 1
 
    * - S
-     - K = 16
-     - K >= 32
+     - W
      - Lane limit W S_l (beats)
    * - 1
      - 3
-     - 7
-     - 3 or 7
-   * - 2
      - 3
+   * - 2
      - 3
      - 3 or 6
    * - 3 or 4
-     - 1
      - 1
      - 2 to 4
 
@@ -231,26 +227,33 @@ then ends.
   a step.
 - At the end of a step, while some active lane holds no sync beat, a lane that
   holds one and has more than T_l - S_l beats in its FIFO empties the FIFO and
-  searches on. T_l = (D_l + 1) S_l with D_l = min(K/4, floor(8 / S_l)) - 1.
+  searches on. T_l = (D_l + 1) S_l with D_l = min(4, floor(8 / S_l)) - 1.
 
 A held sync beat therefore waits through D_l steps after the step in which it
-was taken (3 at K = 16 with S_l = 1 or 2, 7 at K >= 32 with S_l = 1, 3 with
-S_l = 2, and 1 with S_l = 3 or 4). W is the smallest D_l of the mode's lanes,
-so D_l >= W on every lane, and W + D_l is less than the K/2 snapshots of a
-frame. ``STATUS.LOCKED`` shows the state. SYNC_ERR is not counted during the
-search.
+was taken (3 with S_l = 1 or 2, and 1 with S_l = 3 or 4). W is the smallest
+D_l of the mode's lanes, so D_l >= W on every lane, and W + D_l is less than
+the 8 snapshots of the shortest frame. ``STATUS.LOCKED`` shows the state.
+SYNC_ERR is not counted during the search.
 
 A clear empties the FIFOs, and the steps of the search move every lane on by
 one snapshot each, so a source that is not reset leaves every clear, and every
 search, with its lanes at most W snapshots of the mode in use apart. A sync
 beat taken first waits until every lane has taken the sync beat of the same
 frame, and no lane holds a sync beat of the frame before while another takes
-its own. Ingress
-therefore locks on the first frame whose sync beat no lane had taken before
-the clear, never shifts elements between slots and never pairs two frames.
-This holds after rst_n, a soft reset and ENABLE alike, and also for a source
-that stalls all its lanes while one is not ready, where N < 4 or 4 divides N,
-and at every clock after a mode change.
+its own. Ingress therefore locks on the first frame whose sync beat no lane
+had taken before the clear, never shifts elements between slots and never
+pairs two frames. This holds after rst_n, a soft reset and ENABLE alike, and
+also for a source that stalls all its lanes while one is not ready, where
+N < 4 or 4 divides N, and at every clock after a mode change. Because W and
+D_l depend on N only, it also holds when a mode with the same N is committed
+between the clear and the lock, and after rst_n for a source that ran any
+mode with that N before it.
+
+A COMMIT between a clear and the lock that changes N is the exception. The
+search takes the new mode's S_l beats a step from the first beat after the
+clear, also from beats that the source still sends in the old order, so its
+lanes can drift further apart than W. For such a change the source must start
+every lane at the sync beat of one frame of the new mode.
 
 A mode or weight commit request that control raises three or more clocks
 before a frame's column 0 is released rides that frame. A request that control

@@ -143,11 +143,12 @@ Targets not measured or not met
        because the chains pass PE outputs to PE inputs without a register,
        which the unit budgets do not allow. ``ib_rst_sync`` stops in detailed
        placement (DPL-0036), because its two flops give a core too small for
-       the flow's default floorplan. Of the runs of the list, ``ib_axw``,
-       ``ib_egress``, ``ib_dmp``, ``ib_ingress``, ``ib_scn``, ``ib_ctn``,
-       ``ib_wst``, ``ib_stg``, stages 0 and 1 of the FFT and the PE parts in
-       ``doc/layout.rst`` close setup and hold after routing with no DRC or
-       antenna violation on older RTL and were not run again. ``ib_trn``
+       the flow's default floorplan. ``ib_ingress`` closes setup and hold
+       after routing with no DRC or antenna violation on its present RTL. Of
+       the other runs of the list, ``ib_axw``, ``ib_egress``, ``ib_dmp``,
+       ``ib_scn``, ``ib_ctn``, ``ib_wst``, ``ib_stg``, stages 0 and 1 of the
+       FFT and the PE parts in ``doc/layout.rst`` do the same on older RTL
+       and were not run again. ``ib_trn``
        with the registered update period closes after clock tree synthesis
        with 36 ps of setup and 20 ps of hold (-32 ps before); its detailed
        routing was stopped so that the CI run had the host's memory, and it
@@ -239,6 +240,13 @@ Weaknesses
   less than its LSB of 2^-20 (``make study-range``, option ``--stall``, one
   seed and one bin). The specification states no upper bound on LAMBDA, and
   no top-level test moves an interferer.
+- A COMMIT between a clear and the lock that changes N locks correctly only
+  for a source that starts every lane at a frame sync of the new mode
+  (``doc/interface.rst``, Ingress). A source that runs on through the clear in
+  the old mode's order can be locked on two frames or not at all, because the
+  search steps through the old beats in the new mode's snapshots. Modes with
+  the same N are not affected. No test runs such a source across a change of
+  N.
 - The weight store cannot tell a soft reset's abort from a mode command's by
   its ports alone. When a COMMIT's prepare is held back, a soft reset follows,
   and both the held prepare and the new mode's first frame reach the store

@@ -149,17 +149,17 @@ unit output only to 10 ps, and have not been run again.
      - 0
      - 2026-12-24, ``6e4d7b0``
    * - ``ib_ingress``
-     - 8,952
+     - 8,751
      - 0
-     - 1,212
-     - 42.6%
-     - 37 / 0 (WC)
-     - 23 / 0 (BC)
-     - 47 / 0 (WC)
-     - 27 / 0 (WC)
+     - 1,190
+     - 42.7%
+     - 40 / 0 (WC)
+     - 29 / 0 (BC)
+     - 32 / 0 (WC)
+     - 29 / 0 (BC)
      - 0
      - 0
-     - 2026-12-24, ``8d46acb``
+     - 2027-01-04, ``9c26260``
    * - ``ib_egress``
      - 11,045
      - 4
@@ -265,12 +265,10 @@ fell from 311 to 175 ps, and its worst path now runs from the read pointer
 of the scan queue to ``job_axw_data``, an output under the 733 ps driver
 budget.
 
-``ib_ingress`` with the lane limit and the next-frame limit closes in 22
-minutes with 47 ps of setup and 27 ps of hold, the router at 5.0 GB. Its worst
-path runs from ``ctrl_dp_clear`` at the block-wide budget through the column
-release into the output register. The release now also steps the four frame
-counters, and its larger buffer tree took 56 ps from the 103 ps of the run
-before. ``ib_scn`` closes in 24
+``ib_ingress``, whose lane limit and search depth follow N alone, closes in
+18 minutes with 32 ps of setup and 29 ps of hold, the router at 3.8 GB. Its
+worst path runs from ``ctrl_dp_hold`` at the block-wide budget through the
+column release into the output data register. ``ib_scn`` closes in 24
 minutes with 25 ps, from ``ctrl_job_clear`` at the block-wide budget into
 ``pending_q``. Its hold slack is 9 ps at BC.
 
@@ -916,8 +914,9 @@ primitives correctly, so the runs from X use the library models unchanged.
 one target at a time: ``ib_trn``, ``ib_wst``, ``ib_slv``, ``ib_axw``,
 ``ib_egress``, ``ib_scn``, ``ib_dmp``, ``ib_ctn`` and ``ib_stg`` at
 ``6244bd0``, ``ib_ctrl`` and ``make gate-top`` at ``f65eae9``, which holds
-the RTL of the late commit acks and the EPS check, and ``ib_ingress`` at
-``8d46acb``, which holds the next-frame limit. Cells are standard cells without the macros. Flops with an
+the RTL of the late commit acks and the EPS check. ``make
+gate-reset-ib_ingress`` passed again on 2027-01-04 at ``9c26260``. Cells are
+standard cells without the macros. Flops with an
 asynchronous reset are ``DFFASRHQNx1`` and the others ``DFFHQx4``. Each
 result gives the simulated time and the wall time of a separate ``vvp``
 run on the shared build host, where ``ib_slv`` is the slowest at 30 s. The
@@ -945,7 +944,7 @@ wall times are from the runs of 2026-12-22 and were not measured again.
        clock from the first clock of reset with known inputs (1.17 us
        simulated, 5 s in Icarus).
    * - ``make gate-reset-ib_ingress``
-     - ``ib_ingress``, 8,105 cells, 232 flops with asynchronous reset and
+     - ``ib_ingress``, 7,909 cells, 232 flops with asynchronous reset and
        1,195 without, most of them in the alignment FIFOs
      - 100 idle clocks, then ``ctrl_dp_hold`` low and six frames at N = 4,
        K = 16 and P = 1 on all four lanes, with the frame sync on the first

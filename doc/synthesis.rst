@@ -226,10 +226,11 @@ number ``make synth`` checks. "Internal" is the worst path from a register to a
 register, free of the port budgets. Hold is taken from the last report. Cell
 counts include the macros.
 
-Every row was run with the present budgets. The rows of ``ib_ctrl``,
-``ib_trn``, ``ib_sgr``, ``ib_slv`` and ``ib_afb`` are from the RTL of this
-change (the ``ib_trn`` row from ``make synth-ib_trn`` with the registered
-update period), and the other rows from ``make synth-<unit>`` at
+Every row was run with the present budgets. The ``ib_ingress`` row is from
+``make synth-ib_ingress`` on ``9c26260``, the rows of ``ib_ctrl``,
+``ib_trn``, ``ib_sgr``, ``ib_slv`` and ``ib_afb`` from their RTL of
+``90e0842`` (the ``ib_trn`` row from ``make synth-ib_trn`` with the
+registered update period), and the other rows from ``make synth-<unit>`` at
 ``0f3f4c8``, whose RTL of those units is unchanged. The ``ib_bwe`` internal
 figure is from ``ib_bwe_sum`` alone. Plain ``make synth`` was not run over
 every unit in one command after the change. It still fails, on ``ib_ctrl``
@@ -260,11 +261,11 @@ every unit in one command after the change. It still fails, on ``ib_ctrl``
      - 1,003
      - 26
    * - ``ib_ingress``
-     - 8,105
+     - 7,909
      - none
-     - 78
-     - 78
-     - 1,174
+     - 140
+     - 140
+     - 1,175
      - 16
    * - ``ib_afb``
      - 447,889
