@@ -34,6 +34,17 @@ def t_row(n):
 
 
 # MODES
+def lead_within_window(lead, mode):
+    """Cuts the junk beats ahead of the first sync so that the snapshots they begin differ by at
+    most W on the mode's lanes, the skew the search absorbs."""
+    window = 3 if mode.columns <= 2 else 1
+    slots = [(mode.n - lane + 3) // 4 for lane in range(min(im.LANES, mode.n))]
+    begun = [-(-lead[lane] // slots[lane]) for lane in range(len(slots))]
+    least = min(begun)
+    return [min(beats, (least + window) * slots[lane]) if lane < len(slots) else beats
+            for lane, beats in enumerate(lead)]
+
+
 def draw_mode(rng, train, avoid=None):
     """A legal mode, small enough to simulate. Training modes keep R x P at three times the
     array's row interval or more, so no frame is skipped in steady state."""
@@ -815,7 +826,8 @@ class Draw:
         rng = self.rng
         _, mode, _ = self.layout[0]
         if rng.random() < 0.3:
-            self.spec["lead"] = [rng.randint(0, 6) for _ in range(im.LANES)]
+            lead = [rng.randint(0, 6) for _ in range(im.LANES)]
+            self.spec["lead"] = lead_within_window(lead, mode)
         # A soft reset replays the frames before it, and SYNC_ERR_CNT keeps their errors.
         if rng.random() < 0.25 and not self.reset_run and not self.soft_reset():
             faults = {}

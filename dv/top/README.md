@@ -313,7 +313,8 @@ The draw covers:
   change, and changes that keep the tables;
 - host weight commits of beam subsets at pauses, refused commands before the
   first mode and at pauses, shadow table writes while a change is in flight,
-  weight writes outside the mode, junk beats ahead of the first sync and
+  weight writes outside the mode, junk beats ahead of the first sync (up to
+  six a lane, cut so that the snapshots they begin differ by at most W) and
   flipped tuser bits;
 - training with LAMBDA set at the start or changed at a pause, and state reads
   at a pause;
