@@ -101,7 +101,7 @@ Targets not measured or not met
    * - Target
      - Status
    * - CI within half an hour
-     - Not met. The clean-clone run of ``109a8de`` took 57 minutes 41
+     - Not met. The clean-clone run of ``d7d3835`` took 47 minutes 11
        seconds alone (section CI).
    * - Training row interval at N = 16 and K = 128
      - Not measurable. K = 128 at N = 16 needs 17,408 state entries and rule 9
@@ -175,18 +175,17 @@ tests at nice 10 and the mutant table at nice 19, so that a proof keeps to its
 time budget on the loaded host. Each job's log ends with the second at which
 it finished.
 
-On a clean clone of ``109a8de`` with an empty HOME it passed in 57 minutes 41
+On a clean clone of ``d7d3835`` with an empty HOME it passed in 47 minutes 11
 seconds on the 8-core build host with nothing else running, which misses the
-half hour it aims at and the 45 minutes it must stay under. It ran 353 tests,
-342 model tests, 61 proofs (the longest ``commit_write_bmc24`` at 8 minutes 38
+half hour it aims at and the 45 minutes it must stay under. It ran 360 tests,
+344 model tests, 61 proofs (the longest ``commit_write_bmc24`` at 5 minutes 19
 seconds) and 303 mutant rows (251 killed, 12 proved by the equivalence check,
-38 in ``formal-ci``, 2 waived). The model tests finished after 4 minutes, the
-proofs after 13, lint and elaboration after 14, and the tests with the
-coverage gate after 29. The mutant table finished last. The tests starve it,
-so its simulated rows ran in the last 29 minutes, and its 17 rows that rebuild
-the top-level model took 5,206 of its 13,881 row-seconds. The load stayed
-above 8 until the last minute, so the run is bound by its work and not by the
-order of its jobs.
+38 in ``formal-ci``, 2 waived). The model tests finished after 5 minutes, the
+proofs after 10, lint and elaboration after 12, and the tests with the
+coverage gate after 24. The mutant table finished last, at 47 minutes. The
+clean-clone run of ``109a8de`` took 57 minutes 41 seconds, and there the
+mutant table's 17 rows that rebuild the top-level model took 5,206 of its
+13,881 row-seconds.
 
 Clean-clone runs of ``fe5c380`` and ``cf8fed0`` took 79 and 77 minutes.
 The top-level model then compiled one C++ function of 62,000 lines for the

@@ -137,7 +137,7 @@ NumPy, SciPy and pytest.
 | Layout at 480 MHz: setup at WC, hold at BC after routing, no DRC | met where laid out | not met. Under the present budgets: `ib_axw` 102 / 16 ps, `ib_egress` 50 / 8 ps, `ib_dmp` 175 / 21 ps (`0aa5a50`), `ib_ctn` 197 / 22 ps, `ib_scn` 25 / 9 ps, FFT stage 0 237 / 29 ps (`2c45fe1`), FFT stage 1 54 / 26 ps (`6248cde`), `ib_ingress` 32 / 29 ps (`9c26260`), `ib_ctrl` 8 / 23 ps (`6e4d7b0`), `ib_stg` 207 / 32 ps (`6244bd0`), `ib_wst` 165 / 15 ps (`c4e2747`), the PE u update 37 / 22 ps (`7bcbdb1`), its float multiplier 43 / 32 ps and the reciprocal 298 / 24 ps (`da5f6e1`), its forward queue 202 / 27 ps (`d1a0279`), its y part 46 / 29 ps (`529fb69`), 0 DRC and 0 antenna each. `ib_trn` with the registered update period meets after clock tree synthesis (36 / 20 ps) and was not routed; `ib_ctrl` and `ib_slv` were not laid out with their present RTL; `ib_rst_sync` stops in detailed placement; plain `make pnr` fails, because ten units and levels have no layout run and four of them are over the limit of one run (`doc/known_issues.rst`, `doc/layout.rst`) | `make pnr`, `make pnr UNIT=<unit or part>` |
 | Synthesized netlist in a top-level test, and from X through reset | passes, every control output known | `ib_ctrl` netlist passes `top_axi_err`, `top_refresh_regs` and `top_train_regs`; the netlists of `ib_ctrl`, `ib_ingress`, `ib_axw`, `ib_egress`, `ib_scn`, `ib_dmp`, `ib_wst`, `ib_stg`, `ib_trn`, `ib_ctn` and `ib_slv` keep every control output known in Icarus from reset through traffic | `make gate-top`, `make gate-reset-<unit>` |
 | Line and branch coverage of the RTL over the CI suite | 90% each | 99.5% lines, 99.5% branches; 602 of 767 cover bins hit, every unhit bin listed with its reason | `make coverage` |
-| CI on a clean clone with an empty HOME, 8-core host | half an hour | not met, and over the 45 minutes it must stay under: 57 minutes 41 seconds on `109a8de` alone (353 tests, 342 model tests, 61 proofs, 303 mutant rows), from 77 minutes on `cf8fed0`; one run of `cf8fed0` failed for a cause not known | `.ci/run` |
+| CI on a clean clone with an empty HOME, 8-core host | half an hour | not met, and over the 45 minutes it must stay under: 47 minutes 11 seconds on `d7d3835` alone (360 tests, 344 model tests, 61 proofs, 303 mutant rows), from 77 minutes on `cf8fed0`; one run of `cf8fed0` failed for a cause not known | `.ci/run` |
 
 Synthesis and timing are reported in `doc/synthesis.rst`, layout in
 `doc/layout.rst`, the test plan and coverage in `doc/verification.rst`, and
